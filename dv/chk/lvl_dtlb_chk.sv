@@ -1,0 +1,105 @@
+// Assertions on the DTLB lookup response, walker handshake and wake events.
+`include "lvl_defs.vh"
+
+module lvl_dtlb_chk #(
+    parameter THREADS = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [     2:0] ls1_valid_reg,
+    input logic [3*48-1:0] match_reg,
+    input logic [  48-1:0] valid_reg,
+    input logic [     2:0] m_tlbr_hit,
+    input logic [     2:0] m_tlbr_miss,
+    input logic [     2:0] m_tlbr_mq_full,
+    input logic [     2:0] m_tlbr_pf,
+    input logic [     2:0] m_tlbr_af,
+
+    input logic                        m_walk_valid,
+    input logic [  `LVL_WALK_ID_W-1:0] m_walk_id,
+    input logic [      `LVL_TID_W-1:0] m_walk_tid,
+    input logic [      `LVL_VPN_W-1:0] m_walk_vpn,
+    input logic [`LVL_SATP_MODE_W-1:0] m_walk_mode,
+    input logic [     `LVL_ASID_W-1:0] m_walk_asid,
+    input logic [      `LVL_PPN_W-1:0] m_walk_root,
+    input logic                        s_walk_ready,
+    input logic                        s_walkres_valid,
+    input logic [  `LVL_WALK_ID_W-1:0] s_walkres_id,
+
+    input logic                      m_wk_valid,
+    input logic [   `LVL_WAKE_W-1:0] m_wk_kind,
+    input logic [`LVL_WAKE_ID_W-1:0] m_wk_id
+);
+
+  localparam WALKS = 1 << `LVL_WALK_ID_W;
+
+  // OUTSTANDING WALKS
+  logic [WALKS-1:0] outstanding_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) outstanding_reg <= '0;
+    else begin
+      if (s_walkres_valid) outstanding_reg[s_walkres_id] <= 1'b0;
+      if (m_walk_valid && s_walk_ready) outstanding_reg[m_walk_id] <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // LOOKUP RESPONSE
+  genvar p;
+  generate
+    for (p = 0; p < 3; p = p + 1) begin : g_port
+      a_one_outcome :
+      assert property (ls1_valid_reg[p] |-> m_tlbr_hit[p] ^ m_tlbr_miss[p]);
+      a_idle_quiet :
+      assert property (!ls1_valid_reg[p] |-> !m_tlbr_hit[p] && !m_tlbr_miss[p]);
+      a_full_is_miss :
+      assert property (m_tlbr_mq_full[p] |-> m_tlbr_miss[p]);
+      a_one_fault :
+      assert property (m_tlbr_hit[p] |-> !(m_tlbr_pf[p] && m_tlbr_af[p]));
+      a_match_valid :
+      assert property ((match_reg[p*48+:48] & ~valid_reg) == '0);
+    end
+  endgenerate
+
+  // WALKER HANDSHAKE
+  a_walk_held :
+  assert property (m_walk_valid && !s_walk_ready |=> m_walk_valid && $stable(
+      m_walk_id
+  ) && $stable(
+      m_walk_tid
+  ) && $stable(
+      m_walk_vpn
+  ) && $stable(
+      m_walk_mode
+  ) && $stable(
+      m_walk_asid
+  ) && $stable(
+      m_walk_root
+  ));
+  a_walk_id_free :
+  assert property (m_walk_valid && s_walk_ready |-> !outstanding_reg[m_walk_id]);
+  a_response_known :
+  assert property (s_walkres_valid |-> outstanding_reg[s_walkres_id]);
+
+  // WAKE
+  a_wake_follows :
+  assert property (s_walkres_valid |=> m_wk_valid && m_wk_kind ==
+  `LVL_WAKE_WALK
+  && m_wk_id == {{(`LVL_WAKE_ID_W - `LVL_WALK_ID_W) {1'b0}}, $past(
+      s_walkres_id
+  )});
+  a_wake_has_cause :
+  assert property (m_wk_valid |-> $past(s_walkres_valid));
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_walk_valid && !m_wk_valid);
+
+endmodule
+
+bind lvl_dtlb lvl_dtlb_chk #(.THREADS(THREADS)) u_dtlb_chk (.*);

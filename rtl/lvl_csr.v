@@ -1,0 +1,201 @@
+// Software-visible control, status and performance registers.
+`include "lvl_defs.vh"
+
+module lvl_csr #(
+    parameter THREADS = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    // register port
+    input  wire                       s_csr_valid,
+    input  wire                       s_csr_write,
+    // Registers are 64-bit aligned and no register is wider than the PA, so
+    // the byte offset and the top write bits are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`LVL_CSR_ADDR_W-1:0] s_csr_addr,
+    input  wire [               63:0] s_csr_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       m_csr_ready,
+    output reg                        m_csr_rvalid,
+    output reg  [               63:0] m_csr_rdata,
+
+    // control
+    output wire [2*`LVL_PA_W-1:0] m_csr_mmio_base,
+    output wire [2*`LVL_PA_W-1:0] m_csr_mmio_mask,
+    output wire [            1:0] m_csr_mmio_en,
+    output wire [           15:0] m_csr_share_thresh,
+    output wire [           31:0] m_csr_mdp_interval,
+
+    // status
+    input wire [  THREADS-1:0] s_active,
+    input wire [          2:0] s_alloc_sq_parts,
+    input wire [THREADS*8-1:0] s_share_cap,
+    input wire [THREADS*8-1:0] s_alloc_lq_count,
+
+    // store errors
+    input  wire [THREADS-1:0] s_st_err_set,
+    output wire [THREADS-1:0] m_st_error,
+
+    // performance events, counts per cycle
+    input wire [        1:0] s_perf_loads,
+    input wire [        1:0] s_perf_stores,
+    input wire [        1:0] s_perf_replays,
+    input wire [THREADS-1:0] s_perf_squashes,
+    input wire               s_perf_fills,
+    input wire               s_perf_probes
+);
+
+  localparam PA_W = `LVL_PA_W;
+  localparam ADDR_W = `LVL_CSR_ADDR_W;
+  localparam [31:0] BLOCK_ID = 32'h4C56_4C53;  // "LVLS"
+  localparam integer THREADS_N = THREADS;
+
+  // REGISTER MAP
+  localparam [ADDR_W-1:0] REG_ID = 8'h00;
+  localparam [ADDR_W-1:0] REG_STATUS = 8'h08;
+  localparam [ADDR_W-1:0] REG_MMIO0_BASE = 8'h10;
+  localparam [ADDR_W-1:0] REG_MMIO0_MASK = 8'h18;
+  localparam [ADDR_W-1:0] REG_MMIO1_BASE = 8'h20;
+  localparam [ADDR_W-1:0] REG_MMIO1_MASK = 8'h28;
+  localparam [ADDR_W-1:0] REG_SHARE_THRESH = 8'h30;
+  localparam [ADDR_W-1:0] REG_MDP_INTERVAL = 8'h38;
+  localparam [ADDR_W-1:0] REG_ST_ERROR = 8'h40;
+  localparam [ADDR_W-1:0] REG_LQ_CAP = 8'h48;
+  localparam [ADDR_W-1:0] REG_LQ_COUNT = 8'h50;
+  localparam [ADDR_W-1:0] REG_PERF_LOADS = 8'h80;
+  localparam [ADDR_W-1:0] REG_PERF_STORES = 8'h88;
+  localparam [ADDR_W-1:0] REG_PERF_REPLAYS = 8'h90;
+  localparam [ADDR_W-1:0] REG_PERF_SQUASHES = 8'h98;
+  localparam [ADDR_W-1:0] REG_PERF_FILLS = 8'hA0;
+  localparam [ADDR_W-1:0] REG_PERF_PROBES = 8'hA8;
+
+  // RESET VALUES
+  localparam [15:0] SHARE_THRESH_RESET = 16'd256;
+  localparam [31:0] MDP_INTERVAL_RESET = `LVL_MDP_CLEAR_DEFAULT;
+
+  reg [PA_W-1:0] mmio0_base_reg;
+  reg [PA_W-1:0] mmio0_mask_reg;
+  reg [PA_W-1:0] mmio1_base_reg;
+  reg [PA_W-1:0] mmio1_mask_reg;
+  reg [15:0] share_thresh_reg;
+  reg [31:0] mdp_interval_reg;
+  reg [THREADS-1:0] st_error_reg;
+  reg [63:0] perf_loads_reg;
+  reg [63:0] perf_stores_reg;
+  reg [63:0] perf_replays_reg;
+  reg [63:0] perf_squashes_reg;
+  reg [63:0] perf_fills_reg;
+  reg [63:0] perf_probes_reg;
+
+  // ACCESS DECODE
+  // The port takes an access in every cycle out of reset.
+  wire [ADDR_W-1:0] addr = {s_csr_addr[ADDR_W-1:3], 3'b000};
+  wire taken = s_csr_valid & ~rst;
+  wire write = taken & s_csr_write;
+  wire read = taken & ~s_csr_write;
+
+  assign m_csr_ready = ~rst;
+
+  // PERFORMANCE EVENTS
+  reg [2:0] squash_events;
+  integer t;
+
+  always @(*) begin
+    squash_events = 3'd0;
+    for (t = 0; t < THREADS; t = t + 1) squash_events = squash_events + {2'd0, s_perf_squashes[t]};
+  end
+
+  // READ DATA
+  reg [63:0] read_data;
+
+  always @(*) begin
+    read_data = 64'd0;
+    case (addr)
+      REG_ID: begin
+        read_data[31:0]  = BLOCK_ID;
+        read_data[35:32] = THREADS_N[3:0];
+      end
+      REG_STATUS: begin
+        read_data[THREADS-1:0] = s_active;
+        read_data[6:4] = s_alloc_sq_parts;
+      end
+      REG_MMIO0_BASE: read_data[PA_W-1:0] = mmio0_base_reg;
+      REG_MMIO0_MASK: read_data[PA_W-1:0] = mmio0_mask_reg;
+      REG_MMIO1_BASE: read_data[PA_W-1:0] = mmio1_base_reg;
+      REG_MMIO1_MASK: read_data[PA_W-1:0] = mmio1_mask_reg;
+      REG_SHARE_THRESH: read_data[15:0] = share_thresh_reg;
+      REG_MDP_INTERVAL: read_data[31:0] = mdp_interval_reg;
+      REG_ST_ERROR: read_data[THREADS-1:0] = st_error_reg;
+      REG_LQ_CAP: read_data[THREADS*8-1:0] = s_share_cap;
+      REG_LQ_COUNT: read_data[THREADS*8-1:0] = s_alloc_lq_count;
+      REG_PERF_LOADS: read_data = perf_loads_reg;
+      REG_PERF_STORES: read_data = perf_stores_reg;
+      REG_PERF_REPLAYS: read_data = perf_replays_reg;
+      REG_PERF_SQUASHES: read_data = perf_squashes_reg;
+      REG_PERF_FILLS: read_data = perf_fills_reg;
+      REG_PERF_PROBES: read_data = perf_probes_reg;
+      default: read_data = 64'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_csr_rvalid <= 1'b0;
+      m_csr_rdata  <= 64'd0;
+    end else begin
+      m_csr_rvalid <= read;
+      if (read) m_csr_rdata <= read_data;
+    end
+  end
+
+  // WRITES
+  // A store error set in the cycle of a clearing write stays set.
+  always @(posedge clk) begin
+    if (rst) begin
+      mmio0_base_reg <= {PA_W{1'b0}};
+      mmio0_mask_reg <= {PA_W{1'b0}};
+      mmio1_base_reg <= {PA_W{1'b0}};
+      mmio1_mask_reg <= {PA_W{1'b0}};
+      share_thresh_reg <= SHARE_THRESH_RESET;
+      mdp_interval_reg <= MDP_INTERVAL_RESET;
+      st_error_reg <= {THREADS{1'b0}};
+    end else begin
+      if (write && addr == REG_MMIO0_BASE) mmio0_base_reg <= s_csr_wdata[PA_W-1:0];
+      if (write && addr == REG_MMIO0_MASK) mmio0_mask_reg <= s_csr_wdata[PA_W-1:0];
+      if (write && addr == REG_MMIO1_BASE) mmio1_base_reg <= s_csr_wdata[PA_W-1:0];
+      if (write && addr == REG_MMIO1_MASK) mmio1_mask_reg <= s_csr_wdata[PA_W-1:0];
+      if (write && addr == REG_SHARE_THRESH) share_thresh_reg <= s_csr_wdata[15:0];
+      if (write && addr == REG_MDP_INTERVAL) mdp_interval_reg <= s_csr_wdata[31:0];
+      st_error_reg <= (st_error_reg & ~((write && addr == REG_ST_ERROR) ? s_csr_wdata[THREADS-1:0] : {THREADS{1'b0}}))
+          | s_st_err_set;
+    end
+  end
+
+  // COUNTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      perf_loads_reg <= 64'd0;
+      perf_stores_reg <= 64'd0;
+      perf_replays_reg <= 64'd0;
+      perf_squashes_reg <= 64'd0;
+      perf_fills_reg <= 64'd0;
+      perf_probes_reg <= 64'd0;
+    end else begin
+      perf_loads_reg <= perf_loads_reg + {63'd0, s_perf_loads[0]} + {63'd0, s_perf_loads[1]};
+      perf_stores_reg <= perf_stores_reg + {63'd0, s_perf_stores[0]} + {63'd0, s_perf_stores[1]};
+      perf_replays_reg <= perf_replays_reg + {63'd0, s_perf_replays[0]} + {63'd0, s_perf_replays[1]};
+      perf_squashes_reg <= perf_squashes_reg + {61'd0, squash_events};
+      perf_fills_reg <= perf_fills_reg + {63'd0, s_perf_fills};
+      perf_probes_reg <= perf_probes_reg + {63'd0, s_perf_probes};
+    end
+  end
+
+  assign m_csr_mmio_base = {mmio1_base_reg, mmio0_base_reg};
+  assign m_csr_mmio_mask = {mmio1_mask_reg, mmio0_mask_reg};
+  assign m_csr_mmio_en = {|mmio1_mask_reg, |mmio0_mask_reg};
+  assign m_csr_share_thresh = share_thresh_reg;
+  assign m_csr_mdp_interval = mdp_interval_reg;
+  assign m_st_error = st_error_reg;
+
+endmodule
