@@ -1,0 +1,178 @@
+`include "lvl_defs.vh"
+
+module lvl_ld_pipe_chk #(
+    parameter PIPE = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                   s_ld_valid,
+    input logic                   s_rp_valid,
+    input logic                   s_rp_pair,
+    input logic                   m_tlbq_valid,
+    input logic                   m_tlbq_kill,
+    input logic                   s_tlbr_hit,
+    input logic                   s_tlbr_miss,
+    input logic                   m_fwdq_valid,
+    input logic                   m_fwdq_kill,
+    input logic                   m_dcq_valid,
+    input logic                   m_mq_valid,
+    input logic                   m_lqw_valid,
+    input logic                   m_lqu_valid,
+    input logic                   m_lqu_fwd_only,
+    input logic [`LVL_WAIT_W-1:0] m_lqu_wait,
+    input logic                   m_lqu_exc,
+    input logic                   m_res_valid,
+    input logic                   m_res_exc,
+    input logic                   m_res_busy,
+    input logic                   m_swk_valid,
+    input logic                   m_rpl_valid,
+    input logic                   m_lr_valid,
+    input logic                   m_pr_valid,
+    input logic                   s_pr_valid,
+    input logic                   ls1_valid_reg,
+    input logic                   ls1_req_reg,
+    input logic                   ls1_alive,
+    input logic                   ls2_valid_reg,
+    input logic                   ls2_alive,
+    input logic                   ls2_fwd_req_reg,
+    input logic                   ls2_part1_reg,
+    input logic                   ls3_valid_reg,
+    input logic                   ls3_alive,
+    input logic                   ls3_decides,
+    input logic                   ls3_pair_reg,
+    input logic                   ls3_part1_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // ISSUE
+  // The registered ready keeps the core off a cycle that the LQ replay takes
+  a_issue_not_on_replay :
+  assert property (!(s_ld_valid && s_rp_valid));
+
+  // VALIDS ARE KNOWN
+  a_known :
+  assert property (!$isunknown(
+      {
+        m_tlbq_valid,
+        m_fwdq_valid,
+        m_dcq_valid,
+        m_mq_valid,
+        m_lqw_valid,
+        m_lqu_valid,
+        m_lqu_fwd_only,
+        m_res_valid,
+        m_swk_valid,
+        m_rpl_valid,
+        m_lr_valid,
+        m_pr_valid,
+        m_fwdq_kill,
+        m_tlbq_kill
+      }
+  ));
+
+  a_reset_clears :
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> !ls1_valid_reg && !ls2_valid_reg &&
+                   !ls3_valid_reg && !m_swk_valid && !m_rpl_valid);
+
+  // REQUEST PORTS
+  a_tlb_answer :
+  assert property (ls1_req_reg && ls1_alive |-> !(s_tlbr_hit && s_tlbr_miss));
+
+  a_miss_needs_pa :
+  assert property (m_mq_valid |-> s_tlbr_hit && ls1_alive);
+
+  a_fwd_kill_has_request :
+  assert property (m_fwdq_kill |-> ls2_fwd_req_reg);
+
+  a_requests_together :
+  assert property (m_tlbq_valid == m_fwdq_valid && m_fwdq_valid == m_dcq_valid);
+
+  // WAKEUP, RESULT AND REPLAY
+  // Every woken load that is not flushed returns a result or a replay
+  a_wake_then_outcome :
+  assert property (m_swk_valid && ls2_alive |=> ls3_valid_reg && !ls3_part1_reg);
+
+  a_wake_not_part1 :
+  assert property (m_swk_valid |-> !ls2_part1_reg);
+
+  a_result_or_replay :
+  assert property (ls3_decides |=> m_rpl_valid != $past(m_res_valid));
+
+  a_no_orphan_replay :
+  assert property (m_rpl_valid |-> $past(ls3_decides));
+
+  a_result_in_ls3 :
+  assert property (m_res_valid |-> ls3_decides && m_res_busy);
+
+  // LQ STATUS
+  a_done_is_result :
+  assert property (m_lqu_valid |-> ((m_lqu_wait == `LVL_WAIT_DONE) == m_res_valid));
+
+  a_exc_is_done :
+  assert property (m_lqu_valid && m_lqu_exc |-> m_lqu_wait == `LVL_WAIT_DONE && m_res_exc);
+
+  a_one_update :
+  assert property (!(m_lqu_valid && m_lqu_fwd_only));
+
+  a_part1_silent :
+  assert property (ls3_part1_reg |-> !m_res_valid && !m_lqu_valid && !m_lr_valid);
+
+  a_lr_has_result :
+  assert property (m_lr_valid |-> m_res_valid && !m_res_exc);
+
+  // PAIRS
+  // Both parts travel together, so the partner is in LS3 in the same cycle
+  a_pair_partner :
+  assert property (ls3_alive && ls3_pair_reg |-> s_pr_valid);
+
+  a_pair_export :
+  assert property (m_pr_valid == (ls3_alive && ls3_pair_reg));
+
+endmodule
+
+bind lvl_ld_pipe lvl_ld_pipe_chk #(
+    .PIPE(PIPE)
+) u_ld_pipe_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_ld_valid     (s_ld_valid),
+    .s_rp_valid     (s_rp_valid),
+    .s_rp_pair      (s_rp_pair),
+    .m_tlbq_valid   (m_tlbq_valid),
+    .m_tlbq_kill    (m_tlbq_kill),
+    .s_tlbr_hit     (s_tlbr_hit),
+    .s_tlbr_miss    (s_tlbr_miss),
+    .m_fwdq_valid   (m_fwdq_valid),
+    .m_fwdq_kill    (m_fwdq_kill),
+    .m_dcq_valid    (m_dcq_valid),
+    .m_mq_valid     (m_mq_valid),
+    .m_lqw_valid    (m_lqw_valid),
+    .m_lqu_valid    (m_lqu_valid),
+    .m_lqu_fwd_only (m_lqu_fwd_only),
+    .m_lqu_wait     (m_lqu_wait),
+    .m_lqu_exc      (m_lqu_exc),
+    .m_res_valid    (m_res_valid),
+    .m_res_exc      (m_res_exc),
+    .m_res_busy     (m_res_busy),
+    .m_swk_valid    (m_swk_valid),
+    .m_rpl_valid    (m_rpl_valid),
+    .m_lr_valid     (m_lr_valid),
+    .m_pr_valid     (m_pr_valid),
+    .s_pr_valid     (s_pr_valid),
+    .ls1_valid_reg  (ls1_valid_reg),
+    .ls1_req_reg    (ls1_req_reg),
+    .ls1_alive      (ls1_alive),
+    .ls2_valid_reg  (ls2_valid_reg),
+    .ls2_alive      (ls2_alive),
+    .ls2_fwd_req_reg(ls2_fwd_req_reg),
+    .ls2_part1_reg  (ls2_part1_reg),
+    .ls3_valid_reg  (ls3_valid_reg),
+    .ls3_alive      (ls3_alive),
+    .ls3_decides    (ls3_decides),
+    .ls3_pair_reg   (ls3_pair_reg),
+    .ls3_part1_reg  (ls3_part1_reg)
+);

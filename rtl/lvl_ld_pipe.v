@@ -1,0 +1,921 @@
+// Load pipe LS0 to LS3 with its AGU, request ports and the status decision.
+`include "lvl_defs.vh"
+
+module lvl_ld_pipe #(
+    parameter PIPE = 0
+) (
+    input wire clk,
+    input wire rst,
+
+    // CORE ISSUE
+    input wire                    s_ld_valid,
+    input wire [`LVL_LQ_ID_W-1:0] s_ld_lq_id,
+    input wire [   `LVL_XLEN-1:0] s_ld_base,
+    input wire [  `LVL_OFF_W-1:0] s_ld_offset,
+
+    // LQ READ FOR A CORE ISSUE
+    output wire [ `LVL_LQ_ID_W-1:0] m_rd_lq_id,
+    input  wire [   `LVL_TID_W-1:0] s_rd_tid,
+    input  wire [   `LVL_ROB_W-1:0] s_rd_rob,
+    input  wire [    `LVL_OP_W-1:0] s_rd_op,
+    input  wire [  `LVL_SIZE_W-1:0] s_rd_size,
+    input  wire                     s_rd_unsigned,
+    input  wire [`LVL_SQ_POS_W-1:0] s_rd_sq_tail,
+    input  wire                     s_rd_pred_valid,
+    input  wire [`LVL_SQ_POS_W-1:0] s_rd_pred_pos,
+    input  wire                     s_rd_err,
+
+    // LQ REPLAY
+    input wire                     s_rp_valid,
+    input wire [ `LVL_LQ_ID_W-1:0] s_rp_lq_id,
+    input wire [    `LVL_XLEN-1:0] s_rp_va,
+    input wire                     s_rp_pair,
+    input wire [   `LVL_TID_W-1:0] s_rp_tid,
+    input wire [   `LVL_ROB_W-1:0] s_rp_rob,
+    input wire [    `LVL_OP_W-1:0] s_rp_op,
+    input wire [  `LVL_SIZE_W-1:0] s_rp_size,
+    input wire                     s_rp_unsigned,
+    input wire [`LVL_SQ_POS_W-1:0] s_rp_sq_tail,
+    input wire                     s_rp_pred_valid,
+    input wire [`LVL_SQ_POS_W-1:0] s_rp_pred_pos,
+    input wire                     s_rp_err,
+
+    // DTLB
+    output wire                      m_tlbq_valid,
+    output wire [    `LVL_TID_W-1:0] m_tlbq_tid,
+    output wire [     `LVL_XLEN-1:0] m_tlbq_base,
+    output wire [    `LVL_OFF_W-1:0] m_tlbq_offset,
+    output wire [     `LVL_XLEN-1:0] m_tlbq_va,
+    output wire                      m_tlbq_store,
+    output wire                      m_tlbq_kill,
+    input  wire                      s_tlbr_hit,
+    input  wire [     `LVL_PA_W-1:0] s_tlbr_pa,
+    input  wire                      s_tlbr_miss,
+    input  wire [`LVL_WALK_ID_W-1:0] s_tlbr_walk_id,
+    input  wire                      s_tlbr_mq_full,
+    input  wire                      s_tlbr_pf,
+    input  wire                      s_tlbr_af,
+
+    // SQ FORWARDING
+    output wire                        m_fwdq_valid,
+    output wire [      `LVL_TID_W-1:0] m_fwdq_tid,
+    output wire [`LVL_VADDR_IDX_W-1:0] m_fwdq_idx,
+    output wire [     `LVL_MASK_W-1:0] m_fwdq_mask,
+    output wire [   `LVL_SQ_POS_W-1:0] m_fwdq_tail,
+    output wire                        m_fwdq_pred_valid,
+    output wire [   `LVL_SQ_POS_W-1:0] m_fwdq_pred_pos,
+    output wire [      `LVL_TAG_W-1:0] m_fwdq_pa_hi,
+    output wire                        m_fwdq_kill,
+    input  wire                        s_fwdr_hit,
+    input  wire [       `LVL_XLEN-1:0] s_fwdr_data,
+    input  wire [   `LVL_SQ_POS_W-1:0] s_fwdr_pos,
+    input  wire                        s_fwdr_wait_data,
+    input  wire                        s_fwdr_wait_drain,
+    input  wire                        s_fwdr_pred_wait,
+    input  wire [   `LVL_SQ_POS_W-1:0] s_fwdr_wait_pos,
+
+    // L1D
+    output wire                        m_dcq_valid,
+    output wire [      `LVL_SET_W-1:0] m_dcq_set,
+    output wire [     `LVL_BANK_W-1:0] m_dcq_bank,
+    output wire [                 1:0] m_dcq_halves,
+    output wire [`LVL_VADDR_IDX_W-1:0] m_dcq_word_va,
+    output wire [      `LVL_TAG_W-1:0] m_dcq_tag,
+    input  wire                        s_dcr_gnt,
+    input  wire                        s_dcr_hit,
+    input  wire [       `LVL_XLEN-1:0] s_dcr_data,
+
+    // MISS REQUEST
+    output wire                      m_mq_valid,
+    output wire [   `LVL_LINE_W-1:0] m_mq_line,
+    output wire [    `LVL_SET_W-1:0] m_mq_set,
+    output wire [  `LVL_LQ_ID_W-1:0] m_mq_lq_id,
+    output wire [    `LVL_TID_W-1:0] m_mq_tid,
+    input  wire [               1:0] s_mr_status,
+    input  wire [`LVL_MSHR_ID_W-1:0] s_mr_id,
+
+    // LQ WRITES
+    output wire                      m_lqw_valid,
+    output wire [  `LVL_LQ_ID_W-1:0] m_lqw_lq_id,
+    output wire                      m_lqw_part,
+    output wire [   `LVL_WORD_W-1:0] m_lqw_word,
+    output wire [   `LVL_MASK_W-1:0] m_lqw_mask,
+    output wire [     `LVL_XLEN-1:0] m_lqw_va,
+    output wire                      m_lqu_valid,
+    output wire [  `LVL_LQ_ID_W-1:0] m_lqu_lq_id,
+    output wire [   `LVL_WAIT_W-1:0] m_lqu_wait,
+    output wire [`LVL_WAKE_ID_W-1:0] m_lqu_wait_id,
+    output wire                      m_lqu_fwd_valid,
+    output wire [ `LVL_SQ_POS_W-1:0] m_lqu_fwd_pos,
+    output wire                      m_lqu_exc,
+    output wire                      m_lqu_fwd_only,
+
+    // RESULT, WAKEUP AND REPLAY
+    output wire                  m_res_valid,
+    output wire [`LVL_TID_W-1:0] m_res_tid,
+    output wire [`LVL_ROB_W-1:0] m_res_rob,
+    output wire [ `LVL_XLEN-1:0] m_res_data,
+    output wire                  m_res_exc,
+    output wire [`LVL_EXC_W-1:0] m_res_cause,
+    output wire [ `LVL_XLEN-1:0] m_res_tval,
+    output wire                  m_res_busy,
+    output reg                   m_swk_valid,
+    output reg  [`LVL_TID_W-1:0] m_swk_tid,
+    output reg  [`LVL_ROB_W-1:0] m_swk_rob,
+    output reg                   m_rpl_valid,
+    output reg  [`LVL_TID_W-1:0] m_rpl_tid,
+    output reg  [`LVL_ROB_W-1:0] m_rpl_rob,
+
+    // LR RESERVATION
+    output wire                   m_lr_valid,
+    output wire [ `LVL_TID_W-1:0] m_lr_tid,
+    output wire [`LVL_LINE_W-1:0] m_lr_line,
+
+    // PAIR EXCHANGE
+    output wire                      m_pr_valid,
+    output wire [     `LVL_XLEN-1:0] m_pr_data,
+    output wire                      m_pr_ok,
+    output wire                      m_pr_exc,
+    output wire                      m_pr_tlb,
+    output wire [   `LVL_WAIT_W-1:0] m_pr_wait,
+    output wire [`LVL_WAKE_ID_W-1:0] m_pr_wait_id,
+    output wire [    `LVL_EXC_W-1:0] m_pr_cause,
+    output wire [     `LVL_XLEN-1:0] m_pr_tval,
+    input  wire                      s_pr_valid,
+    input  wire [     `LVL_XLEN-1:0] s_pr_data,
+    input  wire                      s_pr_ok,
+    input  wire                      s_pr_exc,
+    input  wire                      s_pr_tlb,
+    input  wire [   `LVL_WAIT_W-1:0] s_pr_wait,
+    input  wire [`LVL_WAKE_ID_W-1:0] s_pr_wait_id,
+    input  wire [    `LVL_EXC_W-1:0] s_pr_cause,
+    input  wire [     `LVL_XLEN-1:0] s_pr_tval,
+
+    // EVENTS
+    input wire                        s_chk_valid,
+    input wire [      `LVL_TID_W-1:0] s_chk_tid,
+    input wire [   `LVL_SQ_POS_W-1:0] s_chk_sq_pos,
+    input wire [     `LVL_WORD_W-1:0] s_chk_word,
+    input wire [     `LVL_MASK_W-1:0] s_chk_mask,
+    input wire [                 2:0] s_snp_valid,
+    input wire [   3*`LVL_LINE_W-1:0] s_snp_line,
+    input wire [    3*`LVL_TID_W-1:0] s_snp_tid,
+    input wire [                 2:0] s_snp_all,
+    input wire [                 3:0] s_wk_valid,
+    input wire [   4*`LVL_WAKE_W-1:0] s_wk_kind,
+    input wire [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
+    input wire                        s_flush_valid,
+    input wire [      `LVL_TID_W-1:0] s_flush_tid,
+    input wire [      `LVL_ROB_W-1:0] s_flush_rob,
+
+    // MMIO REGIONS
+    input wire [2*`LVL_PA_W-1:0] s_csr_mmio_base,
+    input wire [2*`LVL_PA_W-1:0] s_csr_mmio_mask,
+    input wire [            1:0] s_csr_mmio_en
+);
+
+  localparam XLEN = `LVL_XLEN;
+  localparam PA_W = `LVL_PA_W;
+  localparam TID_W = `LVL_TID_W;
+  localparam ROB_W = `LVL_ROB_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam IDX_W = `LVL_SQ_ID_W;
+  localparam WORD_W = `LVL_WORD_W;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam MASK_W = `LVL_MASK_W;
+  localparam KIND_W = `LVL_WAKE_W;
+  localparam WID_W = `LVL_WAKE_ID_W;
+  localparam WAIT_W = `LVL_WAIT_W;
+  localparam EXC_W = `LVL_EXC_W;
+  localparam HISTORY = 3;  // wake events kept for the LS3 compare
+  localparam [1:0] MR_ATTACH = 2'd0;
+  localparam [1:0] MR_ALLOC = 2'd1;
+  localparam [1:0] MR_FULL = 2'd2;
+  localparam IS_PIPE1 = (PIPE == 1);
+
+  // FLUSH MATCH
+  function automatic flush_hit;
+    input flush_valid;
+    input [TID_W-1:0] flush_tid;
+    input [ROB_W-1:0] flush_rob;
+    input [TID_W-1:0] tid;
+    input [ROB_W-1:0] rob;
+    begin
+      flush_hit = flush_valid && (tid == flush_tid) && `LVL_ROB_YOUNGER_EQ(rob, flush_rob);
+    end
+  endfunction
+
+  // STORE OLDER THAN A LOAD'S SQ TAIL
+  function automatic store_older;
+    input [POS_W-1:0] pos;
+    input [POS_W-1:0] tail;
+    begin
+      store_older = (pos[POS_W-1] == tail[POS_W-1]) == (pos[IDX_W-1:0] < tail[IDX_W-1:0]);
+    end
+  endfunction
+
+  // STORE-ADDRESS CHECK AGAINST ONE LOAD
+  function automatic chk_hit;
+    input chk_valid;
+    input [TID_W-1:0] chk_tid;
+    input [POS_W-1:0] chk_pos;
+    input [WORD_W-1:0] chk_word;
+    input [MASK_W-1:0] chk_mask;
+    input [TID_W-1:0] tid;
+    input [POS_W-1:0] tail;
+    input [WORD_W-1:0] word;
+    input [MASK_W-1:0] mask;
+    begin
+      chk_hit = chk_valid && (chk_tid == tid) && (chk_word == word) && |(chk_mask & mask) &&
+          store_older(chk_pos, tail);
+    end
+  endfunction
+
+  // SNOOP AGAINST ONE LOAD
+  function automatic snp_hit;
+    input [2:0] valid;
+    input [3*LINE_W-1:0] line;
+    input [3*TID_W-1:0] snp_tid;
+    input [2:0] all;
+    input [TID_W-1:0] tid;
+    input [LINE_W-1:0] load_line;
+    integer s;
+    begin
+      snp_hit = 1'b0;
+      for (s = 0; s < 3; s = s + 1) begin
+        if (valid[s] && (line[s*LINE_W+:LINE_W] == load_line) &&
+            (all[s] || (snp_tid[s*TID_W+:TID_W] != tid)))
+          snp_hit = 1'b1;
+      end
+    end
+  endfunction
+
+  // LS0
+
+  wire from_rp = s_rp_valid;
+  wire ls0_valid = s_rp_valid | s_ld_valid;
+  wire ls0_pair = s_rp_valid & s_rp_pair;
+  wire ls0_part1 = ls0_pair & IS_PIPE1;
+
+  wire [`LVL_LQ_ID_W-1:0] ls0_lq_id = from_rp ? s_rp_lq_id : s_ld_lq_id;
+  wire [TID_W-1:0] ls0_tid = from_rp ? s_rp_tid : s_rd_tid;
+  wire [ROB_W-1:0] ls0_rob = from_rp ? s_rp_rob : s_rd_rob;
+  wire [`LVL_OP_W-1:0] ls0_op = from_rp ? s_rp_op : s_rd_op;
+  wire [`LVL_SIZE_W-1:0] ls0_size = from_rp ? s_rp_size : s_rd_size;
+  wire ls0_unsigned = from_rp ? s_rp_unsigned : s_rd_unsigned;
+  wire [POS_W-1:0] ls0_sq_tail = from_rp ? s_rp_sq_tail : s_rd_sq_tail;
+  wire ls0_pred_valid = from_rp ? s_rp_pred_valid : s_rd_pred_valid;
+  wire [POS_W-1:0] ls0_pred_pos = from_rp ? s_rp_pred_pos : s_rd_pred_pos;
+  wire ls0_err = from_rp ? s_rp_err : s_rd_err;
+
+  assign m_rd_lq_id = s_ld_lq_id;
+
+  // AGU
+  // Part 1 of a pair starts at the next 8-byte word, given to the DTLB as an
+  // aligned base plus 8 so that its sum-addressed match stays unchanged.
+  wire [XLEN-1:0] agu_base = !from_rp ? s_ld_base :
+      ls0_part1 ? {s_rp_va[XLEN-1:3], 3'b000} : s_rp_va;
+  wire [`LVL_OFF_W-1:0] agu_offset = !from_rp ? s_ld_offset : ls0_part1 ? 12'd8 : 12'd0;
+  wire [XLEN-1:0] ls0_va = agu_base + {{(XLEN - `LVL_OFF_W) {agu_offset[`LVL_OFF_W-1]}}, agu_offset};
+  wire [2:0] ls0_offset = from_rp ? s_rp_va[2:0] : ls0_va[2:0];
+
+  // SPLIT DETECTION
+  wire [MASK_W-1:0] mask_lo;
+  wire [MASK_W-1:0] mask_hi;
+  wire ls0_cross;
+  wire ls0_unaligned;
+  wire [XLEN-1:0] merged_data;
+  reg [2:0] ls3_offset_reg;
+  reg [`LVL_SIZE_W-1:0] ls3_size_reg;
+  reg ls3_unsigned_reg;
+  wire [XLEN-1:0] ls3_own_data;
+  wire ls3_merge;
+
+  lvl_misalign u_misalign (
+      .s_req_offset   (ls0_offset),
+      .s_req_size     (ls0_size),
+      .m_req_mask_lo  (mask_lo),
+      .m_req_mask_hi  (mask_hi),
+      .m_req_cross    (ls0_cross),
+      .m_req_unaligned(ls0_unaligned),
+      .s_mrg_offset   (ls3_offset_reg),
+      .s_mrg_size     (ls3_size_reg),
+      .s_mrg_unsigned (ls3_unsigned_reg),
+      .s_mrg_lo       (ls3_own_data),
+      .s_mrg_hi       (ls3_merge ? s_pr_data : {XLEN{1'b0}}),
+      .m_mrg_data     (merged_data)
+  );
+
+  wire [MASK_W-1:0] ls0_mask = ls0_part1 ? mask_hi : mask_lo;
+  wire ls0_is_lr = (ls0_op == `LVL_OP_LR);
+  wire ls0_first_split = !ls0_pair && ls0_cross && !ls0_is_lr;
+  wire ls0_lr_mis = ls0_is_lr && ls0_unaligned;
+  wire ls0_need_mem = ls0_valid && !ls0_err && !ls0_first_split && !ls0_lr_mis;
+
+  // REQUESTS
+  assign m_tlbq_valid = ls0_need_mem;
+  assign m_tlbq_tid = ls0_tid;
+  assign m_tlbq_base = agu_base;
+  assign m_tlbq_offset = agu_offset;
+
+  assign m_fwdq_valid = ls0_need_mem;
+  assign m_fwdq_tid = ls0_tid;
+  assign m_fwdq_idx = ls0_va[11:3];
+  assign m_fwdq_mask = ls0_mask;
+  assign m_fwdq_tail = ls0_sq_tail;
+  assign m_fwdq_pred_valid = ls0_pred_valid;
+  assign m_fwdq_pred_pos = ls0_pred_pos;
+
+  assign m_dcq_valid = ls0_need_mem;
+  assign m_dcq_set = ls0_va[11:6];
+  assign m_dcq_bank = ls0_va[5:3];
+  assign m_dcq_halves = {|ls0_mask[7:4], |ls0_mask[3:0]};
+  assign m_dcq_word_va = ls0_va[11:3];
+
+  // LS1
+
+  reg ls1_valid_reg;
+  reg ls1_req_reg;  // requests went out in LS0
+  reg ls1_pair_reg;
+  reg ls1_part1_reg;
+  reg [`LVL_LQ_ID_W-1:0] ls1_lq_id_reg;
+  reg [TID_W-1:0] ls1_tid_reg;
+  reg [ROB_W-1:0] ls1_rob_reg;
+  reg [`LVL_OP_W-1:0] ls1_op_reg;
+  reg [`LVL_SIZE_W-1:0] ls1_size_reg;
+  reg ls1_unsigned_reg;
+  reg [POS_W-1:0] ls1_sq_tail_reg;
+  reg [2:0] ls1_offset_reg;
+  reg [XLEN-1:0] ls1_va_reg;
+  reg [MASK_W-1:0] ls1_mask_reg;
+  reg ls1_err_reg;
+  reg ls1_first_split_reg;
+  reg ls1_lr_mis_reg;
+  reg ls1_need_mem_reg;
+  reg ls1_gnt_reg;
+
+  wire ls0_alive = ls0_valid && !flush_hit(
+      s_flush_valid, s_flush_tid, s_flush_rob, ls0_tid, ls0_rob
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ls1_valid_reg <= 1'b0;
+      ls1_req_reg   <= 1'b0;
+    end else begin
+      ls1_valid_reg <= ls0_alive;
+      ls1_req_reg   <= ls0_need_mem;
+    end
+  end
+
+  always @(posedge clk) begin
+    ls1_pair_reg        <= ls0_pair;
+    ls1_part1_reg       <= ls0_part1;
+    ls1_lq_id_reg       <= ls0_lq_id;
+    ls1_tid_reg         <= ls0_tid;
+    ls1_rob_reg         <= ls0_rob;
+    ls1_op_reg          <= ls0_op;
+    ls1_size_reg        <= ls0_size;
+    ls1_unsigned_reg    <= ls0_unsigned && (ls0_op == `LVL_OP_LOAD);
+    ls1_sq_tail_reg     <= ls0_sq_tail;
+    ls1_offset_reg      <= ls0_offset;
+    ls1_va_reg          <= ls0_va;
+    ls1_mask_reg        <= ls0_mask;
+    ls1_err_reg         <= ls0_err;
+    ls1_first_split_reg <= ls0_first_split;
+    ls1_lr_mis_reg      <= ls0_lr_mis;
+    ls1_need_mem_reg    <= ls0_need_mem;
+    ls1_gnt_reg         <= ls0_need_mem && s_dcr_gnt;
+  end
+
+  wire ls1_alive = ls1_valid_reg && !flush_hit(
+      s_flush_valid, s_flush_tid, s_flush_rob, ls1_tid_reg, ls1_rob_reg
+  );
+
+  // TRANSLATION
+  assign m_tlbq_va = ls1_va_reg;
+  assign m_tlbq_store = 1'b0;
+  assign m_tlbq_kill = ls1_req_reg && !ls1_alive;
+
+  wire [PA_W-1:0] ls1_pa = s_tlbr_pa;
+  assign m_dcq_tag = ls1_pa[PA_W-1:12];
+
+  // MMIO REGIONS
+  wire [1:0] region_hit;
+  genvar r;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_region
+      wire [PA_W-1:0] base = s_csr_mmio_base[r*PA_W+:PA_W];
+      wire [PA_W-1:0] mask = s_csr_mmio_mask[r*PA_W+:PA_W];
+      assign region_hit[r] = s_csr_mmio_en[r] && ~|((ls1_pa ^ base) & mask);
+    end
+  endgenerate
+  wire ls1_mmio = |region_hit;
+
+  // MISS REQUEST
+  wire ls1_translated = s_tlbr_hit && !s_tlbr_pf && !s_tlbr_af;
+  wire ls1_mq = ls1_alive && ls1_need_mem_reg && ls1_gnt_reg && ls1_translated && !ls1_mmio &&
+      !s_dcr_hit;
+
+  assign m_mq_valid = ls1_mq;
+  assign m_mq_line = ls1_pa[PA_W-1:6];
+  assign m_mq_set = ls1_pa[11:6];
+  assign m_mq_lq_id = ls1_lq_id_reg;
+  assign m_mq_tid = ls1_tid_reg;
+
+  // LQ ADDRESS WRITE
+  assign m_lqw_valid = ls1_alive;
+  assign m_lqw_lq_id = ls1_lq_id_reg;
+  assign m_lqw_part = ls1_part1_reg;
+  assign m_lqw_word = ls1_pa[PA_W-1:3];
+  // A pass without a translation writes an empty mask, so the LQ keeps no PA
+  assign m_lqw_mask = (ls1_req_reg && s_tlbr_hit) ? ls1_mask_reg : {MASK_W{1'b0}};
+  assign m_lqw_va = ls1_va_reg;
+
+  // LS2
+
+  reg ls2_valid_reg;
+  reg ls2_pair_reg;
+  reg ls2_part1_reg;
+  reg [`LVL_LQ_ID_W-1:0] ls2_lq_id_reg;
+  reg [TID_W-1:0] ls2_tid_reg;
+  reg [ROB_W-1:0] ls2_rob_reg;
+  reg [`LVL_OP_W-1:0] ls2_op_reg;
+  reg [`LVL_SIZE_W-1:0] ls2_size_reg;
+  reg ls2_unsigned_reg;
+  reg [POS_W-1:0] ls2_sq_tail_reg;
+  reg [2:0] ls2_offset_reg;
+  reg [XLEN-1:0] ls2_va_reg;
+  reg [MASK_W-1:0] ls2_mask_reg;
+  reg ls2_err_reg;
+  reg ls2_first_split_reg;
+  reg ls2_lr_mis_reg;
+  reg ls2_need_mem_reg;
+  reg ls2_gnt_reg;
+  reg [WORD_W-1:0] ls2_word_reg;
+  reg ls2_tlb_hit_reg;
+  reg ls2_tlb_miss_reg;
+  reg [`LVL_WALK_ID_W-1:0] ls2_walk_id_reg;
+  reg ls2_mq_full_reg;
+  reg ls2_pf_reg;
+  reg ls2_af_reg;
+  reg ls2_mmio_reg;
+  reg ls2_hit_reg;
+  reg ls2_mq_reg;
+  reg ls2_fwd_req_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ls2_valid_reg   <= 1'b0;
+      ls2_fwd_req_reg <= 1'b0;
+      m_swk_valid     <= 1'b0;
+    end else begin
+      ls2_valid_reg   <= ls1_alive;
+      ls2_fwd_req_reg <= ls1_req_reg;
+      m_swk_valid     <= ls1_alive && !ls1_part1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ls2_pair_reg        <= ls1_pair_reg;
+    ls2_part1_reg       <= ls1_part1_reg;
+    ls2_lq_id_reg       <= ls1_lq_id_reg;
+    ls2_tid_reg         <= ls1_tid_reg;
+    ls2_rob_reg         <= ls1_rob_reg;
+    ls2_op_reg          <= ls1_op_reg;
+    ls2_size_reg        <= ls1_size_reg;
+    ls2_unsigned_reg    <= ls1_unsigned_reg;
+    ls2_sq_tail_reg     <= ls1_sq_tail_reg;
+    ls2_offset_reg      <= ls1_offset_reg;
+    ls2_va_reg          <= ls1_va_reg;
+    ls2_mask_reg        <= ls1_mask_reg;
+    ls2_err_reg         <= ls1_err_reg;
+    ls2_first_split_reg <= ls1_first_split_reg;
+    ls2_lr_mis_reg      <= ls1_lr_mis_reg;
+    ls2_need_mem_reg    <= ls1_need_mem_reg;
+    ls2_gnt_reg         <= ls1_gnt_reg;
+    ls2_word_reg        <= ls1_pa[PA_W-1:3];
+    ls2_tlb_hit_reg     <= s_tlbr_hit;
+    ls2_tlb_miss_reg    <= s_tlbr_miss;
+    ls2_walk_id_reg     <= s_tlbr_walk_id;
+    ls2_mq_full_reg     <= s_tlbr_mq_full;
+    ls2_pf_reg          <= s_tlbr_pf;
+    ls2_af_reg          <= s_tlbr_af;
+    ls2_mmio_reg        <= ls1_mmio;
+    ls2_hit_reg         <= ls1_gnt_reg && s_dcr_hit;
+    ls2_mq_reg          <= ls1_mq;
+    m_swk_tid           <= ls1_tid_reg;
+    m_swk_rob           <= ls1_rob_reg;
+  end
+
+  wire ls2_alive = ls2_valid_reg && !flush_hit(
+      s_flush_valid, s_flush_tid, s_flush_rob, ls2_tid_reg, ls2_rob_reg
+  );
+  wire ls2_translated = ls2_tlb_hit_reg && !ls2_pf_reg && !ls2_af_reg;
+  wire ls2_wants_data = ls2_alive && ls2_need_mem_reg && ls2_translated && !ls2_mmio_reg;
+
+  // SQ UPPER ADDRESS
+  assign m_fwdq_pa_hi = ls2_word_reg[WORD_W-1:9];
+  assign m_fwdq_kill  = ls2_fwd_req_reg && !ls2_wants_data;
+
+  // EVENTS OF THE LS1 CYCLE
+  // Events are registered once and compared in LS2 with the registered PA, so
+  // the LS1 compare stays off the path from the DTLB PA select.
+  reg chk_prev_valid_reg;
+  reg [TID_W-1:0] chk_prev_tid_reg;
+  reg [POS_W-1:0] chk_prev_pos_reg;
+  reg [WORD_W-1:0] chk_prev_word_reg;
+  reg [MASK_W-1:0] chk_prev_mask_reg;
+  reg [2:0] snp_prev_valid_reg;
+  reg [3*LINE_W-1:0] snp_prev_line_reg;
+  reg [3*TID_W-1:0] snp_prev_tid_reg;
+  reg [2:0] snp_prev_all_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chk_prev_valid_reg <= 1'b0;
+      snp_prev_valid_reg <= 3'b000;
+    end else begin
+      chk_prev_valid_reg <= s_chk_valid;
+      snp_prev_valid_reg <= s_snp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    chk_prev_tid_reg  <= s_chk_tid;
+    chk_prev_pos_reg  <= s_chk_sq_pos;
+    chk_prev_word_reg <= s_chk_word;
+    chk_prev_mask_reg <= s_chk_mask;
+    snp_prev_line_reg <= s_snp_line;
+    snp_prev_tid_reg  <= s_snp_tid;
+    snp_prev_all_reg  <= s_snp_all;
+  end
+
+  wire [WORD_W-1:0] ls2_word = ls2_word_reg;
+  wire [LINE_W-1:0] ls2_line = ls2_word_reg[WORD_W-1:3];
+  wire ls2_event = chk_hit(
+      chk_prev_valid_reg,
+      chk_prev_tid_reg,
+      chk_prev_pos_reg,
+      chk_prev_word_reg,
+      chk_prev_mask_reg,
+      ls2_tid_reg,
+      ls2_sq_tail_reg,
+      ls2_word,
+      ls2_mask_reg
+  ) || chk_hit(
+      s_chk_valid,
+      s_chk_tid,
+      s_chk_sq_pos,
+      s_chk_word,
+      s_chk_mask,
+      ls2_tid_reg,
+      ls2_sq_tail_reg,
+      ls2_word,
+      ls2_mask_reg
+  ) || snp_hit(
+      snp_prev_valid_reg,
+      snp_prev_line_reg,
+      snp_prev_tid_reg,
+      snp_prev_all_reg,
+      ls2_tid_reg,
+      ls2_line
+  ) || snp_hit(
+      s_snp_valid, s_snp_line, s_snp_tid, s_snp_all, ls2_tid_reg, ls2_line
+  );
+
+  // LS3
+
+  reg ls3_valid_reg;
+  reg ls3_pair_reg;
+  reg ls3_part1_reg;
+  reg [`LVL_LQ_ID_W-1:0] ls3_lq_id_reg;
+  reg [TID_W-1:0] ls3_tid_reg;
+  reg [ROB_W-1:0] ls3_rob_reg;
+  reg [`LVL_OP_W-1:0] ls3_op_reg;
+  reg [POS_W-1:0] ls3_sq_tail_reg;
+  reg [XLEN-1:0] ls3_va_reg;
+  reg [MASK_W-1:0] ls3_mask_reg;
+  reg ls3_err_reg;
+  reg ls3_first_split_reg;
+  reg ls3_lr_mis_reg;
+  reg ls3_gnt_reg;
+  reg [WORD_W-1:0] ls3_word_reg;
+  reg ls3_tlb_hit_reg;
+  reg ls3_tlb_miss_reg;
+  reg [`LVL_WALK_ID_W-1:0] ls3_walk_id_reg;
+  reg ls3_mq_full_reg;
+  reg ls3_pf_reg;
+  reg ls3_af_reg;
+  reg ls3_mmio_reg;
+  reg ls3_hit_reg;
+  reg ls3_mq_reg;
+  reg ls3_fwd_req_reg;
+  reg ls3_event_reg;
+  reg [XLEN-1:0] ls3_cache_data_reg;
+  reg [1:0] ls3_mr_status_reg;
+  reg [`LVL_MSHR_ID_W-1:0] ls3_mr_id_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ls3_valid_reg <= 1'b0;
+    end else begin
+      ls3_valid_reg <= ls2_alive;
+    end
+  end
+
+  always @(posedge clk) begin
+    ls3_pair_reg        <= ls2_pair_reg;
+    ls3_part1_reg       <= ls2_part1_reg;
+    ls3_lq_id_reg       <= ls2_lq_id_reg;
+    ls3_tid_reg         <= ls2_tid_reg;
+    ls3_rob_reg         <= ls2_rob_reg;
+    ls3_op_reg          <= ls2_op_reg;
+    ls3_size_reg        <= ls2_size_reg;
+    ls3_unsigned_reg    <= ls2_unsigned_reg;
+    ls3_sq_tail_reg     <= ls2_sq_tail_reg;
+    ls3_offset_reg      <= ls2_offset_reg;
+    ls3_va_reg          <= ls2_va_reg;
+    ls3_mask_reg        <= ls2_mask_reg;
+    ls3_err_reg         <= ls2_err_reg;
+    ls3_first_split_reg <= ls2_first_split_reg;
+    ls3_lr_mis_reg      <= ls2_lr_mis_reg;
+    ls3_gnt_reg         <= ls2_gnt_reg;
+    ls3_word_reg        <= ls2_word;
+    ls3_tlb_hit_reg     <= ls2_tlb_hit_reg;
+    ls3_tlb_miss_reg    <= ls2_tlb_miss_reg;
+    ls3_walk_id_reg     <= ls2_walk_id_reg;
+    ls3_mq_full_reg     <= ls2_mq_full_reg;
+    ls3_pf_reg          <= ls2_pf_reg;
+    ls3_af_reg          <= ls2_af_reg;
+    ls3_mmio_reg        <= ls2_mmio_reg;
+    ls3_hit_reg         <= ls2_hit_reg;
+    ls3_mq_reg          <= ls2_mq_reg;
+    ls3_fwd_req_reg     <= ls2_wants_data;
+    ls3_event_reg       <= ls2_event;
+    ls3_cache_data_reg  <= s_dcr_data;
+    ls3_mr_status_reg   <= s_mr_status;
+    ls3_mr_id_reg       <= s_mr_id;
+  end
+
+  wire ls3_alive = ls3_valid_reg && !flush_hit(
+      s_flush_valid, s_flush_tid, s_flush_rob, ls3_tid_reg, ls3_rob_reg
+  );
+  assign m_res_busy = ls3_valid_reg;
+
+  // EVENTS OF THE LS3 CYCLE
+  wire [WORD_W-1:0] ls3_word = ls3_word_reg;
+  wire [LINE_W-1:0] ls3_line = ls3_word_reg[WORD_W-1:3];
+  wire ls3_event = ls3_event_reg || chk_hit(
+      s_chk_valid,
+      s_chk_tid,
+      s_chk_sq_pos,
+      s_chk_word,
+      s_chk_mask,
+      ls3_tid_reg,
+      ls3_sq_tail_reg,
+      ls3_word,
+      ls3_mask_reg
+  ) || snp_hit(
+      s_snp_valid, s_snp_line, s_snp_tid, s_snp_all, ls3_tid_reg, ls3_line
+  );
+
+  // WAKE HISTORY
+  // A wait is recorded at the end of LS3 and the LQ sees wake events only
+  // from then on, so the events of the cycles LS0 to LS3 are kept here.
+  reg [4*HISTORY-1:0] wk_hist_valid_reg;
+  reg [4*HISTORY*KIND_W-1:0] wk_hist_kind_reg;
+  reg [4*HISTORY*WID_W-1:0] wk_hist_id_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wk_hist_valid_reg <= {4 * HISTORY{1'b0}};
+    end else begin
+      wk_hist_valid_reg <= {wk_hist_valid_reg[4*(HISTORY-1)-1:0], s_wk_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    wk_hist_kind_reg <= {wk_hist_kind_reg[4*(HISTORY-1)*KIND_W-1:0], s_wk_kind};
+    wk_hist_id_reg   <= {wk_hist_id_reg[4*(HISTORY-1)*WID_W-1:0], s_wk_id};
+  end
+
+  wire [4*(HISTORY+1)-1:0] wk_all_valid = {wk_hist_valid_reg, s_wk_valid};
+  wire [4*(HISTORY+1)*KIND_W-1:0] wk_all_kind = {wk_hist_kind_reg, s_wk_kind};
+  wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
+
+  function automatic wake_seen;
+    input [WAIT_W-1:0] wait_kind;
+    input [WID_W-1:0] wait_id;
+    input [4*(HISTORY+1)-1:0] ev_valid;
+    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
+    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
+    integer e;
+    reg [KIND_W-1:0] kind;
+    reg same_id;
+    begin
+      wake_seen = 1'b0;
+      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
+        kind = ev_kind[e*KIND_W+:KIND_W];
+        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
+        if (ev_valid[e]) begin
+          case (wait_kind)
+            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
+            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_MSHR_FULL:
+            if (kind == `LVL_WAKE_MSHR_FREE || kind == `LVL_WAKE_FILL) wake_seen = 1'b1;
+            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  // OWN PART STATUS
+  reg own_exc;
+  reg [EXC_W-1:0] own_cause;
+  reg own_tlb;
+  reg own_ok;
+  reg own_fwd;
+  reg [WAIT_W-1:0] raw_wait;
+  reg [WID_W-1:0] own_wait_id;
+
+  always @(*) begin
+    own_exc = 1'b0;
+    own_cause = `LVL_EXC_LD_ACCESS;
+    own_tlb = 1'b0;
+    own_ok = 1'b0;
+    own_fwd = 1'b0;
+    raw_wait = `LVL_WAIT_NONE;
+    own_wait_id = {WID_W{1'b0}};
+    if (ls3_lr_mis_reg) begin
+      own_exc   = 1'b1;
+      own_cause = `LVL_EXC_LD_MISALIGN;
+    end else if (ls3_err_reg) begin
+      own_exc = 1'b1;
+    end else if (ls3_first_split_reg) begin
+      raw_wait = `LVL_WAIT_PAIR;
+    end else if (ls3_tlb_hit_reg && ls3_pf_reg) begin
+      own_exc   = 1'b1;
+      own_cause = `LVL_EXC_LD_PAGE;
+    end else if (ls3_tlb_hit_reg && ls3_af_reg) begin
+      own_exc = 1'b1;
+    end else if (!ls3_tlb_hit_reg) begin
+      own_tlb = 1'b1;
+      if (ls3_tlb_miss_reg && ls3_mq_full_reg) begin
+        raw_wait = `LVL_WAIT_TLB_ANY;
+      end else if (ls3_tlb_miss_reg) begin
+        raw_wait = `LVL_WAIT_TLB;
+        own_wait_id = {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, ls3_walk_id_reg};
+      end
+    end else if (ls3_mmio_reg) begin
+      // An MMIO access is one uncached read of its size, so an access that
+      // needs two parts, and every LR, takes an access fault.
+      if (ls3_pair_reg || ls3_op_reg == `LVL_OP_LR) begin
+        own_exc = 1'b1;
+      end else begin
+        raw_wait = `LVL_WAIT_TURN;
+      end
+    end else if (ls3_event) begin
+      raw_wait = `LVL_WAIT_NONE;
+    end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
+      raw_wait = `LVL_WAIT_ST_DATA;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_wait_drain) begin
+      raw_wait = `LVL_WAIT_ST_DRAIN;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_pred_wait) begin
+      raw_wait = `LVL_WAIT_ST_ADDR;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_hit) begin
+      own_ok  = 1'b1;
+      own_fwd = 1'b1;
+    end else if (!ls3_gnt_reg) begin
+      raw_wait = `LVL_WAIT_NONE;
+    end else if (ls3_hit_reg) begin
+      own_ok = 1'b1;
+    end else if (ls3_mq_reg) begin
+      case (ls3_mr_status_reg)
+        MR_ATTACH, MR_ALLOC: begin
+          raw_wait = `LVL_WAIT_MISS;
+          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+        end
+        MR_FULL: raw_wait = `LVL_WAIT_MSHR_FULL;
+        default: begin
+          raw_wait = `LVL_WAIT_WB;
+          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+        end
+      endcase
+    end
+  end
+
+  // A wake that came while the load was in flight makes it replay at once.
+  wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
+  wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
+  assign ls3_own_data = own_fwd ? s_fwdr_data : ls3_cache_data_reg;
+
+  // PAIR EXCHANGE
+  assign m_pr_valid = ls3_alive && ls3_pair_reg;
+  assign m_pr_data = ls3_own_data;
+  assign m_pr_ok = own_ok;
+  assign m_pr_exc = own_exc;
+  assign m_pr_tlb = own_tlb;
+  assign m_pr_wait = own_wait;
+  assign m_pr_wait_id = own_wait_id;
+  assign m_pr_cause = own_cause;
+  assign m_pr_tval = ls3_va_reg;
+
+  // LOAD OUTCOME
+  // Pipe 0 decides for a pair. Part 0 faults and TLB waits come first so
+  // that the lower address reports its exception.
+  assign ls3_merge = ls3_pair_reg && !IS_PIPE1;
+
+  reg out_done;
+  reg out_exc;
+  reg [EXC_W-1:0] out_cause;
+  reg [XLEN-1:0] out_tval;
+  reg [WAIT_W-1:0] out_wait;
+  reg [WID_W-1:0] out_wait_id;
+
+  always @(*) begin
+    out_done = 1'b0;
+    out_exc = 1'b0;
+    out_cause = own_cause;
+    out_tval = ls3_va_reg;
+    out_wait = own_wait;
+    out_wait_id = own_wait_id;
+    if (own_exc) begin
+      out_done = 1'b1;
+      out_exc  = 1'b1;
+    end else if (ls3_merge && !s_pr_valid) begin
+      out_wait    = `LVL_WAIT_NONE;
+      out_wait_id = {WID_W{1'b0}};
+    end else if (ls3_merge && !own_tlb && s_pr_exc) begin
+      out_done  = 1'b1;
+      out_exc   = 1'b1;
+      out_cause = s_pr_cause;
+      out_tval  = s_pr_tval;
+    end else if (ls3_merge && !own_tlb && s_pr_tlb) begin
+      out_wait    = s_pr_wait;
+      out_wait_id = s_pr_wait_id;
+    end else if (!own_ok) begin
+      out_done = 1'b0;
+    end else if (ls3_merge && !s_pr_ok) begin
+      out_wait    = s_pr_wait;
+      out_wait_id = s_pr_wait_id;
+    end else begin
+      out_done = 1'b1;
+    end
+    if (out_done) begin
+      out_wait    = `LVL_WAIT_DONE;
+      out_wait_id = {WID_W{1'b0}};
+    end
+  end
+
+  wire ls3_decides = ls3_alive && !ls3_part1_reg;
+  wire ls3_result = ls3_decides && out_done;
+
+  // LQ STATUS
+  // Part 1 of a pair reports only its forwarding source, and only when both
+  // parts perform.
+  assign m_lqu_valid = ls3_decides;
+  assign m_lqu_lq_id = ls3_lq_id_reg;
+  assign m_lqu_wait = out_wait;
+  assign m_lqu_wait_id = out_wait_id;
+  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok) : (own_fwd && out_done && !out_exc);
+  assign m_lqu_fwd_pos = s_fwdr_pos;
+  assign m_lqu_exc = out_exc;
+  assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;
+
+  // RESULT
+  assign m_res_valid = ls3_result;
+  assign m_res_tid = ls3_tid_reg;
+  assign m_res_rob = ls3_rob_reg;
+  assign m_res_data = merged_data;
+  assign m_res_exc = out_exc;
+  assign m_res_cause = out_cause;
+  assign m_res_tval = out_tval;
+
+  // LR RESERVATION
+  assign m_lr_valid = ls3_result && !out_exc && (ls3_op_reg == `LVL_OP_LR);
+  assign m_lr_tid = ls3_tid_reg;
+  assign m_lr_line = ls3_line;
+
+  // REPLAY AT t+4
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rpl_valid <= 1'b0;
+      m_rpl_tid   <= {TID_W{1'b0}};
+      m_rpl_rob   <= {ROB_W{1'b0}};
+    end else begin
+      m_rpl_valid <= ls3_decides && !out_done;
+      m_rpl_tid   <= ls3_tid_reg;
+      m_rpl_rob   <= ls3_rob_reg;
+    end
+  end
+
+endmodule
