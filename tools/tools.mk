@@ -1,6 +1,7 @@
 # Tool commands of the flow. Every other file names the steps, not the tools.
 
 SIM_CMD := tools/sim.sh
+SYNTH_SCRIPT := tools/synth.tcl
 VERILATOR := verilator
 SLANG := slang
 ELAB_CMD := gatesyn lint --rules chip --no-latches
