@@ -1,0 +1,82 @@
+// Atomics unit checker: result queue, uncached read and reservation rules.
+`include "lvl_defs.vh"
+
+module lvl_amo_chk #(
+    parameter THREADS = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                  m_ares_valid,
+    input logic                  s_ares_ready,
+    input logic [`LVL_TID_W-1:0] m_ares_tid,
+    input logic [`LVL_ROB_W-1:0] m_ares_rob,
+    input logic [ `LVL_XLEN-1:0] m_ares_data,
+    input logic [           3:0] count_reg,
+    input logic                  s_amores_valid,
+    input logic                  m_ucr_valid,
+    input logic                  s_ucr_ready,
+    input logic [ `LVL_PA_W-1:0] m_ucr_addr,
+    input logic                  s_ucr_rsp_valid,
+    input logic [           1:0] mm_state_reg,
+    input logic                  s_mm_valid,
+    input logic                  m_mm_ready,
+    input logic                  s_flush_valid,
+    input logic [`LVL_TID_W-1:0] s_flush_tid,
+    input logic [   THREADS-1:0] resv_valid_reg,
+    input logic                  m_started_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // RESULT QUEUE
+  a_ares_hold :
+  assert property (m_ares_valid && !s_ares_ready |=> m_ares_valid && $stable(
+      m_ares_tid
+  ) && $stable(
+      m_ares_rob
+  ) && $stable(
+      m_ares_data
+  ))
+  else $error("atomic result changed before the core took it");
+
+  a_depth :
+  assert property (count_reg <= 4'd8)
+  else $error("atomic result queue overflow");
+
+  a_amores_room :
+  assert property (s_amores_valid |-> count_reg < 4'd8)
+  else $error("atomic result arrives at a full queue");
+
+  // UNCACHED READ
+  a_ucr_hold :
+  assert property (m_ucr_valid && !s_ucr_ready |=> m_ucr_valid && $stable(m_ucr_addr))
+  else $error("uncached read dropped before it was taken");
+
+  a_one_mmio :
+  assert property (s_mm_valid && m_mm_ready |-> mm_state_reg == 2'd0)
+  else $error("second MMIO load accepted");
+
+  a_rsp_expected :
+  assert property (s_ucr_rsp_valid |-> mm_state_reg == 2'd3)
+  else $error("uncached read response without a request");
+
+  a_started_before_read :
+  assert property ($rose(m_ucr_valid) |-> m_started_valid)
+  else $error("uncached read leaves before its start was reported");
+
+  // RESERVATIONS
+  a_flush_clears :
+  assert property (s_flush_valid |=> !resv_valid_reg[$past(s_flush_tid)])
+  else $error("flush leaves the thread's reservation");
+
+  c_mmio :
+  cover property (s_ucr_rsp_valid);
+  c_full :
+  cover property (count_reg >= 4'd4);
+
+endmodule
+
+bind lvl_amo lvl_amo_chk #(.THREADS(THREADS)) u_lvl_amo_chk (.*);

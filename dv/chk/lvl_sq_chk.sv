@@ -1,0 +1,188 @@
+// Store queue checker: allocation, queue bounds, locks, bank requests and result handshakes.
+`include "lvl_defs.vh"
+
+module lvl_sq_chk #(
+    parameter THREADS    = 4,
+    parameter SQ_ENTRIES = 48
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [              `LVL_DISP_W-1:0] disp_sq,
+    input logic [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] disp_pos,
+    input logic [ `LVL_DISP_W*`LVL_SQ_ID_W-1:0] s_alloc_sq_id,
+    input logic [                          1:0] s_disp_tid,
+    input logic                                 s_flush_valid,
+    input logic [                          1:0] s_flush_tid,
+
+    input logic [           SQ_ENTRIES-1:0] ent_valid_reg,
+    input logic [           SQ_ENTRIES-1:0] ent_wrap_reg,
+    input logic [           SQ_ENTRIES-1:0] ent_started_reg,
+    input logic [SQ_ENTRIES*`LVL_TID_W-1:0] ent_tid_reg,
+    input logic [           SQ_ENTRIES-1:0] flush_kill,
+    input logic [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
+    input logic [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
+    input logic [            THREADS*7-1:0] m_sq_free,
+    input logic [            THREADS*7-1:0] part_size,
+    input logic [              THREADS-1:0] part_reset,
+
+    input logic [2-1:0] m_fwdr_hit,
+    input logic [2-1:0] m_fwdr_wait_data,
+    input logic [2-1:0] m_fwdr_wait_drain,
+    input logic [2-1:0] m_fwdr_pred_wait,
+
+    input logic [            6-1:0] m_lk_valid,
+    input logic [            6-1:0] m_lk_way_valid,
+    input logic [6*`LVL_LINE_W-1:0] m_lk_line,
+    input logic [            2-1:0] m_vis_valid,
+    input logic [  2*`LVL_PA_W-1:0] m_vis_addr,
+    input logic [  `LVL_HALVES-1:0] m_drb_rd_halves,
+    input logic [  `LVL_HALVES-1:0] m_drb_wr_halves,
+    input logic [  `LVL_HALVES-1:0] m_drb_wr_use,
+    input logic                     m_dsw_valid,
+
+    input logic                 m_ucw_valid,
+    input logic                 s_ucw_ready,
+    input logic [`LVL_PA_W-1:0] m_ucw_addr,
+    input logic [`LVL_XLEN-1:0] m_ucw_data,
+    input logic                 m_amores_valid,
+    input logic                 s_amores_ready,
+    input logic [          2:0] res_count_reg,
+    input logic                 m_stdone_valid,
+    input logic                 m_own_valid
+);
+
+  localparam N = SQ_ENTRIES;
+  localparam ID_W = `LVL_SQ_ID_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+
+  function automatic bit older(input logic [POS_W-1:0] a, input logic [POS_W-1:0] b);
+    older = (a[ID_W] == b[ID_W]) ? (a[ID_W-1:0] < b[ID_W-1:0]) : (a[ID_W-1:0] >= b[ID_W-1:0]);
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // ALLOCATION
+  generate
+    for (genvar k = 0; k < `LVL_DISP_W; k++) begin : g_slot
+      a_alloc_id :
+      assert property (disp_sq[k] |-> s_alloc_sq_id[k*ID_W+:ID_W] == disp_pos[k*POS_W+:ID_W])
+      else $error("SQ ID of dispatch slot %0d differs from the allocator's", k);
+
+      a_alloc_free :
+      assert property (disp_sq[k] |-> !ent_valid_reg[disp_pos[k*POS_W+:ID_W]])
+      else $error("dispatch slot %0d lands on a valid entry", k);
+    end
+  endgenerate
+
+  a_no_disp_in_flush :
+  assert property (s_flush_valid && disp_sq != 0 |-> s_disp_tid != s_flush_tid)
+  else $error("dispatch of a thread in the cycle of its flush");
+
+  // QUEUE BOUNDS
+  generate
+    for (genvar e = 0; e < N; e++) begin : g_entry
+      wire [1:0] tid = ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W];
+      wire [POS_W-1:0] pos = {ent_wrap_reg[e], ID_W'(e)};
+      a_between :
+      assert property (ent_valid_reg[e] && !part_reset[tid] |-> !older(
+          pos, m_sq_head[tid*POS_W+:POS_W]
+      ) && older(
+          pos, m_sq_tail[tid*POS_W+:POS_W]
+      ))
+      else $error("entry %0d lies outside its thread's head and tail", e);
+
+      a_started_kept :
+      assert property (ent_started_reg[e] && ent_valid_reg[e] |-> !flush_kill[e])
+      else $error("flush removes started entry %0d", e);
+    end
+    for (genvar t = 0; t < THREADS; t++) begin : g_thread
+      a_free :
+      assert property (m_sq_free[t*7+:7] <= part_size[t*7+:7])
+      else $error("free count of thread %0d above its partition", t);
+    end
+  endgenerate
+
+  // FORWARDING
+  generate
+    for (genvar p = 0; p < 2; p++) begin : g_pipe
+      a_one_answer :
+      assert property ($onehot0(
+          {m_fwdr_hit[p], m_fwdr_wait_data[p], m_fwdr_wait_drain[p], m_fwdr_pred_wait[p]}
+      ))
+      else $error("pipe %0d gets more than one forwarding answer", p);
+    end
+  endgenerate
+
+  // LOCKS AND WRITES
+  // Lock state is passed in so that the property sees sampled values.
+  function automatic bit vis_locked(input logic [`LVL_LINE_W-1:0] line, input logic [5:0] way_valid,
+                                    input logic [6*`LVL_LINE_W-1:0] lines);
+    vis_locked = 0;
+    for (int i = 0; i < 6; i++)
+    if (way_valid[i] && lines[i*`LVL_LINE_W+:`LVL_LINE_W] == line) vis_locked = 1;
+  endfunction
+
+  a_way_after_lock :
+  assert property ((m_lk_way_valid & ~m_lk_valid) == 0)
+  else $error("lock way without a lock");
+
+  a_vis_order :
+  assert property (m_vis_valid[1] |-> m_vis_valid[0])
+  else $error("visibility slot 1 without slot 0");
+
+  a_vis_locked :
+  assert property (m_vis_valid[0] |-> vis_locked(
+      m_vis_addr[`LVL_PA_W-1:6], m_lk_way_valid, m_lk_line
+  ))
+  else $error("store visible on a line that is not locked");
+
+  a_write_marks_m :
+  assert property (m_drb_wr_use != 0 |-> m_dsw_valid)
+  else $error("bank write without the state write");
+
+  a_vis_with_write :
+  assert property (m_vis_valid[0] |-> m_drb_wr_use != 0)
+  else $error("visibility record without a bank write");
+
+  a_read_alone :
+  assert property (m_drb_rd_halves != 0 |-> m_drb_wr_halves == 0)
+  else $error("merge read requested beside a write");
+
+  // HANDSHAKES
+  a_ucw_hold :
+  assert property (m_ucw_valid && !s_ucw_ready |=> m_ucw_valid && $stable(
+      m_ucw_addr
+  ) && $stable(
+      m_ucw_data
+  ))
+  else $error("uncached write dropped or changed before it was taken");
+
+  a_amores_ready :
+  assert property (m_amores_valid |-> $past(s_amores_ready))
+  else $error("atomic result sent without ready");
+
+  a_res_depth :
+  assert property (res_count_reg <= 3'd4)
+  else $error("atomic result queue overflow");
+
+  // COVERAGE
+  c_two_vis :
+  cover property (m_vis_valid == 2'b11);
+  c_own :
+  cover property (m_own_valid);
+  c_all_locks :
+  cover property (&m_lk_valid);
+  c_fwd_hit :
+  cover property (m_fwdr_hit[0] && m_fwdr_hit[1]);
+  c_stdone_amores :
+  cover property (m_stdone_valid && m_amores_valid);
+
+endmodule
+
+bind lvl_sq lvl_sq_chk #(
+    .THREADS   (THREADS),
+    .SQ_ENTRIES(SQ_ENTRIES)
+) u_lvl_sq_chk (.*);

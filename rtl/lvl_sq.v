@@ -1,0 +1,823 @@
+// Store queue: per-thread circular partitions, entry state, commit, flush and completion.
+`include "lvl_defs.vh"
+
+module lvl_sq #(
+    parameter THREADS    = 4,
+    parameter SQ_ENTRIES = 48
+) (
+    input wire clk,
+    input wire rst,
+
+    // dispatch
+    input wire [             `LVL_DISP_W-1:0] s_disp_valid,
+    input wire [              `LVL_TID_W-1:0] s_disp_tid,
+    input wire [   `LVL_DISP_W*`LVL_OP_W-1:0] s_disp_op,
+    input wire [ `LVL_DISP_W*`LVL_SIZE_W-1:0] s_disp_size,
+    input wire [  `LVL_DISP_W*`LVL_AMO_W-1:0] s_disp_amo,
+    input wire [  `LVL_DISP_W*`LVL_ROB_W-1:0] s_disp_rob,
+    input wire [  `LVL_DISP_W*`LVL_PCH_W-1:0] s_disp_pch,
+    // Only the checker reads the allocator's IDs, to compare them with the queue's own tail.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`LVL_DISP_W*`LVL_SQ_ID_W-1:0] s_alloc_sq_id,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [    THREADS*`LVL_SQ_ID_W-1:0] s_alloc_sq_part_base,
+    input wire [   THREADS*`LVL_SQ_POS_W-1:0] s_alloc_sq_part_size,
+    input wire [                 THREADS-1:0] s_alloc_sq_part_upd,
+
+    // pointers
+    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
+    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
+    output reg [            THREADS*7-1:0] m_sq_free,
+
+    // entry read port for the store-address pipe
+    input  wire [ `LVL_SQ_ID_W-1:0] s_sqe_sq_id,
+    output wire [   `LVL_TID_W-1:0] m_sqe_tid,
+    output wire [`LVL_SQ_POS_W-1:0] m_sqe_pos,
+    output wire [    `LVL_OP_W-1:0] m_sqe_op,
+    output wire [  `LVL_SIZE_W-1:0] m_sqe_size,
+    output wire [   `LVL_PCH_W-1:0] m_sqe_pch,
+
+    // store address, SA2
+    input wire                    s_saw_valid,
+    input wire [`LVL_SQ_ID_W-1:0] s_saw_sq_id,
+    input wire                    s_saw_part,
+    input wire [ `LVL_WORD_W-1:0] s_saw_word,
+    input wire [ `LVL_MASK_W-1:0] s_saw_mask,
+    input wire                    s_saw_mmio,
+    input wire                    s_saw_exc,
+    input wire [  `LVL_EXC_W-1:0] s_saw_cause,
+    input wire [   `LVL_XLEN-1:0] s_saw_tval,
+    input wire                    s_saw_last,
+
+    // store data
+    input wire                    s_sdw_valid,
+    input wire [`LVL_SQ_ID_W-1:0] s_sdw_sq_id,
+    input wire [   `LVL_XLEN-1:0] s_sdw_data,
+
+    // commit, flush, turn
+    input wire                          s_commit_valid,
+    input wire [        `LVL_TID_W-1:0] s_commit_tid,
+    input wire [   `LVL_DISP_CNT_W-1:0] s_commit_sq_count,
+    input wire                          s_flush_valid,
+    input wire [        `LVL_TID_W-1:0] s_flush_tid,
+    input wire [        `LVL_ROB_W-1:0] s_flush_rob,
+    input wire [           THREADS-1:0] s_turn_valid,
+    input wire [THREADS*`LVL_ROB_W-1:0] s_turn_rob,
+
+    // forwarding, both load pipes
+    input  wire [                 2-1:0] s_fwdq_valid,
+    input  wire [      2*`LVL_TID_W-1:0] s_fwdq_tid,
+    input  wire [2*`LVL_VADDR_IDX_W-1:0] s_fwdq_idx,
+    input  wire [     2*`LVL_MASK_W-1:0] s_fwdq_mask,
+    input  wire [   2*`LVL_SQ_POS_W-1:0] s_fwdq_tail,
+    input  wire [                 2-1:0] s_fwdq_pred_valid,
+    input  wire [   2*`LVL_SQ_POS_W-1:0] s_fwdq_pred_pos,
+    input  wire [      2*`LVL_TAG_W-1:0] s_fwdq_pa_hi,
+    input  wire [                 2-1:0] s_fwdq_kill,
+    output wire [                 2-1:0] m_fwdr_hit,
+    output wire [       2*`LVL_XLEN-1:0] m_fwdr_data,
+    output wire [   2*`LVL_SQ_POS_W-1:0] m_fwdr_pos,
+    output wire [                 2-1:0] m_fwdr_wait_data,
+    output wire [                 2-1:0] m_fwdr_wait_drain,
+    output wire [                 2-1:0] m_fwdr_pred_wait,
+    output wire [   2*`LVL_SQ_POS_W-1:0] m_fwdr_wait_pos,
+
+    // store completion
+    output reg                  m_stdone_valid,
+    output reg [`LVL_TID_W-1:0] m_stdone_tid,
+    output reg [`LVL_ROB_W-1:0] m_stdone_rob,
+    output reg                  m_stdone_exc,
+    output reg [`LVL_EXC_W-1:0] m_stdone_cause,
+    output reg [ `LVL_XLEN-1:0] m_stdone_tval,
+
+    // third tag copy, drain slot
+    output wire                             m_t3q_valid,
+    output wire [           `LVL_SET_W-1:0] m_t3q_set,
+    input  wire                             s_t3_gnt,
+    input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
+    input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
+
+    // bank requests
+    output wire [   `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [   `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                      m_drb_urgent,
+    input  wire [   `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [    `LVL_SET_W-1:0] m_drb_set,
+    output wire [    `LVL_WAY_W-1:0] m_drb_way,
+    output wire [`LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [   `LVL_HALVES-1:0] m_drb_wr_use,
+    input  wire [`LVL_HALVES*32-1:0] s_drr_data,
+
+    // line state write E to M
+    output wire                  m_dsw_valid,
+    output wire [`LVL_SET_W-1:0] m_dsw_set,
+    output wire [`LVL_WAY_W-1:0] m_dsw_way,
+
+    // ownership request
+    output wire                      m_own_valid,
+    output wire [   `LVL_LINE_W-1:0] m_own_line,
+    output wire [    `LVL_SET_W-1:0] m_own_set,
+    output wire [    `LVL_TID_W-1:0] m_own_tid,
+    input  wire [               1:0] s_own_status,
+    input  wire [`LVL_MSHR_ID_W-1:0] s_own_id,
+
+    // wake events, of which only the miss slot concerns the drain
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [               4-1:0] s_wk_valid,
+    input wire [   4*`LVL_WAKE_W-1:0] s_wk_kind,
+    input wire [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
+    input wire [               4-1:0] s_wk_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // lock list
+    output wire [            6-1:0] m_lk_valid,
+    output wire [6*`LVL_LINE_W-1:0] m_lk_line,
+    output wire [ 6*`LVL_SET_W-1:0] m_lk_set,
+    output wire [ 6*`LVL_WAY_W-1:0] m_lk_way,
+    output wire [            6-1:0] m_lk_way_valid,
+
+    // store visibility, snoop slots 1 and 2
+    output wire [            2-1:0] m_vis_valid,
+    output wire [ 2*`LVL_TID_W-1:0] m_vis_tid,
+    output wire [  2*`LVL_PA_W-1:0] m_vis_addr,
+    output wire [2*`LVL_MASK_W-1:0] m_vis_mask,
+    output wire [  2*`LVL_XLEN-1:0] m_vis_data,
+
+    // uncached write
+    output wire                   m_ucw_valid,
+    output wire [  `LVL_PA_W-1:0] m_ucw_addr,
+    output wire [`LVL_SIZE_W-1:0] m_ucw_size,
+    output wire [`LVL_MASK_W-1:0] m_ucw_mask,
+    output wire [  `LVL_XLEN-1:0] m_ucw_data,
+    input  wire                   s_ucw_ready,
+    input  wire                   s_ucw_rsp_valid,
+    input  wire                   s_ucw_rsp_error,
+
+    // atomics unit
+    output wire [ `LVL_AMO_W-1:0] m_alu_func,
+    output wire [`LVL_SIZE_W-1:0] m_alu_size,
+    output wire [  `LVL_XLEN-1:0] m_alu_old,
+    output wire [  `LVL_XLEN-1:0] m_alu_opnd,
+    input  wire [  `LVL_XLEN-1:0] s_alu_new,
+    output wire                   m_scq_valid,
+    output wire [ `LVL_TID_W-1:0] m_scq_tid,
+    output wire [`LVL_LINE_W-1:0] m_scq_line,
+    input  wire                   s_sc_ok,
+    output reg                    m_amores_valid,
+    output reg  [ `LVL_TID_W-1:0] m_amores_tid,
+    output reg  [ `LVL_ROB_W-1:0] m_amores_rob,
+    output reg  [  `LVL_XLEN-1:0] m_amores_data,
+    output reg                    m_amores_exc,
+    output reg  [ `LVL_EXC_W-1:0] m_amores_cause,
+    output reg  [  `LVL_XLEN-1:0] m_amores_tval,
+    input  wire                   s_amores_ready,
+    output wire                   m_sqst_valid,
+    output wire [ `LVL_TID_W-1:0] m_sqst_tid,
+    output wire [ `LVL_ROB_W-1:0] m_sqst_rob,
+
+    // sticky store error
+    output wire [THREADS-1:0] m_st_err_set
+);
+
+  localparam N = SQ_ENTRIES;
+  localparam ID_W = `LVL_SQ_ID_W;
+
+  // Entry and thread numbers widened to integers, so that every queue size and thread count
+  // indexes its vectors without truncation.
+  function integer entry;
+    input [`LVL_SQ_ID_W-1:0] index;
+    entry = {{(32 - `LVL_SQ_ID_W) {1'b0}}, index};
+  endfunction
+
+  function integer thread;
+    input [`LVL_TID_W-1:0] index;
+    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
+  endfunction
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam RES_DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // POSITION ARITHMETIC
+  // ---------------------------------------------------------------------------
+  function [POS_W-1:0] pos_add;
+    input [POS_W-1:0] pos;
+    input [6:0] count;
+    input [ID_W-1:0] base;
+    input [6:0] size;
+    reg [7:0] offset;
+    begin
+      offset = {2'b00, pos[ID_W-1:0]} - {2'b00, base} + {1'b0, count};
+      if (offset >= {1'b0, size})
+        pos_add = {~pos[ID_W], pos[ID_W-1:0] + count[ID_W-1:0] - size[ID_W-1:0]};
+      else pos_add = {pos[ID_W], pos[ID_W-1:0] + count[ID_W-1:0]};
+    end
+  endfunction
+
+  function [POS_W-1:0] pos_sub;
+    input [POS_W-1:0] pos;
+    input [6:0] count;
+    input [ID_W-1:0] base;
+    input [6:0] size;
+    reg [7:0] offset;
+    // The wrapped index is below 64, so its upper bits are always zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [7:0] wrapped;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      offset  = {2'b00, pos[ID_W-1:0]} - {2'b00, base};
+      wrapped = {2'b00, pos[ID_W-1:0]} + {1'b0, size} - {1'b0, count};
+      if (offset < {1'b0, count}) pos_sub = {~pos[ID_W], wrapped[ID_W-1:0]};
+      else pos_sub = {pos[ID_W], pos[ID_W-1:0] - count[ID_W-1:0]};
+    end
+  endfunction
+
+  function [6:0] occupancy;
+    input [POS_W-1:0] head;
+    input [POS_W-1:0] tail;
+    input [6:0] size;
+    begin
+      if (head[ID_W] == tail[ID_W]) occupancy = {1'b0, tail[ID_W-1:0]} - {1'b0, head[ID_W-1:0]};
+      else occupancy = size - ({1'b0, head[ID_W-1:0]} - {1'b0, tail[ID_W-1:0]});
+    end
+  endfunction
+
+  function [`LVL_XLEN-1:0] rotate_lanes;
+    input [`LVL_XLEN-1:0] data;
+    input [2:0] offset;
+    begin
+      rotate_lanes = (data << {offset, 3'b000}) | (data >> (7'd64 - {1'b0, offset, 3'b000}));
+    end
+  endfunction
+
+  function [2:0] first_byte;
+    input [`LVL_MASK_W-1:0] mask;
+    integer b;
+    begin
+      first_byte = 3'd0;
+      for (b = `LVL_MASK_W - 1; b >= 0; b = b - 1) if (mask[b]) first_byte = b[2:0];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PARTITIONS
+  // ---------------------------------------------------------------------------
+  // Pointers of a thread restart at its base in the first cycle after reset and in the cycle
+  // a new range arrives, so the allocator never sees a stale tail.
+  reg                     init_reg;
+  wire [     THREADS-1:0] part_reset = s_alloc_sq_part_upd | {THREADS{init_reg}};
+  wire [THREADS*ID_W-1:0] part_base = s_alloc_sq_part_base;
+  wire [   THREADS*7-1:0] part_size = s_alloc_sq_part_size;
+
+  always @(posedge clk) begin
+    if (rst) init_reg <= 1'b1;
+    else init_reg <= 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY STATE
+  // ---------------------------------------------------------------------------
+  reg [N-1:0] ent_valid_reg;
+  reg [N-1:0] ent_wrap_reg;
+  reg [N-1:0] ent_committed_reg;
+  reg [N-1:0] ent_started_reg;
+  reg [N-1:0] ent_part0_reg;
+  reg [N-1:0] ent_part1_reg;
+  reg [N-1:0] ent_split_reg;
+  reg [N-1:0] ent_addr_done_reg;
+  reg [N-1:0] ent_data_ready_reg;
+  reg [N-1:0] ent_mmio_reg;
+  reg [N-1:0] ent_err_reg;
+  reg [N-1:0] ent_reported_reg;
+  reg [N*`LVL_TID_W-1:0] ent_tid_reg;
+  reg [N*`LVL_OP_W-1:0] ent_op_reg;
+  reg [N*`LVL_SIZE_W-1:0] ent_size_reg;
+  reg [N*`LVL_AMO_W-1:0] ent_amo_reg;
+  reg [N*`LVL_ROB_W-1:0] ent_rob_reg;
+  reg [N*`LVL_PCH_W-1:0] ent_pch_reg;
+  reg [N*`LVL_EXC_W-1:0] ent_cause_reg;
+  reg [N*3-1:0] ent_offset_reg;
+  reg [N*`LVL_WORD_W-1:0] ent_word0_reg;
+  reg [N*`LVL_WORD_W-1:0] ent_word1_reg;
+  reg [N*`LVL_MASK_W-1:0] ent_mask0_reg;
+  reg [N*`LVL_MASK_W-1:0] ent_mask1_reg;
+  reg [N*`LVL_XLEN-1:0] ent_data_reg;  // memory lanes once part 0 is known, tval after an exception
+
+  reg [N-1:0] done_pending;
+  reg [N-1:0] exc_pending;
+  reg done_take;
+  reg exc_take;
+  reg [ID_W-1:0] done_idx;
+  reg [ID_W-1:0] exc_idx;
+  localparam RES_W = `LVL_TID_W + `LVL_ROB_W + `LVL_XLEN + 1;
+  reg [RES_DEPTH*RES_W-1:0] res_queue_reg;
+  reg [2:0] res_count_reg;
+  wire res_nonempty = res_count_reg != 3'd0;
+  wire res_take = res_nonempty && s_amores_ready;
+  wire [2:0] res_fill = res_take ? res_count_reg - 3'd1 : res_count_reg;
+
+  // Op classes
+  reg [N-1:0] ent_is_store;
+  reg [N-1:0] ent_is_amosc;
+  reg [N-1:0] ent_is_fence;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < N; e = e + 1) begin
+      ent_is_store[e] = ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE;
+      ent_is_amosc[e] = (ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_AMO) ||
+                        (ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_SC);
+      ent_is_fence[e] = ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_FENCE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // POINTERS
+  // ---------------------------------------------------------------------------
+  reg     [THREADS*POS_W-1:0] tail_reg;
+  reg     [THREADS*POS_W-1:0] commit_reg;
+  reg     [THREADS*POS_W-1:0] tail_cur;
+  reg     [THREADS*POS_W-1:0] commit_cur;
+  reg     [      THREADS-1:0] ahead_reg;  // an AMO or SC left before its commit
+  wire    [THREADS*POS_W-1:0] head;
+  wire    [      THREADS-1:0] ahead_set;
+  wire    [            N-1:0] drain_free;
+  wire    [            N-1:0] drain_start;
+
+  integer                     t;
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      tail_cur[t*POS_W+:POS_W]   = part_reset[t] ? {1'b0, part_base[t*ID_W+:ID_W]} : tail_reg[t*POS_W+:POS_W];
+      commit_cur[t*POS_W+:POS_W] = part_reset[t] ? {1'b0, part_base[t*ID_W+:ID_W]} : commit_reg[t*POS_W+:POS_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DISPATCH
+  // ---------------------------------------------------------------------------
+  reg [`LVL_DISP_W-1:0] disp_sq;
+  reg [`LVL_DISP_W*POS_W-1:0] disp_pos;
+  reg [2:0] disp_count;
+  reg [POS_W-1:0] disp_tail;
+  reg [ID_W-1:0] disp_base;
+  reg [6:0] disp_size;
+  integer k;
+  always @(*) begin
+    disp_tail  = tail_cur[s_disp_tid*POS_W+:POS_W];
+    disp_base  = part_base[s_disp_tid*ID_W+:ID_W];
+    disp_size  = part_size[s_disp_tid*7+:7];
+    disp_count = 3'd0;
+    disp_pos   = {`LVL_DISP_W * POS_W{1'b0}};
+    for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
+      disp_sq[k] = s_disp_valid[k] &&
+                   ((s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE) ||
+                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_SC) ||
+                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_AMO) ||
+                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_FENCE));
+      disp_pos[k*POS_W+:POS_W] = pos_add(disp_tail, {4'd0, disp_count}, disp_base, disp_size);
+      if (disp_sq[k]) disp_count = disp_count + 3'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FLUSH
+  // ---------------------------------------------------------------------------
+  reg [N-1:0] flush_kill;
+  reg [  6:0] flush_count;
+  always @(*) begin
+    flush_count = 7'd0;
+    for (e = 0; e < N; e = e + 1) begin
+      flush_kill[e] = s_flush_valid && ent_valid_reg[e] && !ent_committed_reg[e] && !ent_started_reg[e] &&
+                      (ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W] == s_flush_tid) &&
+                      `LVL_ROB_YOUNGER_EQ(
+          ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W], s_flush_rob);
+      flush_count = flush_count + {6'd0, flush_kill[e]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMMIT
+  // ---------------------------------------------------------------------------
+  reg [N-1:0] commit_set;
+  reg [2:0] commit_count;
+  reg [POS_W-1:0] commit_pos;
+  reg [POS_W-1:0] commit_at;
+  always @(*) begin
+    commit_set   = {N{1'b0}};
+    commit_count = 3'd0;
+    commit_pos   = commit_cur[s_commit_tid*POS_W+:POS_W];
+    if (s_commit_valid && (s_commit_sq_count != 3'd0))
+      commit_count = s_commit_sq_count - {2'b00, ahead_reg[thread(s_commit_tid)]};
+    for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
+      commit_at = pos_add(commit_pos, k[6:0], part_base[s_commit_tid*ID_W+:ID_W],
+                          part_size[s_commit_tid*7+:7]);
+      if (k < commit_count && ent_wrap_reg[entry(commit_at[ID_W-1:0])] == commit_at[ID_W])
+        commit_set[entry(commit_at[ID_W-1:0])] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // POINTER UPDATE
+  // ---------------------------------------------------------------------------
+  reg [THREADS*POS_W-1:0] tail_next;
+  reg [THREADS*POS_W-1:0] commit_next;
+  reg [THREADS-1:0] ahead_next;
+  reg [THREADS*7-1:0] free_next;
+  always @(*) begin
+    tail_next   = tail_cur;
+    commit_next = commit_cur;
+    ahead_next  = ahead_reg;
+    for (t = 0; t < THREADS; t = t + 1) begin
+      if (s_disp_tid == t[`LVL_TID_W-1:0] && disp_count != 3'd0)
+        tail_next[t*POS_W+:POS_W] = pos_add(
+          tail_cur[t*POS_W+:POS_W], {4'd0, disp_count}, part_base[t*ID_W+:ID_W], part_size[t*7+:7]
+        );
+      if (s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0])
+        tail_next[t*POS_W+:POS_W] = pos_sub(
+          tail_cur[t*POS_W+:POS_W], flush_count, part_base[t*ID_W+:ID_W], part_size[t*7+:7]
+        );
+      if (s_commit_valid && s_commit_tid == t[`LVL_TID_W-1:0] && s_commit_sq_count != 3'd0) begin
+        commit_next[t*POS_W+:POS_W] = pos_add(
+          commit_cur[t*POS_W+:POS_W],
+          {
+            4'd0, commit_count
+          },
+          part_base[t*ID_W+:ID_W],
+          part_size[t*7+:7]
+        );
+        ahead_next[t] = 1'b0;
+      end
+
+      // A drained AMO or SC counts as committed at once, and its later commit is absorbed.
+      if (ahead_set[t]) begin
+        commit_next[t*POS_W+:POS_W] =
+            pos_add(commit_cur[t*POS_W+:POS_W], 7'd1, part_base[t*ID_W+:ID_W], part_size[t*7+:7]);
+        ahead_next[t] = 1'b1;
+      end
+      free_next[t*7+:7] = part_size[t*7+:7] -
+          occupancy(head[t*POS_W+:POS_W], tail_cur[t*POS_W+:POS_W], part_size[t*7+:7]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_reg   <= {THREADS * POS_W{1'b0}};
+      commit_reg <= {THREADS * POS_W{1'b0}};
+      ahead_reg  <= {THREADS{1'b0}};
+    end else begin
+      tail_reg   <= tail_next;
+      commit_reg <= commit_next;
+      ahead_reg  <= ahead_next;
+    end
+  end
+
+  // Pointer outputs
+  always @(*) begin
+    m_sq_head = head;
+    m_sq_tail = tail_cur;
+  end
+
+  always @(posedge clk) begin
+    if (rst) m_sq_free <= {THREADS * 7{1'b0}};
+    else m_sq_free <= free_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  wire [2:0] saw_offset = first_byte(s_saw_mask);
+  wire saw_hit = s_saw_valid && ent_valid_reg[entry(s_saw_sq_id)];
+  wire sdw_hit = s_sdw_valid && ent_valid_reg[entry(s_sdw_sq_id)];
+  wire [`LVL_XLEN-1:0] saw_old_data = ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN];
+  wire [2:0] sdw_offset = ent_offset_reg[s_sdw_sq_id*3+:3];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ent_valid_reg <= {N{1'b0}};
+      ent_committed_reg <= {N{1'b0}};
+      ent_started_reg <= {N{1'b0}};
+      ent_part0_reg <= {N{1'b0}};
+      ent_part1_reg <= {N{1'b0}};
+      ent_split_reg <= {N{1'b0}};
+      ent_addr_done_reg <= {N{1'b0}};
+      ent_data_ready_reg <= {N{1'b0}};
+      ent_mmio_reg <= {N{1'b0}};
+      ent_err_reg <= {N{1'b0}};
+      ent_reported_reg <= {N{1'b0}};
+      ent_wrap_reg <= {N{1'b0}};
+      ent_tid_reg <= {N * `LVL_TID_W{1'b0}};
+      ent_op_reg <= {N * `LVL_OP_W{1'b0}};
+    end else begin
+      // Store data
+      if (sdw_hit) begin
+        ent_data_ready_reg[entry(s_sdw_sq_id)] <= 1'b1;
+        if (!ent_err_reg[entry(s_sdw_sq_id)]) begin
+          if (saw_hit && s_saw_sq_id == s_sdw_sq_id && !s_saw_part)
+            ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(s_sdw_data, saw_offset);
+          else if (ent_part0_reg[entry(s_sdw_sq_id)])
+            ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(s_sdw_data, sdw_offset);
+          else ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= s_sdw_data;
+        end
+      end
+
+      // Store address
+      if (saw_hit) begin
+        ent_addr_done_reg[entry(s_saw_sq_id)] <= s_saw_last || s_saw_exc;
+        ent_mmio_reg[entry(s_saw_sq_id)] <= ent_mmio_reg[entry(s_saw_sq_id)] | s_saw_mmio;
+        if (s_saw_part || !s_saw_last) ent_split_reg[entry(s_saw_sq_id)] <= 1'b1;
+        if (s_saw_exc) begin
+          ent_err_reg[entry(s_saw_sq_id)] <= 1'b1;
+          ent_cause_reg[s_saw_sq_id*`LVL_EXC_W+:`LVL_EXC_W] <= s_saw_cause;
+          ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= s_saw_tval;
+        end else if (!s_saw_part) begin
+          ent_part0_reg[entry(s_saw_sq_id)] <= 1'b1;
+          ent_word0_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
+          ent_mask0_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
+          ent_offset_reg[s_saw_sq_id*3+:3] <= saw_offset;
+          if (ent_data_ready_reg[entry(s_saw_sq_id)] && !ent_err_reg[entry(s_saw_sq_id)])
+            ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(
+                saw_old_data, saw_offset
+            );
+        end else begin
+          ent_part1_reg[entry(s_saw_sq_id)] <= 1'b1;
+          ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
+          ent_mask1_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
+        end
+      end
+
+      // Commit, start and completion flags
+      ent_committed_reg <= ent_committed_reg | commit_set;
+      ent_started_reg   <= ent_started_reg | drain_start;
+      if (done_take) ent_reported_reg[entry(done_idx)] <= 1'b1;
+      if (exc_take) ent_reported_reg[entry(exc_idx)] <= 1'b1;
+
+      // Removal by drain and flush
+      ent_valid_reg <= ent_valid_reg & ~drain_free & ~flush_kill;
+
+      // Allocation
+      for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
+        if (disp_sq[k]) begin
+          ent_valid_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b1;
+          ent_wrap_reg[entry(disp_pos[k*POS_W+:ID_W])] <= disp_pos[k*POS_W+ID_W];
+          ent_committed_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_started_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_part0_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_part1_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_split_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_addr_done_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_data_ready_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_mmio_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_err_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_reported_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          ent_tid_reg[disp_pos[k*POS_W+:ID_W]*`LVL_TID_W+:`LVL_TID_W] <= s_disp_tid;
+          ent_op_reg[disp_pos[k*POS_W+:ID_W]*`LVL_OP_W+:`LVL_OP_W] <= s_disp_op[k*`LVL_OP_W+:`LVL_OP_W];
+          ent_size_reg[disp_pos[k*POS_W+:ID_W]*`LVL_SIZE_W+:`LVL_SIZE_W] <=
+              s_disp_size[k*`LVL_SIZE_W+:`LVL_SIZE_W];
+          ent_amo_reg[disp_pos[k*POS_W+:ID_W]*`LVL_AMO_W+:`LVL_AMO_W] <= s_disp_amo[k*`LVL_AMO_W+:`LVL_AMO_W];
+          ent_rob_reg[disp_pos[k*POS_W+:ID_W]*`LVL_ROB_W+:`LVL_ROB_W] <= s_disp_rob[k*`LVL_ROB_W+:`LVL_ROB_W];
+          ent_pch_reg[disp_pos[k*POS_W+:ID_W]*`LVL_PCH_W+:`LVL_PCH_W] <= s_disp_pch[k*`LVL_PCH_W+:`LVL_PCH_W];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY READ PORT
+  // ---------------------------------------------------------------------------
+  assign m_sqe_tid  = ent_tid_reg[s_sqe_sq_id*`LVL_TID_W+:`LVL_TID_W];
+  assign m_sqe_pos  = {ent_wrap_reg[entry(s_sqe_sq_id)], s_sqe_sq_id};
+  assign m_sqe_op   = ent_op_reg[s_sqe_sq_id*`LVL_OP_W+:`LVL_OP_W];
+  assign m_sqe_size = ent_size_reg[s_sqe_sq_id*`LVL_SIZE_W+:`LVL_SIZE_W];
+  assign m_sqe_pch  = ent_pch_reg[s_sqe_sq_id*`LVL_PCH_W+:`LVL_PCH_W];
+
+  // ---------------------------------------------------------------------------
+  // STORE COMPLETION
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    for (e = 0; e < N; e = e + 1) begin
+      done_pending[e] = ent_valid_reg[e] && ent_is_store[e] && !ent_reported_reg[e] &&
+                        (ent_err_reg[e] || (ent_addr_done_reg[e] && ent_data_ready_reg[e]));
+      exc_pending[e] = ent_valid_reg[e] && ent_is_amosc[e] && !ent_reported_reg[e] && ent_err_reg[e];
+    end
+    done_take = |(done_pending & ~flush_kill);
+    exc_take  = 1'b0;
+    done_idx  = {ID_W{1'b0}};
+    exc_idx   = {ID_W{1'b0}};
+    for (e = N - 1; e >= 0; e = e - 1) begin
+      if (done_pending[e] && !flush_kill[e]) done_idx = e[ID_W-1:0];
+      if (exc_pending[e] && !flush_kill[e]) exc_idx = e[ID_W-1:0];
+    end
+    if (!res_nonempty && s_amores_ready) exc_take = |(exc_pending & ~flush_kill);
+  end
+
+  always @(posedge clk) begin
+    if (rst) m_stdone_valid <= 1'b0;
+    else m_stdone_valid <= done_take;
+    m_stdone_tid   <= ent_tid_reg[done_idx*`LVL_TID_W+:`LVL_TID_W];
+    m_stdone_rob   <= ent_rob_reg[done_idx*`LVL_ROB_W+:`LVL_ROB_W];
+    m_stdone_exc   <= ent_err_reg[entry(done_idx)];
+    m_stdone_cause <= ent_cause_reg[done_idx*`LVL_EXC_W+:`LVL_EXC_W];
+    m_stdone_tval  <= ent_data_reg[done_idx*`LVL_XLEN+:`LVL_XLEN];
+  end
+
+  // ---------------------------------------------------------------------------
+  // ATOMIC RESULTS
+  // ---------------------------------------------------------------------------
+  // At most one started AMO or SC per thread waits here, so the queue never overflows.
+  wire                  drain_res_valid;
+  wire [`LVL_TID_W-1:0] drain_res_tid;
+  wire [`LVL_ROB_W-1:0] drain_res_rob;
+  wire [ `LVL_XLEN-1:0] drain_res_data;
+  wire                  drain_res_exc;
+  wire [     RES_W-1:0] res_head = res_queue_reg[RES_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) res_count_reg <= 3'd0;
+    else res_count_reg <= res_count_reg + {2'b00, drain_res_valid} - {2'b00, res_take};
+    if (res_take) res_queue_reg <= {{RES_W{1'b0}}, res_queue_reg[RES_DEPTH*RES_W-1:RES_W]};
+    if (drain_res_valid)
+      res_queue_reg[res_fill*RES_W+:RES_W] <= {
+        drain_res_exc, drain_res_data, drain_res_rob, drain_res_tid
+      };
+  end
+
+  always @(posedge clk) begin
+    if (rst) m_amores_valid <= 1'b0;
+    else m_amores_valid <= res_take || exc_take;
+    if (res_take) begin
+      m_amores_tid   <= res_head[`LVL_TID_W-1:0];
+      m_amores_rob   <= res_head[`LVL_TID_W+:`LVL_ROB_W];
+      m_amores_data  <= res_head[`LVL_TID_W+`LVL_ROB_W+:`LVL_XLEN];
+      m_amores_exc   <= res_head[RES_W-1];
+      m_amores_cause <= `LVL_EXC_ST_ACCESS;
+      m_amores_tval  <= {`LVL_XLEN{1'b0}};
+    end else begin
+      m_amores_tid   <= ent_tid_reg[exc_idx*`LVL_TID_W+:`LVL_TID_W];
+      m_amores_rob   <= ent_rob_reg[exc_idx*`LVL_ROB_W+:`LVL_ROB_W];
+      m_amores_data  <= {`LVL_XLEN{1'b0}};
+      m_amores_exc   <= 1'b1;
+      m_amores_cause <= ent_cause_reg[exc_idx*`LVL_EXC_W+:`LVL_EXC_W];
+      m_amores_tval  <= ent_data_reg[exc_idx*`LVL_XLEN+:`LVL_XLEN];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FORWARDING
+  // ---------------------------------------------------------------------------
+  genvar gp;
+  generate
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_fwd
+      lvl_sq_fwd #(
+          .THREADS   (THREADS),
+          .SQ_ENTRIES(SQ_ENTRIES)
+      ) u_fwd (
+          .clk              (clk),
+          .rst              (rst),
+          .s_fwdq_valid     (s_fwdq_valid[gp]),
+          .s_fwdq_tid       (s_fwdq_tid[gp*`LVL_TID_W+:`LVL_TID_W]),
+          .s_fwdq_idx       (s_fwdq_idx[gp*`LVL_VADDR_IDX_W+:`LVL_VADDR_IDX_W]),
+          .s_fwdq_mask      (s_fwdq_mask[gp*`LVL_MASK_W+:`LVL_MASK_W]),
+          .s_fwdq_tail      (s_fwdq_tail[gp*POS_W+:POS_W]),
+          .s_fwdq_pred_valid(s_fwdq_pred_valid[gp]),
+          .s_fwdq_pred_pos  (s_fwdq_pred_pos[gp*POS_W+:POS_W]),
+          .s_fwdq_pa_hi     (s_fwdq_pa_hi[gp*`LVL_TAG_W+:`LVL_TAG_W]),
+          .s_fwdq_kill      (s_fwdq_kill[gp]),
+          .m_fwdr_hit       (m_fwdr_hit[gp]),
+          .m_fwdr_data      (m_fwdr_data[gp*`LVL_XLEN+:`LVL_XLEN]),
+          .m_fwdr_pos       (m_fwdr_pos[gp*POS_W+:POS_W]),
+          .m_fwdr_wait_data (m_fwdr_wait_data[gp]),
+          .m_fwdr_wait_drain(m_fwdr_wait_drain[gp]),
+          .m_fwdr_pred_wait (m_fwdr_pred_wait[gp]),
+          .m_fwdr_wait_pos  (m_fwdr_wait_pos[gp*POS_W+:POS_W]),
+          .s_saw_valid      (saw_hit && !s_saw_exc),
+          .s_saw_sq_id      (s_saw_sq_id),
+          .s_saw_part       (s_saw_part),
+          .s_saw_low        (s_saw_word[`LVL_VADDR_IDX_W-1:0]),
+          .s_saw_mask       (s_saw_mask),
+          .s_ent_valid      (ent_valid_reg),
+          .s_ent_wrap       (ent_wrap_reg),
+          .s_ent_tid        (ent_tid_reg),
+          .s_ent_amosc      (ent_is_amosc),
+          .s_ent_fence      (ent_is_fence),
+          .s_ent_part0      (ent_part0_reg),
+          .s_ent_part1      (ent_part1_reg),
+          .s_ent_split      (ent_split_reg),
+          .s_ent_addr_done  (ent_addr_done_reg),
+          .s_ent_data_ready (ent_data_ready_reg),
+          .s_ent_word0      (ent_word0_reg),
+          .s_ent_word1      (ent_word1_reg),
+          .s_ent_mask0      (ent_mask0_reg),
+          .s_ent_mask1      (ent_mask1_reg),
+          .s_ent_data       (ent_data_reg),
+          .s_head           (head),
+          .s_part_base      (part_base),
+          .s_part_size      (part_size)
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // DRAIN
+  // ---------------------------------------------------------------------------
+  lvl_sq_drain #(
+      .THREADS   (THREADS),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_drain (
+      .clk             (clk),
+      .rst             (rst),
+      .s_part_base     (part_base),
+      .s_part_size     (part_size),
+      .s_part_reset    (part_reset),
+      .s_part_free     (m_sq_free),
+      .s_turn_valid    (s_turn_valid),
+      .s_turn_rob      (s_turn_rob),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_tid     (s_flush_tid),
+      .s_ent_valid     (ent_valid_reg),
+      .s_ent_wrap      (ent_wrap_reg),
+      .s_ent_tid       (ent_tid_reg),
+      .s_ent_op        (ent_op_reg),
+      .s_ent_size      (ent_size_reg),
+      .s_ent_amo       (ent_amo_reg),
+      .s_ent_rob       (ent_rob_reg),
+      .s_ent_committed (ent_committed_reg),
+      .s_ent_started   (ent_started_reg),
+      .s_ent_split     (ent_split_reg),
+      .s_ent_addr_done (ent_addr_done_reg),
+      .s_ent_data_ready(ent_data_ready_reg),
+      .s_ent_mmio      (ent_mmio_reg),
+      .s_ent_err       (ent_err_reg),
+      .s_ent_word0     (ent_word0_reg),
+      .s_ent_word1     (ent_word1_reg),
+      .s_ent_mask0     (ent_mask0_reg),
+      .s_ent_mask1     (ent_mask1_reg),
+      .s_ent_offset    (ent_offset_reg),
+      .s_ent_data      (ent_data_reg),
+      .m_head          (head),
+      .m_free          (drain_free),
+      .m_start         (drain_start),
+      .m_ahead_set     (ahead_set),
+      .m_res_valid     (drain_res_valid),
+      .m_res_tid       (drain_res_tid),
+      .m_res_rob       (drain_res_rob),
+      .m_res_data      (drain_res_data),
+      .m_res_exc       (drain_res_exc),
+      .m_t3q_valid     (m_t3q_valid),
+      .m_t3q_set       (m_t3q_set),
+      .s_t3_gnt        (s_t3_gnt),
+      .s_t3r_tags      (s_t3r_tags),
+      .s_t3r_state     (s_t3r_state),
+      .m_drb_rd_halves (m_drb_rd_halves),
+      .m_drb_wr_halves (m_drb_wr_halves),
+      .m_drb_urgent    (m_drb_urgent),
+      .s_drg_gnt       (s_drg_gnt),
+      .m_drb_set       (m_drb_set),
+      .m_drb_way       (m_drb_way),
+      .m_drb_wdata     (m_drb_wdata),
+      .m_drb_wr_use    (m_drb_wr_use),
+      .s_drr_data      (s_drr_data),
+      .m_dsw_valid     (m_dsw_valid),
+      .m_dsw_set       (m_dsw_set),
+      .m_dsw_way       (m_dsw_way),
+      .m_own_valid     (m_own_valid),
+      .m_own_line      (m_own_line),
+      .m_own_set       (m_own_set),
+      .m_own_tid       (m_own_tid),
+      .s_own_status    (s_own_status),
+      .s_own_id        (s_own_id),
+      .s_wk_valid      (s_wk_valid[0]),
+      .s_wk_kind       (s_wk_kind[0+:`LVL_WAKE_W]),
+      .s_wk_id         (s_wk_id[0+:`LVL_WAKE_ID_W]),
+      .s_wk_err        (s_wk_err[0]),
+      .m_lk_valid      (m_lk_valid),
+      .m_lk_line       (m_lk_line),
+      .m_lk_set        (m_lk_set),
+      .m_lk_way        (m_lk_way),
+      .m_lk_way_valid  (m_lk_way_valid),
+      .m_vis_valid     (m_vis_valid),
+      .m_vis_tid       (m_vis_tid),
+      .m_vis_addr      (m_vis_addr),
+      .m_vis_mask      (m_vis_mask),
+      .m_vis_data      (m_vis_data),
+      .m_ucw_valid     (m_ucw_valid),
+      .m_ucw_addr      (m_ucw_addr),
+      .m_ucw_size      (m_ucw_size),
+      .m_ucw_mask      (m_ucw_mask),
+      .m_ucw_data      (m_ucw_data),
+      .s_ucw_ready     (s_ucw_ready),
+      .s_ucw_rsp_valid (s_ucw_rsp_valid),
+      .s_ucw_rsp_error (s_ucw_rsp_error),
+      .m_alu_func      (m_alu_func),
+      .m_alu_size      (m_alu_size),
+      .m_alu_old       (m_alu_old),
+      .m_alu_opnd      (m_alu_opnd),
+      .s_alu_new       (s_alu_new),
+      .m_scq_valid     (m_scq_valid),
+      .m_scq_tid       (m_scq_tid),
+      .m_scq_line      (m_scq_line),
+      .s_sc_ok         (s_sc_ok),
+      .m_sqst_valid    (m_sqst_valid),
+      .m_sqst_tid      (m_sqst_tid),
+      .m_sqst_rob      (m_sqst_rob),
+      .m_st_err_set    (m_st_err_set)
+  );
+
+endmodule

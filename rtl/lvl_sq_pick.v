@@ -1,0 +1,276 @@
+// Store queue drain pick: thread choice and group formation in D0.
+`include "lvl_defs.vh"
+
+module lvl_sq_pick #(
+    parameter THREADS    = 4,
+    parameter SQ_ENTRIES = 48
+) (
+    // entry state
+    input wire [            SQ_ENTRIES-1:0] s_ent_valid,
+    input wire [            SQ_ENTRIES-1:0] s_ent_wrap,
+    input wire [ SQ_ENTRIES*`LVL_TID_W-1:0] s_ent_tid,
+    input wire [  SQ_ENTRIES*`LVL_OP_W-1:0] s_ent_op,
+    input wire [ SQ_ENTRIES*`LVL_ROB_W-1:0] s_ent_rob,
+    input wire [            SQ_ENTRIES-1:0] s_ent_committed,
+    input wire [            SQ_ENTRIES-1:0] s_ent_split,
+    input wire [            SQ_ENTRIES-1:0] s_ent_addr_done,
+    input wire [            SQ_ENTRIES-1:0] s_ent_data_ready,
+    input wire [            SQ_ENTRIES-1:0] s_ent_mmio,
+    input wire [            SQ_ENTRIES-1:0] s_ent_err,
+    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word0,
+    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word1,
+    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask0,
+    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask1,
+
+    // thread state
+    input wire [ THREADS*`LVL_SQ_ID_W-1:0] s_part_base,
+    input wire [            THREADS*7-1:0] s_part_size,
+    input wire [              THREADS-1:0] s_part_reset,
+    input wire [              THREADS-1:0] s_turn_valid,
+    input wire [   THREADS*`LVL_ROB_W-1:0] s_turn_rob,
+    input wire                             s_flush_valid,
+    input wire [           `LVL_TID_W-1:0] s_flush_tid,
+    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_dptr,
+    input wire [              THREADS-1:0] s_dpart,
+    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_head,
+    input wire [              THREADS-1:0] s_waiting,
+    input wire [              THREADS-1:0] s_drop,
+    input wire [              THREADS-1:0] s_busy,
+    input wire [              THREADS-1:0] s_cancel,
+    input wire [              THREADS-1:0] s_rr,
+    input wire                             s_uc_busy,
+    input wire [           `LVL_TID_W-1:0] s_uc_tid,
+    input wire                             s_slot_free,
+
+    // pick
+    output reg                   m_pick_valid,
+    output reg  [`LVL_TID_W-1:0] m_pick,
+    output wire                  m_group,
+    output wire                  m_amo,
+    output wire                  m_amo_drop,
+    output wire                  m_fence,
+    output wire                  m_drop,
+    output wire                  m_mmio,
+
+    // group
+    output wire [ `LVL_SQ_POS_W-1:0] m_dp,
+    output wire                      m_dpart,
+    output wire [  `LVL_SQ_ID_W-1:0] m_e0,
+    output wire [               1:0] m_kind,
+    output wire [   `LVL_LINE_W-1:0] m_line,
+    output wire [               2:0] m_count,
+    output wire [               2:0] m_entries,
+    output wire                      m_pair,
+    output wire                      m_next_part,
+    output wire [           4*3-1:0] m_bank,
+    output wire [ 4*`LVL_MASK_W-1:0] m_mask,
+    output wire [4*`LVL_SQ_ID_W-1:0] m_idx,
+    output wire [             4-1:0] m_last
+);
+
+  localparam ID_W = `LVL_SQ_ID_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam UNITS = 4;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam [THREADS-1:0] RR_FIRST = 1;
+
+  // Group kinds
+  localparam [1:0] K_STORE = 2'd0;
+  localparam [1:0] K_AMO = 2'd1;
+  localparam [1:0] K_SC = 2'd2;
+
+  // Entry and thread numbers widened to integers, so that every queue size and thread count
+  // indexes its vectors without truncation.
+  function integer entry;
+    input [`LVL_SQ_ID_W-1:0] index;
+    entry = {{(32 - `LVL_SQ_ID_W) {1'b0}}, index};
+  endfunction
+
+  function integer thread;
+    input [`LVL_TID_W-1:0] index;
+    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
+  endfunction
+
+  function [POS_W-1:0] pos_add;
+    input [POS_W-1:0] pos;
+    input [2:0] count;
+    input [ID_W-1:0] base;
+    input [6:0] size;
+    reg [7:0] offset;
+    begin
+      offset = {2'b00, pos[ID_W-1:0]} - {2'b00, base} + {5'd0, count};
+      if (offset >= {1'b0, size})
+        pos_add = {~pos[ID_W], pos[ID_W-1:0] + {3'd0, count} - size[ID_W-1:0]};
+      else pos_add = {pos[ID_W], pos[ID_W-1:0] + {3'd0, count}};
+    end
+  endfunction
+
+  integer t;
+  integer u;
+
+  // ---------------------------------------------------------------------------
+  // ELIGIBILITY PER THREAD
+  // ---------------------------------------------------------------------------
+  reg [THREADS-1:0] can_group;
+  reg [THREADS-1:0] can_amo;
+  reg [THREADS-1:0] can_fence;
+  reg [THREADS-1:0] can_drop;
+  reg [THREADS-1:0] can_mmio;
+  reg [THREADS-1:0] eligible;
+  reg [ID_W-1:0] ei;
+  reg [POS_W-1:0] dp;
+  reg entry_ok;
+  reg at_idle;
+  reg [`LVL_OP_W-1:0] eop;
+
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      dp = s_dptr[t*POS_W+:POS_W];
+      ei = dp[ID_W-1:0];
+      eop = s_ent_op[ei*`LVL_OP_W+:`LVL_OP_W];
+      entry_ok = s_ent_valid[entry(ei)] && (s_ent_wrap[entry(ei)] == dp[ID_W]) &&
+          (s_ent_tid[ei*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0]) && !s_waiting[t] &&
+          !s_part_reset[t];
+      at_idle = (dp == s_head[t*POS_W+:POS_W]) && !s_busy[t] && !(s_uc_busy && s_uc_tid == t[`LVL_TID_W-1:0]);
+      can_group[t] = entry_ok && (eop == `LVL_OP_STORE) && !s_ent_mmio[entry(ei)] &&
+          !s_ent_err[entry(ei)] && !s_drop[t] && s_ent_committed[entry(ei)] &&
+          s_ent_addr_done[entry(ei)] && s_ent_data_ready[entry(ei)] && s_slot_free;
+      can_drop[t] = entry_ok && (eop == `LVL_OP_STORE) && s_ent_committed[entry(ei)] && at_idle &&
+          (s_ent_err[entry(ei)] ||
+           (s_drop[t] && s_ent_addr_done[entry(ei)] && s_ent_data_ready[entry(ei)]));
+      can_fence[t] = entry_ok && (eop == `LVL_OP_FENCE) && s_ent_committed[entry(ei)] && at_idle;
+      can_mmio[t] = entry_ok && (eop == `LVL_OP_STORE) && s_ent_mmio[entry(ei)] &&
+          !s_ent_err[entry(ei)] && !s_drop[t] && s_ent_committed[entry(ei)] &&
+          s_ent_addr_done[entry(ei)] && s_ent_data_ready[entry(ei)] && at_idle && !s_uc_busy;
+      can_amo[t] = entry_ok && !(s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0]) &&
+                   ((eop == `LVL_OP_AMO) || (eop == `LVL_OP_SC)) && !s_ent_err[entry(ei)] &&
+          s_ent_addr_done[entry(ei)] && s_ent_data_ready[entry(ei)] && at_idle && s_slot_free &&
+          s_turn_valid[t] &&
+          (s_turn_rob[t*`LVL_ROB_W+:`LVL_ROB_W] == s_ent_rob[ei*`LVL_ROB_W+:`LVL_ROB_W]);
+      eligible[t] = (can_group[t] || can_drop[t] || can_fence[t] || can_mmio[t] || can_amo[t]) && !s_cancel[t];
+    end
+  end
+
+  // Round robin thread pick
+  reg [THREADS-1:0] rr_high;
+  always @(*) begin
+    m_pick_valid = |eligible;
+    m_pick = {`LVL_TID_W{1'b0}};
+    rr_high = eligible & ~(s_rr - RR_FIRST);
+    for (t = THREADS - 1; t >= 0; t = t - 1) if (eligible[t]) m_pick = t[`LVL_TID_W-1:0];
+    for (t = THREADS - 1; t >= 0; t = t - 1) if (rr_high[t]) m_pick = t[`LVL_TID_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // GROUP FORMATION
+  // ---------------------------------------------------------------------------
+  reg [POS_W-1:0] g_dp;
+  reg g_dpart;
+  reg [ID_W-1:0] g_base;
+  reg [6:0] g_size;
+  reg [POS_W-1:0] g_pos;
+  reg [ID_W-1:0] g_idx;
+  reg [ID_W-1:0] g_e0;
+  reg [LINE_W-1:0] g_line;
+  reg [2:0] g_count;
+  reg [2:0] g_entries;  // entries fully consumed
+  reg g_pair;
+  reg g_chain;
+  reg g_ok;
+  reg g_next_part;
+  reg [UNITS*3-1:0] g_bank;
+  reg [UNITS*`LVL_MASK_W-1:0] g_mask;
+  reg [UNITS*ID_W-1:0] g_idx_all;
+  reg [UNITS-1:0] g_last;
+  reg [1:0] g_kind;
+  reg [`LVL_OP_W-1:0] g_op;
+  reg [`LVL_WORD_W-1:0] g_word;
+
+  always @(*) begin
+    g_dp = s_dptr[m_pick*POS_W+:POS_W];
+    g_dpart = s_dpart[thread(m_pick)];
+    g_base = s_part_base[m_pick*ID_W+:ID_W];
+    g_size = s_part_size[m_pick*7+:7];
+    g_e0 = g_dp[ID_W-1:0];
+    g_op = s_ent_op[g_e0*`LVL_OP_W+:`LVL_OP_W];
+    g_kind = (g_op == `LVL_OP_AMO) ? K_AMO : (g_op == `LVL_OP_SC) ? K_SC : K_STORE;
+    g_bank = {UNITS * 3{1'b0}};
+    g_mask = {UNITS * `LVL_MASK_W{1'b0}};
+    g_idx_all = {UNITS{g_e0}};
+    g_last = {UNITS{1'b0}};
+    g_pair = 1'b0;
+    g_next_part = 1'b0;
+    g_word = g_dpart ? s_ent_word1[g_e0*`LVL_WORD_W+:`LVL_WORD_W] : s_ent_word0[g_e0*`LVL_WORD_W+:`LVL_WORD_W];
+    g_line = g_word[`LVL_WORD_W-1:3];
+    g_bank[2:0] = g_word[2:0];
+    g_mask[`LVL_MASK_W-1:0] = g_dpart ? s_ent_mask1[g_e0*`LVL_MASK_W+:`LVL_MASK_W] :
+                                        s_ent_mask0[g_e0*`LVL_MASK_W+:`LVL_MASK_W];
+    g_count = 3'd1;
+    g_entries = 3'd1;
+    g_last[0] = 1'b1;
+    g_chain = 1'b1;
+    g_ok = 1'b0;
+    g_pos = g_dp;
+    g_idx = g_e0;
+    if (g_op != `LVL_OP_STORE || s_ent_err[entry(g_e0)]) begin
+      // Fences, AMOs, SCs and faulting stores leave one at a time.
+    end else if (s_ent_split[entry(g_e0)] && !g_dpart) begin
+      // Split store: both parts in one group when they share the line.
+      if (s_ent_word1[g_e0*`LVL_WORD_W+3+:LINE_W] == g_line) begin
+        g_count = 3'd2;
+        g_pair = 1'b1;
+        g_last = 4'b0010;
+        g_bank[5:3] = s_ent_word1[g_e0*`LVL_WORD_W+:3];
+        g_mask[2*`LVL_MASK_W-1:`LVL_MASK_W] = s_ent_mask1[g_e0*`LVL_MASK_W+:`LVL_MASK_W];
+      end else begin
+        g_last = 4'b0000;
+        g_entries = 3'd0;
+        g_next_part = 1'b1;
+      end
+    end else if (!s_ent_split[entry(g_e0)]) begin
+      // Coalesce following committed stores to the same line.
+      for (u = 1; u < UNITS; u = u + 1) begin
+        g_pos = pos_add(g_dp, u[2:0], g_base, g_size);
+        g_idx = g_pos[ID_W-1:0];
+        g_ok = s_ent_valid[entry(g_idx)] && (s_ent_wrap[entry(g_idx)] == g_pos[ID_W]);
+        g_ok = g_ok && (s_ent_op[g_idx*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE);
+        g_ok = g_ok && !s_ent_split[entry(g_idx)] && !s_ent_mmio[entry(g_idx)] &&
+            !s_ent_err[entry(g_idx)];
+        g_ok = g_ok && s_ent_committed[entry(g_idx)] && s_ent_addr_done[entry(g_idx)];
+        g_ok = g_ok && s_ent_data_ready[entry(g_idx)];
+        g_ok = g_ok && (s_ent_word0[g_idx*`LVL_WORD_W+3+:LINE_W] == g_line);
+        g_chain = g_chain && g_ok;
+        if (g_chain) begin
+          g_count = g_count + 3'd1;
+          g_entries = g_entries + 3'd1;
+          g_last[u] = 1'b1;
+          g_idx_all[u*ID_W+:ID_W] = g_idx;
+          g_bank[u*3+:3] = s_ent_word0[g_idx*`LVL_WORD_W+:3];
+          g_mask[u*`LVL_MASK_W+:`LVL_MASK_W] = s_ent_mask0[g_idx*`LVL_MASK_W+:`LVL_MASK_W];
+        end
+      end
+    end
+  end
+
+
+  assign m_group = m_pick_valid && can_group[thread(m_pick)];
+  assign m_amo = m_pick_valid && can_amo[thread(m_pick)] && !s_drop[thread(m_pick)];
+  assign m_amo_drop = m_pick_valid && can_amo[thread(m_pick)] && s_drop[thread(m_pick)];
+  assign m_fence = m_pick_valid && can_fence[thread(m_pick)];
+  assign m_drop = m_pick_valid && can_drop[thread(m_pick)];
+  assign m_mmio = m_pick_valid && can_mmio[thread(m_pick)];
+  assign m_dp = g_dp;
+  assign m_dpart = g_dpart;
+  assign m_e0 = g_e0;
+  assign m_kind = g_kind;
+  assign m_line = g_line;
+  assign m_count = g_count;
+  assign m_entries = g_entries;
+  assign m_pair = g_pair;
+  assign m_next_part = g_next_part;
+  assign m_bank = g_bank;
+  assign m_mask = g_mask;
+  assign m_idx = g_idx_all;
+  assign m_last = g_last;
+
+endmodule
