@@ -1,0 +1,510 @@
+// One load queue entry: its state, its waits and its event compares.
+`include "lvl_defs.vh"
+
+module lvl_lq_entry #(
+    parameter THREADS = 4,
+    parameter INDEX   = 0
+) (
+    input clk,
+    input rst,
+
+    // DISPATCH
+    input [                3:0] s_disp_valid,
+    input [     `LVL_TID_W-1:0] s_disp_tid,
+    input [    4*`LVL_OP_W-1:0] s_disp_op,
+    input [  4*`LVL_SIZE_W-1:0] s_disp_size,
+    input [                3:0] s_disp_unsigned,
+    input [   4*`LVL_ROB_W-1:0] s_disp_rob,
+    input [   4*`LVL_PCH_W-1:0] s_disp_pch,
+    input [ 4*`LVL_LQ_ID_W-1:0] s_alloc_lq_id,
+    input [4*`LVL_SQ_POS_W-1:0] s_alloc_sq_tail,
+
+    // PREDICTION, CYCLE AFTER DISPATCH
+    input                     s_pred_write,
+    input                     s_pred_valid,
+    input [`LVL_SQ_POS_W-1:0] s_pred_pos,
+
+    // LS1 ADDRESS WRITE
+    input [               1:0] s_lqw_valid,
+    input [2*`LVL_LQ_ID_W-1:0] s_lqw_lq_id,
+    input [               1:0] s_lqw_part,
+    input [ 2*`LVL_WORD_W-1:0] s_lqw_word,
+    input [ 2*`LVL_MASK_W-1:0] s_lqw_mask,
+    input [   2*`LVL_XLEN-1:0] s_lqw_va,
+
+    // LS3 STATUS UPDATE
+    input [                 1:0] s_lqu_valid,
+    input [  2*`LVL_LQ_ID_W-1:0] s_lqu_lq_id,
+    input [   2*`LVL_WAIT_W-1:0] s_lqu_wait,
+    input [2*`LVL_WAKE_ID_W-1:0] s_lqu_wait_id,
+    input [                 1:0] s_lqu_fwd_valid,
+    input [ 2*`LVL_SQ_POS_W-1:0] s_lqu_fwd_pos,
+    input [                 1:0] s_lqu_fwd_only,
+    input [                 1:0] s_lqu_exc,
+
+    // STORE-ADDRESS CHECK
+    input                     s_chk_valid,
+    input [   `LVL_TID_W-1:0] s_chk_tid,
+    input [`LVL_SQ_POS_W-1:0] s_chk_sq_pos,
+    input [  `LVL_WORD_W-1:0] s_chk_word,
+    input [  `LVL_MASK_W-1:0] s_chk_mask,
+
+    // SNOOP
+    input [              2:0] s_snp_valid,
+    input [3*`LVL_LINE_W-1:0] s_snp_line,
+    input [ 3*`LVL_TID_W-1:0] s_snp_tid,
+    input [              2:0] s_snp_all,
+
+    // WAKE
+    input [                 3:0] s_wk_valid,
+    input [   4*`LVL_WAKE_W-1:0] s_wk_kind,
+    input [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
+    input [                 3:0] s_wk_err,
+
+    // COMMIT AND FLUSH
+    input                      s_commit_valid,
+    input [    `LVL_TID_W-1:0] s_commit_tid,
+    input [               3:0] s_commit_lq_valid,
+    input [4*`LVL_LQ_ID_W-1:0] s_commit_lq_id,
+    input                      s_flush_valid,
+    input [    `LVL_TID_W-1:0] s_flush_tid,
+    input [    `LVL_ROB_W-1:0] s_flush_rob,
+    input                      s_started_valid,
+    input [    `LVL_TID_W-1:0] s_started_tid,
+    input [    `LVL_ROB_W-1:0] s_started_rob,
+
+    // STORE QUEUE POINTERS AND TURN
+    input [THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
+    input [THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail,
+    input [              THREADS-1:0] s_sq_moved,    // partition moved while empty
+    input [              THREADS-1:0] s_turn_valid,
+    input [   THREADS*`LVL_ROB_W-1:0] s_turn_rob,
+
+    // CENTRAL DECISIONS
+    input                          s_pick,
+    input                          s_older_unperf,
+    input [           THREADS-1:0] s_squash_pending,
+    input [THREADS*`LVL_ROB_W-1:0] s_squash_rob,
+    input                          s_mg_valid,
+    input [      `LVL_LQ_ID_W-1:0] s_mg_lq_id,
+    input [    `LVL_MSHR_ID_W-1:0] s_mg_mshr_id,
+    input                          s_mm_start,
+
+    // STATE TO THE CENTRE
+    output                     m_valid,
+    output [   `LVL_TID_W-1:0] m_tid,
+    output [   `LVL_ROB_W-1:0] m_rob,
+    output [    `LVL_OP_W-1:0] m_op,
+    output [  `LVL_SIZE_W-1:0] m_size,
+    output                     m_unsigned,
+    output [`LVL_SQ_POS_W-1:0] m_sq_tail,
+    output                     m_pred_valid,
+    output [`LVL_SQ_POS_W-1:0] m_pred_pos,
+    output [   `LVL_PCH_W-1:0] m_pch,
+    output                     m_split,
+    output                     m_err,
+    output [    `LVL_XLEN-1:0] m_va,
+    output [  `LVL_WORD_W-1:0] m_word,
+    output                     m_ready,
+    output                     m_pair,
+    output                     m_unperf,
+    output                     m_cand,
+    output                     m_chk_cand,
+    output                     m_full_wait,
+    output [  `LVL_LINE_W-1:0] m_full_line,
+    output                     m_turn_ready,
+    output                     m_miss_wait,
+    output                     m_free
+);
+
+  localparam TID_W = `LVL_TID_W;
+  localparam ROB_W = `LVL_ROB_W;
+  localparam LQ_ID_W = `LVL_LQ_ID_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam WORD_W = `LVL_WORD_W;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam MASK_W = `LVL_MASK_W;
+  localparam WAIT_W = `LVL_WAIT_W;
+  localparam WID_W = `LVL_WAKE_ID_W;
+  localparam WAKE_W = `LVL_WAKE_W;
+  localparam OP_W = `LVL_OP_W;
+  localparam SIZE_W = `LVL_SIZE_W;
+  localparam PCH_W = `LVL_PCH_W;
+  localparam XLEN = `LVL_XLEN;
+
+  // Wait codes that only the LQ uses, in the gap below DONE
+  localparam [WAIT_W-1:0] WAIT_ISSUE = 4'd12;  // dispatched, core issue pending
+  localparam [WAIT_W-1:0] WAIT_FLIGHT = 4'd13;  // in a load pipe
+  localparam [WAIT_W-1:0] WAIT_COMMIT = 4'd14;  // AMO, SC or started MMIO load
+
+  localparam [LQ_ID_W-1:0] MY_ID = INDEX;
+
+  // SQ position a strictly older than b, one wrap bit above the index
+  function pos_older;
+    input [POS_W-1:0] a;
+    input [POS_W-1:0] b;
+    begin
+      if (a[POS_W-1] == b[POS_W-1]) pos_older = a[POS_W-2:0] < b[POS_W-2:0];
+      else pos_older = a[POS_W-2:0] >= b[POS_W-2:0];
+    end
+  endfunction
+
+  // ENTRY STATE
+  reg                  valid_reg;
+  reg     [ TID_W-1:0] tid_reg;
+  reg     [ ROB_W-1:0] rob_reg;
+  reg     [  OP_W-1:0] op_reg;
+  reg     [SIZE_W-1:0] size_reg;
+  reg                  unsigned_reg;
+  reg     [ POS_W-1:0] sq_tail_reg;
+  reg                  pred_valid_reg;
+  reg     [ POS_W-1:0] pred_pos_reg;
+  reg     [ PCH_W-1:0] pch_reg;
+  reg                  amo_reg;  // AMO or SC, never issued to a load pipe
+  reg                  split_reg;
+  reg                  err_reg;
+  reg                  exc_reg;
+  reg                  started_reg;
+  reg     [WAIT_W-1:0] wait_reg;
+  reg     [ WID_W-1:0] wait_id_reg;
+  reg     [  XLEN-1:0] va_reg;
+  reg     [       1:0] pa_valid_reg;
+  reg     [WORD_W-1:0] word0_reg;
+  reg     [WORD_W-1:0] word1_reg;
+  reg     [MASK_W-1:0] mask0_reg;
+  reg     [MASK_W-1:0] mask1_reg;
+  reg     [       1:0] fwd_valid_reg;
+  reg     [ POS_W-1:0] fwd_pos0_reg;
+  reg     [ POS_W-1:0] fwd_pos1_reg;
+
+  integer              s;
+  integer              t;
+
+  // DISPATCH SLOT DECODE
+  reg                  alloc_hit;
+  reg     [ TID_W-1:0] alloc_tid;
+  reg     [ ROB_W-1:0] alloc_rob;
+  reg     [  OP_W-1:0] alloc_op;
+  reg     [SIZE_W-1:0] alloc_size;
+  reg                  alloc_unsigned;
+  reg     [ POS_W-1:0] alloc_sq_tail;
+  reg     [ PCH_W-1:0] alloc_pch;
+  reg     [  OP_W-1:0] slot_op;
+
+  always @* begin
+    alloc_hit = 1'b0;
+    alloc_tid = s_disp_tid;
+    alloc_rob = {ROB_W{1'b0}};
+    alloc_op = {OP_W{1'b0}};
+    alloc_size = {SIZE_W{1'b0}};
+    alloc_unsigned = 1'b0;
+    alloc_sq_tail = {POS_W{1'b0}};
+    alloc_pch = {PCH_W{1'b0}};
+    for (s = 0; s < 4; s = s + 1) begin
+      slot_op = s_disp_op[s*OP_W+:OP_W];
+      if (s_disp_valid[s] && s_alloc_lq_id[s*LQ_ID_W+:LQ_ID_W] == MY_ID &&
+          (slot_op == `LVL_OP_LOAD || slot_op == `LVL_OP_LR ||
+           slot_op == `LVL_OP_SC || slot_op == `LVL_OP_AMO)) begin
+        alloc_hit = 1'b1;
+        alloc_rob = s_disp_rob[s*ROB_W+:ROB_W];
+        alloc_op = slot_op;
+        alloc_size = s_disp_size[s*SIZE_W+:SIZE_W];
+        alloc_unsigned = s_disp_unsigned[s];
+        alloc_sq_tail = s_alloc_sq_tail[s*POS_W+:POS_W];
+        alloc_pch = s_disp_pch[s*PCH_W+:PCH_W];
+      end
+    end
+  end
+
+  // THREAD VIEWS
+  reg [POS_W-1:0] head;
+  reg [POS_W-1:0] tail;
+  reg             moved;
+  reg             turn_valid;
+  reg [ROB_W-1:0] turn_rob;
+  reg             pending;
+  reg [ROB_W-1:0] pending_rob;
+
+  always @* begin
+    head = {POS_W{1'b0}};
+    tail = {POS_W{1'b0}};
+    moved = 1'b0;
+    turn_valid = 1'b0;
+    turn_rob = {ROB_W{1'b0}};
+    pending = 1'b0;
+    pending_rob = {ROB_W{1'b0}};
+    for (t = 0; t < THREADS; t = t + 1) begin
+      if (tid_reg == t[TID_W-1:0]) begin
+        head = s_sq_head[t*POS_W+:POS_W];
+        tail = s_sq_tail[t*POS_W+:POS_W];
+        moved = s_sq_moved[t];
+        turn_valid = s_turn_valid[t];
+        turn_rob = s_turn_rob[t*ROB_W+:ROB_W];
+        pending = s_squash_pending[t];
+        pending_rob = s_squash_rob[t*ROB_W+:ROB_W];
+      end
+    end
+  end
+
+  // COMMIT AND FLUSH
+  reg commit_hit;
+
+  always @* begin
+    commit_hit = 1'b0;
+    for (s = 0; s < 4; s = s + 1) begin
+      if (s_commit_valid && s_commit_tid == tid_reg && s_commit_lq_valid[s] &&
+          s_commit_lq_id[s*LQ_ID_W+:LQ_ID_W] == MY_ID)
+        commit_hit = 1'b1;
+    end
+  end
+
+  wire started_now = s_started_valid && s_started_tid == tid_reg && s_started_rob == rob_reg;
+  wire flush_kill = valid_reg && s_flush_valid && s_flush_tid == tid_reg &&
+  `LVL_ROB_YOUNGER_EQ(rob_reg, s_flush_rob)
+  && !started_reg && !started_now;
+  wire free = valid_reg && (commit_hit || flush_kill);
+
+  // PIPE WRITES
+  wire lqw_hit0 = s_lqw_valid[0] && s_lqw_lq_id[0+:LQ_ID_W] == MY_ID;
+  wire lqw_hit1 = s_lqw_valid[1] && s_lqw_lq_id[LQ_ID_W+:LQ_ID_W] == MY_ID;
+  wire lqu_hit0 = s_lqu_valid[0] && s_lqu_lq_id[0+:LQ_ID_W] == MY_ID;
+  wire lqu_hit1 = s_lqu_valid[1] && s_lqu_lq_id[LQ_ID_W+:LQ_ID_W] == MY_ID;
+  wire fwd_only_hit0 = s_lqu_fwd_only[0] && s_lqu_lq_id[0+:LQ_ID_W] == MY_ID;
+  wire fwd_only_hit1 = s_lqu_fwd_only[1] && s_lqu_lq_id[LQ_ID_W+:LQ_ID_W] == MY_ID;
+  wire lqu_hit = lqu_hit0 || lqu_hit1;
+
+  wire [WAIT_W-1:0] lqu_wait = lqu_hit0 ? s_lqu_wait[0+:WAIT_W] : s_lqu_wait[WAIT_W+:WAIT_W];
+  wire [WID_W-1:0] lqu_wait_id = lqu_hit0 ? s_lqu_wait_id[0+:WID_W] : s_lqu_wait_id[WID_W+:WID_W];
+  wire lqu_exc = lqu_hit0 ? s_lqu_exc[0] : s_lqu_exc[1];
+
+  // WAKE MATCH
+  // The wait being recorded by a pipe this cycle is compared as well, so an
+  // event that coincides with LS3 is not lost.
+  wire [WAIT_W-1:0] cur_wait = lqu_hit ? lqu_wait : wait_reg;
+  wire [WID_W-1:0] cur_id = lqu_hit ? lqu_wait_id : wait_id_reg;
+
+  reg event_wake;
+  reg fill_err;
+  reg [WAKE_W-1:0] kind;
+  reg [WID_W-1:0] wid;
+
+  always @* begin
+    event_wake = 1'b0;
+    fill_err   = 1'b0;
+    for (s = 0; s < 4; s = s + 1) begin
+      kind = s_wk_kind[s*WAKE_W+:WAKE_W];
+      wid  = s_wk_id[s*WID_W+:WID_W];
+      if (s_wk_valid[s]) begin
+        case (cur_wait)
+          `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
+          `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) event_wake = 1'b1;
+          `LVL_WAIT_MISS:
+          if (kind == `LVL_WAKE_FILL && wid == cur_id) begin
+            event_wake = 1'b1;
+            fill_err   = fill_err | s_wk_err[s];
+          end
+          // A stored MSHR_FULL wait ends by a grant from the miss pipe
+          `LVL_WAIT_MSHR_FULL: if (kind == `LVL_WAKE_MSHR_FREE && lqu_hit) event_wake = 1'b1;
+          `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && wid == cur_id) event_wake = 1'b1;
+          `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && wid == cur_id) event_wake = 1'b1;
+          `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && wid == cur_id) event_wake = 1'b1;
+          `LVL_WAIT_LOCK: if (kind == `LVL_WAKE_UNLOCK) event_wake = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // A store-position wait also ends once the head has passed that position,
+  // or the partition is empty, which covers a repartition of the thread.
+  wire sq_wait = cur_wait == `LVL_WAIT_ST_DATA || cur_wait == `LVL_WAIT_ST_DRAIN ||
+      cur_wait == `LVL_WAIT_ST_ADDR;
+  wire drain_wake = sq_wait && (pos_older(cur_id[POS_W-1:0], head) || head == tail);
+
+  // ADDRESS COMPARES
+  wire [LINE_W-1:0] line0 = word0_reg[WORD_W-1:3];
+  wire [LINE_W-1:0] line1 = word1_reg[WORD_W-1:3];
+  wire is_load = !amo_reg;
+  wire done = wait_reg == `LVL_WAIT_DONE;
+
+  reg snoop_hit;
+
+  always @* begin
+    snoop_hit = 1'b0;
+    for (s = 0; s < 3; s = s + 1) begin
+      if (s_snp_valid[s] && (s_snp_all[s] || s_snp_tid[s*TID_W+:TID_W] != tid_reg) &&
+          ((pa_valid_reg[0] && line0 == s_snp_line[s*LINE_W+:LINE_W]) ||
+           (pa_valid_reg[1] && line1 == s_snp_line[s*LINE_W+:LINE_W])))
+        snoop_hit = 1'b1;
+    end
+  end
+
+  // A part violates when it overlaps the store and its data came from the
+  // cache or from a store older than the checked one.
+  wire chk_part0 = pa_valid_reg[0] && word0_reg == s_chk_word && |(mask0_reg & s_chk_mask) &&
+      (!fwd_valid_reg[0] || pos_older(
+      fwd_pos0_reg, s_chk_sq_pos
+  ));
+  wire chk_part1 = pa_valid_reg[1] && word1_reg == s_chk_word && |(mask1_reg & s_chk_mask) &&
+      (!fwd_valid_reg[1] || pos_older(
+      fwd_pos1_reg, s_chk_sq_pos
+  ));
+  wire chk_hit = s_chk_valid && valid_reg && is_load && done && !exc_reg &&
+      s_chk_tid == tid_reg && pos_older(
+      s_chk_sq_pos, sq_tail_reg
+  ) && (chk_part0 || chk_part1);
+
+  wire snoop_squash = valid_reg && is_load && done && !exc_reg && snoop_hit && s_older_unperf;
+
+  wire older_than_pending = !pending || !`LVL_ROB_YOUNGER_EQ(rob_reg, pending_rob);
+
+  // WAIT STATE
+  wire waiting = wait_reg >= `LVL_WAIT_TLB && wait_reg <= `LVL_WAIT_LOCK;
+  wire snoop_reexec = waiting && wait_reg != `LVL_WAIT_TURN && snoop_hit;
+  wire wake = (event_wake || drain_wake) && (lqu_hit || (waiting && wait_reg != `LVL_WAIT_TURN));
+  wire mg_hit = s_mg_valid && s_mg_lq_id == MY_ID && wait_reg == `LVL_WAIT_MSHR_FULL;
+
+  reg [WAIT_W-1:0] wait_next;
+  reg [WID_W-1:0] wait_id_next;
+
+  always @* begin
+    wait_next = wait_reg;
+    wait_id_next = wait_id_reg;
+    if (s_pick) wait_next = WAIT_FLIGHT;
+    if ((lqw_hit0 || lqw_hit1) && wait_reg == WAIT_ISSUE) wait_next = WAIT_FLIGHT;
+    if (lqu_hit) begin
+      wait_next = lqu_wait;
+      wait_id_next = lqu_wait_id;
+    end
+    if (mg_hit) begin
+      wait_next = `LVL_WAIT_MISS;
+      wait_id_next = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_mg_mshr_id};
+    end
+    if (s_mm_start) wait_next = WAIT_COMMIT;
+    if (wake || (snoop_reexec && !lqu_hit)) wait_next = `LVL_WAIT_NONE;
+  end
+
+  // REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= 1'b0;
+      wait_reg <= WAIT_ISSUE;
+      wait_id_reg <= {WID_W{1'b0}};
+      tid_reg <= {TID_W{1'b0}};
+      rob_reg <= {ROB_W{1'b0}};
+      amo_reg <= 1'b0;
+      split_reg <= 1'b0;
+      err_reg <= 1'b0;
+      exc_reg <= 1'b0;
+      started_reg <= 1'b0;
+      pred_valid_reg <= 1'b0;
+      pa_valid_reg <= 2'b00;
+      fwd_valid_reg <= 2'b00;
+      sq_tail_reg <= {POS_W{1'b0}};
+    end else if (alloc_hit) begin
+      valid_reg <= 1'b1;
+      wait_reg <= (alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC) ? WAIT_COMMIT : WAIT_ISSUE;
+      wait_id_reg <= {WID_W{1'b0}};
+      tid_reg <= alloc_tid;
+      rob_reg <= alloc_rob;
+      amo_reg <= alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC;
+      split_reg <= 1'b0;
+      err_reg <= 1'b0;
+      exc_reg <= 1'b0;
+      started_reg <= 1'b0;
+      pred_valid_reg <= 1'b0;
+      pa_valid_reg <= 2'b00;
+      fwd_valid_reg <= 2'b00;
+      sq_tail_reg <= alloc_sq_tail;
+    end else if (free) begin
+      valid_reg <= 1'b0;
+      wait_reg <= WAIT_ISSUE;
+      started_reg <= 1'b0;
+    end else if (valid_reg) begin
+      wait_reg <= wait_next;
+      wait_id_reg <= wait_id_next;
+      if (s_pred_write) begin
+        pred_valid_reg <= s_pred_valid;
+      end
+      if (lqu_hit && lqu_wait == `LVL_WAIT_PAIR) split_reg <= 1'b1;
+      if (lqu_hit) exc_reg <= lqu_exc;
+      if (fill_err) err_reg <= 1'b1;
+      if (s_mm_start || started_now) started_reg <= 1'b1;
+      if (lqw_hit0) pa_valid_reg[s_lqw_part[0]] <= |s_lqw_mask[0+:MASK_W];
+      if (lqw_hit1) pa_valid_reg[s_lqw_part[1]] <= |s_lqw_mask[MASK_W+:MASK_W];
+      if (lqu_hit0 || lqu_hit1)
+        fwd_valid_reg[0] <= lqu_hit0 ? s_lqu_fwd_valid[0] : s_lqu_fwd_valid[1];
+      if (fwd_only_hit0 || fwd_only_hit1)
+        fwd_valid_reg[1] <= fwd_only_hit1 ? s_lqu_fwd_valid[1] : s_lqu_fwd_valid[0];
+      if (moved) sq_tail_reg <= tail;
+    end
+  end
+
+  // Payload fields are written without reset, and only read while valid
+  always @(posedge clk) begin
+    if (alloc_hit) begin
+      op_reg <= alloc_op;
+      size_reg <= alloc_size;
+      unsigned_reg <= alloc_unsigned;
+      pch_reg <= alloc_pch;
+    end
+    if (s_pred_write) pred_pos_reg <= s_pred_pos;
+    if (lqw_hit0) begin
+      if (s_lqw_part[0]) begin
+        word1_reg <= s_lqw_word[0+:WORD_W];
+        mask1_reg <= s_lqw_mask[0+:MASK_W];
+      end else begin
+        word0_reg <= s_lqw_word[0+:WORD_W];
+        mask0_reg <= s_lqw_mask[0+:MASK_W];
+        va_reg <= s_lqw_va[0+:XLEN];
+      end
+    end
+    if (lqw_hit1) begin
+      if (s_lqw_part[1]) begin
+        word1_reg <= s_lqw_word[WORD_W+:WORD_W];
+        mask1_reg <= s_lqw_mask[MASK_W+:MASK_W];
+      end else begin
+        word0_reg <= s_lqw_word[WORD_W+:WORD_W];
+        mask0_reg <= s_lqw_mask[MASK_W+:MASK_W];
+        va_reg <= s_lqw_va[XLEN+:XLEN];
+      end
+    end
+    if (lqu_hit0 || lqu_hit1)
+      fwd_pos0_reg <= lqu_hit0 ? s_lqu_fwd_pos[0+:POS_W] : s_lqu_fwd_pos[POS_W+:POS_W];
+    if (fwd_only_hit0 || fwd_only_hit1)
+      fwd_pos1_reg <= fwd_only_hit1 ? s_lqu_fwd_pos[POS_W+:POS_W] : s_lqu_fwd_pos[0+:POS_W];
+  end
+
+  // OUTPUTS
+  wire ready_state = wait_reg == `LVL_WAIT_NONE || wait_reg == `LVL_WAIT_PAIR;
+  wire full_part = wait_id_reg[0];
+
+  assign m_valid = valid_reg;
+  assign m_tid = tid_reg;
+  assign m_rob = rob_reg;
+  assign m_op = op_reg;
+  assign m_size = size_reg;
+  assign m_unsigned = unsigned_reg;
+  assign m_sq_tail = sq_tail_reg;
+  assign m_pred_valid = pred_valid_reg;
+  assign m_pred_pos = pred_pos_reg;
+  assign m_pch = pch_reg;
+  assign m_split = split_reg;
+  assign m_err = err_reg;
+  assign m_va = va_reg;
+  assign m_word = word0_reg;
+  assign m_ready = valid_reg && ready_state && !flush_kill;
+  assign m_pair = split_reg || wait_reg == `LVL_WAIT_PAIR;
+  // An AMO or SC orders younger loads like a fence, so it counts as an
+  // unperformed older load until it commits.
+  assign m_unperf = valid_reg && (amo_reg || (!done && wait_reg != WAIT_COMMIT));
+  assign m_cand = (chk_hit || snoop_squash) && !free && older_than_pending;
+  assign m_chk_cand = chk_hit;
+  assign m_full_wait = valid_reg && wait_reg == `LVL_WAIT_MSHR_FULL && !mg_hit && !free;
+  assign m_full_line = full_part ? line1 : line0;
+  assign m_turn_ready = valid_reg && wait_reg == `LVL_WAIT_TURN && !flush_kill && turn_valid &&
+      turn_rob == rob_reg && head == sq_tail_reg;
+  assign m_miss_wait = valid_reg && (wait_reg == `LVL_WAIT_MISS || wait_reg == `LVL_WAIT_MSHR_FULL);
+  assign m_free = free;
+
+endmodule
