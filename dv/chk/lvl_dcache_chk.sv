@@ -1,0 +1,140 @@
+`include "lvl_defs.vh"
+
+module lvl_dcache_chk (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [            1:0] s_dcq_valid,
+    input logic [            1:0] m_dcr_gnt,
+    input logic [            1:0] m_dcr_hit,
+    input logic [            1:0] m_dcr_rpl,
+    input logic [            2:0] s_t3q_valid,
+    input logic [            2:0] m_t3_gnt,
+    input logic [`LVL_HALVES-1:0] s_drb_rd_halves,
+    input logic [`LVL_HALVES-1:0] s_drb_wr_halves,
+    input logic [`LVL_HALVES-1:0] m_drg_gnt,
+    input logic                   s_fbw_valid,
+    input logic                   s_mrd_valid,
+    input logic                   m_mrd_gnt,
+    input logic                   s_fil_valid,
+    input logic                   s_fil_tag_we,
+    input logic                   s_fil_next,
+    input logic [ `LVL_SET_W-1:0] s_fil_set,
+    input logic [ `LVL_WAY_W-1:0] s_fil_way,
+    input logic                   s_vic_valid,
+    input logic [ `LVL_SET_W-1:0] s_vic_set,
+    input logic [ `LVL_WAY_W-1:0] s_vic_way,
+    input logic                   s_psw_valid,
+    input logic [ `LVL_SET_W-1:0] s_psw_set,
+    input logic [ `LVL_WAY_W-1:0] s_psw_way,
+    input logic                   s_dsw_valid,
+    input logic [ `LVL_SET_W-1:0] s_dsw_set,
+    input logic [ `LVL_WAY_W-1:0] s_dsw_way,
+    input logic [`LVL_HALVES-1:0] own_fill,
+    input logic [`LVL_HALVES-1:0] own_mrd,
+    input logic [`LVL_HALVES-1:0] own_drain_rd,
+    input logic [`LVL_HALVES-1:0] own_drain_wr,
+    input logic [`LVL_HALVES-1:0] own_ld0,
+    input logic [`LVL_HALVES-1:0] own_ld1
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // KNOWN CONTROL
+  a_known :
+  assert property (!$isunknown(
+      {m_dcr_gnt, m_t3_gnt, m_drg_gnt, m_mrd_gnt, m_dcr_rpl, s_fil_valid, s_fil_next}
+  ));
+
+  // GRANTS GO ONLY TO REQUESTERS
+  a_load_gnt_requested :
+  assert property ((m_dcr_gnt & ~s_dcq_valid) == 2'b00);
+  a_t3_gnt_requested :
+  assert property ((m_t3_gnt & ~s_t3q_valid) == 3'b000);
+  a_t3_gnt_onehot :
+  assert property ($onehot0(m_t3_gnt));
+  a_drain_gnt_requested :
+  assert property ((m_drg_gnt & ~(s_drb_rd_halves | s_drb_wr_halves)) == '0);
+  a_mrd_gnt_requested :
+  assert property (m_mrd_gnt |-> s_mrd_valid);
+
+  // ONE ACCESS PER BANK HALF
+  a_half_owner :
+  assert property ((own_fill & (own_mrd | own_drain_rd | own_drain_wr | own_ld0 | own_ld1)) == '0 &&
+                   (own_mrd & (own_drain_rd | own_drain_wr | own_ld0 | own_ld1)) == '0 &&
+                   ((own_drain_rd | own_drain_wr) & (own_ld0 | own_ld1)) == '0 &&
+                   (own_drain_rd & own_drain_wr) == '0 && (own_ld0 & own_ld1) == '0);
+
+  // A fill write is never refused, so its beats need no retry.
+  a_fill_always_granted :
+  assert property (s_fbw_valid |-> own_fill != '0);
+
+  // TAG WRITE CYCLES
+  // The tag write is announced one cycle ahead, and no tag read is granted
+  // while it happens.
+  a_tag_write_announced :
+  assert property (s_fil_next |=> s_fil_valid && s_fil_tag_we);
+  a_tag_write_was_announced :
+  assert property (s_fil_valid && s_fil_tag_we |-> $past(s_fil_next));
+  a_no_read_on_tag_write :
+  assert property (s_fil_valid && s_fil_tag_we |-> m_dcr_gnt == 2'b00 && m_t3_gnt == 3'b000);
+
+  // A hit on pipe 1 replays only when it shared pipe 0's read
+  a_rpl_only_pipe1 :
+  assert property (!m_dcr_rpl[0]);
+  a_rpl_on_hit :
+  assert property (m_dcr_rpl[1] |-> m_dcr_hit[1]);
+
+  // STATE WRITERS NEVER MEET ON ONE WAY
+  a_fill_victim :
+  assert property (s_fil_valid && s_vic_valid |-> {s_fil_set, s_fil_way} != {s_vic_set, s_vic_way});
+  a_fill_probe :
+  assert property (s_fil_valid && s_psw_valid |-> {s_fil_set, s_fil_way} != {s_psw_set, s_psw_way});
+  a_fill_drain :
+  assert property (s_fil_valid && s_dsw_valid |-> {s_fil_set, s_fil_way} != {s_dsw_set, s_dsw_way});
+  a_victim_probe :
+  assert property (s_vic_valid && s_psw_valid |-> {s_vic_set, s_vic_way} != {s_psw_set, s_psw_way});
+  a_victim_drain :
+  assert property (s_vic_valid && s_dsw_valid |-> {s_vic_set, s_vic_way} != {s_dsw_set, s_dsw_way});
+  a_probe_drain :
+  assert property (s_psw_valid && s_dsw_valid |-> {s_psw_set, s_psw_way} != {s_dsw_set, s_dsw_way});
+
+endmodule
+
+bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_dcq_valid    (s_dcq_valid),
+    .m_dcr_gnt      (m_dcr_gnt),
+    .m_dcr_hit      (m_dcr_hit),
+    .m_dcr_rpl      (m_dcr_rpl),
+    .s_t3q_valid    (s_t3q_valid),
+    .m_t3_gnt       (m_t3_gnt),
+    .s_drb_rd_halves(s_drb_rd_halves),
+    .s_drb_wr_halves(s_drb_wr_halves),
+    .m_drg_gnt      (m_drg_gnt),
+    .s_fbw_valid    (s_fbw_valid),
+    .s_mrd_valid    (s_mrd_valid),
+    .m_mrd_gnt      (m_mrd_gnt),
+    .s_fil_valid    (s_fil_valid),
+    .s_fil_tag_we   (s_fil_tag_we),
+    .s_fil_next     (s_fil_next),
+    .s_fil_set      (s_fil_set),
+    .s_fil_way      (s_fil_way),
+    .s_vic_valid    (s_vic_valid),
+    .s_vic_set      (s_vic_set),
+    .s_vic_way      (s_vic_way),
+    .s_psw_valid    (s_psw_valid),
+    .s_psw_set      (s_psw_set),
+    .s_psw_way      (s_psw_way),
+    .s_dsw_valid    (s_dsw_valid),
+    .s_dsw_set      (s_dsw_set),
+    .s_dsw_way      (s_dsw_way),
+    .own_fill       (own_fill),
+    .own_mrd        (own_mrd),
+    .own_drain_rd   (own_drain_rd),
+    .own_drain_wr   (own_drain_wr),
+    .own_ld0        (own_ld0),
+    .own_ld1        (own_ld1)
+);

@@ -1,0 +1,231 @@
+`include "lvl_defs.vh"
+
+module lvl_miss_chk #(
+    parameter MSHR_ENTRIES = 16
+) (
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic                                   m_l2req_valid,
+    input logic [               `LVL_L2REQ_W-1:0] m_l2req_op,
+    input logic [               `LVL_L2_ID_W-1:0] m_l2req_id,
+    input logic [                  `LVL_PA_W-1:0] m_l2req_addr,
+    input logic                                   m_l2req_beat,
+    input logic                                   m_l2req_last,
+    input logic [            `LVL_L2_CLASSES-1:0] s_l2req_credit,
+    input logic                                   s_l2rsp_valid,
+    input logic [               `LVL_L2RSP_W-1:0] s_l2rsp_op,
+    input logic [               `LVL_L2_ID_W-1:0] s_l2rsp_id,
+    input logic                                   s_l2rsp_beat,
+    input logic                                   s_l2prb_valid,
+    input logic [                  `LVL_PA_W-1:0] s_l2prb_addr,
+    input logic                                   m_l2prb_credit,
+    input logic                                   m_wk_valid,
+    input logic                                   m_snp_valid,
+    input logic                                   m_mg_valid,
+    input logic                                   m_ucr_rsp_valid,
+    input logic                                   m_ucw_rsp_valid,
+    input logic [               MSHR_ENTRIES-1:0] mshr_valid,
+    input logic [             MSHR_ENTRIES*2-1:0] mshr_phase,
+    input logic [   MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
+    input logic [          2*`LVL_WB_ENTRIES-1:0] wb_state,
+    input logic [`LVL_WB_ENTRIES*`LVL_LINE_W-1:0] wb_line,
+    input logic [                            1:0] fcam_valid,
+    input logic [              2*`LVL_LINE_W-1:0] fcam_line,
+    input logic                                   fillw_valid,
+    input logic [             `LVL_MSHR_ID_W-1:0] fillw_id,
+    input logic [               MSHR_ENTRIES-1:0] gack_pend,
+    input logic                                   ucr_wait,
+    input logic                                   ucw_wait,
+    input logic [                            2:0] snq_count
+);
+
+  localparam int N = MSHR_ENTRIES;
+  localparam int LINE_W = `LVL_LINE_W;
+  localparam logic [1:0] PHASE_VICTIM = 2'd0;
+  localparam logic [1:0] PHASE_SENT = 2'd3;
+  localparam logic [1:0] WB_ADDR = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // AUXILIARY STATE
+  int req_credits;
+  int ack_credits;
+  int probes_held;
+  logic grant_open;
+  logic [`LVL_L2_ID_W-1:0] grant_id;
+  logic [N-1:0] unacked;
+  logic [N*LINE_W-1:0] unacked_line;
+
+  wire req_first = m_l2req_valid && !m_l2req_beat;
+  wire is_ack_class = (m_l2req_op == `LVL_L2REQ_PROBE_ACK) || (m_l2req_op == `LVL_L2REQ_PROBE_ACK_DATA) ||
+                      (m_l2req_op == `LVL_L2REQ_GRANT_ACK);
+  wire rsp_grant = s_l2rsp_valid && (s_l2rsp_op == `LVL_L2RSP_GRANT);
+  wire gack_sent = req_first && (m_l2req_op == `LVL_L2REQ_GRANT_ACK);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_credits <= 0;
+      ack_credits <= 0;
+      probes_held <= 0;
+      grant_open  <= 1'b0;
+      unacked     <= '0;
+    end else begin
+      req_credits <= req_credits + s_l2req_credit[`LVL_L2_CLASS_REQ] - (req_first && !is_ack_class);
+      ack_credits <= ack_credits + s_l2req_credit[`LVL_L2_CLASS_ACK] - (req_first && is_ack_class);
+      probes_held <= probes_held + s_l2prb_valid - m_l2prb_credit;
+      if (rsp_grant) begin
+        grant_open <= !s_l2rsp_beat;
+        grant_id   <= s_l2rsp_id;
+      end
+      if (rsp_grant && !s_l2rsp_beat) begin
+        unacked[s_l2rsp_id] <= 1'b1;
+        unacked_line[s_l2rsp_id*LINE_W+:LINE_W] <= mshr_line[s_l2rsp_id*LINE_W+:LINE_W];
+      end
+      if (gack_sent) unacked[m_l2req_id] <= 1'b0;
+    end
+  end
+
+  // KNOWN CONTROL
+  a_known :
+  assert property (!$isunknown(
+      {
+        m_l2req_valid,
+        m_l2prb_credit,
+        m_wk_valid,
+        m_snp_valid,
+        m_mg_valid,
+        m_ucr_rsp_valid,
+        m_ucw_rsp_valid
+      }
+  ));
+
+  // REQUEST CHANNEL
+  a_req_credit :
+  assert property (req_credits >= 0 && ack_credits >= 0);
+  a_two_beats_back_to_back :
+  assert property (m_l2req_valid && !m_l2req_last |=>
+                   m_l2req_valid && m_l2req_beat && m_l2req_last && $stable(
+      m_l2req_op
+  ) && $stable(
+      m_l2req_id
+  ));
+  a_beat1_follows_beat0 :
+  assert property (m_l2req_valid && m_l2req_beat |-> $past(m_l2req_valid && !m_l2req_last));
+  a_line_address :
+  assert property (req_first && m_l2req_op != `LVL_L2REQ_UC_RD && m_l2req_op !=
+  `LVL_L2REQ_UC_WR
+  |-> m_l2req_addr[`LVL_LINE_OFF_W-1:0] == '0);
+
+  // RESPONSE CHANNEL
+  // A Grant names an MSHR that sent its request, its beats come in order,
+  // and a PutAck names a writeback entry whose PutM was sent.
+  a_grant_id :
+  assert property (rsp_grant && !s_l2rsp_beat |->
+                   s_l2rsp_id < N && mshr_valid[s_l2rsp_id] && mshr_phase[s_l2rsp_id*2+:2] == PHASE_SENT);
+  a_grant_beat0 :
+  assert property (rsp_grant && !s_l2rsp_beat |-> !grant_open);
+  a_grant_beat1 :
+  assert property (rsp_grant && s_l2rsp_beat |-> grant_open && s_l2rsp_id == grant_id);
+  a_grant_not_interleaved :
+  assert property (grant_open && s_l2rsp_valid |-> rsp_grant);
+  a_put_ack_id :
+  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_PUT_ACK |->
+                   s_l2rsp_id < `LVL_WB_ENTRIES && wb_state[s_l2rsp_id*2+:2] == WB_ADDR);
+  a_uc_read_rsp :
+  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_RD |-> ucr_wait);
+  a_uc_write_rsp :
+  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_WR |-> ucw_wait);
+
+  // PROBE CHANNEL
+  a_probe_credit :
+  assert property (probes_held >= 0 && probes_held <= `LVL_PROBE_CREDITS);
+
+  // The L2 sends no probe for a line between its Grant and the GrantAck.
+  function automatic logic probe_hits_unacked(logic [LINE_W-1:0] line);
+    for (int i = 0; i < N; i++)
+    if (unacked[i] && unacked_line[i*LINE_W+:LINE_W] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  a_no_probe_before_grant_ack :
+  assert property (s_l2prb_valid |-> !probe_hits_unacked(
+      s_l2prb_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W]
+  ));
+  a_grant_ack_once :
+  assert property (fillw_valid |-> !gack_pend[fillw_id]);
+
+  // ONE PLACE PER LINE
+  function automatic logic mshr_lines_unique();
+    for (int i = 0; i < N; i++)
+    for (int j = i + 1; j < N; j++)
+    if (mshr_valid[i] && mshr_valid[j] && mshr_line[i*LINE_W+:LINE_W] == mshr_line[j*LINE_W+:LINE_W])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A line in the writeback buffer has no MSHR that chose its way and is not
+  // in the fill pipeline.
+  function automatic logic wb_lines_alone();
+    for (int b = 0; b < `LVL_WB_ENTRIES; b++) begin
+      if (wb_state[b*2+:2] == 2'd0) continue;
+      for (int i = 0; i < N; i++)
+      if (mshr_valid[i] && mshr_phase[i*2+:2] != PHASE_VICTIM &&
+            mshr_line[i*LINE_W+:LINE_W] == wb_line[b*LINE_W+:LINE_W])
+        return 1'b0;
+      for (int f = 0; f < 2; f++)
+      if (fcam_valid[f] && fcam_line[f*LINE_W+:LINE_W] == wb_line[b*LINE_W+:LINE_W]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_mshr_lines_unique :
+  assert property (mshr_lines_unique());
+  a_wb_lines_alone :
+  assert property (wb_lines_alone());
+
+  // SNOOP QUEUE
+  a_snoop_queue_bound :
+  assert property (snq_count <= 3'd6);
+
+endmodule
+
+bind lvl_miss lvl_miss_chk #(
+    .MSHR_ENTRIES(MSHR_ENTRIES)
+) u_lvl_miss_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .m_l2req_valid  (m_l2req_valid),
+    .m_l2req_op     (m_l2req_op),
+    .m_l2req_id     (m_l2req_id),
+    .m_l2req_addr   (m_l2req_addr),
+    .m_l2req_beat   (m_l2req_beat),
+    .m_l2req_last   (m_l2req_last),
+    .s_l2req_credit (s_l2req_credit),
+    .s_l2rsp_valid  (s_l2rsp_valid),
+    .s_l2rsp_op     (s_l2rsp_op),
+    .s_l2rsp_id     (s_l2rsp_id),
+    .s_l2rsp_beat   (s_l2rsp_beat),
+    .s_l2prb_valid  (s_l2prb_valid),
+    .s_l2prb_addr   (s_l2prb_addr),
+    .m_l2prb_credit (m_l2prb_credit),
+    .m_wk_valid     (m_wk_valid),
+    .m_snp_valid    (m_snp_valid),
+    .m_mg_valid     (m_mg_valid),
+    .m_ucr_rsp_valid(m_ucr_rsp_valid),
+    .m_ucw_rsp_valid(m_ucw_rsp_valid),
+    .mshr_valid     (u_mshr.valid_reg),
+    .mshr_phase     (u_mshr.phase_reg),
+    .mshr_line      (u_mshr.line_reg),
+    .wb_state       (wb_state),
+    .wb_line        (wb_line),
+    .fcam_valid     (fcam_valid),
+    .fcam_line      (fcam_line),
+    .fillw_valid    (gack_valid),
+    .fillw_id       (gack_id),
+    .gack_pend      (u_chan.gack_pend_reg),
+    .ucr_wait       (u_chan.ucr_wait_reg),
+    .ucw_wait       (u_chan.ucw_wait_reg),
+    .snq_count      (u_event.snq_count_reg)
+);

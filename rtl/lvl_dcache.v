@@ -1,0 +1,374 @@
+// L1 data cache: tag copies, data banks, line state and bank scheduling.
+`include "lvl_defs.vh"
+
+module lvl_dcache (
+    input clk,
+    input rst,
+
+    // LOAD PIPES, LS0
+    input  [                        1:0] s_dcq_valid,
+    input  [           2*`LVL_SET_W-1:0] s_dcq_set,
+    input  [          2*`LVL_BANK_W-1:0] s_dcq_bank,
+    input  [                        3:0] s_dcq_halves,
+    input  [     2*`LVL_VADDR_IDX_W-1:0] s_dcq_word_va,
+    output [                        1:0] m_dcr_gnt,
+    // LS1
+    input  [           2*`LVL_TAG_W-1:0] s_dcq_tag,
+    output [                        1:0] m_dcr_hit,
+    output [           2*`LVL_WAY_W-1:0] m_dcr_way,
+    output [          2*`LVL_MESI_W-1:0] m_dcr_state,
+    output [                        1:0] m_dcr_rpl,
+    output [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] m_ldt_tags,
+    output [2*`LVL_WAYS*`LVL_MESI_W-1:0] m_ldt_state,
+    output [          2*`LVL_PLRU_W-1:0] m_ldt_plru,
+    // LS2
+    output [            2*`LVL_XLEN-1:0] m_dcr_data,
+    output                               m_tagwr_next,
+
+    // THIRD TAG COPY
+    input  [                      2:0] s_t3q_valid,
+    input  [         3*`LVL_SET_W-1:0] s_t3q_set,
+    output [                      2:0] m_t3_gnt,
+    output [ `LVL_WAYS*`LVL_TAG_W-1:0] m_t3r_tags,
+    output [`LVL_WAYS*`LVL_MESI_W-1:0] m_t3r_state,
+    output [          `LVL_PLRU_W-1:0] m_t3r_plru,
+
+    // DRAIN BANK ACCESS
+    input  [   `LVL_HALVES-1:0] s_drb_rd_halves,
+    input  [   `LVL_HALVES-1:0] s_drb_wr_halves,
+    input                       s_drb_urgent,
+    output [   `LVL_HALVES-1:0] m_drg_gnt,
+    input  [    `LVL_SET_W-1:0] s_drb_set,
+    input  [    `LVL_WAY_W-1:0] s_drb_way,
+    input  [`LVL_HALVES*32-1:0] s_drb_wdata,
+    output [`LVL_HALVES*32-1:0] m_drr_data,
+    input                       s_dsw_valid,
+    input  [    `LVL_SET_W-1:0] s_dsw_set,
+    input  [    `LVL_WAY_W-1:0] s_dsw_way,
+
+    // FILL
+    input                   s_fbw_valid,
+    input                   s_fbw_part,
+    input [ `LVL_SET_W-1:0] s_fbw_set,
+    input [ `LVL_WAY_W-1:0] s_fbw_way,
+    input [`LVL_BEAT_W-1:0] s_fbw_data,
+    input                   s_fil_valid,
+    input                   s_fil_tag_we,
+    input [ `LVL_SET_W-1:0] s_fil_set,
+    input [ `LVL_WAY_W-1:0] s_fil_way,
+    input [ `LVL_TAG_W-1:0] s_fil_tag,
+    input [`LVL_MESI_W-1:0] s_fil_state,
+    input                   s_fil_next,
+
+    // VICTIM AND PROBE READS
+    input                    s_mrd_valid,
+    input                    s_mrd_part,
+    input  [ `LVL_SET_W-1:0] s_mrd_set,
+    input  [ `LVL_WAY_W-1:0] s_mrd_way,
+    output                   m_mrd_gnt,
+    output [`LVL_BEAT_W-1:0] m_mrr_data,
+
+    // MISS-SIDE STATE WRITES
+    input                   s_vic_valid,
+    input [ `LVL_SET_W-1:0] s_vic_set,
+    input [ `LVL_WAY_W-1:0] s_vic_way,
+    input                   s_psw_valid,
+    input [ `LVL_SET_W-1:0] s_psw_set,
+    input [ `LVL_WAY_W-1:0] s_psw_way,
+    input [`LVL_MESI_W-1:0] s_psw_state
+);
+
+  localparam SET_TAGS_W = `LVL_WAYS * `LVL_TAG_W;
+  localparam SET_STATE_W = `LVL_WAYS * `LVL_MESI_W;
+  localparam PART_HALVES = `LVL_HALVES / 2;
+
+  wire                   tag_busy = s_fil_valid && s_fil_tag_we;
+
+  // BANK ARBITRATION (cycle R)
+  wire [`LVL_HALVES-1:0] own_fill;
+  wire [`LVL_HALVES-1:0] own_mrd;
+  wire [`LVL_HALVES-1:0] own_drain_rd;
+  wire [`LVL_HALVES-1:0] own_drain_wr;
+  wire [`LVL_HALVES-1:0] own_ld0;
+  wire [`LVL_HALVES-1:0] own_ld1;
+  wire [`LVL_HALVES-1:0] shared_ld1;
+  wire [            1:0] ld_gnt;
+
+  lvl_bank_arb u_bank_arb (
+      .fbw_valid    (s_fbw_valid),
+      .fbw_part     (s_fbw_part),
+      .mrd_valid    (s_mrd_valid),
+      .mrd_part     (s_mrd_part),
+      .mrd_gnt      (m_mrd_gnt),
+      .drb_rd_halves(s_drb_rd_halves),
+      .drb_wr_halves(s_drb_wr_halves),
+      .drb_urgent   (s_drb_urgent),
+      .drb_gnt      (m_drg_gnt),
+      .ld_valid     (s_dcq_valid),
+      .ld_bank      (s_dcq_bank),
+      .ld_halves    (s_dcq_halves),
+      .ld_word_va   (s_dcq_word_va),
+      .tag_busy     (tag_busy),
+      .ld_gnt       (ld_gnt),
+      .own_fill     (own_fill),
+      .own_mrd      (own_mrd),
+      .own_drain_rd (own_drain_rd),
+      .own_drain_wr (own_drain_wr),
+      .own_ld0      (own_ld0),
+      .own_ld1      (own_ld1),
+      .shared_ld1   (shared_ld1)
+  );
+
+  assign m_dcr_gnt = ld_gnt;
+
+  // STAGE REGISTERS (R to R+1)
+  reg [            1:0] ls1_valid_reg;
+  reg [ `LVL_SET_W-1:0] ls1_set_reg      [0:1];
+  reg [`LVL_BANK_W-1:0] ls1_bank_reg     [0:1];
+  reg [`LVL_BANK_W-1:0] ls2_bank_reg     [0:1];
+  reg [`LVL_HALVES-1:0] own_fill_reg;
+  reg [`LVL_HALVES-1:0] own_mrd_reg;
+  reg [`LVL_HALVES-1:0] own_drain_rd_reg;
+  reg [`LVL_HALVES-1:0] own_drain_wr_reg;
+  reg [`LVL_HALVES-1:0] own_ld0_reg;
+  reg [`LVL_HALVES-1:0] own_ld1_reg;
+  reg [`LVL_HALVES-1:0] shared_ld1_reg;
+  reg [ `LVL_SET_W-1:0] mrd_set_reg;
+  reg [ `LVL_WAY_W-1:0] mrd_way_reg;
+  reg                   mrd_part_reg;
+  reg                   mrr_part_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ls1_valid_reg    <= 2'b00;
+      own_fill_reg     <= {`LVL_HALVES{1'b0}};
+      own_mrd_reg      <= {`LVL_HALVES{1'b0}};
+      own_drain_rd_reg <= {`LVL_HALVES{1'b0}};
+      own_drain_wr_reg <= {`LVL_HALVES{1'b0}};
+      own_ld0_reg      <= {`LVL_HALVES{1'b0}};
+      own_ld1_reg      <= {`LVL_HALVES{1'b0}};
+      shared_ld1_reg   <= {`LVL_HALVES{1'b0}};
+    end else begin
+      ls1_valid_reg    <= ld_gnt;
+      own_fill_reg     <= own_fill;
+      own_mrd_reg      <= own_mrd;
+      own_drain_rd_reg <= own_drain_rd;
+      own_drain_wr_reg <= own_drain_wr;
+      own_ld0_reg      <= own_ld0;
+      own_ld1_reg      <= own_ld1;
+      shared_ld1_reg   <= shared_ld1;
+    end
+  end
+
+  always @(posedge clk) begin
+    ls1_set_reg[0]  <= s_dcq_set[0+:`LVL_SET_W];
+    ls1_set_reg[1]  <= s_dcq_set[`LVL_SET_W+:`LVL_SET_W];
+    ls1_bank_reg[0] <= s_dcq_bank[0+:`LVL_BANK_W];
+    ls1_bank_reg[1] <= s_dcq_bank[`LVL_BANK_W+:`LVL_BANK_W];
+    ls2_bank_reg[0] <= ls1_bank_reg[0];
+    ls2_bank_reg[1] <= ls1_bank_reg[1];
+    if (m_mrd_gnt) begin
+      mrd_set_reg  <= s_mrd_set;
+      mrd_way_reg  <= s_mrd_way;
+      mrd_part_reg <= s_mrd_part;
+    end
+    mrr_part_reg <= mrd_part_reg;
+  end
+
+  // LOAD TAG COPIES
+  wire [SET_TAGS_W-1:0] ld_tags[0:1];
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_ld_tags
+      lvl_dcache_tags u_tags (
+          .clk    (clk),
+          .rd_en  (s_dcq_valid[pipe] && !tag_busy),
+          .rd_set (s_dcq_set[pipe*`LVL_SET_W+:`LVL_SET_W]),
+          .wr_en  (tag_busy),
+          .wr_set (s_fil_set),
+          .wr_way (s_fil_way),
+          .wr_tag (s_fil_tag),
+          .rd_tags(ld_tags[pipe])
+      );
+    end
+  endgenerate
+
+  // THIRD TAG COPY PORT
+  // The probe pipeline goes first, and the drain and the miss pipe take
+  // turns so that neither starves the other.
+  reg t3_turn_reg;
+  reg [`LVL_SET_W-1:0] t3r_set_reg;
+  wire [SET_TAGS_W-1:0] t3_tags;
+
+  wire t3_probe = s_t3q_valid[0] && !tag_busy;
+  wire t3_drain = s_t3q_valid[1] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[2] || !t3_turn_reg);
+  wire t3_miss = s_t3q_valid[2] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[1] || t3_turn_reg);
+  wire [`LVL_SET_W-1:0] t3_set = t3_probe ? s_t3q_set[0+:`LVL_SET_W] :
+                                 t3_drain ? s_t3q_set[`LVL_SET_W+:`LVL_SET_W] :
+                                            s_t3q_set[2*`LVL_SET_W+:`LVL_SET_W];
+
+  assign m_t3_gnt = {t3_miss, t3_drain, t3_probe};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      t3_turn_reg <= 1'b0;
+    end else begin
+      if (t3_drain) begin
+        t3_turn_reg <= 1'b1;
+      end else if (t3_miss) begin
+        t3_turn_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|m_t3_gnt) begin
+      t3r_set_reg <= t3_set;
+    end
+  end
+
+  lvl_dcache_tags u_t3_tags (
+      .clk    (clk),
+      .rd_en  (|m_t3_gnt),
+      .rd_set (t3_set),
+      .wr_en  (tag_busy),
+      .wr_set (s_fil_set),
+      .wr_way (s_fil_way),
+      .wr_tag (s_fil_tag),
+      .rd_tags(t3_tags)
+  );
+
+  // LINE STATE AND PLRU
+  wire [3*SET_STATE_W-1:0] rd_state;
+  wire [3*`LVL_PLRU_W-1:0] rd_plru;
+  wire [1:0] ld_hit;
+  wire [`LVL_WAY_W-1:0] ld_way[0:1];
+
+  lvl_dcache_state u_state (
+      .clk      (clk),
+      .rst      (rst),
+      .rd_set   ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
+      .rd_state (rd_state),
+      .rd_plru  (rd_plru),
+      .fil_valid(s_fil_valid),
+      .fil_set  (s_fil_set),
+      .fil_way  (s_fil_way),
+      .fil_state(s_fil_state),
+      .vic_valid(s_vic_valid),
+      .vic_set  (s_vic_set),
+      .vic_way  (s_vic_way),
+      .psw_valid(s_psw_valid),
+      .psw_set  (s_psw_set),
+      .psw_way  (s_psw_way),
+      .psw_state(s_psw_state),
+      .dsw_valid(s_dsw_valid),
+      .dsw_set  (s_dsw_set),
+      .dsw_way  (s_dsw_way),
+      .hit_valid(ld_hit & ls1_valid_reg),
+      .hit_set  ({ls1_set_reg[1], ls1_set_reg[0]}),
+      .hit_way  ({ld_way[1], ld_way[0]})
+  );
+
+  assign m_t3r_tags  = t3_tags;
+  assign m_t3r_state = rd_state[2*SET_STATE_W+:SET_STATE_W];
+  assign m_t3r_plru  = rd_plru[2*`LVL_PLRU_W+:`LVL_PLRU_W];
+
+  // LS1 TAG COMPARE
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_compare
+      wire [SET_STATE_W-1:0] state = rd_state[pipe*SET_STATE_W+:SET_STATE_W];
+      wire [`LVL_TAG_W-1:0] tag = s_dcq_tag[pipe*`LVL_TAG_W+:`LVL_TAG_W];
+      reg [`LVL_WAYS-1:0] match;
+      reg [`LVL_WAY_W-1:0] way;
+      reg [`LVL_MESI_W-1:0] way_state;
+      integer w;
+
+      // The install written in this cycle is compared as well, because
+      // this load read the tags a cycle before the write.
+      wire install = tag_busy && (s_fil_state != `LVL_MESI_I) &&
+                     (s_fil_set == ls1_set_reg[pipe]) && (s_fil_tag == tag);
+
+      always @* begin
+        way = {`LVL_WAY_W{1'b0}};
+        way_state = `LVL_MESI_I;
+        for (w = 0; w < `LVL_WAYS; w = w + 1) begin
+          if (install && (s_fil_way == w[`LVL_WAY_W-1:0])) begin
+            match[w] = 1'b1;
+            way = w[`LVL_WAY_W-1:0];
+            way_state = s_fil_state;
+          end else begin
+            match[w] = (ld_tags[pipe][w*`LVL_TAG_W+:`LVL_TAG_W] == tag) &&
+                       (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
+            if (match[w]) begin
+              way = w[`LVL_WAY_W-1:0];
+              way_state = state[w*`LVL_MESI_W+:`LVL_MESI_W];
+            end
+          end
+        end
+      end
+
+      assign ld_hit[pipe] = |match;
+      assign ld_way[pipe] = way;
+      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && (|match);
+      assign m_dcr_way[pipe*`LVL_WAY_W+:`LVL_WAY_W] = way;
+      assign m_dcr_state[pipe*`LVL_MESI_W+:`LVL_MESI_W] = way_state;
+      assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = ld_tags[pipe];
+      assign m_ldt_state[pipe*SET_STATE_W+:SET_STATE_W] = state;
+      assign m_ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W] = rd_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
+    end
+  endgenerate
+
+  // Pipe 1 read a shared half with pipe 0's way, so a different hit way
+  // means its data is wrong and it must replay.
+  assign m_dcr_rpl[0] = 1'b0;
+  assign m_dcr_rpl[1] = ls1_valid_reg[1] && (|shared_ld1_reg) && ld_hit[0] && ld_hit[1] &&
+                        (ld_way[0] != ld_way[1]);
+
+  // DATA ACCESS (cycle R+1)
+  wire [`LVL_WAY_W-1:0] shared_way = ld_hit[0] ? ld_way[0] : ld_way[1];
+  reg [`LVL_HALVES-1:0] bank_en;
+  reg [`LVL_HALVES-1:0] bank_we;
+  reg [`LVL_HALVES*`LVL_BANK_ADDR_W-1:0] bank_addr;
+  reg [`LVL_HALVES*32-1:0] bank_wdata;
+  wire [`LVL_HALVES*32-1:0] bank_rdata;
+  integer half;
+
+  always @* begin
+    for (half = 0; half < `LVL_HALVES; half = half + 1) begin
+      bank_en[half] = own_fill_reg[half] || own_mrd_reg[half] || own_drain_rd_reg[half] ||
+                      own_drain_wr_reg[half] || own_ld0_reg[half] || own_ld1_reg[half];
+      bank_we[half] = own_fill_reg[half] || own_drain_wr_reg[half];
+      bank_wdata[half*32+:32] = own_fill_reg[half] ? s_fbw_data[(half%PART_HALVES)*32+:32] :
+                                                     s_drb_wdata[half*32+:32];
+      if (own_fill_reg[half]) begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {s_fbw_way, s_fbw_set};
+      end else if (own_mrd_reg[half]) begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {mrd_way_reg, mrd_set_reg};
+      end else if (own_drain_rd_reg[half] || own_drain_wr_reg[half]) begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {s_drb_way, s_drb_set};
+      end else if (own_ld0_reg[half]) begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {shared_way, ls1_set_reg[0]};
+      end else begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {ld_way[1], ls1_set_reg[1]};
+      end
+    end
+  end
+
+  lvl_dcache_data u_data (
+      .clk  (clk),
+      .en   (bank_en),
+      .we   (bank_we),
+      .addr (bank_addr),
+      .wdata(bank_wdata),
+      .rdata(bank_rdata)
+  );
+
+  // READ DATA (cycle R+2)
+  assign m_dcr_data = {bank_rdata[ls2_bank_reg[1]*64+:64], bank_rdata[ls2_bank_reg[0]*64+:64]};
+  assign m_drr_data = bank_rdata;
+  assign m_mrr_data = mrr_part_reg ? bank_rdata[PART_HALVES*32+:PART_HALVES*32] :
+                                     bank_rdata[0+:PART_HALVES*32];
+  assign m_tagwr_next = s_fil_next;
+
+endmodule

@@ -1,0 +1,134 @@
+// L1D line state and PLRU bits, held in flops.
+`include "lvl_defs.vh"
+
+module lvl_dcache_state (
+    input clk,
+    input rst,
+
+    // READ PORTS: load pipe 0, load pipe 1, third tag copy
+    input  [           3*`LVL_SET_W-1:0] rd_set,
+    output [3*`LVL_WAYS*`LVL_MESI_W-1:0] rd_state,
+    output [          3*`LVL_PLRU_W-1:0] rd_plru,
+
+    // FILL INSTALL
+    input                   fil_valid,
+    input [ `LVL_SET_W-1:0] fil_set,
+    input [ `LVL_WAY_W-1:0] fil_way,
+    input [`LVL_MESI_W-1:0] fil_state,
+
+    // VICTIM INVALIDATE
+    input                  vic_valid,
+    input [`LVL_SET_W-1:0] vic_set,
+    input [`LVL_WAY_W-1:0] vic_way,
+
+    // PROBE DOWNGRADE OR INVALIDATE
+    input                   psw_valid,
+    input [ `LVL_SET_W-1:0] psw_set,
+    input [ `LVL_WAY_W-1:0] psw_way,
+    input [`LVL_MESI_W-1:0] psw_state,
+
+    // DRAIN E TO M
+    input                  dsw_valid,
+    input [`LVL_SET_W-1:0] dsw_set,
+    input [`LVL_WAY_W-1:0] dsw_way,
+
+    // LOAD HITS
+    input [             1:0] hit_valid,
+    input [2*`LVL_SET_W-1:0] hit_set,
+    input [2*`LVL_WAY_W-1:0] hit_way
+);
+
+  localparam SET_STATE_W = `LVL_WAYS * `LVL_MESI_W;
+  localparam TOUCHES = 4;
+
+  reg [SET_STATE_W-1:0] state_reg[0:`LVL_SETS-1];
+  reg [`LVL_PLRU_W-1:0] plru_reg [0:`LVL_SETS-1];
+
+  // PLRU TREE
+  // Node 0 is the root, nodes 1 and 2 cover ways 0-3 and 4-7, nodes 3 to 6
+  // cover way pairs. A set bit points the victim search to the upper half.
+  function [`LVL_PLRU_W-1:0] plru_touch;
+    input [`LVL_PLRU_W-1:0] bits;
+    input [`LVL_WAY_W-1:0] way;
+    begin
+      plru_touch = bits;
+      plru_touch[0] = !way[2];
+      plru_touch[1+way[2]] = !way[1];
+      plru_touch[3+way[2:1]] = !way[0];
+    end
+  endfunction
+
+  // READS
+  genvar port;
+  generate
+    for (port = 0; port < 3; port = port + 1) begin : g_read
+      wire [`LVL_SET_W-1:0] set = rd_set[port*`LVL_SET_W+:`LVL_SET_W];
+      assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_reg[set];
+      assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_reg[set];
+    end
+  endgenerate
+
+  // PLRU TOUCH CHAIN
+  // Touches to one set in one cycle are applied in port order, and the last
+  // port's result is written, so none is lost.
+  reg [    TOUCHES-1:0] touch_valid;
+  reg [ `LVL_SET_W-1:0] touch_set   [0:TOUCHES-1];
+  reg [ `LVL_WAY_W-1:0] touch_way   [0:TOUCHES-1];
+  reg [`LVL_PLRU_W-1:0] touch_bits  [0:TOUCHES-1];
+  integer first, second;
+
+  always @* begin
+    touch_valid[0] = hit_valid[0];
+    touch_set[0]   = hit_set[0+:`LVL_SET_W];
+    touch_way[0]   = hit_way[0+:`LVL_WAY_W];
+    touch_valid[1] = hit_valid[1];
+    touch_set[1]   = hit_set[`LVL_SET_W+:`LVL_SET_W];
+    touch_way[1]   = hit_way[`LVL_WAY_W+:`LVL_WAY_W];
+    touch_valid[2] = dsw_valid;
+    touch_set[2]   = dsw_set;
+    touch_way[2]   = dsw_way;
+    touch_valid[3] = fil_valid && (fil_state != `LVL_MESI_I);
+    touch_set[3]   = fil_set;
+    touch_way[3]   = fil_way;
+    for (second = 0; second < TOUCHES; second = second + 1) begin
+      touch_bits[second] = plru_reg[touch_set[second]];
+      for (first = 0; first <= second; first = first + 1) begin
+        if (touch_valid[first] && (touch_set[first] == touch_set[second])) begin
+          touch_bits[second] = plru_touch(touch_bits[second], touch_way[first]);
+        end
+      end
+    end
+  end
+
+  // STATE AND PLRU UPDATE
+  // The writers never meet on one way (locks, reservations and the probe
+  // exclusion keep them apart), and the fill is applied last.
+  integer set_index, touch;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (set_index = 0; set_index < `LVL_SETS; set_index = set_index + 1) begin
+        state_reg[set_index] <= {SET_STATE_W{1'b0}};
+        plru_reg[set_index]  <= {`LVL_PLRU_W{1'b0}};
+      end
+    end else begin
+      if (dsw_valid) begin
+        state_reg[dsw_set][dsw_way*`LVL_MESI_W+:`LVL_MESI_W] <= `LVL_MESI_M;
+      end
+      if (vic_valid) begin
+        state_reg[vic_set][vic_way*`LVL_MESI_W+:`LVL_MESI_W] <= `LVL_MESI_I;
+      end
+      if (psw_valid) begin
+        state_reg[psw_set][psw_way*`LVL_MESI_W+:`LVL_MESI_W] <= psw_state;
+      end
+      if (fil_valid) begin
+        state_reg[fil_set][fil_way*`LVL_MESI_W+:`LVL_MESI_W] <= fil_state;
+      end
+      for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
+        if (touch_valid[touch]) begin
+          plru_reg[touch_set[touch]] <= touch_bits[touch];
+        end
+      end
+    end
+  end
+
+endmodule

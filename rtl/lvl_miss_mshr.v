@@ -1,0 +1,776 @@
+// MSHR file: line CAM, allocation, victim choice and the miss pipe.
+`include "lvl_defs.vh"
+
+module lvl_miss_mshr #(
+    parameter MSHR_ENTRIES = 16,
+    parameter LOCKS = 6
+) (
+    input clk,
+    input rst,
+
+    // LOAD MISSES, LS1
+    input  [                        1:0] mq_valid,
+    input  [          2*`LVL_LINE_W-1:0] mq_line,
+    input  [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] ldt_tags,
+    input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
+    input  [          2*`LVL_PLRU_W-1:0] ldt_plru,
+    output [                        3:0] mr_status,
+    output [       2*`LVL_MSHR_ID_W-1:0] mr_id,
+
+    // OLDEST LOAD WAITING FOR AN MSHR
+    input                       mw_valid,
+    input  [  `LVL_LQ_ID_W-1:0] mw_lq_id,
+    input  [   `LVL_LINE_W-1:0] mw_line,
+    output                      mg_valid,
+    output [  `LVL_LQ_ID_W-1:0] mg_lq_id,
+    output [`LVL_MSHR_ID_W-1:0] mg_mshr_id,
+
+    // OWNERSHIP REQUESTS AND PREFETCH
+    input                           own_valid,
+    input      [   `LVL_LINE_W-1:0] own_line,
+    output reg [               1:0] own_status,
+    output reg [`LVL_MSHR_ID_W-1:0] own_id,
+    input                           pf_valid,
+    input      [   `LVL_LINE_W-1:0] pf_line,
+
+    // LOCKED LINES
+    input [            LOCKS-1:0] lk_valid,
+    input [LOCKS*`LVL_LINE_W-1:0] lk_line,
+
+    // MISS PIPE TAG READ
+    output                             t3m_valid,
+    output [           `LVL_SET_W-1:0] t3m_set,
+    input                              t3m_gnt,
+    input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
+    input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
+    input  [          `LVL_PLRU_W-1:0] t3r_plru,
+
+    // FILL PIPELINE
+    input                        fill_free_valid,
+    input [  `LVL_MSHR_ID_W-1:0] fill_free_id,
+    input                        err_free_valid,
+    input [  `LVL_MSHR_ID_W-1:0] err_free_id,
+    input [                 1:0] fcam_valid,
+    input [   2*`LVL_LINE_W-1:0] fcam_line,
+    input [2*`LVL_MSHR_ID_W-1:0] fcam_id,
+    input [    2*`LVL_WAY_W-1:0] fcam_way,
+    input [    MSHR_ENTRIES-1:0] wake_block,
+    input [                 7:0] prot_valid,
+    input [    8*`LVL_SET_W-1:0] prot_set,
+    input [    8*`LVL_WAY_W-1:0] prot_way,
+
+    // WRITEBACK BUFFER
+    input  [            `LVL_WB_ENTRIES-1:0] wb_busy,
+    input  [            `LVL_WB_ENTRIES-1:0] wb_reading,
+    input  [`LVL_WB_ENTRIES*`LVL_LINE_W-1:0] wb_line,
+    input                                    wb_free_valid,
+    input  [               `LVL_WB_ID_W-1:0] wb_free_id,
+    output                                   wba_valid,
+    output [                `LVL_LINE_W-1:0] wba_line,
+    output [                 `LVL_WAY_W-1:0] wba_way,
+
+    // PROBE PIPELINE EXCLUSION
+    input                  prb_set_valid,
+    input [`LVL_SET_W-1:0] prb_set,
+    input                  prb_way_valid,
+    input [`LVL_SET_W-1:0] prb_way_set,
+    input [`LVL_WAY_W-1:0] prb_way,
+
+    // EVICTION
+    input                    snq_room,
+    output                   vic_valid,
+    output [ `LVL_SET_W-1:0] vic_set,
+    output [ `LVL_WAY_W-1:0] vic_way,
+    output                   evict_valid,
+    output [`LVL_LINE_W-1:0] evict_line,
+
+    // REQUEST CHANNEL
+    input                       req_sent_valid,
+    input  [`LVL_MSHR_ID_W-1:0] req_sent_id,
+    output                      new_valid,
+    output [`LVL_MSHR_ID_W-1:0] new_id,
+    output [   `LVL_LINE_W-1:0] new_line,
+    output                      new_getm,
+    input                       new_sent,
+
+    // ENTRY STATE
+    output [            MSHR_ENTRIES-1:0] mshr_ready,
+    output [MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
+    output [ MSHR_ENTRIES*`LVL_WAY_W-1:0] mshr_way,
+    output [            MSHR_ENTRIES-1:0] mshr_getm,
+    output [            MSHR_ENTRIES-1:0] mshr_upgrade,
+
+    // EVENTS
+    output                      free_valid,
+    output [`LVL_MSHR_ID_W-1:0] free_id,
+    output                      done_valid,
+    output [`LVL_MSHR_ID_W-1:0] done_id,
+    output                      retry_valid,
+    output [`LVL_MSHR_ID_W-1:0] retry_id
+);
+
+  localparam ID_W = `LVL_MSHR_ID_W;
+  localparam N = MSHR_ENTRIES;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam SET_W = `LVL_SET_W;
+  localparam WAY_W = `LVL_WAY_W;
+  localparam TAGS_W = `LVL_WAYS * `LVL_TAG_W;
+  localparam STATE_W = `LVL_WAYS * `LVL_MESI_W;
+  localparam OWN_LOAD_GRANTS = 4;
+
+  localparam [1:0] PHASE_VICTIM = 2'd0;  // victim not chosen yet
+  localparam [1:0] PHASE_WB = 2'd1;  // dirty victim being read
+  localparam [1:0] PHASE_READY = 2'd2;  // request may leave
+  localparam [1:0] PHASE_SENT = 2'd3;  // waiting for the Grant
+
+  localparam [1:0] MR_ATTACH = 2'd0;
+  localparam [1:0] MR_ALLOC = 2'd1;
+  localparam [1:0] MR_FULL = 2'd2;
+  localparam [1:0] MR_WB = 2'd3;
+
+  // One-hot select of an entry by its ID, which is wider than needed when
+  // there are fewer than 16 MSHRs.
+  function [N-1:0] entry_bit;
+    input [ID_W-1:0] id;
+    integer i;
+    begin
+      for (i = 0; i < N; i = i + 1) begin
+        entry_bit[i] = (id == i[ID_W-1:0]);
+      end
+    end
+  endfunction
+
+  // ENTRY REGISTERS
+  reg [             N-1:0] valid_reg;
+  reg [      N*LINE_W-1:0] line_reg;
+  reg [       N*WAY_W-1:0] way_reg;
+  reg [           N*2-1:0] phase_reg;
+  reg [             N-1:0] getm_reg;
+  reg [             N-1:0] upgrade_reg;
+  reg [N*`LVL_WB_ID_W-1:0] wbid_reg;
+
+  // PENDING OWNERSHIP AND PREFETCH
+  reg                      own_pend_reg;
+  reg [        LINE_W-1:0] own_pend_line_reg;
+  reg [               2:0] own_grants_reg;
+  reg                      pf_pend_reg;
+  reg [        LINE_W-1:0] pf_line_reg;
+
+  // MISS PIPE
+  reg                      v1_valid_reg;
+  reg [          ID_W-1:0] v1_id_reg;
+  reg                      v1_mw_reg;  // oldest waiting load, else a pending entry
+  reg [  `LVL_LQ_ID_W-1:0] v1_lq_id_reg;
+  reg [        LINE_W-1:0] v1_mw_line_reg;
+  reg                      v0_turn_reg;
+
+  // LINE CAM
+  function [ID_W:0] cam_mshr;
+    input [LINE_W-1:0] line;
+    input [N-1:0] valid;
+    input [N*LINE_W-1:0] lines;
+    integer i;
+    begin
+      cam_mshr = {(ID_W + 1) {1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
+          cam_mshr = {1'b1, i[ID_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  function [ID_W:0] cam_fill;
+    input [LINE_W-1:0] line;
+    input [1:0] valid;
+    input [2*LINE_W-1:0] lines;
+    input [2*ID_W-1:0] ids;
+    integer i;
+    begin
+      cam_fill = {(ID_W + 1) {1'b0}};
+      for (i = 0; i < 2; i = i + 1) begin
+        if (valid[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
+          cam_fill = {1'b1, ids[i*ID_W+:ID_W]};
+        end
+      end
+    end
+  endfunction
+
+  function [`LVL_WB_ID_W:0] cam_wb;
+    input [LINE_W-1:0] line;
+    input [`LVL_WB_ENTRIES-1:0] busy;
+    input [`LVL_WB_ENTRIES*LINE_W-1:0] lines;
+    integer i;
+    begin
+      cam_wb = {(`LVL_WB_ID_W + 1) {1'b0}};
+      for (i = 0; i < `LVL_WB_ENTRIES; i = i + 1) begin
+        if (busy[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
+          cam_wb = {1'b1, i[`LVL_WB_ID_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Ways that no victim choice may take in a set: reserved by an MSHR or a
+  // fill not yet installed, just installed, locked by the drain, or held by
+  // the probe pipe.
+  // Locks are matched on the line against the tags read, because the lock
+  // list can name a line before its way is known.
+  function [`LVL_WAYS-1:0] excluded;
+    input [SET_W-1:0] set;
+    input [N-1:0] valid;
+    input [N*2-1:0] phase;
+    input [N*LINE_W-1:0] lines;
+    input [N*WAY_W-1:0] ways;
+    input [1:0] fvalid;
+    input [2*LINE_W-1:0] flines;
+    input [2*WAY_W-1:0] fways;
+    input [TAGS_W-1:0] tags;
+    input [LOCKS-1:0] lvalid;
+    input [LOCKS*LINE_W-1:0] llines;
+    input [7:0] rvalid;
+    input [8*SET_W-1:0] rsets;
+    input [8*WAY_W-1:0] rways;
+    input pset_valid;
+    input [SET_W-1:0] pset;
+    input pway_valid;
+    input [SET_W-1:0] pway_set;
+    input [WAY_W-1:0] pway;
+    integer i, w;
+    begin
+      excluded = {`LVL_WAYS{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid[i] && (phase[i*2+:2] != PHASE_VICTIM) && (lines[i*LINE_W+:SET_W] == set)) begin
+          excluded[ways[i*WAY_W+:WAY_W]] = 1'b1;
+        end
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        if (fvalid[i] && (flines[i*LINE_W+:SET_W] == set)) begin
+          excluded[fways[i*WAY_W+:WAY_W]] = 1'b1;
+        end
+      end
+      for (i = 0; i < LOCKS; i = i + 1) begin
+        for (w = 0; w < `LVL_WAYS; w = w + 1) begin
+          if (lvalid[i] && (llines[i*LINE_W+:LINE_W] == {tags[w*`LVL_TAG_W+:`LVL_TAG_W], set})) begin
+            excluded[w] = 1'b1;
+          end
+        end
+      end
+      for (i = 0; i < 8; i = i + 1) begin
+        if (rvalid[i] && (rsets[i*SET_W+:SET_W] == set)) begin
+          excluded[rways[i*WAY_W+:WAY_W]] = 1'b1;
+        end
+      end
+      if (pway_valid && (pway_set == set)) begin
+        excluded[pway] = 1'b1;
+      end
+      if (pset_valid && (pset == set)) begin
+        excluded = {`LVL_WAYS{1'b1}};
+      end
+    end
+  endfunction
+
+  // FREE ENTRIES
+  // A freed entry is reused only once its fill event is out, so that no new
+  // waiter sees the old fill's event. The load pipes also skip an entry in
+  // the cycle its event is out, because a load that allocates it in LS1
+  // would take that event for its own and replay.
+  reg [N-1:0] wake_now_reg;
+  wire [N-1:0] free_vec = ~valid_reg & ~wake_block;
+  wire [N-1:0] pipe_vec = free_vec & ~wake_now_reg;
+  reg [ID_W-1:0] free_lo;  // first free entry for the pipes
+  reg [ID_W-1:0] free_hi;  // last free entry for the pipes
+  reg [ID_W-1:0] side_lo;
+  reg [ID_W-1:0] side_hi;
+  integer f;
+
+  always @* begin
+    free_lo = {ID_W{1'b0}};
+    free_hi = {ID_W{1'b0}};
+    side_lo = {ID_W{1'b0}};
+    side_hi = {ID_W{1'b0}};
+    for (f = N - 1; f >= 0; f = f - 1) begin
+      if (pipe_vec[f]) begin
+        free_lo = f[ID_W-1:0];
+      end
+      if (free_vec[f]) begin
+        side_lo = f[ID_W-1:0];
+      end
+    end
+    for (f = 0; f < N; f = f + 1) begin
+      if (pipe_vec[f]) begin
+        free_hi = f[ID_W-1:0];
+      end
+      if (free_vec[f]) begin
+        side_hi = f[ID_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wake_now_reg <= {N{1'b0}};
+    end else begin
+      wake_now_reg <= fill_free_valid ? entry_bit(fill_free_id) : {N{1'b0}};
+    end
+  end
+
+  wire free_any = |pipe_vec;
+  wire free_two = free_any && (free_lo != free_hi);
+  wire side_any = |free_vec;
+  wire block_loads = own_pend_reg && (own_grants_reg >= OWN_LOAD_GRANTS);
+
+  // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
+  wire side_own = own_valid;
+  wire side_pend = !side_own && own_pend_reg && (block_loads || !(v1_valid_reg && v1_mw_reg));
+  wire side_mw = !side_own && !side_pend && v1_valid_reg && v1_mw_reg;
+  wire side_pf = !side_own && !side_pend && !side_mw && pf_pend_reg;
+  wire side_valid = side_own || side_pend || side_mw || side_pf;
+  wire side_load = side_mw;
+  wire [LINE_W-1:0] side_line = side_own ? own_line :
+                                side_pend ? own_pend_line_reg :
+                                side_mw ? v1_mw_line_reg : pf_line_reg;
+
+  // CAM PER REQUESTER
+  wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
+  wire [LINE_W-1:0] line1 = mq_line[LINE_W+:LINE_W];
+
+  wire [ID_W:0] mshr_hit0 = cam_mshr(line0, valid_reg, line_reg);
+  wire [ID_W:0] mshr_hit1 = cam_mshr(line1, valid_reg, line_reg);
+  wire [ID_W:0] mshr_hits = cam_mshr(side_line, valid_reg, line_reg);
+  // A load attaches to the fill in F1, whose event it meets in its own LS1.
+  // Every other requester waits for the install instead, because the MSHR of
+  // a fill can already serve another line.
+  wire [1:0] fcam_attach = {1'b0, fcam_valid[0]};
+  wire [ID_W:0] fill_hit0 = cam_fill(line0, fcam_attach, fcam_line, fcam_id);
+  wire [ID_W:0] fill_hit1 = cam_fill(line1, fcam_attach, fcam_line, fcam_id);
+  wire [ID_W:0] fill_busys = cam_fill(side_line, fcam_valid, fcam_line, fcam_id);
+  wire fill_busy = fill_busys[ID_W];
+  wire [`LVL_WB_ID_W:0] wb_hit0 = cam_wb(line0, wb_busy, wb_line);
+  wire [`LVL_WB_ID_W:0] wb_hit1 = cam_wb(line1, wb_busy, wb_line);
+  wire [`LVL_WB_ID_W:0] wb_hits = cam_wb(side_line, wb_busy, wb_line);
+
+  // PIPE 0
+  wire attach0 = mshr_hit0[ID_W] || fill_hit0[ID_W];
+  wire [ID_W-1:0] attach_id0 = mshr_hit0[ID_W] ? mshr_hit0[ID_W-1:0] : fill_hit0[ID_W-1:0];
+  wire wb0 = !attach0 && wb_hit0[`LVL_WB_ID_W];
+  wire new0 = mq_valid[0] && !attach0 && !wb0;
+  wire alloc0 = new0 && free_any && !block_loads;
+  reg [1:0] status0;
+  reg [ID_W-1:0] id0;
+
+  always @* begin
+    if (attach0) begin
+      status0 = MR_ATTACH;
+      id0 = attach_id0;
+    end else if (wb0) begin
+      status0 = MR_WB;
+      id0 = {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hit0[`LVL_WB_ID_W-1:0]};
+    end else if (alloc0) begin
+      status0 = MR_ALLOC;
+      id0 = free_lo;
+    end else begin
+      status0 = MR_FULL;
+      id0 = {ID_W{1'b0}};
+    end
+  end
+
+  // PIPE 1
+  // A second miss on pipe 0's line takes pipe 0's answer.
+  wire same01 = mq_valid[0] && (line1 == line0);
+  wire attach1 = !same01 && (mshr_hit1[ID_W] || fill_hit1[ID_W]);
+  wire [ID_W-1:0] attach_id1 = mshr_hit1[ID_W] ? mshr_hit1[ID_W-1:0] : fill_hit1[ID_W-1:0];
+  wire wb1 = !same01 && !attach1 && wb_hit1[`LVL_WB_ID_W];
+  wire new1 = mq_valid[1] && !same01 && !attach1 && !wb1;
+  wire alloc1 = new1 && (alloc0 ? free_two : free_any) && !block_loads;
+  wire [ID_W-1:0] slot1 = alloc0 ? free_hi : free_lo;
+  reg [1:0] status1;
+  reg [ID_W-1:0] id1;
+
+  always @* begin
+    if (same01) begin
+      status1 = (status0 == MR_ALLOC) ? MR_ATTACH : status0;
+      id1 = id0;
+    end else if (attach1) begin
+      status1 = MR_ATTACH;
+      id1 = attach_id1;
+    end else if (wb1) begin
+      status1 = MR_WB;
+      id1 = {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hit1[`LVL_WB_ID_W-1:0]};
+    end else if (alloc1) begin
+      status1 = MR_ALLOC;
+      id1 = slot1;
+    end else begin
+      status1 = MR_FULL;
+      id1 = {ID_W{1'b0}};
+    end
+  end
+
+  // SIDE
+  wire same_s0 = alloc0 && (side_line == line0);
+  wire same_s1 = alloc1 && (side_line == line1);
+  wire attachs = mshr_hits[ID_W] || same_s0 || same_s1;
+  wire [ID_W-1:0] attach_ids = mshr_hits[ID_W] ? mshr_hits[ID_W-1:0] : same_s0 ? free_lo : slot1;
+  wire wbs = !attachs && wb_hits[`LVL_WB_ID_W];
+  wire news = side_valid && !attachs && !wbs && !fill_busy;
+  wire [1:0] loads_alloc = {1'b0, alloc0} + {1'b0, alloc1};
+  // With one load allocating, the side takes another free entry.
+  wire [ID_W-1:0] side_other = (side_hi != free_lo) ? side_hi : side_lo;
+  wire allocs = news && (!side_load || !block_loads) &&
+                (((loads_alloc == 2'd0) && side_any) || ((loads_alloc == 2'd1) && (side_other != free_lo) && side_any));
+  wire [ID_W-1:0] slots = (loads_alloc == 2'd0) ? side_lo : side_other;
+  wire [ID_W-1:0] ids = attachs ? attach_ids : slots;
+  wire side_getm = !side_mw;
+
+  // VICTIM FROM THE LOAD'S OWN TAG READ
+  wire first_pipe = !alloc0;
+  wire load_first = alloc0 || alloc1;
+  wire [SET_W-1:0] load_set = first_pipe ? line1[SET_W-1:0] : line0[SET_W-1:0];
+  wire [TAGS_W-1:0] load_tags = ldt_tags[first_pipe*TAGS_W+:TAGS_W];
+  wire [STATE_W-1:0] load_state = ldt_state[first_pipe*STATE_W+:STATE_W];
+  wire [`LVL_PLRU_W-1:0] load_plru = ldt_plru[first_pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
+
+  wire [`LVL_WAYS-1:0] load_exclude = excluded(
+      load_set,
+      valid_reg,
+      phase_reg,
+      line_reg,
+      way_reg,
+      fcam_valid,
+      fcam_line,
+      fcam_way,
+      load_tags,
+      lk_valid,
+      lk_line,
+      prot_valid,
+      prot_set,
+      prot_way,
+      prb_set_valid,
+      prb_set,
+      prb_way_valid,
+      prb_way_set,
+      prb_way
+  );
+  wire load_found;
+  wire [WAY_W-1:0] load_way;
+  wire [`LVL_MESI_W-1:0] load_way_state;
+
+  lvl_miss_victim u_load_victim (
+      .state    (load_state),
+      .plru     (load_plru),
+      .exclude  (load_exclude),
+      .found    (load_found),
+      .way      (load_way),
+      .way_state(load_way_state)
+  );
+
+  wire load_dirty = (load_way_state == `LVL_MESI_M);
+  wire load_takes = load_first && load_found && snq_room && (!load_dirty || wb_free_valid);
+
+  // MISS PIPE, V0: tag read for the oldest waiting load or a pending entry
+  wire [N-1:0] v1_onehot = (v1_valid_reg && !v1_mw_reg) ? entry_bit(v1_id_reg) : {N{1'b0}};
+  reg [N-1:0] pending_vec;
+  reg [ID_W-1:0] pending_id;
+  integer p;
+
+  always @* begin
+    for (p = 0; p < N; p = p + 1) begin
+      pending_vec[p] = valid_reg[p] && (phase_reg[p*2+:2] == PHASE_VICTIM);
+    end
+    pending_vec = pending_vec & ~v1_onehot;
+    pending_id  = {ID_W{1'b0}};
+    for (p = N - 1; p >= 0; p = p - 1) begin
+      if (pending_vec[p]) begin
+        pending_id = p[ID_W-1:0];
+      end
+    end
+  end
+
+  // The oldest waiting load and the entries that still need a victim take
+  // turns at the tag port.
+  wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
+  assign t3m_valid = (|pending_vec) || mw_valid;
+  assign t3m_set   = v0_pending ? line_reg[pending_id*LINE_W+:SET_W] : mw_line[SET_W-1:0];
+
+  // MISS PIPE, V1: decide from the third tag copy
+  wire [LINE_W-1:0] v1_line = v1_mw_reg ? v1_mw_line_reg : line_reg[v1_id_reg*LINE_W+:LINE_W];
+  wire v1_entry = v1_valid_reg && !v1_mw_reg;
+  wire [SET_W-1:0] v1_set = v1_line[SET_W-1:0];
+  wire v1_getm = |(getm_reg & entry_bit(v1_id_reg));
+  reg [`LVL_WAYS-1:0] v1_match;
+  reg [WAY_W-1:0] v1_hit_way;
+  reg [`LVL_MESI_W-1:0] v1_hit_state;
+  integer w;
+
+  always @* begin
+    v1_hit_way   = {WAY_W{1'b0}};
+    v1_hit_state = `LVL_MESI_I;
+    for (w = 0; w < `LVL_WAYS; w = w + 1) begin
+      v1_match[w] = (t3r_tags[w*`LVL_TAG_W+:`LVL_TAG_W] == v1_line[LINE_W-1:SET_W]) &&
+                    (t3r_state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
+      if (v1_match[w]) begin
+        v1_hit_way   = w[WAY_W-1:0];
+        v1_hit_state = t3r_state[w*`LVL_MESI_W+:`LVL_MESI_W];
+      end
+    end
+  end
+
+  wire [`LVL_WAYS-1:0] v1_exclude = excluded(
+      v1_set,
+      valid_reg,
+      phase_reg,
+      line_reg,
+      way_reg,
+      fcam_valid,
+      fcam_line,
+      fcam_way,
+      t3r_tags,
+      lk_valid,
+      lk_line,
+      prot_valid,
+      prot_set,
+      prot_way,
+      prb_set_valid,
+      prb_set,
+      prb_way_valid,
+      prb_way_set,
+      prb_way
+  );
+  wire v1_found;
+  wire [WAY_W-1:0] v1_way;
+  wire [`LVL_MESI_W-1:0] v1_way_state;
+
+  lvl_miss_victim u_pipe_victim (
+      .state    (t3r_state),
+      .plru     (t3r_plru),
+      .exclude  (v1_exclude),
+      .found    (v1_found),
+      .way      (v1_way),
+      .way_state(v1_way_state)
+  );
+
+  // A line that is present, or that was evicted to the writeback buffer
+  // after the entry was allocated, needs no request. The entry is released
+  // with a fill event so that its waiters look again.
+  reg v1_in_wb;
+  integer b;
+
+  always @* begin
+    v1_in_wb = 1'b0;
+    for (b = 0; b < `LVL_WB_ENTRIES; b = b + 1) begin
+      if (wb_busy[b] && (wb_line[b*LINE_W+:LINE_W] == v1_line)) begin
+        v1_in_wb = 1'b1;
+      end
+    end
+  end
+
+  wire v1_hit = |v1_match;
+  wire v1_done = v1_entry && ((v1_hit && (!v1_getm || (v1_hit_state != `LVL_MESI_S))) || v1_in_wb);
+  wire v1_upgrade = v1_entry && !v1_done && v1_hit && !load_takes;
+  wire v1_dirty = (v1_way_state == `LVL_MESI_M);
+  wire v1_victim_ok = !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
+  wire v1_takes = v1_entry && !v1_done && v1_victim_ok;
+
+  // The oldest waiting load takes its victim here when it gets an MSHR.
+  wire mw_takes = side_mw && allocs && v1_victim_ok;
+
+  // EVICTION
+  wire victim_valid = load_takes || v1_takes || mw_takes;
+  wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
+  wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
+  wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
+  wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tags[load_way*`LVL_TAG_W+:`LVL_TAG_W] :
+                                                  t3r_tags[v1_way*`LVL_TAG_W+:`LVL_TAG_W];
+  wire victim_dirty = (victim_state == `LVL_MESI_M);
+
+  assign vic_valid = victim_valid && (victim_state != `LVL_MESI_I);
+  assign vic_set = victim_set;
+  assign vic_way = victim_way;
+  assign evict_valid = vic_valid;
+  assign evict_line = {victim_tag, victim_set};
+  assign wba_valid = victim_valid && victim_dirty;
+  assign wba_line = {victim_tag, victim_set};
+  assign wba_way = victim_way;
+
+  wire [1:0] victim_phase = victim_dirty ? PHASE_WB : PHASE_READY;
+
+  // ENTRY UPDATE
+  wire [N-1:0] alloc_bit0 = alloc0 ? entry_bit(free_lo) : {N{1'b0}};
+  wire [N-1:0] alloc_bit1 = alloc1 ? entry_bit(slot1) : {N{1'b0}};
+  wire [N-1:0] alloc_bits = allocs ? entry_bit(slots) : {N{1'b0}};
+  wire [N-1:0] alloc_mask = alloc_bit0 | alloc_bit1 | alloc_bits;
+  wire [N-1:0] fill_clear = fill_free_valid ? entry_bit(fill_free_id) : {N{1'b0}};
+  wire [N-1:0] error_clear = err_free_valid ? entry_bit(err_free_id) : {N{1'b0}};
+  wire [N-1:0] done_clear = v1_done ? entry_bit(v1_id_reg) : {N{1'b0}};
+  wire [N-1:0] valid_clear = fill_clear | error_clear | done_clear;
+  wire [N-1:0] valid_set = alloc_mask;
+  wire [N-1:0] getm_set = (allocs && side_getm) ? entry_bit(slots) : {N{1'b0}};
+  wire [N-1:0] upgrade_set = v1_upgrade ? entry_bit(v1_id_reg) : {N{1'b0}};
+
+  integer e;
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg    <= {N{1'b0}};
+      phase_reg    <= {(N * 2) {1'b0}};
+      v1_valid_reg <= 1'b0;
+      v0_turn_reg  <= 1'b0;
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if ((phase_reg[e*2+:2] == PHASE_WB) && !wb_reading[wbid_reg[e*`LVL_WB_ID_W+:`LVL_WB_ID_W]]) begin
+          phase_reg[e*2+:2] <= PHASE_READY;
+        end
+      end
+      if (req_sent_valid) begin
+        phase_reg[req_sent_id*2+:2] <= PHASE_SENT;
+      end
+      valid_reg <= (valid_reg & ~valid_clear) | valid_set;
+      if (v1_upgrade) begin
+        phase_reg[v1_id_reg*2+:2] <= PHASE_READY;
+      end
+      if (v1_takes) begin
+        phase_reg[v1_id_reg*2+:2] <= victim_phase;
+      end
+      if (alloc0) begin
+        phase_reg[free_lo*2+:2] <= (load_takes && !first_pipe) ? victim_phase : PHASE_VICTIM;
+      end
+      if (alloc1) begin
+        phase_reg[slot1*2+:2] <= (load_takes && first_pipe) ? victim_phase : PHASE_VICTIM;
+      end
+      if (allocs) begin
+        phase_reg[slots*2+:2] <= !mw_takes ? PHASE_VICTIM : new_sent ? PHASE_SENT : victim_phase;
+      end
+      v1_valid_reg <= t3m_valid && t3m_gnt;
+      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
+        v0_turn_reg <= !v0_turn_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (v1_upgrade) begin
+      way_reg[v1_id_reg*WAY_W+:WAY_W] <= v1_hit_way;
+    end
+    if (v1_takes) begin
+      way_reg[v1_id_reg*WAY_W+:WAY_W] <= v1_way;
+      wbid_reg[v1_id_reg*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
+    end
+    if (alloc0) begin
+      line_reg[free_lo*LINE_W+:LINE_W] <= line0;
+      way_reg[free_lo*WAY_W+:WAY_W] <= load_way;
+      wbid_reg[free_lo*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
+    end
+    if (alloc1) begin
+      line_reg[slot1*LINE_W+:LINE_W] <= line1;
+      way_reg[slot1*WAY_W+:WAY_W] <= load_way;
+      wbid_reg[slot1*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
+    end
+    if (allocs) begin
+      line_reg[slots*LINE_W+:LINE_W] <= side_line;
+      way_reg[slots*WAY_W+:WAY_W] <= v1_way;
+      wbid_reg[slots*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
+    end
+    getm_reg <= (getm_reg & ~alloc_mask) | getm_set;
+    upgrade_reg <= (upgrade_reg & ~alloc_mask) | upgrade_set;
+    if (t3m_valid && t3m_gnt) begin
+      v1_id_reg <= pending_id;
+      v1_mw_reg <= !v0_pending;
+      v1_lq_id_reg <= mw_lq_id;
+      v1_mw_line_reg <= mw_line;
+    end
+  end
+
+  // PENDING OWNERSHIP REQUEST AND PREFETCH
+  // An ownership request that finds no MSHR is kept, and after at most four
+  // more load grants the loads are held off until it has one.
+  wire own_full = side_own && !attachs && !wbs && !allocs;
+  wire pend_done = side_pend && (attachs || wbs || allocs);
+  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} +
+                           {2'b00, side_mw && (attachs || allocs)};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      own_pend_reg   <= 1'b0;
+      own_grants_reg <= 3'd0;
+      pf_pend_reg    <= 1'b0;
+    end else begin
+      if (pend_done) begin
+        own_pend_reg <= 1'b0;
+      end else if (own_full && !own_pend_reg) begin
+        own_pend_reg <= 1'b1;
+      end
+      if (!own_pend_reg || pend_done) begin
+        own_grants_reg <= 3'd0;
+      end else if (own_grants_reg < OWN_LOAD_GRANTS) begin
+        own_grants_reg <= ((own_grants_reg + load_grants) > OWN_LOAD_GRANTS) ? OWN_LOAD_GRANTS[2:0] :
+                          (own_grants_reg + load_grants);
+      end
+      if (pf_valid && !pf_pend_reg) begin
+        pf_pend_reg <= 1'b1;
+      end else if (side_pf) begin
+        pf_pend_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (own_full && !own_pend_reg) begin
+      own_pend_line_reg <= own_line;
+    end
+    if (pf_valid && !pf_pend_reg) begin
+      pf_line_reg <= pf_line;
+    end
+  end
+
+  // RESPONSES
+  reg [1:0] mr_status_reg[0:1];
+  reg [ID_W-1:0] mr_id_reg[0:1];
+
+  // A waiting load's request with a clean victim is offered to the channel
+  // in its allocation cycle.
+  assign new_valid = mw_takes && !victim_dirty;
+  assign new_id = slots;
+  assign new_line = side_line;
+  assign new_getm = side_getm;
+
+  // The MSHR goes to the waiting load in the same cycle, so the load queue
+  // can offer its next waiting load one cycle later.
+  assign mg_valid = side_mw && (attachs || allocs);
+  assign mg_lq_id = v1_lq_id_reg;
+  assign mg_mshr_id = ids;
+
+  always @(posedge clk) begin
+    mr_status_reg[0] <= status0;
+    mr_status_reg[1] <= status1;
+    mr_id_reg[0]     <= id0;
+    mr_id_reg[1]     <= id1;
+    own_id           <= wbs ? {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hits[`LVL_WB_ID_W-1:0]} : ids;
+    own_status       <= attachs ? MR_ATTACH : wbs ? MR_WB : allocs ? MR_ALLOC : MR_FULL;
+  end
+
+  assign mr_status = {mr_status_reg[1], mr_status_reg[0]};
+  assign mr_id = {mr_id_reg[1], mr_id_reg[0]};
+
+  // ENTRY STATE AND EVENTS
+  genvar entry;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_ready
+      assign mshr_ready[entry] = valid_reg[entry] && (phase_reg[entry*2+:2] == PHASE_READY);
+    end
+  endgenerate
+
+  assign mshr_line = line_reg;
+  assign mshr_way = way_reg;
+  assign mshr_getm = getm_reg;
+  assign mshr_upgrade = upgrade_reg;
+
+  assign free_valid = fill_free_valid;
+  assign free_id = fill_free_id;
+  assign done_valid = v1_done;
+  assign done_id = v1_id_reg;
+
+  // A resolved pending ownership request is announced as a freed MSHR, so
+  // the drain asks again and finds it.
+  assign retry_valid = pend_done;
+  assign retry_id = ids;
+
+endmodule

@@ -1,0 +1,274 @@
+// Probe pipeline: lookup in the third tag copy, state change, acknowledgement.
+`include "lvl_defs.vh"
+
+module lvl_miss_probe #(
+    parameter LOCKS = 6
+) (
+    input clk,
+    input rst,
+
+    // PROBE CHANNEL
+    input                        prb_valid,
+    input      [`LVL_LINE_W-1:0] prb_line,
+    input                        prb_op,
+    output reg                   prb_credit,
+
+    // THIRD TAG COPY
+    output                             t3p_valid,
+    output [           `LVL_SET_W-1:0] t3p_set,
+    input                              t3p_gnt,
+    input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
+    input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
+
+    // LOCKED LINES
+    input [            LOCKS-1:0] lk_valid,
+    input [LOCKS*`LVL_LINE_W-1:0] lk_line,
+
+    // WRITEBACK BUFFER
+    input  [          2*`LVL_WB_ENTRIES-1:0] wb_state,
+    input  [            `LVL_WB_ENTRIES-1:0] wb_probed,
+    input  [`LVL_WB_ENTRIES*`LVL_LINE_W-1:0] wb_line,
+    output                                   ptake_valid,
+    output [               `LVL_WB_ID_W-1:0] ptake_id,
+    output                                   pfree_valid,
+    output [               `LVL_WB_ID_W-1:0] pfree_id,
+
+    // DATA READ
+    output                  prd_valid,
+    output [`LVL_SET_W-1:0] prd_set,
+    output [`LVL_WAY_W-1:0] prd_way,
+    input                   prd_ready,
+    input                   prd_busy,
+
+    // STATE WRITE AND SNOOP
+    output                   psw_valid,
+    output [ `LVL_SET_W-1:0] psw_set,
+    output [ `LVL_WAY_W-1:0] psw_way,
+    output [`LVL_MESI_W-1:0] psw_state,
+    output                   psnp_valid,
+    output [`LVL_LINE_W-1:0] psnp_line,
+    input                    snq_room,
+    input                    snq_empty,
+
+    // VICTIM EXCLUSION
+    output                  prb_set_valid,
+    output [`LVL_SET_W-1:0] prb_set,
+    output                  prb_way_valid,
+    output [`LVL_SET_W-1:0] prb_way_set,
+    output [`LVL_WAY_W-1:0] prb_way,
+
+    // ACKNOWLEDGEMENT
+    output                    ack_valid,
+    output                    ack_has_data,
+    output                    ack_from_wb,
+    output [`LVL_WB_ID_W-1:0] ack_wb_id,
+    output [ `LVL_LINE_W-1:0] ack_line,
+    input                     ack_sent,
+
+    // PUTM STARTING THIS CYCLE
+    input                    putm_sent_valid,
+    input [`LVL_WB_ID_W-1:0] putm_sent_id
+);
+
+  localparam LINE_W = `LVL_LINE_W;
+  localparam SET_W = `LVL_SET_W;
+  localparam WAY_W = `LVL_WAY_W;
+  localparam DEPTH = `LVL_PROBE_CREDITS;
+
+  localparam [1:0] WB_READ = 2'd1;
+  localparam [1:0] WB_DATA = 2'd2;
+  localparam [1:0] WB_ADDR = 2'd3;
+
+  // PROBE BUFFER
+  reg [DEPTH-1:0] fifo_valid_reg;
+  reg [LINE_W-1:0] fifo_line_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] fifo_op_reg;
+
+  wire [LINE_W-1:0] head_line = fifo_line_reg[0];
+  wire head_op = fifo_op_reg[0];
+
+  // WAITS AT P0
+  // A probe waits for a lock to drop, for a victim read to finish, and for
+  // the PutAck of a line whose PutM has been sent.
+  reg head_locked;
+  reg head_wb_wait;
+  integer i;
+
+  always @* begin
+    head_locked  = 1'b0;
+    head_wb_wait = 1'b0;
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == head_line)) begin
+        head_locked = 1'b1;
+      end
+    end
+    for (i = 0; i < `LVL_WB_ENTRIES; i = i + 1) begin
+      if ((wb_line[i*LINE_W+:LINE_W] == head_line) &&
+          ((wb_state[i*2+:2] == WB_READ) || (wb_state[i*2+:2] == WB_ADDR) || wb_probed[i])) begin
+        head_wb_wait = 1'b1;
+      end
+    end
+  end
+
+  reg                    p1_valid_reg;
+  reg                    ack_valid_reg;
+  reg                    ack_has_data_reg;
+  reg                    ack_from_wb_reg;
+  reg                    ack_wait_read_reg;
+  reg [`LVL_WB_ID_W-1:0] ack_wb_id_reg;
+  reg [      LINE_W-1:0] ack_line_reg;
+  reg [       WAY_W-1:0] ack_way_reg;
+
+  assign t3p_valid = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
+                     !head_wb_wait && !prd_busy;
+  assign t3p_set = head_line[SET_W-1:0];
+
+  // P1 LOOKUP
+  reg [`LVL_WAYS-1:0] match;
+  reg [WAY_W-1:0] hit_way;
+  reg [`LVL_MESI_W-1:0] hit_state;
+  reg p1_locked;
+  reg wb_take;
+  reg wb_wait;
+  reg [`LVL_WB_ID_W-1:0] wb_id;
+
+  always @* begin
+    hit_way   = {WAY_W{1'b0}};
+    hit_state = `LVL_MESI_I;
+    for (i = 0; i < `LVL_WAYS; i = i + 1) begin
+      match[i] = (t3r_tags[i*`LVL_TAG_W+:`LVL_TAG_W] == head_line[LINE_W-1:SET_W]) &&
+                 (t3r_state[i*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
+      if (match[i]) begin
+        hit_way   = i[WAY_W-1:0];
+        hit_state = t3r_state[i*`LVL_MESI_W+:`LVL_MESI_W];
+      end
+    end
+    p1_locked = 1'b0;
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == head_line)) begin
+        p1_locked = 1'b1;
+      end
+    end
+    wb_take = 1'b0;
+    wb_wait = 1'b0;
+    wb_id   = {`LVL_WB_ID_W{1'b0}};
+    for (i = 0; i < `LVL_WB_ENTRIES; i = i + 1) begin
+      if (wb_line[i*LINE_W+:LINE_W] == head_line) begin
+        if ((wb_state[i*2+:2] == WB_DATA) && !wb_probed[i] &&
+            !(putm_sent_valid && (putm_sent_id == i[`LVL_WB_ID_W-1:0]))) begin
+          wb_take = 1'b1;
+          wb_id   = i[`LVL_WB_ID_W-1:0];
+        end else if (wb_state[i*2+:2] != 2'd0) begin
+          wb_wait = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire hit = |match;
+  wire change = !wb_take && hit && ((hit_state != `LVL_MESI_S) || (head_op == `LVL_PROBE_TO_I));
+  wire p1_done = p1_valid_reg && !p1_locked && !wb_wait && (!change || snq_room);
+  wire dirty = hit && (hit_state == `LVL_MESI_M);
+
+  // STATE WRITE AND SNOOP
+  assign psw_valid = p1_done && change;
+  assign psw_set = head_line[SET_W-1:0];
+  assign psw_way = hit_way;
+  assign psw_state = ((head_op == `LVL_PROBE_TO_S) && (hit_state != `LVL_MESI_S)) ? `LVL_MESI_S : `LVL_MESI_I;
+  assign psnp_valid = psw_valid;
+  assign psnp_line = head_line;
+  assign ptake_valid = p1_done && wb_take;
+  assign ptake_id = wb_id;
+  assign prd_valid = p1_done && !wb_take && dirty;
+  assign prd_set = head_line[SET_W-1:0];
+  assign prd_way = hit_way;
+
+  // BUFFER UPDATE
+  reg [ DEPTH-1:0] next_valid;
+  reg [LINE_W-1:0] next_line  [0:DEPTH-1];
+  reg [ DEPTH-1:0] next_op;
+  reg              pushed;
+
+  always @* begin
+    pushed = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (p1_done) begin
+        next_valid[i] = (i + 1 < DEPTH) ? fifo_valid_reg[(i+1)%DEPTH] : 1'b0;
+        next_line[i]  = fifo_line_reg[(i+1)%DEPTH];
+        next_op[i]    = fifo_op_reg[(i+1)%DEPTH];
+      end else begin
+        next_valid[i] = fifo_valid_reg[i];
+        next_line[i]  = fifo_line_reg[i];
+        next_op[i]    = fifo_op_reg[i];
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (prb_valid && !pushed && !next_valid[i]) begin
+        next_valid[i] = 1'b1;
+        next_line[i]  = prb_line;
+        next_op[i]    = prb_op;
+        pushed        = 1'b1;
+      end
+    end
+  end
+
+  // SEQUENCE
+  always @(posedge clk) begin
+    if (rst) begin
+      fifo_valid_reg    <= {DEPTH{1'b0}};
+      p1_valid_reg      <= 1'b0;
+      ack_valid_reg     <= 1'b0;
+      ack_wait_read_reg <= 1'b0;
+      prb_credit        <= 1'b0;
+    end else begin
+      fifo_valid_reg <= next_valid;
+      p1_valid_reg   <= t3p_valid && t3p_gnt;
+      prb_credit     <= ack_sent;
+      if (p1_done) begin
+        ack_valid_reg     <= 1'b1;
+        ack_wait_read_reg <= !wb_take && dirty;
+      end else begin
+        if (ack_sent) begin
+          ack_valid_reg <= 1'b0;
+        end
+        if (prd_ready) begin
+          ack_wait_read_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      fifo_line_reg[i] <= next_line[i];
+    end
+    fifo_op_reg <= next_op;
+    if (p1_done) begin
+      ack_has_data_reg <= wb_take || dirty;
+      ack_from_wb_reg  <= wb_take;
+      ack_wb_id_reg    <= wb_id;
+      ack_line_reg     <= head_line;
+      ack_way_reg      <= hit_way;
+    end
+  end
+
+  // ACKNOWLEDGEMENT
+  // The probe credit goes back with the acknowledgement. The acknowledgement
+  // leaves only after every queued snoop event has been delivered, so no load
+  // keeps a value that another core then overwrites.
+  assign ack_valid = ack_valid_reg && !ack_wait_read_reg && snq_empty;
+  assign ack_has_data = ack_has_data_reg;
+  assign ack_from_wb = ack_from_wb_reg;
+  assign ack_wb_id = ack_wb_id_reg;
+  assign ack_line = ack_line_reg;
+  assign pfree_valid = ack_sent && ack_from_wb_reg;
+  assign pfree_id = ack_wb_id_reg;
+
+  // VICTIM EXCLUSION
+  assign prb_set_valid = p1_valid_reg;
+  assign prb_set = head_line[SET_W-1:0];
+  assign prb_way_valid = ack_valid_reg && ack_wait_read_reg;
+  assign prb_way_set = ack_line_reg[SET_W-1:0];
+  assign prb_way = ack_way_reg;
+
+endmodule

@@ -1,0 +1,294 @@
+// Writeback buffer and the bank-read engine for victims and probes.
+`include "lvl_defs.vh"
+
+module lvl_miss_wb (
+    input clk,
+    input rst,
+
+    // ALLOCATION FROM THE MISS PIPE
+    input                     wba_valid,
+    input  [ `LVL_LINE_W-1:0] wba_line,
+    input  [  `LVL_WAY_W-1:0] wba_way,
+    output                    wb_free_valid,
+    output [`LVL_WB_ID_W-1:0] wb_free_id,
+
+    // ENTRY STATE
+    output [          2*`LVL_WB_ENTRIES-1:0] wb_state,
+    output [            `LVL_WB_ENTRIES-1:0] wb_probed,
+    output [            `LVL_WB_ENTRIES-1:0] wb_busy,
+    output [            `LVL_WB_ENTRIES-1:0] wb_reading,
+    output [`LVL_WB_ENTRIES*`LVL_LINE_W-1:0] wb_line,
+    output [            `LVL_WB_ENTRIES-1:0] wb_freed,
+
+    // PROBE PIPELINE
+    input                     prd_valid,
+    input  [  `LVL_SET_W-1:0] prd_set,
+    input  [  `LVL_WAY_W-1:0] prd_way,
+    output                    prd_ready,
+    output                    prd_busy,
+    input                     ptake_valid,
+    input  [`LVL_WB_ID_W-1:0] ptake_id,
+    input                     pfree_valid,
+    input  [`LVL_WB_ID_W-1:0] pfree_id,
+
+    // REQUEST CHANNEL
+    input                     putm_sent_valid,
+    input  [`LVL_WB_ID_W-1:0] putm_sent_id,
+    input                     rsp_put_ack,
+    input  [`LVL_WB_ID_W-1:0] rsp_id,
+    input                     ram_rd_en,
+    input  [             3:0] ram_rd_addr,
+    output [ `LVL_BEAT_W-1:0] ram_rd_data,
+
+    // BANK READS
+    output                   mrd_valid,
+    output                   mrd_part,
+    output [ `LVL_SET_W-1:0] mrd_set,
+    output [ `LVL_WAY_W-1:0] mrd_way,
+    input                    mrd_gnt,
+    input  [`LVL_BEAT_W-1:0] mrr_data
+);
+
+  localparam ENTRIES = `LVL_WB_ENTRIES;
+  localparam ID_W = `LVL_WB_ID_W;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam SET_W = `LVL_SET_W;
+  localparam WAY_W = `LVL_WAY_W;
+  localparam SLOT_W = ID_W + 1;
+  localparam [SLOT_W-1:0] PROBE_SLOT = ENTRIES;
+
+  localparam [1:0] WB_FREE = 2'd0;
+  localparam [1:0] WB_READ = 2'd1;  // victim data being read from the banks
+  localparam [1:0] WB_DATA = 2'd2;  // PutM not sent yet
+  localparam [1:0] WB_ADDR = 2'd3;  // PutM sent, waiting for PutAck
+
+  reg     [     ENTRIES*2-1:0] state_reg;
+  reg     [       ENTRIES-1:0] probed_reg;
+  reg     [       ENTRIES-1:0] started_reg;
+  reg     [ENTRIES*LINE_W-1:0] line_reg;
+  reg     [ ENTRIES*WAY_W-1:0] way_reg;
+
+  // FREE ENTRY
+  reg     [          ID_W-1:0] free_id;
+  reg                          free_found;
+  integer                      i;
+
+  always @* begin
+    free_id = {ID_W{1'b0}};
+    free_found = 1'b0;
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (state_reg[i*2+:2] == WB_FREE) begin
+        free_id = i[ID_W-1:0];
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  assign wb_free_valid = free_found;
+  assign wb_free_id = free_id;
+
+  // READ ENGINE
+  // One line is read at a time, as two half-line requests, and a probe read
+  // goes ahead of victim reads.
+  reg              job_valid_reg;
+  reg              job_part_reg;
+  reg [SLOT_W-1:0] job_slot_reg;
+  reg [ SET_W-1:0] job_set_reg;
+  reg [ WAY_W-1:0] job_way_reg;
+  reg              prd_pend_reg;
+  reg [ SET_W-1:0] prd_set_reg;
+  reg [ WAY_W-1:0] prd_way_reg;
+  reg              prd_ready_reg;
+  reg [       1:0] rd_valid_reg;
+  reg [       1:0] rd_part_reg;
+  reg [SLOT_W-1:0] rd_slot_reg   [0:1];
+
+  reg [  ID_W-1:0] victim_id;
+  reg              victim_found;
+
+  always @* begin
+    victim_id = {ID_W{1'b0}};
+    victim_found = 1'b0;
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if ((state_reg[i*2+:2] == WB_READ) && !started_reg[i]) begin
+        victim_id = i[ID_W-1:0];
+        victim_found = 1'b1;
+      end
+    end
+  end
+
+  wire job_done = job_valid_reg && mrd_gnt && job_part_reg;
+  wire job_free = !job_valid_reg || job_done;
+  wire start_probe = job_free && prd_pend_reg;
+  wire start_victim = job_free && !prd_pend_reg && victim_found;
+
+  assign mrd_valid = job_valid_reg;
+  assign mrd_part  = job_part_reg;
+  assign mrd_set   = job_set_reg;
+  assign mrd_way   = job_way_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_valid_reg <= 1'b0;
+      prd_pend_reg  <= 1'b0;
+      prd_ready_reg <= 1'b0;
+      rd_valid_reg  <= 2'b00;
+    end else begin
+      if (start_probe || start_victim) begin
+        job_valid_reg <= 1'b1;
+      end else if (job_done) begin
+        job_valid_reg <= 1'b0;
+      end
+      if (prd_valid) begin
+        prd_pend_reg  <= 1'b1;
+        prd_ready_reg <= 1'b0;
+      end else if (start_probe) begin
+        prd_pend_reg <= 1'b0;
+      end
+      if (rd_valid_reg[1] && rd_part_reg[1] && (rd_slot_reg[1] == PROBE_SLOT)) begin
+        prd_ready_reg <= 1'b1;
+      end
+      rd_valid_reg <= {rd_valid_reg[0], job_valid_reg && mrd_gnt};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prd_valid) begin
+      prd_set_reg <= prd_set;
+      prd_way_reg <= prd_way;
+    end
+    if (start_probe) begin
+      job_part_reg <= 1'b0;
+      job_slot_reg <= PROBE_SLOT;
+      job_set_reg  <= prd_set_reg;
+      job_way_reg  <= prd_way_reg;
+    end else if (start_victim) begin
+      job_part_reg <= 1'b0;
+      job_slot_reg <= {1'b0, victim_id};
+      job_set_reg  <= line_reg[victim_id*LINE_W+:SET_W];
+      job_way_reg  <= way_reg[victim_id*WAY_W+:WAY_W];
+    end else if (job_valid_reg && mrd_gnt) begin
+      job_part_reg <= 1'b1;
+    end
+    rd_part_reg    <= {rd_part_reg[0], job_part_reg};
+    rd_slot_reg[0] <= job_slot_reg;
+    rd_slot_reg[1] <= rd_slot_reg[0];
+  end
+
+  assign prd_ready = prd_ready_reg;
+  assign prd_busy = prd_pend_reg || (job_valid_reg && (job_slot_reg == PROBE_SLOT)) ||
+                    (rd_valid_reg != 2'b00);
+
+  // LINE DATA
+  // Victim lines and the probe line are held in separate arrays, so each
+  // array has a power-of-two depth.
+  wire probe_write = rd_slot_reg[1][SLOT_W-1];
+  wire probe_read = ram_rd_addr[3];
+  wire [`LVL_BEAT_W-1:0] victim_rd_data;
+  wire [`LVL_BEAT_W-1:0] probe_rd_data;
+  reg probe_read_reg;
+
+  always @(posedge clk) begin
+    if (ram_rd_en) begin
+      probe_read_reg <= probe_read;
+    end
+  end
+
+  lvl_ram_2p #(
+      .DEPTH (2 * ENTRIES),
+      .WIDTH (`LVL_BEAT_W),
+      .ADDR_W(3)
+  ) u_victim_ram (
+      .clk    (clk),
+      .wr_en  (rd_valid_reg[1] && !probe_write),
+      .wr_addr({rd_slot_reg[1][ID_W-1:0], rd_part_reg[1]}),
+      .wr_data(mrr_data),
+      .rd_en  (ram_rd_en && !probe_read),
+      .rd_addr(ram_rd_addr[2:0]),
+      .rd_data(victim_rd_data)
+  );
+
+  lvl_ram_2p #(
+      .DEPTH (2),
+      .WIDTH (`LVL_BEAT_W),
+      .ADDR_W(1)
+  ) u_probe_ram (
+      .clk    (clk),
+      .wr_en  (rd_valid_reg[1] && probe_write),
+      .wr_addr(rd_part_reg[1]),
+      .wr_data(mrr_data),
+      .rd_en  (ram_rd_en && probe_read),
+      .rd_addr(ram_rd_addr[0]),
+      .rd_data(probe_rd_data)
+  );
+
+  assign ram_rd_data = probe_read_reg ? probe_rd_data : victim_rd_data;
+
+  // ENTRY STATE
+  wire victim_read_done = rd_valid_reg[1] && rd_part_reg[1] && !rd_slot_reg[1][SLOT_W-1];
+  wire [ID_W-1:0] victim_read_id = rd_slot_reg[1][ID_W-1:0];
+  reg [ENTRIES-1:0] freed;
+
+  always @* begin
+    freed = {ENTRIES{1'b0}};
+    if (rsp_put_ack) begin
+      freed[rsp_id] = 1'b1;
+    end
+    if (pfree_valid) begin
+      freed[pfree_id] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg   <= {(ENTRIES * 2) {1'b0}};
+      probed_reg  <= {ENTRIES{1'b0}};
+      started_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (start_victim) begin
+        started_reg[victim_id] <= 1'b1;
+      end
+      if (victim_read_done) begin
+        state_reg[victim_read_id*2+:2] <= WB_DATA;
+      end
+      if (putm_sent_valid) begin
+        state_reg[putm_sent_id*2+:2] <= WB_ADDR;
+      end
+      if (ptake_valid) begin
+        probed_reg[ptake_id] <= 1'b1;
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (freed[i]) begin
+          state_reg[i*2+:2] <= WB_FREE;
+          probed_reg[i] <= 1'b0;
+        end
+      end
+      if (wba_valid) begin
+        state_reg[free_id*2+:2] <= WB_READ;
+        started_reg[free_id] <= 1'b0;
+        probed_reg[free_id] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wba_valid) begin
+      line_reg[free_id*LINE_W+:LINE_W] <= wba_line;
+      way_reg[free_id*WAY_W+:WAY_W] <= wba_way;
+    end
+  end
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      assign wb_busy[entry] = (state_reg[entry*2+:2] != WB_FREE);
+      assign wb_reading[entry] = (state_reg[entry*2+:2] == WB_READ);
+    end
+  endgenerate
+
+  assign wb_state  = state_reg;
+  assign wb_probed = probed_reg;
+  assign wb_line   = line_reg;
+  assign wb_freed  = freed;
+
+endmodule
