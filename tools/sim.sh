@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Run one simulation with the project's simulator.
-# usage: tools/sim.sh -f FILES.f [-f MORE.f] --top TOP [--seed N] [-G NAME=VALUE]... [--random-init MODULE] [+PLUSARG]...
+# usage: tools/sim.sh -f FILES.f [-f MORE.f] --top TOP [--seed N] [-G NAME=VALUE]... [--random-init MODULE] [--elab-only] [+PLUSARG]...
 set -euo pipefail
 args=()
 seed=1
@@ -11,6 +11,7 @@ while [ $# -gt 0 ]; do
     --seed) seed="$2"; shift 2 ;;
     -G) args+=(-G "$2"); shift 2 ;;
     --random-init) args+=(--two-state=random:"$seed" --two-state-module "$2"); shift 2 ;;
+    --elab-only) args+=(--lint-only); shift ;;
     *) args+=("$1"); shift ;;
   esac
 done

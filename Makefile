@@ -1,0 +1,54 @@
+# Laval-LSU build and test entry points. The README lists the targets.
+
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+FILELIST := rtl/lvl_top.f
+
+# shipped builds: name and parameters
+BUILDS := default t1 t2
+PARAMS_default := -GTHREADS=4 -GLQ_ENTRIES=72 -GSQ_ENTRIES=48 -GMSHR_ENTRIES=16
+PARAMS_t1 := -GTHREADS=1
+PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
+
+.PHONY: all lint test elab model synth mutants traces clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  case $$b in default) p='$(PARAMS_default)';; t1) p='$(PARAMS_t1)';; t2) p='$(PARAMS_t2)';; esac; \
+	  $(call lint_verilator,$(FILELIST),lvl_top,$$p); \
+	  $(call lint_slang,$(FILELIST),lvl_top,$$p); \
+	done
+
+elab:
+	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  case $$b in default) p='$(PARAMS_default)';; t1) p='$(PARAMS_t1)';; t2) p='$(PARAMS_t2)';; esac; \
+	  $(call elab_chip,$(FILELIST),lvl_top,$$p) > $(BUILD)/elab_$$b.log 2>&1 || { cat $(BUILD)/elab_$$b.log; exit 1; }; \
+	done
+
+test:
+	@mkdir -p $(BUILD)/test
+	python3 dv/run_tests.py --list dv/tests/tests.list --build $(BUILD)/test -j $(JOBS)
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+# units whose own tests pass; their rows of the mutation table run in CI
+MUTANT_UNITS := lq
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
+
+synth:
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn
+
+traces:
+	$(MAKE) -C dv/programs
+
+clean:
+	rm -rf $(BUILD)

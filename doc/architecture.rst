@@ -1,0 +1,267 @@
+Architecture
+============
+
+Laval-LSU is the load-store unit and L1 data cache of one SMT core with up to
+four hardware threads. It executes loads out of order on two load pipes,
+keeps stores in a store queue split by thread until they commit and drain,
+and keeps a 32 KiB write-back L1D coherent with a private L2. Every thread
+sees total store order. What the ports show is specified in the interface
+specification; this note describes how the block produces it.
+
+The block runs on one 400 MHz clock with one synchronous reset. Shared
+constants live in ``lvl_defs.vh``.
+
+Units
+-----
+
+================================ ====================================== ===============================================
+unit                             modules                                job
+================================ ====================================== ===============================================
+allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
+address generation, pipes        lvl_ld_pipe (x2), lvl_st_pipe,         AGU, stage registers, resource replay, misaligned pairs
+                                 lvl_misalign
+bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
+DTLB                             lvl_dtlb                               48-entry CAM, three lookup ports, miss queue, walker port
+load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
+store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
+dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
+L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
+miss handling                    lvl_miss                               MSHRs, fill pipeline, writeback buffer, probes, L2 channels
+atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
+core interface                   lvl_core_if                            dispatch, issue ready, result ports, squash, commit, flush
+registers                        lvl_csr                                control and status registers
+================================ ====================================== ===============================================
+
+Every array sits behind a ``lvl_ram_*`` wrapper. An array of more than 4,096
+bits maps to ASAP7 fakeram macros and a smaller one to flops. The macros have
+one port and no write mask, and the organization below never needs a masked
+write.
+
+L1D organization
+----------------
+
+The L1D has 64 sets of 8 ways with 64-byte lines. Set index bits [11:6] lie
+inside the page offset, so the cache is indexed with the virtual address and
+tagged with the 44-bit physical tag.
+
+The data array is eight banks selected by address bits [5:3]. A bank holds
+512 words of 64 bits, addressed by {way, set}, so a load reads only its hit
+way. Each bank is two 32-bit halves, each built from two 256 x 32 macros, so an
+aligned 4-byte or 8-byte write needs no read. Only a write that covers part of
+a 32-bit half is a read-modify-write in the drain.
+
+The tag array is three copies. Load pipe 0 and load pipe 1 each own one, and
+the third serves the drain, probe and miss pipes. Each copy is built from one
+64 x 44 array per way, so a fill writes the tag of its way in all three copies
+in one cycle without reading the set first. The load pipes lose their tag
+port in that cycle, and the core's issue ready falls for it two cycles ahead.
+Line state (MESI), PLRU bits, fill reservations and locks are flops.
+
+We chose per-way tag arrays because a whole-set tag word forced the fill to
+read the third copy before writing it. With the victim read of the miss pipe,
+that was three accesses per fill on a one-port array, which capped fills at
+one in three cycles, below the fill target.
+
+Bank use is scheduled two cycles ahead. A requester asks in cycle R for the
+access clocked at the end of cycle R+1, and reads its data in R+2. A load asks
+in LS0. Fill writes are registered twice before they write, so they are known
+in time. The priority is fill write, probe and victim reads, a drain that has
+waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
+then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
+both read the same word of the same set. A load that loses its bank or tag
+port replays.
+
+Load pipe
+---------
+
+===== ====== =====================================================================
+stage cycle  work
+===== ====== =====================================================================
+LS0   t      64-bit AGU; DTLB sum-addressed match of base and offset, registered as a match vector; SQ CAM on VA[11:3] and byte mask; misalignment and bank check; tag copy read with VA[11:6]
+LS1   t+1    PPN select and permission check; tag compare, state, hit way; data bank addressed with {way, set}; line CAM against MSHRs, fill pipeline and writeback buffer; PA written to the LQ entry
+LS2   t+2    data bank read; SQ upper-PA compare of the LS0 candidates and youngest-older select; predictor wait check; miss status; speculative wakeup
+LS3   t+3    forwarding flags and data, merge, align, sign-extend, hit or replay decision, LQ status update
+out   t+4    result registered on the load result port
+===== ====== =====================================================================
+
+The core issues from its own flops, so LS0 works on the port signals
+directly, and a dependent micro-op can issue at t+4. A load that does not
+return data at t+4 stays in the LQ with a wait reason and re-enters a pipe
+from the replay picker when its wait ends. Replays have priority over new
+issues, and the picker decides one cycle ahead so that the core's ready is a
+flop.
+
+Every event that the LQ compares with its entries (a store-address check, a
+snoop event, a wake event) is also compared with the loads in LS1 to LS3. A
+store-address or snoop match replays such a load, and a wake event that
+matches the wait it is about to record makes it record no wait. The SQ CAM
+also sees the store address written in SA2 in the same cycle, so a load in
+LS0 beside that store is not missed either.
+
+An access that crosses an 8-byte boundary has two parts. The first pass
+detects this and returns the load to the LQ. The picker then issues it as a
+pair on both pipes in one cycle, each pipe handling one part with its own TLB
+lookup, and LS3 of pipe 0 merges the parts. If either part misses or replays,
+the pair replays, so no part is performed alone. Both parts' word addresses
+and masks are kept in the LQ entry and compared in every check.
+
+Store pipe and drain
+--------------------
+
+The store-address pipe runs SA0 (AGU), SA1 (DTLB) and SA2, which writes the PA
+and byte mask into the SQ, sends the store-address check, wakes loads waiting
+on this store's address, and sends an ownership prefetch to miss handling. A
+store whose translation misses waits in a four-entry retry buffer of the
+pipe. A misaligned store takes two passes. The store-data port writes the SQ
+entry in one cycle and wakes the loads waiting for that data.
+
+After commit each thread drains in program order from the head of its
+partition, one thread per cycle, round robin. The drain coalesces the head
+store with the following committed stores of the thread to the same line.
+D0 picks and merges, D1 looks up the third tag copy, D2 reads the halves that
+need a merge, D3 merges, and the write stage writes the group's stores in
+program order, up to two banks a cycle, whenever the banks are granted.
+Several groups are in flight, and visibility keeps program order per thread.
+A line that is not held E or M makes the drain ask for ownership, and the
+thread restarts at D0 once the fill arrives.
+
+From D1 until the group's last write the line is locked. The lock holds off
+probes, other drains of the line by any thread, AMOs and SCs to the line, and
+victim selection.
+
+Load queue
+----------
+
+The LQ is one pool of LQ_ENTRIES entries shared by all threads and ordered by
+an age matrix. An entry holds its thread, ROB ID, SQ tail position, VA, both
+parts' PA words and masks once executed, its forwarding sources, its wait
+reason and the PC hash for the predictor.
+
+=================== ================================= ====================================
+wait reason         ID                                ends with
+=================== ================================= ====================================
+TLB                 walk ID                           walker response for that walk
+TLB_ANY             none                              any walker response
+MISS                MSHR ID                           fill of that MSHR
+MSHR_FULL           none                              the miss pipe hands it an MSHR
+ST_DATA             SQ position                       store-data write of that store
+ST_DRAIN            SQ position                       the thread's SQ head passes it
+ST_ADDR             SQ position                       store-address execution of that store
+TURN                none                              the non-speculative turn
+WB                  writeback entry                   PutAck of that entry
+PAIR                none                              issued at once as a pair
+=================== ================================= ====================================
+
+The store-address check finds younger executed loads of the same thread that
+overlap the store and took their data from the cache or from an older store.
+The oldest is squashed and the predictor is trained. The snoop check compares
+probes, evictions and other threads' L1D writes with every executed entry.
+A matching entry that has returned data is squashed if its thread has an
+older load that has not performed. One that has not returned data simply
+re-executes.
+
+Each thread has one squash request, held until the core's flush. An older
+squash replaces the pending one, and the core may not commit at or past the
+request's ROB ID, so a load that must be squashed cannot commit while an
+earlier request is outstanding.
+
+Store queue and forwarding
+--------------------------
+
+The SQ splits into 1, 2 or 4 equal partitions for 1, 2, or 3 to 4 active
+threads. Each partition is a circular buffer with head, commit and tail
+pointers and a wrap bit. Forwarding takes bytes only from older stores of the
+load's own thread that have not drained. The youngest older overlapping store
+is selected. It forwards when it covers every byte and its data is present.
+If its data is absent the load waits for the data, and if it covers only some
+bytes, is a split store, an AMO or an SC, the load waits until it drains. AMO
+and SC entries never forward, because an SC can fail and an AMO writes a
+computed value. An older FENCE marker that is not yet at the head holds
+younger loads of its thread.
+
+Repartitioning happens only when every thread whose range changes has an
+empty partition. Those threads stop allocating stores until then.
+
+Allocation and the interval controller
+--------------------------------------
+
+A thread may take an LQ entry when its count is below its cap and the free
+entries exceed what the other active threads still need to reach their
+guaranteed eight. Caps never take entries back. The per-thread dispatch ready
+is a flop, so dispatch never stalls inside a group.
+
+The interval controller follows the resource allocation table of the dynamic
+workload management thesis. Each thread's row holds its LQ occupancy summed
+over the interval, the cycles in which it had a load waiting on a miss, and
+the cycles in which its dispatch was refused. Every 1,024 cycles the
+controller reads the table, marks a thread whose miss-wait count exceeds
+SHARE_THRESH as miss-bound, and gives each active thread its eight entries
+plus a share of the rest from a constant table indexed by thread counts, so
+no divide is needed.
+
+Dependence predictor
+--------------------
+
+A 256-entry store-set table indexed by a PC hash and tagged by thread gives
+each load and store a store-set ID at dispatch. A last-fetched-store table per
+thread maps the set to the SQ position of its youngest dispatched store. A
+load with a predicted store waits until that store's address executes. A
+squash from the store-address check merges the two sets. Both tables are
+cleared every MDP_INTERVAL cycles.
+
+Miss handling
+-------------
+
+Each MSHR tracks one line. A miss on a line with an MSHR attaches to it,
+whatever the thread. The victim is chosen by PLRU at allocation from the
+allocating load's tag read, skipping locked and reserved ways. A dirty victim
+is read into the four-entry writeback buffer before the request leaves, and
+the victim way stays reserved and invalid until the fill. Fill beats write
+banks 0 to 3 and then 4 to 7, and the tag and state are written with the last
+beat. The fill pipeline answers the line CAM until its tag write is readable,
+so no second MSHR is taken for the line.
+
+Every new miss, ownership request and prefetch is also compared with the
+writeback buffer. A match waits until the entry's PutAck, because a GetS that
+overtook the PutM would fetch stale data, and a later probe would meet the
+leftover writeback address and lose a new store.
+
+A freed MSHR goes to the oldest load that waits for one, through a miss pipe
+that takes the PA from the LQ entry and reads the third tag copy for the
+victim, with no pass through a load pipe. An ownership request of the drain
+or an AMO that waits takes the next freed MSHR after at most four load
+grants, so committed stores cannot starve behind load misses.
+
+Writeback entries free their data once their PutM beats are sent and keep
+the address until PutAck. The protocol and its races are described in the
+protocol note.
+
+Atomics, fences and MMIO
+------------------------
+
+AMOs, SCs and MMIO loads run at their non-speculative turn, after every older
+store of the thread has drained. The LSU then reports that it has started the
+micro-op, and from then on the core must commit it. An AMO or SC runs through
+the drain: it takes the line unique, locks it, reads, computes and writes,
+and returns its result on a load result port. LR sets a per-thread
+reservation that probes, evictions, other threads' L1D writes, the thread's
+own SC and a flush clear. A FENCE is an SQ marker that holds the younger loads
+of its thread until every older store has drained.
+
+An MMIO load is one uncached read at its turn. An MMIO store drains in order
+as an uncached write, and the thread's next store waits for its response.
+
+Budgets
+-------
+
+============= ============================= ===================================================
+budget        figure                        basis
+============= ============================= ===================================================
+clock         2.5 ns, slow corner           LS1 holds the PPN select from the registered match vector, the 44-bit tag compare, way select and macro setup
+load-to-use   4 cycles                      stage table, with or without forwarding
+loads         1.7 per cycle                 two pipes, pipe 1 loses about one bank conflict in eight
+stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
+fills         0.35 per cycle, 40-cycle L2   an MSHR lives about 44 cycles and is reused through the miss pipe; the third tag copy sees at most two accesses per fill
+dirty victims no target                     GetS, two PutM beats and GrantAck per fill limit such fills to 0.25 per cycle
+LQ wait       2,048 cycles                  guaranteed eight entries and interval caps
+============= ============================= ===================================================

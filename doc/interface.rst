@@ -1,0 +1,570 @@
+Interface specification
+=======================
+
+This note specifies what is seen at the ports and registers of ``lvl_top``.
+A reference model and the top-level tests are written from it alone.
+Widths and encodings are named as in the shared definitions (``lvl_defs.vh``),
+without the ``LVL_`` prefix. ``T`` is the THREADS parameter.
+
+The block has one clock ``clk`` (400 MHz) and one synchronous active-high
+reset ``rst``. Every output is driven from a flop unless a table says
+"comb". Packed per-slot, per-pipe or per-thread vectors hold element ``i`` at
+bits ``[i*W +: W]``.
+
+Parameters
+----------
+
+============= ======= ==========================================
+parameter     default range
+============= ======= ==========================================
+THREADS       4       1, 2, 4
+LQ_ENTRIES    72      32 to 96
+SQ_ENTRIES    48      16 to 64, divisible by THREADS
+MSHR_ENTRIES  16      4 to 16
+============= ======= ==========================================
+
+Memory model
+------------
+
+Every thread sees total store order (RVTSO). A store becomes visible to
+every thread at once, in the cycle in which the L1D is written with the line
+held unique. That cycle is reported on the store-visibility trace port. The
+stores of one thread become visible in program order, each exactly once.
+
+A load takes its value either from memory or from an older store of its own
+thread that has not yet become visible. It never takes a value from another
+thread's store before that store is visible, even after that store has
+committed. Loads of one thread appear to be performed in program order. The
+LSU executes them out of order and speculatively, and requests a squash when
+an executed load could break that appearance (see Squash requests).
+
+A misaligned access is split at the 8-byte boundary into two parts. A load's
+two parts are performed together. A store's two parts become visible in
+order, part 0 (the lower address) first, and they can be visible in
+different cycles when they lie in different lines.
+
+Micro-ops
+---------
+
+========= ======== ========= ========== =============================================
+op        LQ entry SQ entry  issue      result
+========= ======== ========= ========== =============================================
+LOAD      yes      no        load port  load result port
+STORE     no       yes       sta, std   store completion port
+LR        yes      no        load port  load result port
+SC        yes      yes       sta, std   load result port (0 success, 1 failure)
+AMO       yes      yes       sta, std   load result port (old memory value)
+FENCE     no       yes       none       none (the core commits it when it is oldest)
+========= ======== ========= ========== =============================================
+
+Sizes are B, H, W and D. A W result is sign-extended unless ``unsigned`` is
+set (for loads) and always sign-extended for AMO, LR and SC results. AMO
+functions are SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU and MAXU on W or D.
+
+Core ports
+----------
+
+Dispatch
+~~~~~~~~
+
+================== ============== ===== =================================================
+port               width          dir   meaning
+================== ============== ===== =================================================
+s_disp_valid       4              in    slot valid, contiguous from slot 0
+s_disp_tid         TID_W          in    thread of the group
+s_disp_op          4*OP_W         in    micro-op class
+s_disp_size        4*SIZE_W       in    access size
+s_disp_unsigned    4              in    zero-extend the load result
+s_disp_amo         4*AMO_W        in    AMO function
+s_disp_rob         4*ROB_W        in    ROB ID
+s_disp_pch         4*PCH_W        in    PC hash for the dependence predictor
+m_disp_ready       T              out   thread may dispatch this cycle
+m_disp_lq_id       4*LQ_ID_W      out   comb, LQ ID of each slot that takes one
+m_disp_sq_id       4*SQ_ID_W      out   comb, SQ ID of each slot that takes one
+================== ============== ===== =================================================
+
+A group holds up to four micro-ops of one thread in program order. When
+``m_disp_ready[t]`` is 1 in a cycle, thread ``t`` may dispatch a group of any
+mix in that cycle. Dispatch while ready is 0 is a protocol error. The IDs are
+valid in the dispatch cycle only. A micro-op may be issued from the cycle
+after its dispatch. Ready falls for a thread that is not in ``s_active``,
+for a thread whose store partition is being changed, and while the thread's
+LQ share or SQ partition cannot take four more micro-ops.
+
+The ROB IDs of the micro-ops of one thread that are in flight at once span
+less than half the ROB ID space, so the LSU orders them by modular
+difference.
+
+Load issue
+~~~~~~~~~~
+
+============== ============== ===== ==============================================
+port           width          dir   meaning
+============== ============== ===== ==============================================
+s_ld_valid     2              in    issue on pipe p
+s_ld_lq_id     2*LQ_ID_W      in    the load's LQ ID
+s_ld_base      2*XLEN         in    rs1, driven from a core flop
+s_ld_offset    2*OFF_W        in    12-bit signed immediate
+m_ld_ready     2              out   pipe p takes an issue this cycle
+============== ============== ===== ==============================================
+
+LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
+when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
+thread, ROB ID, size and sign come from dispatch. Ready falls in cycles that
+the LSU uses for its own replays and in cycles in which the L1D tags are
+written by a fill.
+
+Store address and store data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== ============== ===== ==============================================
+port           width          dir   meaning
+============== ============== ===== ==============================================
+s_sta_valid    1              in    store-address issue
+s_sta_sq_id    SQ_ID_W        in
+s_sta_base     XLEN           in
+s_sta_offset   OFF_W          in
+m_sta_ready    1              out
+s_std_valid    1              in    store-data issue
+s_std_sq_id    SQ_ID_W        in
+s_std_data     XLEN           in    rs2, right-aligned
+m_std_ready    1              out
+============== ============== ===== ==============================================
+
+STORE, SC and AMO use both ports, in either order. The two ports are
+independent. An issue is taken when valid and ready are both 1.
+
+Load results, wakeup and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================ ============== ===== ===============================================
+port             width          dir   meaning
+================ ============== ===== ===============================================
+m_ldres_valid    2              out   a result on port p
+m_ldres_tid      2*TID_W        out
+m_ldres_rob      2*ROB_W        out
+m_ldres_data     2*XLEN         out   value written to rd
+m_ldres_exc      2              out   the micro-op raised an exception
+m_ldres_cause    2*EXC_W        out   mcause code
+m_ldres_tval     2*XLEN         out   faulting virtual address
+m_wake_valid     2              out   speculative wakeup
+m_wake_tid       2*TID_W        out
+m_wake_rob       2*ROB_W        out
+m_replay_valid   2              out   the woken load returns no result
+m_replay_tid     2*TID_W        out
+m_replay_rob     2*ROB_W        out
+================ ============== ===== ===============================================
+
+A load issued on pipe ``p`` in cycle ``t`` and hitting the L1D, or taking all
+its bytes from an older store of its thread, returns its result on port ``p``
+in cycle ``t+4``. Every load that enters a pipe, from the core or from the
+LSU's own replay, gives a wakeup in cycle ``t+2`` on its pipe's port, and
+either a result or a replay in cycle ``t+4``. A load that replays stays in
+the LQ and is issued again by the LSU when its wait ends. Every load returns
+exactly one result or exception.
+
+AMO, SC and MMIO-load results, which have no wakeup, appear on either port in
+a cycle in which that port carries no pipe result. The core wakes their
+dependents in the result cycle.
+
+Store completion
+~~~~~~~~~~~~~~~~
+
+================ ============== ===== ===============================================
+port             width          dir   meaning
+================ ============== ===== ===============================================
+m_stdone_valid   1              out   a STORE has completed
+m_stdone_tid     TID_W          out
+m_stdone_rob     ROB_W          out
+m_stdone_exc     1              out   the STORE raised an exception
+m_stdone_cause   EXC_W          out
+m_stdone_tval    XLEN           out
+================ ============== ===== ===============================================
+
+A STORE completes when its address has been translated (both parts of a
+misaligned store) and its data has been written, or as soon as its
+translation raises an exception. Each STORE completes exactly once.
+
+Commit and flush
+~~~~~~~~~~~~~~~~
+
+==================== ================ ===== ===========================================
+port                 width            dir   meaning
+==================== ================ ===== ===========================================
+s_commit_valid       1                in    a commit group
+s_commit_tid         TID_W            in
+s_commit_lq_valid    4                in    retiring micro-ops that hold LQ entries
+s_commit_lq_id       4*LQ_ID_W        in
+s_commit_sq_count    DISP_CNT_W       in    retiring micro-ops that hold SQ entries
+s_flush_valid        1                in    a flush
+s_flush_tid          TID_W            in
+s_flush_rob          ROB_W            in    first ROB ID killed
+==================== ================ ===== ===========================================
+
+A commit group retires up to four micro-ops of one thread in program order.
+A LOAD or LR commits after its result, a STORE after its completion, an AMO
+or SC after its result, and a FENCE when it is the thread's oldest micro-op.
+The SQ entries of the group are the thread's oldest uncommitted ones.
+
+A flush kills every micro-op of the thread whose ROB ID is younger than or
+equal to ``s_flush_rob``: its loads in the pipes and the LQ, and its
+uncommitted SQ entries. It never touches a committed store, which still
+drains, nor an AMO, SC or MMIO read that has started. The core issues no
+further micro-op for the flushed ROB IDs, and the LSU returns no result,
+replay or completion for them from the cycle after the flush. A flush and a
+dispatch of the same thread may not be in the same cycle.
+
+Squash requests
+~~~~~~~~~~~~~~~
+
+================ ============== ===== ===============================================
+port             width          dir   meaning
+================ ============== ===== ===============================================
+m_squash_valid   T              out   a squash request is pending for thread t
+m_squash_rob     T*ROB_W        out   the oldest load to squash
+================ ============== ===== ===============================================
+
+The LSU raises a squash request when a load of the thread that has already
+returned its result may have read a value that TSO forbids:
+
+- Store-address check. A store's address is found to overlap a younger load
+  of the same thread that took its data from the cache or from a store older
+  than this one.
+- Snoop check. A probe invalidation or downgrade, an eviction, or an L1D write
+  by another thread (a drain, an AMO or an SC) hits a line that the load has
+  read, and the thread has an older load that has not yet performed.
+
+The request is a level. An older squash replaces a pending one, a younger
+one is absorbed by it. The request is raised no later than the cycle in which
+the LSU returns the result of any load of the thread that is older than the
+squashed load. While ``m_squash_valid[t]`` is 1, the core commits no micro-op
+of thread ``t`` whose ROB ID is younger than or equal to ``m_squash_rob[t]``.
+The core answers with a flush of the thread at or before that ROB ID, which
+clears the request in the cycle after the flush. The squashed loads are then
+dispatched again by the core.
+
+Non-speculative turn
+~~~~~~~~~~~~~~~~~~~~
+
+================ ============== ===== ===============================================
+port             width          dir   meaning
+================ ============== ===== ===============================================
+s_turn_valid     T              in    the thread's oldest micro-op will commit
+s_turn_rob       T*ROB_W        in    its ROB ID
+m_started_valid  1              out   an AMO, SC or MMIO read has started
+m_started_tid    TID_W          out
+m_started_rob    ROB_W          out
+================ ============== ===== ===============================================
+
+AMOs, SCs and MMIO loads are performed only at their non-speculative turn.
+The core drives ``s_turn_valid[t]`` with the ROB ID of the thread's oldest
+uncommitted micro-op whenever that micro-op has no older micro-op that can
+still flush it. The LSU starts an AMO, SC or MMIO load when its ROB ID is the
+turn and every older store of its thread has drained, and it reports
+``m_started`` in that cycle or later. From the cycle of ``m_started`` on, the
+core must commit the micro-op once its result arrives, and a flush of the
+thread at that ROB ID is a protocol error. So no AMO, SC or MMIO read is ever
+performed twice.
+
+Translation context and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ================ ===== ===========================================
+port                 width            dir   meaning
+==================== ================ ===== ===========================================
+s_satp_mode          T*SATP_MODE_W    in    BARE, SV39 or SV48
+s_satp_asid          T*ASID_W         in
+s_satp_ppn           T*PPN_W          in    root table, passed to the walker
+s_priv               T*PRIV_W         in    U, S or M
+s_sum                T                in    mstatus.SUM
+s_mxr                T                in    mstatus.MXR
+s_sfence_valid       1                in    SFENCE.VMA
+s_sfence_tid         TID_W            in
+s_sfence_asid        ASID_W           in
+s_sfence_vaddr       XLEN             in
+s_sfence_all_asid    1                in    rs2 = x0
+s_sfence_all_addr    1                in    rs1 = x0
+s_active             T                in    thread is active
+m_st_error           T                out   sticky store error
+==================== ================ ===== ===========================================
+
+The context of a thread changes only when the thread has no micro-op in
+flight, and SFENCE.VMA is issued by the core with the thread's older memory
+micro-ops completed. An SFENCE.VMA removes the matching translations in the
+cycle after it is given, and a walk in flight for that thread at that time
+fills no entry.
+
+A thread leaves ``s_active`` only after the core has flushed all its
+micro-ops. Its committed stores still drain. It joins ``s_active`` with no
+micro-op in flight. While the set of active threads changes, the store queue
+partitions change only when every thread whose partition moves has an empty
+partition, and those threads see ``m_disp_ready`` low until then.
+
+Translation
+~~~~~~~~~~~
+
+In M mode, and in BARE mode, the physical address is the virtual address. An
+address with a bit set above ``PA_W - 1`` then raises an access fault. In
+SV39 and SV48 an address that is not sign-extended from bit 38 or bit 47
+raises a page fault. A translation grants a load when R is set, or X with
+MXR. It grants a store, AMO or SC when W is set. A U page is refused to S
+mode unless SUM is set, and an S page is refused to U mode. A clear A bit,
+or a clear D bit for a store, AMO or SC, raises a page fault. A walker
+response with ``fault`` raises a page fault and one with ``error`` an access
+fault. Such a response leaves a faulting entry for the page in the DTLB, and
+every access of the thread to that page takes the same exception, without a
+new walk, until an SFENCE.VMA removes the entry or the entry is replaced. The
+LSU never sets A or D.
+
+Walker port
+-----------
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+m_walk_valid        1                out   walk request
+m_walk_id           WALK_ID_W        out
+m_walk_tid          TID_W            out
+m_walk_vpn          VPN_W            out   VA[47:12]
+m_walk_mode         SATP_MODE_W      out
+m_walk_asid         ASID_W           out
+m_walk_root         PPN_W            out   root table PPN
+s_walk_ready        1                in
+s_walkres_valid     1                in    walk response
+s_walkres_id        WALK_ID_W        in
+s_walkres_ppn       PPN_W            in    leaf PPN
+s_walkres_size      PGSZ_W           in    4K, 2M or 1G
+s_walkres_perm      PERM_W           in    {D, A, G, U, X, W, R}
+s_walkres_fault     1                in    page fault
+s_walkres_error     1                in    access fault
+=================== ================ ===== ===========================================
+
+A request is taken when valid and ready are both 1. At most four walks are
+outstanding, with distinct IDs. Responses come in any order, at most one per
+cycle, and are always taken. A 512 GiB Sv48 leaf is returned as the 1 GiB
+page that holds the address. The LSU merges misses to the same page of one
+thread into one walk.
+
+L2 channels
+-----------
+
+Request channel
+~~~~~~~~~~~~~~~
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+m_l2req_valid       1                out   a beat
+m_l2req_op          L2REQ_W          out   message
+m_l2req_id          L2_ID_W          out
+m_l2req_addr        PA_W             out   line address, or byte address (uncached)
+m_l2req_size        SIZE_W           out   uncached access size
+m_l2req_mask        MASK_W           out   uncached write byte lanes
+m_l2req_data        BEAT_W           out
+m_l2req_beat        1                out   beat number
+m_l2req_last        1                out   last beat of the message
+s_l2req_credit      2                in    one credit of class c returned
+=================== ================ ===== ===========================================
+
+============== ====== ===== ==================================================
+message        class  beats ID
+============== ====== ===== ==================================================
+GETS           REQ    1     MSHR
+GETM           REQ    1     MSHR
+PUTM           REQ    2     writeback entry
+UC_RD          REQ    1     uncached
+UC_WR          REQ    1     uncached
+PROBE_ACK      ACK    1     zero
+PROBE_ACK_DATA ACK    2     zero
+GRANT_ACK      ACK    1     MSHR
+============== ====== ===== ==================================================
+
+A message uses one credit of its class when its first beat is sent. The LSU
+holds no credit after reset, and the L2 returns its initial credits by
+pulses. The beats of a two-beat message are sent in consecutive cycles,
+beat 0 (bytes 0 to 31 of the line) first. An uncached write carries its data
+in the byte lanes of bits [63:0] named by ``m_l2req_mask``, at the 8-byte word
+of ``m_l2req_addr``. GETM is always answered with data, also for a line that
+the L1D holds shared.
+
+Response channel
+~~~~~~~~~~~~~~~~
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+s_l2rsp_valid       1                in    a beat
+s_l2rsp_op          L2RSP_W          in    GRANT, PUT_ACK, UC_RD or UC_WR
+s_l2rsp_id          L2_ID_W          in
+s_l2rsp_state       1                in    GRANT_SHARED or GRANT_UNIQUE
+s_l2rsp_data        BEAT_W           in
+s_l2rsp_beat        1                in
+s_l2rsp_error       1                in
+=================== ================ ===== ===========================================
+
+Responses need no credit and are always taken. A GRANT has two beats in
+order, and the beats of different GRANTs do not interleave. The LSU sends
+GRANT_ACK after the last beat of a GRANT. A GRANT with ``error`` installs
+nothing. For a load miss the waiting loads return an access fault. For an
+ownership request of a committed store, the store's write is dropped and the
+thread's sticky store error is set. An uncached read response with error
+gives the MMIO load an access fault, and an uncached write response with
+error sets the sticky store error. UC_RD returns the read data in bits
+[63:0] of beat 0, aligned as in memory.
+
+Probe channel
+~~~~~~~~~~~~~
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+s_l2prb_valid       1                in    a probe
+s_l2prb_addr        PA_W             in    line address
+s_l2prb_op          1                in    PROBE_TO_I or PROBE_TO_S
+m_l2prb_credit      1                out   one probe credit returned
+=================== ================ ===== ===========================================
+
+The L2 starts with PROBE_CREDITS probe credits and sends a probe only with
+a credit. The L2 sends no probe for a line between a GRANT of that line and
+the LSU's GRANT_ACK. The LSU answers every probe with PROBE_ACK_DATA when
+its copy is modified and with PROBE_ACK otherwise, in probe order for one
+line. The rules of the races between probes, misses and writebacks are in
+the protocol note, and they are part of this specification.
+
+The L2 is inclusive of the L1D. Before another core writes a line, the L2
+probes it to I. The LSU's PUTM carries the line's final data, and the L2
+acknowledges it with PUT_ACK.
+
+Registers
+---------
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+s_csr_valid         1                in    register access
+s_csr_write         1                in
+s_csr_addr          CSR_ADDR_W       in    byte address of a 64-bit register
+s_csr_wdata         64               in
+m_csr_ready         1                out   the access is taken this cycle
+m_csr_rvalid        1                out   read data valid
+m_csr_rdata         64               out
+=================== ================ ===== ===========================================
+
+An access is taken when valid and ready are both 1. Read data follows in the
+next cycle with ``m_csr_rvalid``. A write takes effect in the cycle after it
+is taken. Unused addresses read as zero and ignore writes.
+
+=========== ================ ====== ================================================
+offset      name             access meaning
+=========== ================ ====== ================================================
+0x00        ID               RO     block identifier 0x4C56_4C53 ("LVLS") in bits [31:0], THREADS in [35:32]
+0x08        STATUS           RO     active threads [3:0], SQ partitions [6:4]
+0x10        MMIO0_BASE       RW     physical base of MMIO region 0
+0x18        MMIO0_MASK       RW     compare mask of region 0, 0 disables it
+0x20        MMIO1_BASE       RW     region 1
+0x28        MMIO1_MASK       RW
+0x30        SHARE_THRESH     RW     miss-wait cycles per interval above which a thread is miss-bound (reset 256)
+0x38        MDP_INTERVAL     RW     cycles between predictor clears (reset 65,536)
+0x40        ST_ERROR         W1C    sticky store error, bit per thread
+0x48        LQ_CAP           RO     LQ cap per thread, 8 bits each
+0x50        LQ_COUNT         RO     LQ occupancy per thread, 8 bits each
+0x80        PERF_LOADS       RO     loads that returned a result
+0x88        PERF_STORES      RO     stores made visible
+0x90        PERF_REPLAYS     RO     load replays
+0x98        PERF_SQUASHES    RO     squash requests raised
+0xA0        PERF_FILLS       RO     lines filled
+0xA8        PERF_PROBES      RO     probes taken
+=========== ================ ====== ================================================
+
+A physical address is MMIO in region ``r`` when ``MMIOr_MASK`` is nonzero and
+``(PA & MASK) == (BASE & MASK)``. An MMIO load is performed at its turn as one
+uncached read of its size. An MMIO store is performed after commit, in
+program order, as one uncached write, and the thread's next store waits for
+its response. MMIO accesses are never cached, forwarded from or to, or
+merged. An AMO, LR or SC to MMIO space raises an access fault, and so does a
+misaligned load or store that crosses an 8-byte boundary in MMIO space,
+because it cannot be one uncached access. A misaligned MMIO access inside one
+8-byte word is one uncached access of its size at its byte address.
+
+Store-visibility trace
+----------------------
+
+=================== ================ ===== ===========================================
+port                width            dir   meaning
+=================== ================ ===== ===========================================
+m_vis_valid         2                out   a store write became visible
+m_vis_tid           2*TID_W          out
+m_vis_addr          2*PA_W           out   8-byte aligned physical address
+m_vis_mask          2*MASK_W         out   bytes written
+m_vis_data          2*XLEN           out   data in memory lanes
+=================== ================ ===== ===========================================
+
+Every write of the L1D by a store, an AMO or a successful SC appears once, in
+the cycle in which it becomes visible. Slot 0 is older than slot 1. A store
+of up to 8 aligned bytes is one record. A misaligned store is two records,
+part 0 first. Several stores coalesced into one group still give one record
+each, in program order. MMIO stores do not appear.
+
+Ordering where requests meet
+----------------------------
+
+- Load and older store of the same thread, same bytes: the load returns the
+  store's data, from the SQ or from the L1D after the store is visible.
+- Load and store of another thread, same bytes: the load returns the value
+  before or after the store, and which one follows from the cycle of the
+  store's visibility record relative to the load's perform point. The order
+  among threads is free within TSO.
+- Load and probe or external write to its line: the load returns the value
+  before or after, and a load that returned the old value after an older load
+  of its thread saw the new one is squashed.
+- Two stores of one thread to one address: visible in program order. Stores
+  of different threads to one address: visible in the order of their records.
+- AMO or SC and any access of another thread to the line: the AMO's read and
+  write are atomic. No other write to the line is visible between them.
+- LR reservation: the reservation set is the 64-byte line of the LR. It is
+  cleared by a probe to I or S of the line, an eviction of the line, an L1D
+  write of the line by another thread, an SC of the thread, and a flush that
+  kills the LR that set it (a flush ROB at or older than the LR's ROB). A flush
+  of younger micro-ops only leaves the reservation in place. An SC succeeds only while the reservation is valid and its address
+  lies in the reserved line, whatever its offset or size in that line.
+- A committed store, an AMO or an SC that needs an MSHR while loads keep every
+  MSHR busy takes one of the next five MSHRs that are freed.
+- Store-address port and load port in the same cycle, overlapping bytes of
+  one thread: the load forwards from the store, waits for it, or is replayed.
+  It never returns memory older than the store.
+- Two loads in one cycle to one bank: both are served when they read the
+  same word, otherwise the load on pipe 1 replays.
+- Dispatch and commit of one thread in one cycle are both taken. Dispatch and
+  flush of one thread in one cycle are not allowed.
+- Register write and the traffic it controls: a changed MMIO region applies
+  to accesses translated from the cycle after the write. The core changes
+  MMIO regions only while no access to the old or new region is in flight.
+
+Errors
+------
+
+========================================== ===================================================
+case                                       outcome
+========================================== ===================================================
+load page fault, load access fault         exception on the load result port, tval the faulting part's VA
+store page fault, store access fault       exception on the store completion port
+misaligned AMO, LR, SC                     address-misaligned exception, no memory access
+GRANT error for a load miss                access fault on every waiting load, nothing installed
+GRANT error for a store ownership request  write dropped, ST_ERROR bit and m_st_error set
+UC_RD error                                access fault on the MMIO load
+UC_WR error                                ST_ERROR bit and m_st_error set
+walker fault, walker error                 page fault, access fault
+========================================== ===================================================
+
+Reset
+-----
+
+``rst`` resets the whole block, and the core, the L2 and the walker are reset
+with it. During reset, and in the cycle in which ``rst`` is sampled high, no
+port takes a transfer: every ready is 0, no valid is driven, and no credit is
+returned. In the first cycle after reset every ready that the empty state
+allows is 1, and a transfer in that cycle is taken. Reset clears every queue,
+MSHR, lock, reservation, line state and translation. The L1D is empty after
+reset and the content of its arrays is not used. The register values after
+reset are those in the register table. The L2 must not send a response for
+a request made before the reset.

@@ -1,0 +1,904 @@
+Verification
+============
+
+We verify Laval-LSU in simulation against one transaction-level reference
+model of total store order. The top-level testbench drives ``lvl_top``
+through bus-functional models of the core, the L2 and the page walker, and
+the reference model judges every load value, every store write reported on
+the store-visibility trace and every AMO and SC. The three units with the
+hardest control (the load queue, the store queue, and miss handling with the
+L1D arrays) also have testbenches of their own.
+
+The testbench, the models and the tests are written from the interface
+specification and the L1D to L2 protocol note. Where they disagree with the
+RTL, the specification decides which side is fixed. The one exception to
+black-box checking is the miss-handling testbench, which reads a few internal
+registers to count protocol races and to check line ownership.
+
+Everything below describes the files as they are. Whether a test passes
+today is recorded in ``dv/tests/known_issues.txt``, not here.
+
+Top-level testbench
+-------------------
+
+The testbench is module-based SystemVerilog with tasks and classes for the
+model data. It contains no UVM. It must also compile in Verilator, which will
+measure coverage, and that compile is not part of CI.
+
+=============================== ==================================================================
+file                            contents
+=============================== ==================================================================
+``dv/tb/tb.sv``                 clock (2.5 ns), reset, ``lvl_top``, monitors, register and SFENCE.VMA drivers
+``dv/tb/lvl_core_bfm.sv``       one core BFM per thread
+``dv/tb/lvl_core_arb.sv``       merges the offers of the core BFMs onto the shared core ports
+``dv/tb/lvl_l2_bfm.sv``         the L2, the other cores and the store-visibility monitor
+``dv/tb/lvl_walker_bfm.sv``     the page walker
+``dv/tb/lvl_tso_model.sv``      the TSO reference model
+``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
+``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
+``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
+=============================== ==================================================================
+
+Core BFMs
+~~~~~~~~~
+
+Each thread has its own core BFM. It takes micro-ops from a stream that the
+test fills, keeps up to 48 dispatched micro-ops in program order, and plays
+the core's side of every core port:
+
+- It dispatches groups of one to four micro-ops when ``m_disp_ready`` is 1,
+  and records the LQ and SQ IDs returned in that cycle.
+- It issues each load, store address and store data after a random delay of
+  0 to 2 cycles (tests change the range), only on a port whose ready is 1.
+- It commits up to four completed micro-ops from the head of its window,
+  holding back 5% of the cycles.
+- It gives the non-speculative turn to its oldest micro-op.
+- It answers a squash request with a flush at the squashed ROB ID, after 0 to
+  3 cycles, and now and then at an older micro-op that has not started.
+- It flushes the head after an exception and, in some tests, at random
+  points or to park the thread. Flushed micro-ops are dispatched again.
+
+A thread-rotating arbiter grants one thread per port and cycle, so several
+core BFMs share the dispatch, issue, commit and flush ports as one core does.
+
+The core BFM checks, as each event arrives:
+
+- every result, completion and started report names a micro-op that is in
+  flight and has been issued, and comes once,
+- every wakeup is followed two cycles later by exactly one result or replay
+  on its port, and no replay or pipe result comes without that wakeup (MMIO
+  loads excepted),
+- every exception has the cause and ``tval`` that the specification gives for
+  the access under the thread's page tables, or is explained by an injected
+  error,
+- ``m_started`` comes only for the oldest micro-op after its turn, never for
+  a STORE, FENCE or LR, and a started micro-op is never squashed or flushed,
+- a squash request is gone in the cycle after a flush at or before its ROB ID,
+- loads marked by a test return on the port of their pipe exactly four cycles
+  after issue,
+- in trace replay, each load, LR, AMO and SC returns the value that Spike
+  logged.
+
+L2 BFM
+~~~~~~
+
+The L2 BFM keeps a directory entry per line (not held, shared, or owned by
+the L1D) and follows the L2 rules of the protocol note. It serves GetS and
+GetM per line, after a latency of 40 cycles from arrival plus a configurable
+jitter, so a busy line never holds up a PutM of another line. A GetS is
+granted E half of the time. A GetM is always granted E with the whole line.
+Grants are two beats in consecutive cycles, and PutAck follows a PutM after a
+short random delay. The L2 returns its initial credits by pulses after reset
+(16 request and 4 acknowledgement credits by default), returns each later
+credit 0 to 2 cycles after it takes the message, and holds a Grant or probe
+until an acknowledgement credit is reserved for the answer. It starts with
+the specification's two probe credits.
+
+The same model stands for the other cores. A test gives it a list of lines,
+and with a set chance per cycle it reads one (a probe to S when the L1D owns
+it) or writes a few bytes of one (a probe to I when the L1D holds it). Tests
+can also queue directed reads and writes. An external write enters the
+reference model's global order when the L2 takes the ProbeAck, or at once
+when the L1D does not hold the line. Grant errors and uncached-response
+errors can be injected with a chance per mille.
+
+The L2 BFM checks the request channel:
+
+- credits, beat numbering and the last-beat flag of every message,
+- no GetS or GetM for a line that has one outstanding or awaits its PutAck,
+  and no reuse of an MSHR ID, writeback ID or uncached ID in flight,
+- a PutM or a ProbeAck with data only for a line the L1D owns,
+- a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
+  and with its ID,
+- uncached accesses only inside the MMIO regions,
+- the data of every PutM and ProbeAck, and the L2's own copy after a
+  ProbeAck without data, against the reference model's memory,
+- every store-visibility record is 8-byte aligned and lies in a line the L2
+  records as owned by the L1D.
+
+Walker BFM
+~~~~~~~~~~
+
+The walker BFM walks the page tables that the test builds in its own memory.
+It answers after 20 to 30 cycles by default, at most one response per cycle
+and in any order, and returns the leaf PPN, page size and permission bits or
+a page fault. A 512 GiB Sv48 leaf is returned as the 1 GiB page that holds
+the address. Walker errors can be injected per mille, and later access
+faults of the thread on that page are then accepted, because the faulting
+entry stays in the DTLB (interface specification, section Translation). The
+walker checks
+that no walk ID is reused while outstanding, that at most four walks are
+outstanding, and that each walk carries the mode, root and ASID of its
+thread.
+
+Reference model and checking rule
+---------------------------------
+
+The reference model is a TSO machine with one FIFO store buffer per thread
+over flat memory. Memory is byte-addressed, and every write to it is an event
+in one global order. Events are the store-visibility records, the writes of
+AMOs and successful SCs, uncached writes, and writes by other cores.
+
+- When a STORE commits, it joins the FIFO of its thread.
+- Each visibility record must be the next part of the oldest store in its
+  thread's FIFO, with the same address, byte mask and data. A misaligned
+  store gives two records, part 0 first. A record that matches no store is an
+  error, unless an ownership error on that line explains a dropped store.
+- A load is judged when it commits. It is legal when some event index
+  between a lower bound and the event count at its commit gives its value
+  from memory at that index, overlaid with the thread's own older stores that
+  were not yet visible there. The lower bound is the largest of the index
+  chosen for the thread's previous load, the index at the load's dispatch,
+  the visibility of the stores before the thread's last committed FENCE, and
+  the write of its last AMO or successful SC. The smallest legal index is
+  kept as the thread's next bound.
+- An AMO must find its own write in the event order, with no older store of
+  its thread still waiting, and must return memory just before that write.
+  Its write must be its function of that value and its operand.
+- An SC may succeed only while its LR's reservation stands. A probe of the
+  line, a write of the line by another agent, or any flush of the thread
+  between the LR's result and the SC's start makes success an error. The
+  interface specification (section Ordering where requests meet) clears the
+  reservation only on a flush that kills the LR, so this part of the model
+  is stricter than the specification and can fail a legal SC.
+
+The rule works on event order, not on cycles, and it does not decide which
+of several legal values a load returns. It is stricter than TSO in one
+respect. A load may not return a value that was overwritten before the load
+was dispatched, which the LSU cannot do because a load reads the L1D or a
+store after its dispatch. The model's own test (``tso_model``) feeds it
+hand-worked cases from the specification and checks that it accepts and
+refuses exactly as worked out.
+
+End-of-test checks
+------------------
+
+Every top-level test ends in the same sequence, and it prints
+``TEST PASSED`` only when no error was raised at any time:
+
+#. Every micro-op has committed and every committed store is visible.
+#. The L2 recalls every line the L1D owns and that was written, and every
+   credit returns to its owner.
+#. Every committed store became visible or was legally dropped, and no AMO or
+   SC write is left unclaimed.
+#. Every byte ever written holds the same value in the L2 as in the model.
+#. The L2 is idle, holds all its probe credits, and the request and
+   acknowledgement credits add up to those issued. No walk is outstanding.
+#. No thread has a squash request pending, and every active thread has
+   ``m_disp_ready`` set.
+#. A sticky store error reads back in ``ST_ERROR`` and clears when ones are
+   written to it.
+#. ``LQ_COUNT`` reads zero for every thread.
+
+Each wait in this sequence has a limit (16,000 cycles for the micro-ops,
+20,000 for the stores and 20,000 for the recall) and fails the test when it
+runs out.
+
+Watchdog and monitors
+~~~~~~~~~~~~~~~~~~~~~
+
+While any thread that is not parked has micro-ops in flight, some micro-op
+must commit at least every 4,000 cycles. Otherwise the test stops with a
+fatal error, so a hang never ends a test silently. The testbench also fails
+at once on a sticky store error that no injected error explains, and on a
+register read whose data does not follow in the next cycle.
+
+Stimulus
+--------
+
+The random generator is the testbench's own, seeded from ``+seed``, so a seed
+gives the same top-level stimulus in every simulator. A random test runs
+4,000 micro-ops per thread unless ``+ops`` says otherwise. The default mix is
+35% stores, 2% fences, 3% AMOs, 3% LR and SC pairs (with up to two loads
+between them, and one SC in five to another line) and loads for the rest.
+Sizes are 1, 2, 4 and 8 bytes. Of the accesses, 4% are misaligned and 1%
+cross a page.
+
+=============== ====== ========== ======
+region          lines  stride     weight
+=============== ====== ========== ======
+hot             32     64 B       30
+warm            512    64 B       35
+cold            8,192  64 B       20
+one set         16     4 KiB      15
+=============== ====== ========== ======
+
+Tests that translate map every page of these regions for every thread, with
+the virtual address equal to the physical one XOR ``0x30_0000_1000``, so
+neighbouring pages swap.
+
+Unit testbenches
+----------------
+
+Each unit testbench drives one unit's own ports from the interface between
+units and compares them with a model written for that unit. A unit test seeds
+SystemVerilog's own random generator from the simulator seed, so its
+stimulus differs between simulators.
+
+Load queue
+~~~~~~~~~~
+
+``dv/unit/lq/tb_lq.sv`` drives ``lvl_lq`` with the bound checker
+``lvl_lq_chk``. The reference model (``dv/unit/lq/lq_ref_pkg.sv``) steps once
+per clock from the same inputs and holds each entry's phase, wait reason,
+addresses and age. Every cycle the testbench compares all registered outputs
+(replay picks and their fields, squash requests and ROB IDs, the free mask,
+miss-wait flags, predictor training and the MSHR-wait offer), and, once the
+inputs have settled, the combinational outputs (entry reads and the MMIO
+offer).
+
+Directed cases run first:
+
+- the second review's squash replacement (R2-2),
+- a store-address check in the LS3 cycle of a load, and a load that forwarded
+  from an older store while a store between the two executes late (the
+  store-set mispredict of the requirements),
+- a wake event in the cycle in which the wait is recorded (DR-4),
+- a split load whose second part alone is probed (DR-7),
+- a snoop in and after the cycle in which an AMO result is taken.
+
+Random traffic follows, with a reset at a random cycle. The run fails if it
+saw no replay, squash, predictor training, MMIO offer, AMO result, commit or
+flush.
+
+Store queue
+~~~~~~~~~~~
+
+``dv/unit/sq/tb_sq.sv`` drives ``lvl_sq`` with ``lvl_sq_chk`` and models the L1D
+banks, the third tag copy, ownership, fills, probes and LR reservations around
+it. Its queue model holds every entry in program order per thread, and its
+forwarding model gives the expected answer of each load query at LS0, LS2 and
+LS3 (youngest older store, partial overlap, AMO and SC entries that never
+forward, fences and predicted dependences). The testbench checks:
+
+- the dispatch IDs, entry valid bits and head and tail movement,
+- forwarding flags and data of every load query,
+- that visibility records come in program order per thread, both parts of a
+  store split inside one line together, and bank writes only to lines held
+  unique,
+- the L1D contents against a reference memory at the end,
+- ownership requests, uncached writes and their data,
+- store completion (once, after address and data, with the right exception),
+  AMO and SC results, and SC outcomes from the modelled reservations,
+- store errors against the stores that were dropped.
+
+Traffic includes flushes, exceptions, MMIO, AMOs, SCs, fences, split stores,
+fill errors, uncached-write errors and probes, with a reset halfway. A run
+fails if fewer than one store in twenty cycles became visible. The
+testbench also has a drain-rate mode (``+perf``), which no test in the list
+runs.
+
+Miss handling and L1D
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/miss/tb_miss.sv`` drives ``lvl_dcache`` and ``lvl_miss`` together,
+with ``lvl_dcache_chk`` and ``lvl_miss_chk``. Around them it has an L2 and
+ownership model (the last value of every word in the global order, the L2's
+copy and its directory), two small load pipes with a load queue, a drain that
+writes one store at a time under a line lock, and prefetch and uncached
+traffic. It checks every load value and every message on the L2 channels as
+the top-level L2 BFM does. Two white-box checks read internal registers: every
+line held E or M must be owned in the L2's directory, and every eviction and
+probe state change must reach the snoop port.
+
+Directed phases cover the writeback race, a probe meeting an upgrade, a probe
+meeting a locked line, a probe meeting the writeback buffer before and after
+its PutM, a PutM and a probe in every relative cycle, loads in every cycle
+around a fill, MSHR starvation of a store, and the fill rate. With 16 MSHRs
+the fill rate of independent misses behind a 40-cycle L2 must reach 0.35 per
+cycle. Random traffic with errors and other cores follows, with a reset in
+the middle. The run fails unless each race counter of the protocol rows in
+the cover-point table below is nonzero.
+
+RV64 programs and Spike traces
+------------------------------
+
+Seven RV64 programs in ``dv/programs`` check their own results and exit
+through ``tohost``. Spike runs each with ``--log-commits``, and
+``dv/programs/spike2trace.py`` turns the log into a trace of memory
+operations. The trace is replayed through the core BFM of thread 0 in a
+THREADS=1 build, in M mode without translation and with no random flushes.
+Every value must satisfy the reference model and equal the value that Spike
+logged.
+
+=========== ==================================================================
+program     memory traffic
+=========== ==================================================================
+memcpy      copies and fills at several alignments and lengths, overlapping backward moves
+list        sorted linked-list inserts, removals, churn and in-place reversal
+hash        hash table inserts and lookups, byte and halfword rewrites, sign and zero extension
+misalign    misaligned loads and stores across word and line boundaries
+atomic      every AMO function at both sizes, store then AMO to one word, LR and SC loops and compare-and-swap, SC without a reservation
+forward     stores followed by overlapping loads of several sizes and offsets, some straddling two doublewords
+queue       ring-buffer producer and consumer with store-store and load-load fences
+=========== ==================================================================
+
+A trace has one record per line, with fields in hex without ``0x``. The
+initial data image comes first.
+
+======================================== ==================================================
+record                                   meaning
+======================================== ==================================================
+``M addr value``                         8-byte word of the initial memory image
+``L size unsigned vaddr value``          load, value as written to the register
+``S size vaddr data``                    store
+``A function size vaddr operand old``    AMO, with the old value written to the register
+``LR size vaddr value``                  load-reserved
+``SC size vaddr data result``            store-conditional, result 0 on success
+``F``                                    fence
+======================================== ==================================================
+
+Spike's memory reads zero outside the program image, while the testbench's
+memory does not. The script therefore adds every word read before it is
+written to the image. Before it writes a trace, it replays the operations on
+flat memory and stops if any value differs from the log.
+
+The traces are committed in ``dv/tests/cases`` so that CI needs neither the
+cross compiler nor Spike. Spike is built outside the repository from its
+public source, and none of its code is committed. To regenerate the traces:
+
+.. code-block:: sh
+
+   make traces SPIKE=/path/to/spike
+
+This builds the programs with ``riscv64-unknown-elf-gcc`` (``-march=rv64ima_zicsr``),
+runs Spike with ``--isa=rv64ima_zicsr_zicclsm`` on 1 MiB of memory at
+``0x8000_0000``, and rewrites ``dv/tests/cases/spike_<program>.trace``. A
+program whose self-check fails stops the make. Zicclsm lets Spike perform
+misaligned accesses instead of trapping.
+
+Litmus suite
+------------
+
+A litmus test is a text file in ``dv/tests/cases``. ``#`` starts a comment.
+
+=============================== ===========================================================
+line                            meaning
+=============================== ===========================================================
+``name NAME``                   test name
+``loc NAME ADDRESS``            an 8-byte location at a physical address in hex
+``thread N``                    the following operations belong to thread N
+``st LOC VALUE``                store
+``ld REG LOC``                  load into a register that no other load writes
+``fence``                       fence
+``final LOC ...``               locations read once every store is visible
+``outcomes N``                  number of outcomes that TSO allows
+``forbid OUTCOME``              an outcome that TSO forbids
+``relaxed OUTCOME``             an outcome that TSO allows and that must be seen
+=============================== ===========================================================
+
+An outcome names every register and every final location once, as
+``REG=VALUE`` and ``LOC=VALUE``.
+
+The enumerator (``dv/tb/litmus/lvl_litmus_pkg.sv``) runs the test on its own
+TSO machine. Each thread has a FIFO store buffer, a load reads the newest
+buffered store of its thread to the location or else memory, and a fence
+waits until its thread's buffer is empty. It explores every interleaving of
+program steps and buffer drains, visiting each distinct state once, and
+collects the outcome of every finished state. The result must agree with the
+``outcomes`` count and with every ``forbid`` and ``relaxed`` line, which were
+worked out by hand. The ``litmus_enum_*`` tests check this without the RTL,
+and every litmus run repeats the check before it starts.
+
+================ ======= ======== ===================================================
+test             threads outcomes written by hand
+================ ======= ======== ===================================================
+``sb``           2       4        relaxed ``r0=0 r1=0``
+``sb_fence``     2       3        forbid ``r0=0 r1=0``
+``mp``           2       3        forbid ``r0=1 r1=0``
+``mp_line``      2       3        forbid ``r0=1 r1=0``, both locations in one line
+``lb``           2       3        forbid ``r0=1 r1=1``
+``iriw``         4       15       forbid ``r0=1 r1=0 r2=1 r3=0``
+``2p2w``         2       3        forbid final ``x=1 y=1``
+================ ======= ======== ===================================================
+
+Each litmus test runs 1,000 times in a THREADS=4 build. In each run one
+thread writes zero to every location, then every thread's program is handed
+to its core BFM after a random delay of 0 to 24 cycles. Other cores read the
+test lines with a chance of 2% per cycle, which downgrades owned lines and so
+moves the drains without changing any value. When every thread is quiet,
+thread 0 reads the final locations. ``+litmus_runs``, ``+litmus_delay`` and
+``+litmus_probe`` change these figures.
+
+A litmus test passes when no run gives an outcome outside the enumerated
+set, every ``relaxed`` outcome appears at least once, and every load also
+satisfies the reference model. Only ``sb`` names a relaxed outcome.
+
+Tests
+-----
+
+``make test`` runs every line of ``dv/tests/tests.list`` through
+``dv/run_tests.py``, in parallel. A line gives the
+name, parameters, seed, file lists, top and plusargs. A test passes when the
+simulator exits with 0, the log has no error or fatal line, a top-level test
+printed ``TEST PASSED``, and no ``TARGET`` line reports a miss. A test that
+runs past 30 minutes fails. A failing test named in
+``dv/tests/known_issues.txt`` is reported as a known failure and does not fail
+the run. A known-issue test that passes is reported so its entry can be
+removed. Every test in the list runs in CI.
+
+Unless a table says otherwise, a test uses seed 1 and a THREADS=1 build with
+the default queue sizes (LQ 72, SQ 48, 16 MSHRs). In a random test name, the
+suffix ``_N`` is the seed.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+============== ====================================================================
+test           checks
+============== ====================================================================
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, fence)
+============== ====================================================================
+
+Random traffic
+~~~~~~~~~~~~~~
+
+============================ ====================================================================
+test                         stimulus
+============================ ====================================================================
+rnd_basic_1, _2, _3          default mix, M mode without translation, seeds 1 to 3
+rnd_bp_1, _2                 2 request and 1 acknowledgement credit, credits held 40% and late by up to 20 cycles, L2 jitter up to 60, issue delays up to 12, dispatch held 40% and commit 30%, PutAck late by up to 80
+rnd_err_1, _2                Sv39 in S mode with refusing and unmapped pages, random SUM and MXR, 2% of Grants and 3% of walks fail
+rnd_sv39_1                   Sv39 in U mode, walks of 40 to 100 cycles, walker ready 40% of the time
+rnd_sv48_1                   Sv48 in S mode with 2 MiB, 1 GiB and 512 GiB pages
+rnd_probe_1, _2              other cores touch 64 lines at 4% per cycle, 40% of them reads
+rnd_flush_1, _2              random flushes (2% per cycle), squash answers late by up to 8, turns late by up to 6
+rnd_misalign_1               30% misaligned, 8% page-crossing
+rnd_mmio_1                   one 4 KiB MMIO region set through the registers, 10% MMIO loads and stores
+rnd_atomic_1                 15% AMOs, 15% LR and SC pairs, 8% fences, on 8 lines
+rnd_park_1                   the thread parks every 600 to 1,500 cycles for 10 to 210 cycles, other cores at 0.5%
+rnd_small_1                  rnd_basic with LQ 32, SQ 16 and 4 MSHRs
+rnd_rinit_1                  rnd_basic with ``lvl_top`` started from random state
+============================ ====================================================================
+
+Design review, reset and translation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================= ====================================================================
+test              checks
+================= ====================================================================
+dir_dr1           200 pairs of a store and a younger load to the same bytes, the load issued from 2 cycles before to 2 cycles after the store address
+dir_dr4           200 pairs whose load issues 4 cycles after dispatch and store data 3 to 10 cycles after, so the data often arrives as the load reads the data-ready flag
+dir_dr7           a load at page offset 4092 split into page Q, first with an older store to Q whose address comes late, then with writes by another core to Q and to an older missing load's line
+dir_dr7_sv39      dir_dr7 under Sv39 translation
+dir_dr8           100 hits and 100 fully forwarded loads return at t+4 on their own port, and all 200 are checked
+dir_dr9           1.7 loads and 0.8 stores per cycle when the 4-byte stores fall among the loaded lines
+dir_dr10          0.35 fills per cycle with L1 hits mixed between the misses, over 10,000 cycles
+dir_dr11          every victim dirty: at least 256 of 512 victims written back, fills faster than 4/44 per cycle, rate printed
+dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
+dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
+dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
+================= ====================================================================
+
+Targets
+~~~~~~~
+
+The rate tests set no issue delay, full dispatch groups, a 64-entry window,
+a 40-cycle L2 without jitter and 32 credits of each class. They print a
+``TARGET`` line with the measured figure and the limit.
+
+================ ====================================================================
+test             measures
+================ ====================================================================
+tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
+tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
+================ ====================================================================
+
+Spike traces
+~~~~~~~~~~~~
+
+spk_memcpy, spk_list, spk_hash, spk_misalign, spk_atomic, spk_forward and
+spk_queue replay the trace of the program of the same name.
+
+Litmus
+~~~~~~
+
+litmus_enum_sb, _mp, _lb, _iriw, _2p2w, _sb_fence and _mp_line check the
+enumerator against each test file, without the RTL. litmus_sb, litmus_mp,
+litmus_lb, litmus_iriw, litmus_2p2w, litmus_sb_fence and litmus_mp_line run
+each test 1,000 times in a THREADS=4 build.
+
+Ordering corner cases
+~~~~~~~~~~~~~~~~~~~~~
+
+===================== ======= ====================================================================
+test                  threads checks
+===================== ======= ====================================================================
+dir_sibling_drain     2       thread 0 loads a cold line A and then B, thread 1 stores B and then A while load A waits. Never A new with B old
+dir_half_cover        2       an 8-byte load half covered by its thread's held 4-byte store while thread 1's store to the other half drains. The low half is the own store's. Then both halves stored by the two threads within 3 cycles must both land
+dir_flush_amo_lock    2       thread 1 flushed 0 to 5 cycles after the Grant of thread 0's AMO to the line that thread 1 loads and stores. The AMO returns the old value
+dir_mdp_late          1       the middle of three same-address stores has its address held back. The load commits the middle store's data, and a load that forwarded from the oldest is squashed
+dir_split_tlb_probe   1       Sv39 load at page offset 0xffc, second page behind a 400-cycle walk, another core writes the first line and then the second page. Never a new second part with an old first part
+dir_wb_refetch        1       a dirty line evicted and read again while its PutM and PutAck are late, then dirtied again and written by another core. Reloads return the line's last value
+dir_squash_replace    2       the second review's R2-2 case with a late squash answer. Never new y with old x
+dir_sc_amo_forward    1       SC without reservation fails, AMO ADD 1 on 5 gives 5 and then 6, SC after LR succeeds to any word of the line, SC after another core's write fails, and younger loads see exactly that
+dir_mshr_starve       4       threads 1 to 3 keep every MSHR busy with misses, a store of thread 0 to a cold line takes one of the next five MSHRs freed
+dir_sta_ls0           1       a load issued 0 to 3 cycles after an older store's address returns the store's data
+===================== ======= ====================================================================
+
+Unit tests
+~~~~~~~~~~
+
+================ ============================================ ====================================================================
+test             parameters                                   run
+================ ============================================ ====================================================================
+unit_lq_1        THREADS 4, LQ 72                             20,000 cycles, seed 1
+unit_lq_32       THREADS 4, LQ 32                             20,000 cycles, seed 2
+unit_lq_t2       THREADS 2, LQ 96                             20,000 cycles, seed 3
+unit_lq_t1       THREADS 1, LQ 32                             20,000 cycles, seed 4
+unit_lq_rinit    THREADS 4, LQ 72                             10,000 cycles from random state, seed 5
+unit_sq_1        THREADS 4, SQ 48                             20,000 cycles, seed 1
+unit_sq_t1       THREADS 1, SQ 16                             20,000 cycles, seed 2
+unit_sq_t2       THREADS 2, SQ 64                             20,000 cycles, seed 3
+unit_miss_1      16 MSHRs                                     20,000 cycles, seed 1
+unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
+unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
+================ ============================================ ====================================================================
+
+Cover points
+------------
+
+Each case below must be reached by some test. The last column says how the
+test shows that it was reached:
+
+- *reach check*: the test fails when the case never occurred (directed tests
+  report ``dir: the case was never reached``),
+- *race counter*: the miss-handling testbench counts the race from internal
+  registers and fails when the count is zero,
+- *count check*: the test fails unless a stated number of cases were checked,
+- *values only*: the test checks the outcome, but not that the timing of the
+  case actually occurred,
+- *rate*: the test measures a figure against its target,
+- *by construction*: the test drives the case itself, so it occurs in every
+  run,
+- *not counted*: random traffic can create the case, but no test counts it,
+- *not reached*: no test creates the case yet.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - shown by
+   * - A sibling store drains between a younger load's execution and an older load's completion
+     - dir_sibling_drain, unit_lq_1
+     - reach check (store B visible while load A has no result), directed case in the unit
+   * - An 8-byte load is half covered by its own older 4-byte store while a sibling store to the other half drains
+     - dir_half_cover
+     - reach check (the sibling store drained while the load had no result)
+   * - One thread is flushed while another holds a line locked for an AMO
+     - dir_flush_amo_lock
+     - reach check (flush while the AMO had no result). The lock itself is not visible at the ports
+   * - A store-set mispredict is caught only after the load forwarded from an even older store
+     - dir_mdp_late, unit_lq_1
+     - reach check (the load returned the oldest store's data), directed case in the unit
+   * - A page-crossing load misses the TLB on its second half while a probe hits its first line
+     - dir_split_tlb_probe
+     - reach check (both external writes served while the load had no result)
+
+Design-review rows
+~~~~~~~~~~~~~~~~~~
+
+The Design review names a covering test for each row. The table below gives
+the tests that reach the failing case as the files stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - row
+     - test
+     - shown by
+   * - DR-1
+     - dir_dr1, unit_lq_1
+     - values only. The same-cycle issue is not confirmed
+   * - DR-2
+     - dir_half_cover (second part)
+     - values only. That the two drains overlap is not confirmed. dir_dr9 and rnd_atomic_1, which the Design review names, run one thread and cannot reach a sibling drain
+   * - DR-3
+     - tgt_fill_bw, dir_dr10, unit_miss_1
+     - values only. A second GetS for the line fails the L2 BFM's checks. The unit's fill-window case puts loads in every cycle around a fill
+   * - DR-4
+     - dir_dr4, unit_lq_1
+     - values only, with the watchdog for a lost wake. Directed case in the unit
+   * - DR-5
+     - none at the top level
+     - not reached at the top level. rnd_atomic_1 runs one thread, so no sibling AMO or SC occurs. The SQ unit testbench models the loss of other threads' reservations
+   * - DR-6
+     - rnd_flush_1, _2
+     - values only. The core BFM fails on any flush or squash of a started micro-op. rnd_flush has no MMIO, and rnd_atomic_1 and rnd_mmio_1 flush only to answer exceptions and squash requests
+   * - DR-7
+     - dir_dr7, dir_dr7_sv39, unit_lq_1
+     - values only at the top level, directed case in the unit
+   * - DR-8
+     - dir_dr8
+     - count check (200 load-to-use latencies)
+   * - DR-9
+     - dir_dr9, tgt_ld_st_bw
+     - rate
+   * - DR-10
+     - dir_dr10, tgt_fill_bw, unit_miss_1
+     - rate
+   * - DR-11
+     - dir_dr11
+     - count check (256 PutM) and rate
+   * - R2-1
+     - dir_wb_refetch, unit_miss_1
+     - values only at the top level, race counter in the unit
+   * - R2-2
+     - dir_squash_replace, unit_lq_1
+     - reach check, directed case in the unit
+   * - R2-3
+     - dir_sc_amo_forward
+     - values only
+   * - R2-4
+     - dir_mshr_starve, unit_miss_1
+     - reach check (every MSHR busy at the store's commit)
+   * - R2-5
+     - tgt_fill_bw
+     - rate
+   * - R2-6
+     - dir_sta_ls0
+     - reach check (load issued two cycles after the store address)
+
+Protocol races
+~~~~~~~~~~~~~~
+
+The rules are those of the L1D to L2 protocol note, section Settled rules.
+rnd_probe_1 and rnd_probe_2 create probes at random at the top level but
+count no race, so the miss-handling unit testbench is where each race is
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - shown by
+   * - A probe meets an outstanding GetS (rule 1)
+     - unit_miss_1, rnd_probe_1
+     - not counted
+   * - A probe meets a GetM from S (rule 2)
+     - unit_miss_1
+     - race counter
+   * - A probe to S meets an E line (rule 3)
+     - unit_miss_1, rnd_probe_1
+     - not counted
+   * - A probe takes a writeback entry before its PutM (rule 4)
+     - unit_miss_1
+     - race counter
+   * - A probe waits for the PutAck of a sent PutM (rule 5)
+     - unit_miss_1
+     - race counter
+   * - No probe between Grant and GrantAck (rule 6)
+     - L2 models of both levels
+     - kept by the L2 models. The GrantAck timing itself is not checked
+   * - A line with an MSHR is never a victim (rule 7)
+     - none
+     - not reached as a case
+   * - A store meets an outstanding GetS (rule 8)
+     - random tests
+     - not counted. A second request for the line fails the L2 BFM's checks
+   * - A miss finds its line in the writeback buffer (rule 9)
+     - dir_wb_refetch, unit_miss_1
+     - race counter in the unit
+   * - An error Grant drops an S copy (rule 10)
+     - unit_miss_1, rnd_err_1
+     - race counter in the unit
+   * - A probe to S takes dirty data
+     - unit_miss_1
+     - race counter
+   * - A probe meets a line locked by a drain or an AMO
+     - unit_miss_1
+     - race counter. No top-level test creates it
+   * - An eviction of a line that holds an LR reservation or that executed loads have read
+     - rnd_atomic_1, unit_sq_1, unit_lq_1
+     - not counted
+
+The message model's counterexamples, named in the same section, have no
+tests under their own names. The probe passing a sent PutM and the miss on a
+line in the writeback buffer are reached by the race counters above. The
+probe passing a Grant, the PutM behind a busy line and the GetM without data
+are broken L2 rules, which the testbench's L2 models never commit, so no test
+creates them.
+
+Resets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - shown by
+   * - Reset in the middle of traffic
+     - dir_reset_mid, unit_lq_1, unit_sq_1, unit_miss_1
+     - by construction. dir_reset_mid does not confirm that traffic was in flight
+   * - Every ready is 1 in the first cycle after reset
+     - dir_reset_first
+     - checked in that cycle
+   * - A transfer in the first cycle after reset
+     - dir_reset_first
+     - checked for the register port. A dispatch is offered in that cycle but not confirmed
+   * - Start from random state
+     - rnd_rinit_1, unit_lq_rinit, unit_miss_rinit
+     - by construction. The SQ unit has no such run
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - shown by
+   * - Load and store page faults (W, A, D, U, R and unmapped pages)
+     - rnd_err_1, _2
+     - values only (cause and tval as the specification gives them)
+   * - Walker fault and walker error
+     - rnd_err_1, _2
+     - values only
+   * - Grant error for a load miss and for an ownership request
+     - rnd_err_1, _2, unit_miss_1
+     - values only. A dropped store needs its error, and the sticky error must then be seen
+   * - UC_RD and UC_WR errors
+     - unit_sq_1 (UC_WR only)
+     - not reached at the top level, because no test sets an uncached error rate
+   * - Misaligned AMO
+     - random tests
+     - not counted. About one AMO in 20 is drawn misaligned
+   * - Misaligned LR or SC
+     - none
+     - not reached. LR and SC are drawn aligned
+   * - AMO, LR or SC to MMIO, misaligned MMIO access
+     - none
+     - not reached
+   * - Address above PA_W without translation
+     - none
+     - not reached
+
+Backpressure and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - shown by
+   * - Few L2 credits, late credits and late responses
+     - rnd_bp_1, _2
+     - by construction
+   * - Walker not ready, slow walks
+     - rnd_sv39_1
+     - by construction
+   * - Core holding back dispatch, issue and commit
+     - rnd_bp_1, _2
+     - by construction
+   * - Squash requests answered late
+     - rnd_flush_1, _2, dir_squash_replace
+     - by construction
+   * - Every MSHR busy
+     - dir_mshr_starve
+     - reach check
+   * - A thread parks and rejoins
+     - rnd_park_1
+     - fails if the thread does not park within 5,000 cycles. At THREADS=1 no partition moves between threads
+
+Assertions
+----------
+
+Each unit has a checker module in ``dv/chk``, bound to the unit with
+``bind`` and holding concurrent assertions on its handshakes, FIFOs and
+invariants. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
+``lvl_dcache_chk`` and ``lvl_miss_chk``. Neither ``rtl/lvl_top.f`` nor
+``dv/tb/tb.f`` lists a checker, so the top-level tests run without them, and
+the checkers of the allocation, pipe, DTLB, predictor, atomics and core
+interface units are compiled by no test.
+
+Mutation table
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. Each is applied to a
+copy of the RTL in the build folder and run against the test named in its
+row. The columns are the row ID, unit, file, line, kind (control or data),
+operator, old text, new text, the test that must catch the fault, and status.
+
+``dv/mutants/draw_mutants.py`` draws the rows. Each unit has a fixed share of
+the 30 (miss handling 5, load queue, store queue and pipes 4 each, DTLB and
+L1D 3 each, allocation and atomics 2 each, core interface, predictor and
+registers 1 each). A candidate line is an assignment, condition or select
+outside declarations and comments, and its fault is the first operator of a
+fixed list of eleven that applies (``==`` to ``!=``, ``&&`` to ``||``,
+``1'b0`` to ``1'b1``, a dropped ``!`` and so on). A line is control when it
+holds ``if`` or ``case`` or a name such as valid, ready, state, head, lock or
+miss, and data otherwise. The
+script draws the lines of each unit with ``shuf`` from a fixed random source,
+taking the larger half of the share from control lines, which gives 18
+control rows and 12 data rows. It only appends rows and never draws a line
+already in the table.
+
+``dv/mutants/run_mutants.py`` first runs each named test on an unmutated
+copy, and stops if one fails, because its rows could not be judged. For each
+row it copies ``rtl/``, replaces the old text on the line nearest the given
+number, elaborates, and runs the test with a 15-minute limit. A row is killed
+only when the mutated design builds and its test fails. A row whose line is
+gone, that does not build or that times out is reported as not run. Any row
+not run, and any survivor that is not waived, fails the run. A waived row
+that survives is reported with its reason.
+
+``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
+the Makefile, which is ``lq`` alone (M11 to M14, against unit_lq_1). M13 is
+waived, because it changes the reset value of the replay record, which no
+consumer reads while its valid bit is 0. The status column of the other rows
+still reads ``not run``. The rows of the store queue name unit_sq_1, those of
+the L1D and miss handling name unit_miss_1, and the 14 rows of units without
+a testbench of their own name rnd_basic_1. No run has yet confirmed that
+these tests catch their rows.
+
+Not yet verified
+----------------
+
+- Line and branch coverage has not been measured, and no cover point above is
+  counted by a coverage tool. The coverage run will use Verilator, and the
+  testbench has not yet been run in it.
+- No formal property is written. The three SymbiYosys properties of the
+  requirements (no load returns another thread's undrained data, each
+  thread's stores reach the L1D exactly once and in order, and LQ allocation
+  completes within a bound) are not proved, and no concurrent SVA copy of
+  them exists.
+- The top-level tests run without the bound checkers (see Assertions).
+- The reference model's SC rule is stricter than the specification for
+  flushes that do not kill the LR (see Reference model and checking rule).
+- There is no random test at THREADS=2 or 4. Multi-thread traffic at the
+  top level comes only from the litmus suite (THREADS=4), four directed tests
+  at THREADS=2 and dir_mshr_starve at THREADS=4. At the top level, the
+  default build (THREADS 4, LQ 72, SQ 48, 16 MSHRs) runs only the litmus suite
+  and dir_mshr_starve,
+  and the shipped reduced build at THREADS=2 (LQ 32, SQ 16, 4 MSHRs) is linted
+  and elaborated but not simulated.
+- No parameter sweep runs. The top level runs the THREADS=1 defaults and one
+  reduced size (rnd_small_1), and the unit tests add the sizes in their
+  table. Store-queue repartitioning between threads is not reached.
+- The third target is not measured. No test runs the four-thread fairness
+  case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
+  a load-queue entry, and the interval controller's caps are not checked.
+- Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
+  ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
+  ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and
+  unused addresses are not checked.
+- The store-queue drain-rate mode of its unit testbench is not in the test
+  list, and the L1D's pipe-1 share replay is counted by the unit testbench but
+  not required.
+- No make target simulates the synthesized netlist or starts it from X yet.
+  Both belong to the release flow.

@@ -1,0 +1,12 @@
++incdir+rtl
+dv/chk/lvl_alloc_chk.sv
+dv/chk/lvl_amo_chk.sv
+dv/chk/lvl_core_if_chk.sv
+dv/chk/lvl_dcache_chk.sv
+dv/chk/lvl_dtlb_chk.sv
+dv/chk/lvl_ld_pipe_chk.sv
+dv/chk/lvl_lq_chk.sv
+dv/chk/lvl_mdp_chk.sv
+dv/chk/lvl_miss_chk.sv
+dv/chk/lvl_sq_chk.sv
+dv/chk/lvl_st_pipe_chk.sv

@@ -1,0 +1,40 @@
++incdir+rtl
+rtl/ram/fakeram7_256x32.v
+rtl/ram/fakeram_64x22.v
+rtl/lvl_alloc.v
+rtl/lvl_amo.v
+rtl/lvl_amo_alu.v
+rtl/lvl_bank_arb.v
+rtl/lvl_core_if.v
+rtl/lvl_csr.v
+rtl/lvl_dcache.v
+rtl/lvl_dcache_data.v
+rtl/lvl_dcache_state.v
+rtl/lvl_dcache_tags.v
+rtl/lvl_dtlb.v
+rtl/lvl_dtlb_match.v
+rtl/lvl_dtlb_mq.v
+rtl/lvl_ld_pipe.v
+rtl/lvl_lq.v
+rtl/lvl_lq_age.v
+rtl/lvl_lq_entry.v
+rtl/lvl_lq_pick.v
+rtl/lvl_mdp.v
+rtl/lvl_misalign.v
+rtl/lvl_miss.v
+rtl/lvl_miss_chan.v
+rtl/lvl_miss_event.v
+rtl/lvl_miss_fill.v
+rtl/lvl_miss_mshr.v
+rtl/lvl_miss_probe.v
+rtl/lvl_miss_victim.v
+rtl/lvl_miss_wb.v
+rtl/lvl_ram_2p.v
+rtl/lvl_ram_sp.v
+rtl/lvl_share_ctrl.v
+rtl/lvl_sq.v
+rtl/lvl_sq_drain.v
+rtl/lvl_sq_fwd.v
+rtl/lvl_sq_pick.v
+rtl/lvl_st_pipe.v
+rtl/lvl_top.v

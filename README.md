@@ -1,0 +1,93 @@
+# Laval-LSU
+
+Laval-LSU is the load-store unit and 32 KiB L1 data cache of a four-thread
+SMT, out-of-order RV64 core with total store order (Ztso). It is written in
+Verilog-2005 and ships with its testbench, specification and protocol models.
+
+```
+              dispatch / issue / commit / flush / turn           results, wakeup, squash
+                              |                                          ^
+                      +-------v------------------------------------------+-------+
+                      |                      lvl_core_if                          |
+                      +---+-----------+-------------+-----------+-------------+---+
+                          |           |             |           |             |
+                   +------v---+ +-----v------+ +----v-----+ +---v-------+ +---v------+
+                   | lvl_alloc| | lvl_ld_pipe| |lvl_ld_pipe| |lvl_st_pipe| | lvl_amo  |
+                   | share_ctl| |   pipe 0   | |  pipe 1   | | SA0..SA2  | | LR/SC,AMO|
+                   +----+-----+ +--+--+--+---+ +-+--+--+---+ +--+--+-----+ | MMIO     |
+                        |          |  |  |       |  |  |        |  |       +----+-----+
+        +---------------v--+   +---v--v--v-------v--v--v--------v--v---+        |
+        | lvl_lq  (age     |<->| lvl_dtlb (48 entries, 3 ports) ----------> walker
+        | matrix, checks,  |   +---------------------------------------+        |
+        | squash, picker)  |<->| lvl_sq  (partitions, forwarding CAM,  |<-------+
+        +--------+---------+   |          drain D0..W, line locks)     |
+                 |             +------------------+--------------------+
+                 |  lvl_mdp                       |
+                 |                     +----------v-----------+
+                 +-------------------->| lvl_bank_arb         |
+                                       | lvl_dcache (8 banks x|
+                                       | 2 halves, 3 tag      |
+                                       | copies, MESI, PLRU)  |
+                                       +----------+-----------+
+                                                  |
+                                       +----------v-----------+
+                                       | lvl_miss (MSHRs, fill,|----> L2 request
+                                       | writeback, probes)    |<---- L2 response, probe
+                                       +-----------------------+
+```
+
+## Features
+
+- Four hardware threads (THREADS = 1, 2 or 4), TSO for every thread.
+- Two load pipes and one store-address pipe, load-to-use of 4 cycles on a hit,
+  with or without store forwarding.
+- 72-entry shared load queue with an age matrix, store-address and snoop
+  ordering checks and per-thread squash requests.
+- 48-entry store queue split evenly among the active threads, same-thread
+  forwarding with youngest-older select, in-order drain per thread with
+  coalescing of same-line stores.
+- Interval controller for per-thread load queue caps with a guaranteed eight
+  entries per active thread.
+- Store-set dependence predictor tagged by thread.
+- 48-entry fully associative DTLB, Sv39 and Sv48, 4 KiB, 2 MiB and 1 GiB pages.
+- 32 KiB 8-way VIPT L1D, eight banks of two 32-bit halves, three tag copies.
+- 16 MSHRs with secondary-miss merging across threads, a four-entry writeback
+  buffer and probe handling on credited L2 channels with 256-bit beats.
+- LR/SC, AMOs at the L1D under a line lock, FENCE, MMIO at the
+  non-speculative turn, misaligned loads and stores including page crossings.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| rtl/ | the RTL, the shared definitions and the file list `lvl_top.f` |
+| include/ | the register header for software |
+| doc/ | interface specification, architecture, protocol note, design review |
+| dv/ | testbench, reference model, unit testbenches, test lists, mutation table |
+| model/ | Murphi models of the L1/L2 protocol and of the miss and probe pipeline |
+| syn/ | constraints and the synthesis make file |
+| tools/ | the commands of the tools that run each step |
+
+## Use
+
+| command | what it does |
+|---|---|
+| `make test` | the self-checking unit and top-level tests, ending with `N passed, N failed` |
+| `make lint` | lint of each shipped build |
+| `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the mutation table against its tests |
+| `make model` | the protocol models (outside CI) |
+| `make synth` | synthesis and timing of the default build (outside CI) |
+
+CI runs `bash .ci/run`, which calls `make lint elab mutants test`. The tools
+that run each step are named in `tools/README.rst`.
+
+## Results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| loads per cycle, one thread, L1-resident | 1.7 | not yet measured | `make test` (tgt_ld_st_bw) |
+| stores per cycle, same run | 0.8 | not yet measured | `make test` (tgt_ld_st_bw) |
+| line fills per cycle, 40-cycle L2 | 0.35 | not yet measured | `make test` (tgt_fill_bw) |
+
+Known issues are listed in `dv/tests/known_issues.txt`.
