@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Run the simulation tests of dv/tests/tests.list and report one line per test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DEFAULT_FILELISTS = ["rtl/lvl_top.f", "dv/tb/tb.f"]
+DEFAULT_TOP = "tb"
+
+
+def read_table(path):
+    """Lines without comments, split into words."""
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append((number, line.split()))
+    return rows
+
+
+def read_tests(path):
+    tests = []
+    names = set()
+    for number, words in read_table(path):
+        if len(words) < 5:
+            sys.exit(f"{path}:{number}: need name, parameters, seed, file lists and top")
+        name, params, seed, filelists, top = words[:5]
+        if name in names:
+            sys.exit(f"{path}:{number}: test {name} listed twice")
+        names.add(name)
+        tests.append({
+            "name": name,
+            "params": [] if params == "-" else params.split(","),
+            "seed": int(seed),
+            "filelists": DEFAULT_FILELISTS if filelists == "-" else filelists.split(","),
+            "top": DEFAULT_TOP if top == "-" else top,
+            "extra": words[5:],
+        })
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        for _, words in read_table(path):
+            known[words[0]] = " ".join(words[1:]) or "no reason given"
+    return known
+
+
+def command(test):
+    cmd = [os.path.join(ROOT, "tools", "sim.sh")]
+    for filelist in test["filelists"]:
+        cmd += ["-f", filelist]
+    cmd += ["--top", test["top"], "--seed", str(test["seed"])]
+    for param in test["params"]:
+        cmd += ["-G", param]
+    for word in test["extra"]:
+        if word.startswith("--"):
+            option, _, value = word.partition("=")
+            cmd += [option] + ([value] if value else [])
+        else:
+            cmd.append(word)
+    cmd.append(f"+seed={test['seed']}")
+    return cmd
+
+
+def run(test, build, timeout):
+    """Run one test; returns (passed, reason, targets, seconds)."""
+    log_path = os.path.join(build, test["name"] + ".log")
+    missing = [f for f in test["filelists"] if not os.path.exists(os.path.join(ROOT, f))]
+    if missing:
+        return False, "missing file list " + " ".join(missing), [], 0.0
+    start = time.time()
+    cmd = command(test)
+    with open(log_path, "w") as log:
+        log.write(" ".join(cmd) + "\n")
+        log.flush()
+        try:
+            code = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return False, f"timed out after {timeout} s", [], time.time() - start
+        except OSError as error:
+            return False, f"cannot run the simulator: {error}", [], time.time() - start
+    seconds = time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    targets = re.findall(r"^TARGET .*$", text, re.M)
+    errors = re.findall(r"^(?:ERROR|FATAL|%Error|%Fatal).*$", text, re.M)
+    if code != 0 or errors:
+        reason = errors[0] if errors else f"simulator exit code {code}"
+        return False, reason[:200], targets, seconds
+    if test["top"] == DEFAULT_TOP and "TEST PASSED" not in text:
+        return False, "no TEST PASSED line", targets, seconds
+    if any(t.endswith("FAIL") for t in targets):
+        return False, "target missed", targets, seconds
+    return True, "", targets, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    args = parser.parse_args()
+
+    tests = [t for t in read_tests(args.list) if re.search(args.filter, t["name"])]
+    known = read_known(args.known)
+    os.makedirs(args.build, exist_ok=True)
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run, t, args.build, args.timeout): t for t in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            ok, reason, targets, seconds = future.result()
+            for line in targets:
+                print("  " + line)
+            name = test["name"]
+            if ok:
+                passed += 1
+                note = " (listed as a known issue; the entry can go)" if name in known else ""
+                print(f"PASS  {name} {seconds:.0f}s{note}", flush=True)
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN {name} {seconds:.0f}s: {known[name]} [{reason}]", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {name} {seconds:.0f}s: {reason} (log {os.path.join(args.build, name + '.log')})",
+                      flush=True)
+    print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,519 @@
+`timescale 1ps / 1ps
+`include "lvl_defs.vh"
+
+package lvl_tb_pkg;
+
+  // CORE OFFERS
+  // What one core BFM asks for in a cycle; the arbiter grants one thread per port.
+  typedef struct packed {
+    logic [`LVL_DISP_W-1:0]             valid;
+    logic [`LVL_DISP_W*`LVL_OP_W-1:0]   op;
+    logic [`LVL_DISP_W*`LVL_SIZE_W-1:0] size;
+    logic [`LVL_DISP_W-1:0]             uns;
+    logic [`LVL_DISP_W*`LVL_AMO_W-1:0]  amo;
+    logic [`LVL_DISP_W*`LVL_ROB_W-1:0]  rob;
+    logic [`LVL_DISP_W*`LVL_PCH_W-1:0]  pch;
+  } disp_offer_t;
+
+  typedef struct packed {
+    logic [`LVL_LQ_ID_W-1:0] lq_id;
+    logic [`LVL_XLEN-1:0]    base;
+    logic [`LVL_OFF_W-1:0]   offset;
+  } ld_offer_t;
+
+  typedef struct packed {
+    logic [`LVL_SQ_ID_W-1:0] sq_id;
+    logic [`LVL_XLEN-1:0]    base;
+    logic [`LVL_OFF_W-1:0]   offset;
+  } sta_offer_t;
+
+  typedef struct packed {
+    logic [`LVL_SQ_ID_W-1:0] sq_id;
+    logic [`LVL_XLEN-1:0]    data;
+  } std_offer_t;
+
+  typedef struct packed {
+    logic [`LVL_DISP_W-1:0]              lq_valid;
+    logic [`LVL_DISP_W*`LVL_LQ_ID_W-1:0] lq_id;
+    logic [`LVL_DISP_CNT_W-1:0]          sq_count;
+  } commit_offer_t;
+
+  // MICRO-OP
+  class lvl_uop;
+    int unsigned seq;  // program order within the thread
+    bit [`LVL_OP_W-1:0] op;
+    bit [`LVL_SIZE_W-1:0] size;
+    bit uns;
+    bit [`LVL_AMO_W-1:0] amo;
+    bit [63:0] va;
+    bit [63:0] base;
+    bit [11:0] offset;
+    bit [63:0] data;  // store data or AMO operand
+    bit [`LVL_PCH_W-1:0] pch;
+    bit has_expect;  // trace value
+    bit [63:0] expect_value;
+    bit expect_hit;  // load-to-use check
+    int ld_delay = -1;  // fixed issue delays of directed tests
+    int sta_delay = -1;
+    int std_delay = -1;
+    bit ld_hold;  // a directed test holds the port until it clears the bit
+    bit sta_hold;
+    bit std_hold;
+
+    // execution state, cleared on every dispatch
+    bit [`LVL_ROB_W-1:0] rob;
+    bit [`LVL_LQ_ID_W-1:0] lq_id;
+    bit [`LVL_SQ_ID_W-1:0] sq_id;
+    longint disp_cycle;
+    longint disp_ev;
+    longint ld_at;
+    longint sta_at;
+    longint std_at;
+    bit ld_issued;
+    bit sta_issued;
+    bit std_issued;
+    int ld_pipe;
+    longint issue_cycle;
+    bit res_valid;
+    longint res_cycle;
+    bit [63:0] res_data;
+    bit res_exc;
+    bit [`LVL_EXC_W-1:0] res_cause;
+    bit [63:0] res_tval;
+    bit stdone;
+    bit started;
+    longint start_cycle;
+    bit turn_given;
+
+    function lvl_uop copy();
+      lvl_uop u = new();
+      u.seq = seq;
+      u.op = op;
+      u.size = size;
+      u.uns = uns;
+      u.amo = amo;
+      u.va = va;
+      u.base = base;
+      u.offset = offset;
+      u.data = data;
+      u.pch = pch;
+      u.has_expect = has_expect;
+      u.expect_value = expect_value;
+      u.expect_hit = expect_hit;
+      u.ld_delay = ld_delay;
+      u.sta_delay = sta_delay;
+      u.std_delay = std_delay;
+      return u;
+    endfunction
+
+    function bit takes_lq();
+      return op == `LVL_OP_LOAD || op == `LVL_OP_LR || op == `LVL_OP_SC || op == `LVL_OP_AMO;
+    endfunction
+
+    function bit takes_sq();
+      return op == `LVL_OP_STORE || op == `LVL_OP_SC || op == `LVL_OP_AMO || op == `LVL_OP_FENCE;
+    endfunction
+
+    function bit uses_ld_port();
+      return op == `LVL_OP_LOAD || op == `LVL_OP_LR;
+    endfunction
+
+    function bit uses_st_ports();
+      return op == `LVL_OP_STORE || op == `LVL_OP_SC || op == `LVL_OP_AMO;
+    endfunction
+
+    function int bytes();
+      return 1 << size;
+    endfunction
+
+    function string name();
+      string ops[6] = '{"LOAD", "STORE", "LR", "SC", "AMO", "FENCE"};
+      return $sformatf(
+          "%s.%0d va=%h rob=%0d seq=%0d", op < 6 ? ops[op] : "?", 1 << size, va, rob, seq
+      );
+    endfunction
+  endclass
+
+  // RANDOM NUMBERS
+  // A private generator, so that a seed gives the same stimulus in every simulator.
+  longint unsigned rng_state = 64'h243f6a8885a308d3;
+
+  function automatic longint unsigned mix64(longint unsigned value);
+    longint unsigned z = value;
+    z = (z ^ (z >> 30)) * 64'hbf58476d1ce4e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d049bb133111eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  // Hash the seed, because seeds n and n+1 would otherwise start one step apart in one sequence.
+  function automatic void rng_seed(longint unsigned seed);
+    rng_state = mix64(seed ^ 64'h243f6a8885a308d3) ^ mix64(~seed);
+  endfunction
+
+  function automatic longint unsigned rnd64();
+    rng_state = rng_state + 64'h9e3779b97f4a7c15;
+    return mix64(rng_state);
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    if (range == 0) return 0;
+    return int'(rnd64() % longint'(range));
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned per_mille);
+    return rnd(1000) < per_mille;
+  endfunction
+
+  // CONFIGURATION
+  // Core
+  int cfg_issue_delay_max = 2;
+  int cfg_disp_hold_pct = 10;
+  int cfg_group_max = 4;
+  bit cfg_group_random = 1;
+  int cfg_window = 48;
+  int cfg_commit_hold_pct = 5;
+  int cfg_flush_per_mille = 0;
+  int cfg_squash_delay_max = 3;
+  int cfg_turn_delay_max = 0;
+  int cfg_result_to_commit = 1;
+  // L2
+  int cfg_l2_latency = 40;
+  int cfg_l2_jitter = 0;
+  int cfg_req_credits = 16;
+  int cfg_ack_credits = 4;
+  int cfg_credit_hold_pct = 0;
+  int cfg_credit_delay_max = 2;
+  int cfg_grant_err_per_mille = 0;
+  int cfg_uc_err_per_mille = 0;
+  int cfg_exclusive_pct = 50;
+  int cfg_ext_per_mille = 0;
+  int cfg_ext_read_pct = 30;
+  int cfg_put_ack_delay = 8;
+  // Walker
+  int cfg_walk_latency = 20;
+  int cfg_walk_jitter = 10;
+  int cfg_walk_ready_pct = 100;
+  int cfg_walk_err_per_mille = 0;
+  // Checks
+  int cfg_watchdog = 4000;
+  bit cfg_keep_retired = 0;
+  bit cfg_trace_mode = 0;
+  bit cfg_allow_st_error = 0;
+
+  // Translation context per thread
+  bit [`LVL_SATP_MODE_W-1:0] ctx_mode[`LVL_MAX_THREADS] = '{default: `LVL_SATP_BARE};
+  bit [`LVL_ASID_W-1:0] ctx_asid[`LVL_MAX_THREADS] = '{default: 0};
+  bit [`LVL_PPN_W-1:0] ctx_root[`LVL_MAX_THREADS] = '{default: 0};
+  bit [`LVL_PRIV_W-1:0] ctx_priv[`LVL_MAX_THREADS] = '{default: `LVL_PRIV_M};
+  bit ctx_sum[`LVL_MAX_THREADS] = '{default: 0};
+  bit ctx_mxr[`LVL_MAX_THREADS] = '{default: 0};
+
+  // MMIO regions as written to the registers
+  bit [63:0] mmio_base[2] = '{default: 0};
+  bit [63:0] mmio_mask[2] = '{default: 0};
+
+  // SHARED STATE
+  longint cycle = 0;
+  int errors = 0;
+  int error_limit = 20;
+
+  // Thread control from the tests
+  bit thread_on[`LVL_MAX_THREADS] = '{default: 0};
+  bit park_req[`LVL_MAX_THREADS] = '{default: 0};
+  bit parked[`LVL_MAX_THREADS] = '{default: 0};
+  int inflight[`LVL_MAX_THREADS] = '{default: 0};
+  int flush_at_seq[`LVL_MAX_THREADS] = '{default: -1};  // directed flush at this micro-op
+  lvl_uop retired[`LVL_MAX_THREADS][$];  // committed micro-ops, kept with cfg_keep_retired
+
+  // Micro-op streams, filled by the tests and drained by the core BFMs
+  lvl_uop stream[`LVL_MAX_THREADS][$];
+  int unsigned next_seq[`LVL_MAX_THREADS] = '{default: 0};
+
+  // Statistics
+  longint stat_loads_committed[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_stores_committed[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_commits[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_flushes[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_squashes[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_exceptions[`LVL_MAX_THREADS] = '{default: 0};
+  longint stat_sc_fail = 0;
+  longint stat_grants = 0;
+  longint stat_vis = 0;
+  longint stat_probes = 0;
+  longint stat_ext_writes = 0;
+  longint stat_putm = 0;
+  longint stat_walks = 0;
+  longint stat_replays = 0;
+  longint stat_hit_latency_checked = 0;
+  longint last_commit_cycle = 0;
+  // Cycles in which the core was held back, for the rate measurements
+  longint stat_disp_blocked = 0;  // a group waited for m_disp_ready
+  longint stat_window_full = 0;  // a group waited for room in the window
+  longint stat_ld_blocked[2] = '{0, 0};  // a load waited for m_ld_ready
+  longint stat_sta_blocked = 0;
+  longint stat_gets_outstanding = 0;  // sum over cycles of misses awaiting their Grant
+  longint stat_committed_stores = 0;  // sum over cycles of committed stores not yet visible
+
+  // L2 control and status
+  bit [`LVL_LINE_W-1:0] ext_lines[$];  // lines that other cores access
+  bit l2_drain = 0;  // recall every line held by the L1D
+  typedef struct {
+    bit [`LVL_LINE_W-1:0] line;
+    bit [63:0] mask;
+    bit [511:0] data;
+    bit read;
+  } ext_req_t;
+  ext_req_t ext_reqs[$];  // directed accesses of other cores, in order
+  int ext_done = 0;  // directed accesses completed
+  int l2_line_latency[bit [`LVL_LINE_W-1:0]];  // latency of single lines, over cfg_l2_latency
+  bit l2_idle = 0;
+  bit l2_drained = 0;
+  bit l2_credits_home = 0;  // no credit return pending or in flight
+  bit walker_idle = 0;
+
+  // Error records that make an exception or a dropped store legal
+  longint grant_err_at[bit [`LVL_LINE_W-1:0]];
+  longint uc_err_at[bit [`LVL_PA_W-1:0]];
+  longint walk_err_at[bit [`LVL_VPN_W+1:0]];
+  bit st_error_seen[`LVL_MAX_THREADS] = '{default: 0};
+
+  bit error_capture = 0;  // the reference model's own test expects some errors
+  int captured = 0;
+
+  function automatic void tb_error(string msg);
+    if (error_capture) begin
+      captured++;
+      $display("[%0d] expected error: %s", cycle, msg);
+      return;
+    end
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors >= error_limit) $fatal(1, "too many errors");
+  endfunction
+
+  bit debug = 0;  // +debug prints every transfer
+
+  function automatic void tb_debug(string msg);
+    if (debug) $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void tb_info(string msg);
+    $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  // MEMORY
+  // The L2 memory holds whole lines. A line never written reads as a hash of its address,
+  // so that every byte differs from its neighbours.
+  bit [511:0] l2_mem[bit [`LVL_LINE_W-1:0]];
+
+  function automatic bit [511:0] init_line(bit [`LVL_LINE_W-1:0] line);
+    bit [511:0] value;
+    for (int word = 0; word < 8; word++)
+    value[64*word+:64] = mix64({line, word[2:0]} ^ 64'h5bd1e995);
+    return value;
+  endfunction
+
+  function automatic bit [511:0] mem_line(bit [`LVL_LINE_W-1:0] line);
+    if (l2_mem.exists(line)) return l2_mem[line];
+    return init_line(line);
+  endfunction
+
+  function automatic bit [7:0] mem_byte(bit [`LVL_PA_W-1:0] pa);
+    bit [511:0] line_data = mem_line(pa[`LVL_PA_W-1:6]);
+    return line_data[8*pa[5:0]+:8];
+  endfunction
+
+  function automatic void mem_write_byte(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+    bit [511:0] line_data = mem_line(pa[`LVL_PA_W-1:6]);
+    line_data[8*pa[5:0]+:8]   = value;
+    l2_mem[pa[`LVL_PA_W-1:6]] = line_data;
+  endfunction
+
+  function automatic bit is_mmio(bit [`LVL_PA_W-1:0] pa);
+    for (int region = 0; region < 2; region++)
+    if (mmio_mask[region] != 0 && ((64'(pa) & mmio_mask[region]) == (mmio_base[region] & mmio_mask[region])))
+      return 1;
+    return 0;
+  endfunction
+
+  // PAGE TABLES
+  // The walker has its own memory of 8-byte PTEs. Tables are built by the tests.
+  bit [63:0] pt_mem[bit [`LVL_PA_W-1:0]];
+  bit [`LVL_PPN_W-1:0] pt_next = 44'h100000;
+
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_W = 2;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_G = 5;
+  localparam int PTE_A = 6;
+  localparam int PTE_D = 7;
+
+  function automatic bit [`LVL_PPN_W-1:0] pt_new_table();
+    pt_next++;
+    return pt_next - 1;
+  endfunction
+
+  function automatic int pt_levels(bit [`LVL_SATP_MODE_W-1:0] mode);
+    return mode == `LVL_SATP_SV48 ? 4 : 3;
+  endfunction
+
+  function automatic bit [63:0] pt_read(bit [`LVL_PA_W-1:0] addr);
+    if (pt_mem.exists(addr)) return pt_mem[addr];
+    return 0;
+  endfunction
+
+  // Map the page of the given level (0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB) at va to pa.
+  // flags holds PTE bits [7:0]; V is set here.
+  function automatic void pt_map(bit [`LVL_PPN_W-1:0] root, bit [`LVL_SATP_MODE_W-1:0] mode,
+                                 bit [63:0] va, bit [`LVL_PA_W-1:0] pa, int level, bit [7:0] flags);
+    bit [`LVL_PPN_W-1:0] table_ppn = root;
+    bit [`LVL_PA_W-1:0] addr;
+    bit [63:0] pte;
+    for (int lvl = pt_levels(mode) - 1; lvl > level; lvl--) begin
+      addr = {table_ppn, 12'b0} + 8 * va[12+9*lvl+:9];
+      pte  = pt_read(addr);
+      if (!pte[PTE_V] || pte[PTE_R] || pte[PTE_X]) begin
+        pte = 0;
+        pte[53:10] = pt_new_table();
+        pte[PTE_V] = 1;
+        pt_mem[addr] = pte;
+      end
+      table_ppn = pte[53:10];
+    end
+    addr = {table_ppn, 12'b0} + 8 * va[12+9*level+:9];
+    pte = 0;
+    pte[53:10] = pa[`LVL_PA_W-1:12];
+    pte[7:0] = flags | 8'h01;
+    pt_mem[addr] = pte;
+  endfunction
+
+  // Make the PTE that maps va invalid.
+  function automatic void pt_unmap(bit [`LVL_PPN_W-1:0] root, bit [`LVL_SATP_MODE_W-1:0] mode,
+                                   bit [63:0] va);
+    bit [`LVL_PPN_W-1:0] table_ppn = root;
+    bit [`LVL_PA_W-1:0] addr;
+    bit [63:0] pte;
+    for (int lvl = pt_levels(mode) - 1; lvl >= 0; lvl--) begin
+      addr = {table_ppn, 12'b0} + 8 * va[12+9*lvl+:9];
+      pte  = pt_read(addr);
+      if (!pte[PTE_V]) return;
+      if (pte[PTE_R] || pte[PTE_X] || lvl == 0) begin
+        pt_mem[addr] = 0;
+        return;
+      end
+      table_ppn = pte[53:10];
+    end
+  endfunction
+
+  // Walk the tables. level is the level of the leaf; fault covers an invalid or reserved PTE,
+  // a misaligned superpage and a missing leaf.
+  function automatic void pt_walk(bit [`LVL_PPN_W-1:0] root, bit [`LVL_SATP_MODE_W-1:0] mode,
+                                  bit [`LVL_VPN_W-1:0] vpn, output bit fault,
+                                  output bit [63:0] leaf, output int level);
+    bit [`LVL_PPN_W-1:0] table_ppn = root;
+    bit [63:0] pte;
+    fault = 1;
+    leaf  = 0;
+    level = 0;
+    for (int lvl = pt_levels(mode) - 1; lvl >= 0; lvl--) begin
+      pte = pt_read({table_ppn, 12'b0} + 8 * vpn[9*lvl+:9]);
+      if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != 0) return;
+      if (pte[PTE_R] || pte[PTE_X]) begin
+        if (lvl > 0 && (pte[10+:27] & ((1 << (9 * lvl)) - 1)) != 0) return;
+        fault = 0;
+        leaf  = pte;
+        level = lvl;
+        return;
+      end
+      table_ppn = pte[53:10];
+    end
+  endfunction
+
+  // Translate as the specification says. store covers STORE, SC and AMO.
+  function automatic void translate(int tid, bit [63:0] va, bit store, output bit exc,
+                                    output bit [`LVL_EXC_W-1:0] cause,
+                                    output bit [`LVL_PA_W-1:0] pa);
+    bit fault;
+    bit [63:0] leaf;
+    int level;
+    bit [`LVL_SATP_MODE_W-1:0] mode = ctx_mode[tid];
+    bit [`LVL_PRIV_W-1:0] priv = ctx_priv[tid];
+    bit [`LVL_PPN_W-1:0] ppn;
+    exc = 0;
+    cause = 0;
+    pa = va[`LVL_PA_W-1:0];
+    if (priv == `LVL_PRIV_M || mode == `LVL_SATP_BARE) begin
+      if (va[63:`LVL_PA_W] != 0) begin
+        exc   = 1;
+        cause = store ? `LVL_EXC_ST_ACCESS : `LVL_EXC_LD_ACCESS;
+      end
+      return;
+    end
+    if ((mode == `LVL_SATP_SV39 && va[63:38] != {26{va[38]}}) ||
+        (mode == `LVL_SATP_SV48 && va[63:47] != {17{va[47]}})) begin
+      exc   = 1;
+      cause = store ? `LVL_EXC_ST_PAGE : `LVL_EXC_LD_PAGE;
+      return;
+    end
+    pt_walk(ctx_root[tid], mode, va[47:12], fault, leaf, level);
+    if (!fault) begin
+      if (store ? !leaf[PTE_W] : !(leaf[PTE_R] || (leaf[PTE_X] && ctx_mxr[tid]))) fault = 1;
+      if (priv == `LVL_PRIV_S && leaf[PTE_U] && !ctx_sum[tid]) fault = 1;
+      if (priv == `LVL_PRIV_U && !leaf[PTE_U]) fault = 1;
+      if (!leaf[PTE_A] || (store && !leaf[PTE_D])) fault = 1;
+    end
+    if (fault) begin
+      exc   = 1;
+      cause = store ? `LVL_EXC_ST_PAGE : `LVL_EXC_LD_PAGE;
+      return;
+    end
+    ppn = leaf[53:10];
+    case (level)
+      0: pa = {ppn, va[11:0]};
+      1: pa = {ppn[43:9], va[20:0]};
+      2: pa = {ppn[43:18], va[29:0]};
+      default: pa = {ppn[43:27], va[38:0]};
+    endcase
+  endfunction
+
+  // ACCESS LAYOUT
+  // A misaligned access is split at the 8-byte boundary; part 1 starts at the boundary.
+  function automatic bit is_split(bit [63:0] va, int nbytes);
+    return (va[2:0] + nbytes) > 8;
+  endfunction
+
+  function automatic bit [63:0] sign_extend(bit [63:0] value, int nbytes, bit uns);
+    bit [63:0] mask = nbytes == 8 ? '1 : ((64'd1 << (8 * nbytes)) - 1);
+    bit sign = value[8*nbytes-1];
+    value &= mask;
+    if (!uns && sign) value |= ~mask;
+    return value;
+  endfunction
+
+  function automatic bit [63:0] amo_apply(bit [`LVL_AMO_W-1:0] func, bit [63:0] old,
+                                          bit [63:0] operand, int nbytes);
+    bit [63:0] a = sign_extend(old, nbytes, 0);
+    bit [63:0] b = sign_extend(operand, nbytes, 0);
+    bit [63:0] ua = sign_extend(old, nbytes, 1);
+    bit [63:0] ub = sign_extend(operand, nbytes, 1);
+    case (func)
+      `LVL_AMO_SWAP: return operand;
+      `LVL_AMO_ADD: return old + operand;
+      `LVL_AMO_XOR: return old ^ operand;
+      `LVL_AMO_AND: return old & operand;
+      `LVL_AMO_OR: return old | operand;
+      `LVL_AMO_MIN: return $signed(a) < $signed(b) ? old : operand;
+      `LVL_AMO_MAX: return $signed(a) > $signed(b) ? old : operand;
+      `LVL_AMO_MINU: return ua < ub ? old : operand;
+      `LVL_AMO_MAXU: return ua > ub ? old : operand;
+      default: return old;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,653 @@
+// Checking rule. Memory is flat, and every write to it is an event in one global order. Each
+// thread's committed stores wait in a FIFO, and each visibility record must be the next part of
+// the head store of its thread. A committed load is legal when some event index, not below the
+// thread's previous load, fence, AMO or the load's dispatch and not above its commit, gives its
+// value from memory overlaid with the thread's own older stores not yet visible; the smallest
+// such index is kept. An AMO returns memory just before its write, and an SC succeeds only while
+// its LR reservation stands.
+
+`timescale 1ps / 1ps
+`include "lvl_defs.vh"
+
+package lvl_tso_pkg;
+  import lvl_tb_pkg::*;
+
+  localparam int EXT_WRITER = 15;
+
+  typedef struct {
+    longint ev;
+    longint cycle;
+    bit [7:0] value;
+    int writer;
+  } write_t;
+
+  class lvl_st_rec;
+    int tid;
+    int nparts;
+    bit mmio;
+    bit [`LVL_PA_W-1:0] addr[2];
+    bit [7:0] mask[2];
+    bit [63:0] data[2];
+    bit visible[2];
+    longint vis_ev[2];
+    int done;
+    bit dropped;
+    longint disp_cycle;
+    string name;
+  endclass
+
+  class lvl_atomic_write;
+    bit [`LVL_PA_W-1:0] addr;
+    bit [7:0] mask;
+    bit [63:0] data;
+    bit [63:0] old;
+    longint ev;
+    longint cycle;
+  endclass
+
+  class lvl_probe_rec;
+    longint sent;
+    longint acked;
+  endclass
+
+  class lvl_tso_model;
+    write_t hist[bit [`LVL_PA_W-1:0]][$];
+    bit [7:0] base[bit [`LVL_PA_W-1:0]];
+    bit written_lines[bit [`LVL_LINE_W-1:0]];
+    longint ev_count = 0;
+
+    lvl_st_rec stores[`LVL_MAX_THREADS][$];
+    lvl_atomic_write stash[`LVL_MAX_THREADS][$];
+    longint low_tau[`LVL_MAX_THREADS];
+    lvl_st_rec fence_rec[`LVL_MAX_THREADS];
+
+    bit resv_valid[`LVL_MAX_THREADS];
+    bit [`LVL_LINE_W-1:0] resv_line[`LVL_MAX_THREADS];
+    longint resv_cycle[`LVL_MAX_THREADS];
+    longint flush_cycle[`LVL_MAX_THREADS];
+    lvl_probe_rec probes[bit [`LVL_LINE_W-1:0]][$];
+
+    bit st_error_expected[`LVL_MAX_THREADS];
+    longint loads_checked = 0;
+    longint stores_checked = 0;
+    longint atomics_checked = 0;
+
+    function new();
+      for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
+        low_tau[t] = 0;
+        fence_rec[t] = null;
+        resv_valid[t] = 0;
+        resv_line[t] = 0;
+        resv_cycle[t] = 0;
+        flush_cycle[t] = -1;
+        st_error_expected[t] = 0;
+      end
+    endfunction
+
+    // MEMORY
+    function bit [7:0] base_value(bit [`LVL_PA_W-1:0] pa);
+      if (base.exists(pa)) return base[pa];
+      return mem_byte(pa);
+    endfunction
+
+    function bit [7:0] value_now(bit [`LVL_PA_W-1:0] pa);
+      if (hist.exists(pa) && hist[pa].size() > 0) return hist[pa][hist[pa].size()-1].value;
+      return base_value(pa);
+    endfunction
+
+    function bit [7:0] value_at(bit [`LVL_PA_W-1:0] pa, longint tau);
+      if (hist.exists(pa))
+        for (int i = hist[pa].size() - 1; i >= 0; i--)
+        if (hist[pa][i].ev <= tau) return hist[pa][i].value;
+      return base_value(pa);
+    endfunction
+
+    // Set the memory before any traffic.
+    function void preload(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+      base[pa] = value;
+      mem_write_byte(pa, value);
+    endfunction
+
+    // One write event over the given bytes of one 8-byte word.
+    function longint write_word(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data,
+                                int writer);
+      ev_count++;
+      written_lines[addr[`LVL_PA_W-1:6]] = 1;
+      for (int b = 0; b < 8; b++) begin
+        bit [`LVL_PA_W-1:0] pa = {addr[`LVL_PA_W-1:3], b[2:0]};
+        if (!mask[b]) continue;
+        if (!hist.exists(pa) && !base.exists(pa)) base[pa] = mem_byte(pa);
+        hist[pa].push_back('{ev: ev_count, cycle: cycle, value: data[8*b+:8], writer: writer});
+      end
+      return ev_count;
+    endfunction
+
+    // An external write is reported before the L2 applies it to its own copy.
+    function void ext_write(bit [`LVL_LINE_W-1:0] line, bit [63:0] byte_mask, bit [511:0] data);
+      ev_count++;
+      written_lines[line] = 1;
+      for (int b = 0; b < 64; b++) begin
+        bit [`LVL_PA_W-1:0] pa = {line, b[5:0]};
+        if (!byte_mask[b]) continue;
+        if (!hist.exists(pa) && !base.exists(pa)) base[pa] = mem_byte(pa);
+        hist[pa].push_back('{ev: ev_count, cycle: cycle, value: data[8*b+:8], writer: EXT_WRITER
+                           });
+      end
+    endfunction
+
+    // Compare a whole line, as the L1D gives it back or the L2 hands it out, with memory now.
+    function bit check_line(bit [`LVL_LINE_W-1:0] line, bit [511:0] data, string what);
+      for (int b = 0; b < 64; b++) begin
+        bit [`LVL_PA_W-1:0] pa = {line, b[5:0]};
+        if (data[8*b+:8] != value_now(pa)) begin
+          tb_error($sformatf(
+                   "%s: line %h byte %0d is %h, memory holds %h",
+                   what,
+                   {
+                     line, 6'b0
+                   },
+                   b,
+                   data[8*b+:8],
+                   value_now(
+                       pa
+                   )
+                   ));
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Every byte ever written must be in the L2 once the L1D has given back its lines.
+    function void final_memory_check();
+      int bad = 0;
+      foreach (hist[pa]) begin
+        if (mem_byte(pa) != value_now(pa)) begin
+          if (bad < 4)
+            tb_error($sformatf(
+                     "final memory: byte %h is %h in the L2, %h in the model",
+                     pa,
+                     mem_byte(
+                         pa
+                     ),
+                     value_now(
+                         pa
+                     )
+                     ));
+          bad++;
+        end
+      end
+      if (bad > 0) tb_error($sformatf("final memory: %0d bytes differ", bad));
+    endfunction
+
+    // STORES
+    function void commit_store(int tid, lvl_uop u, bit [`LVL_PA_W-1:0] pa0, bit [`LVL_PA_W-1:0] pa1,
+                               bit mmio);
+      lvl_st_rec rec = new();
+      int nbytes = u.bytes();
+      int first = 8 - u.va[2:0];
+      rec.tid = tid;
+      rec.mmio = mmio;
+      rec.disp_cycle = u.disp_cycle;
+      rec.name = u.name();
+      rec.nparts = is_split(u.va, nbytes) ? 2 : 1;
+      for (int p = 0; p < 2; p++) begin
+        rec.mask[p] = 0;
+        rec.data[p] = 0;
+        rec.visible[p] = 0;
+        rec.vis_ev[p] = 0;
+      end
+      rec.addr[0] = {pa0[`LVL_PA_W-1:3], 3'b0};
+      rec.addr[1] = {pa1[`LVL_PA_W-1:3], 3'b0};
+      for (int b = 0; b < nbytes; b++) begin
+        if (rec.nparts == 1 || b < first) begin
+          rec.mask[0][pa0[2:0]+b] = 1;
+          rec.data[0][8*(pa0[2:0]+b)+:8] = u.data[8*b+:8];
+        end else begin
+          rec.mask[1][b-first] = 1;
+          rec.data[1][8*(b-first)+:8] = u.data[8*b+:8];
+        end
+      end
+      stores[tid].push_back(rec);
+      stores_checked++;
+    endfunction
+
+    function lvl_st_rec head(int tid);
+      for (int i = 0; i < stores[tid].size(); i++)
+      if (stores[tid][i].done < stores[tid][i].nparts) return stores[tid][i];
+      return null;
+    endfunction
+
+    function int fifo_depth(int tid);
+      int depth = 0;
+      for (int i = 0; i < stores[tid].size(); i++)
+      if (stores[tid][i].done < stores[tid][i].nparts) depth++;
+      return depth;
+    endfunction
+
+    function bit fifo_empty(int tid);
+      return head(tid) == null;
+    endfunction
+
+    function bit part_matches(lvl_st_rec rec, int p, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask,
+                              bit [63:0] data);
+      bit [63:0] lanes = 0;
+      for (int b = 0; b < 8; b++) if (mask[b]) lanes[8*b+:8] = 8'hff;
+      return rec.addr[p] == addr && rec.mask[p] == mask && (rec.data[p] & lanes) == (data & lanes);
+    endfunction
+
+    // A committed store may be lost only to an ownership error on its line.
+    function bit drop_legal(lvl_st_rec rec);
+      for (int p = rec.done; p < rec.nparts; p++) begin
+        bit [`LVL_LINE_W-1:0] line = rec.addr[p][`LVL_PA_W-1:6];
+        if (rec.mmio) return 0;
+        if (grant_err_at.exists(line) && grant_err_at[line] >= rec.disp_cycle) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void drop(lvl_st_rec rec);
+      for (int p = rec.done; p < rec.nparts; p++) begin
+        rec.visible[p] = 1;
+        rec.vis_ev[p]  = ev_count;
+      end
+      rec.done = rec.nparts;
+      rec.dropped = 1;
+      st_error_expected[rec.tid] = 1;
+      tb_info($sformatf(
+              "model: thread %0d store %s dropped after an ownership error", rec.tid, rec.name));
+    endfunction
+
+    function void vis(int tid, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data);
+      lvl_st_rec rec;
+      forever begin
+        rec = head(tid);
+        if (rec == null) begin
+          lvl_atomic_write w = new();
+          w.addr = addr;
+          w.mask = mask;
+          w.data = data;
+          w.old  = 0;
+          for (int b = 0; b < 8; b++) w.old[8*b+:8] = value_now({addr[`LVL_PA_W-1:3], b[2:0]});
+          w.ev = write_word(addr, mask, data, tid);
+          w.cycle = cycle;
+          stash[tid].push_back(w);
+          if (stash[tid].size() > 1)
+            tb_error($sformatf(
+                     "vis: thread %0d wrote %h with no store in its FIFO and no atomic pending",
+                     tid,
+                     addr
+                     ));
+          return;
+        end
+        if (!rec.mmio && part_matches(rec, rec.done, addr, mask, data)) begin
+          rec.vis_ev[rec.done]  = write_word(addr, mask, data, tid);
+          rec.visible[rec.done] = 1;
+          rec.done++;
+          return;
+        end
+        if (drop_legal(rec)) begin
+          drop(rec);
+          continue;
+        end
+        tb_error($sformatf(
+                 "vis: thread %0d record addr %h mask %b data %h is not its oldest store %s part %0d (addr %h mask %b data %h)%s",
+                 tid,
+                 addr,
+                 mask,
+                 data,
+                 rec.name,
+                 rec.done,
+                 rec.addr[rec.done],
+                 rec.mask[rec.done],
+                 rec.data[rec.done],
+                 rec.mmio ? " (an MMIO store)" : ""
+                 ));
+        // Memory takes what was written. A record with the head's address and mask but other
+        // data still consumes the head, so that one bad write gives one error.
+        if (!rec.mmio && rec.addr[rec.done] == addr && rec.mask[rec.done] == mask) begin
+          rec.vis_ev[rec.done]  = write_word(addr, mask, data, tid);
+          rec.visible[rec.done] = 1;
+          rec.done++;
+        end else begin
+          void'(write_word(addr, mask, data, tid));
+        end
+        return;
+      end
+    endfunction
+
+    // An uncached write is the visibility of the oldest store of a thread that waits on MMIO.
+    function void mmio_write(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data, bit failed);
+      for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
+        lvl_st_rec rec = head(t);
+        if (rec == null || !rec.mmio) continue;
+        if (!part_matches(rec, 0, {addr[`LVL_PA_W-1:3], 3'b0}, mask, data)) continue;
+        if (failed) begin
+          drop(rec);
+        end else begin
+          rec.vis_ev[0] = write_word({addr[`LVL_PA_W-1:3], 3'b0}, mask, data, t);
+          rec.visible[0] = 1;
+          rec.done = 1;
+        end
+        return;
+      end
+      tb_error(
+          $sformatf(
+          "uncached write %h mask %b data %h matches no thread's oldest store", addr, mask, data));
+    endfunction
+
+    // LOADS
+    function bit [7:0] byte_at(int tid, bit [`LVL_PA_W-1:0] pa, longint tau);
+      for (int i = stores[tid].size() - 1; i >= 0; i--) begin
+        lvl_st_rec rec = stores[tid][i];
+        for (int p = 0; p < rec.nparts; p++) begin
+          if (rec.addr[p] != {pa[`LVL_PA_W-1:3], 3'b0} || !rec.mask[p][pa[2:0]]) continue;
+          if (rec.visible[p] && rec.vis_ev[p] <= tau) continue;
+          return rec.data[p][8*pa[2:0]+:8];
+        end
+      end
+      return value_at(pa, tau);
+    endfunction
+
+    function bit [63:0] compose(int tid, bit [`LVL_PA_W-1:0] pa[8], int nbytes, longint tau);
+      bit [63:0] value = 0;
+      for (int b = 0; b < nbytes; b++) value[8*b+:8] = byte_at(tid, pa[b], tau);
+      return value;
+    endfunction
+
+    function longint lower_bound(int tid, longint disp_ev, string what);
+      longint lower = low_tau[tid];
+      if (disp_ev > lower) lower = disp_ev;
+      if (fence_rec[tid] != null) begin
+        lvl_st_rec rec = fence_rec[tid];
+        if (rec.done < rec.nparts) begin
+          tb_error($sformatf(
+                   "%s: committed before the stores older than its fence were visible (%s)",
+                   what,
+                   rec.name
+                   ));
+        end else begin
+          for (int p = 0; p < rec.nparts; p++)
+          if (rec.vis_ev[p] > low_tau[tid]) low_tau[tid] = rec.vis_ev[p];
+          fence_rec[tid] = null;
+          if (low_tau[tid] > lower) lower = low_tau[tid];
+        end
+      end
+      return lower;
+    endfunction
+
+    // Check a committed load. Returns the legal window [tau_lo, tau_hi] of the chosen value.
+    function bit check_load(int tid, bit [`LVL_PA_W-1:0] pa[8], int nbytes, bit uns,
+                            bit [63:0] value, longint disp_ev, string what, output longint tau_lo,
+                            output longint tau_hi);
+      longint lower = lower_bound(tid, disp_ev, what);
+      longint upper = ev_count;
+      longint cands[$];
+      int found = -1;
+      cands.push_back(lower);
+      for (int b = 0; b < nbytes; b++)
+      if (hist.exists(pa[b]))
+        for (int i = hist[pa[b]].size() - 1; i >= 0 && hist[pa[b]][i].ev > lower; i--)
+        if (hist[pa[b]][i].ev <= upper) cands.push_back(hist[pa[b]][i].ev);
+      cands.sort();
+      cands  = cands.unique();
+      tau_lo = lower;
+      tau_hi = upper;
+      for (int k = 0; k < cands.size(); k++) begin
+        if (sign_extend(compose(tid, pa, nbytes, cands[k]), nbytes, uns) == value) begin
+          if (found < 0) tau_lo = cands[k];
+          found = k;
+        end
+      end
+      loads_checked++;
+      if (found < 0) begin
+        string legal = "";
+        for (int k = 0; k < cands.size() && k < 6; k++)
+        legal = {
+          legal,
+          $sformatf(
+              " %h@%0d", sign_extend(compose(tid, pa, nbytes, cands[k]), nbytes, uns), cands[k]
+          )
+        };
+        tb_error($sformatf(
+                 "%s: value %h is not legal under TSO; values from event %0d to %0d:%s",
+                 what,
+                 value,
+                 lower,
+                 upper,
+                 legal
+                 ));
+        return 0;
+      end
+      tau_hi = found + 1 < cands.size() ? cands[found+1] - 1 : upper;
+      low_tau[tid] = tau_lo;
+      prune(tid);
+      return 1;
+    endfunction
+
+    // Stores that became visible before the thread's lower bound can no longer be overlaid.
+    function void prune(int tid);
+      while (stores[tid].size() > 0) begin
+        lvl_st_rec rec = stores[tid][0];
+        bit old = rec.done == rec.nparts;
+        for (int p = 0; p < rec.nparts; p++) if (rec.vis_ev[p] > low_tau[tid]) old = 0;
+        if (!old || rec == fence_rec[tid]) break;
+        void'(stores[tid].pop_front());
+      end
+    endfunction
+
+    function void commit_fence(int tid);
+      if (stores[tid].size() > 0) fence_rec[tid] = stores[tid][stores[tid].size()-1];
+    endfunction
+
+    function void flush(int tid);
+      flush_cycle[tid] = cycle;
+    endfunction
+
+    function void probe_done(bit [`LVL_LINE_W-1:0] line, longint sent);
+      lvl_probe_rec rec = new();
+      rec.sent  = sent;
+      rec.acked = cycle;
+      probes[line].push_back(rec);
+    endfunction
+
+    function void commit_lr(int tid, bit [`LVL_PA_W-1:0] pa, longint result_cycle);
+      resv_valid[tid] = 1;
+      resv_line[tid]  = pa[`LVL_PA_W-1:6];
+      resv_cycle[tid] = result_cycle;
+    endfunction
+
+    // ATOMICS
+    function bit take_atomic(int tid, string what, output lvl_atomic_write w);
+      w = null;
+      if (!fifo_empty(tid)) begin
+        tb_error($sformatf("%s: committed while older stores are not yet visible", what));
+        return 0;
+      end
+      if (stash[tid].size() == 0) return 0;
+      w = stash[tid].pop_front();
+      return 1;
+    endfunction
+
+    function void expect_no_atomic(int tid, string what);
+      if (stash[tid].size() != 0) begin
+        tb_error($sformatf(
+                 "%s: thread %0d has an L1D write (%h) that belongs to no store or atomic",
+                 what,
+                 tid,
+                 stash[tid][0].addr
+                 ));
+        stash[tid].delete();
+      end
+    endfunction
+
+    function bit [7:0] size_mask(bit [`LVL_PA_W-1:0] pa, int nbytes);
+      bit [7:0] mask = 0;
+      for (int b = 0; b < nbytes; b++) mask[pa[2:0]+b] = 1;
+      return mask;
+    endfunction
+
+    function void commit_amo(int tid, lvl_uop u, bit [`LVL_PA_W-1:0] pa, bit [63:0] result);
+      lvl_atomic_write w;
+      int nbytes = u.bytes();
+      bit [63:0] old, expected;
+      string what = $sformatf("thread %0d %s", tid, u.name());
+      atomics_checked++;
+      if (!take_atomic(tid, what, w)) begin
+        tb_error($sformatf("%s: committed without an L1D write", what));
+        return;
+      end
+      if (w.addr != {pa[`LVL_PA_W-1:3], 3'b0} || w.mask != size_mask(pa, nbytes))
+        tb_error($sformatf(
+                 "%s: wrote addr %h mask %b, expected %h mask %b",
+                 what,
+                 w.addr,
+                 w.mask,
+                 {
+                   pa[`LVL_PA_W-1:3], 3'b0
+                 },
+                 size_mask(
+                     pa, nbytes
+                 )
+                 ));
+      old = w.old >> (8 * pa[2:0]);
+      expected = amo_apply(u.amo, old, u.data, nbytes);
+      if (sign_extend(w.data >> (8 * pa[2:0]), nbytes, 1) != sign_extend(expected, nbytes, 1))
+        tb_error($sformatf(
+                 "%s: wrote %h, expected %h from old value %h and operand %h",
+                 what,
+                 sign_extend(
+                     w.data >> (8 * pa[2:0]), nbytes, 1
+                 ),
+                 sign_extend(
+                     expected, nbytes, 1
+                 ),
+                 sign_extend(
+                     old, nbytes, 1
+                 ),
+                 u.data
+                 ));
+      if (result != sign_extend(old, nbytes, 0))
+        tb_error($sformatf(
+                 "%s: returned %h, memory held %h before its write",
+                 what,
+                 result,
+                 sign_extend(
+                     old, nbytes, 0
+                 )
+                 ));
+      if (w.ev > low_tau[tid]) low_tau[tid] = w.ev;
+      prune(tid);
+    endfunction
+
+    function void commit_sc(int tid, lvl_uop u, bit [`LVL_PA_W-1:0] pa, bit [63:0] result);
+      lvl_atomic_write w;
+      int nbytes = u.bytes();
+      string what = $sformatf("thread %0d %s", tid, u.name());
+      bit had = take_atomic(tid, what, w);
+      bit [`LVL_LINE_W-1:0] line = pa[`LVL_PA_W-1:6];
+      longint judged;
+      atomics_checked++;
+      if (result == 1) begin
+        stat_sc_fail++;
+        if (had) tb_error($sformatf("%s: failed but wrote the L1D", what));
+      end else if (result != 0) begin
+        tb_error($sformatf("%s: result %h is neither 0 nor 1", what, result));
+      end else if (!had) begin
+        tb_error($sformatf("%s: succeeded without an L1D write", what));
+      end else begin
+        if (w.addr != {pa[`LVL_PA_W-1:3], 3'b0} || w.mask != size_mask(
+                pa, nbytes
+            ) || sign_extend(
+                w.data >> (8 * pa[2:0]), nbytes, 1
+            ) != sign_extend(
+                u.data, nbytes, 1
+            ))
+          tb_error($sformatf("%s: wrote addr %h mask %b data %h", what, w.addr, w.mask, w.data));
+        // the reservation is judged when the SC starts; a flush or probe after that is too late
+        judged = u.started ? u.start_cycle : w.cycle;
+        if (!resv_valid[tid] || resv_line[tid] != line)
+          tb_error($sformatf("%s: succeeded without a reservation on its line", what));
+        else if (flush_cycle[tid] > resv_cycle[tid] && flush_cycle[tid] < judged)
+          tb_error($sformatf(
+                   "%s: started at %0d after a flush of the thread at cycle %0d cleared the reservation",
+                   what,
+                   judged,
+                   flush_cycle[tid]
+                   ));
+        else begin
+          if (probes.exists(line))
+            for (int i = 0; i < probes[line].size(); i++)
+            if (probes[line][i].sent > resv_cycle[tid] && probes[line][i].acked < judged)
+              tb_error($sformatf(
+                       "%s: succeeded after a probe (sent %0d, acknowledged %0d) cleared the reservation",
+                       what,
+                       probes[line][i].sent,
+                       probes[line][i].acked
+                       ));
+          for (int b = 0; b < 64; b++) begin
+            bit [`LVL_PA_W-1:0] byte_pa = {line, b[5:0]};
+            if (!hist.exists(byte_pa)) continue;
+            for (int i = 0; i < hist[byte_pa].size(); i++)
+            if (hist[byte_pa][i].writer != tid && hist[byte_pa][i].cycle > resv_cycle[tid] &&
+                  hist[byte_pa][i].ev < w.ev) begin
+              tb_error($sformatf(
+                       "%s: succeeded after a write by %0d at cycle %0d cleared the reservation",
+                       what,
+                       hist[byte_pa][i].writer,
+                       hist[byte_pa][i].cycle
+                       ));
+              b = 64;
+              break;
+            end
+          end
+        end
+        if (w.ev > low_tau[tid]) low_tau[tid] = w.ev;
+      end
+      resv_valid[tid] = 0;
+      prune(tid);
+    endfunction
+
+    // RESET
+    // The L1D loses its lines, so memory becomes what the L2 holds.
+    function void reset();
+      foreach (hist[pa]) base[pa] = mem_byte(pa);
+      hist.delete();
+      probes.delete();
+      for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
+        stores[t].delete();
+        stash[t].delete();
+        low_tau[t] = ev_count;
+        fence_rec[t] = null;
+        resv_valid[t] = 0;
+        flush_cycle[t] = -1;
+        st_error_expected[t] = 0;
+      end
+    endfunction
+
+    // END OF TEST
+    function void end_check();
+      for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
+        lvl_st_rec rec = head(t);
+        while (rec != null) begin
+          if (drop_legal(rec)) begin
+            drop(rec);
+          end else begin
+            tb_error($sformatf("thread %0d store %s never became visible", t, rec.name));
+            rec.done = rec.nparts;
+          end
+          rec = head(t);
+        end
+        expect_no_atomic(t, "end of test");
+        if (st_error_expected[t] && !st_error_seen[t])
+          tb_error(
+              $sformatf(
+              "thread %0d lost a store to an ownership error but never showed the sticky error", t
+              ));
+      end
+    endfunction
+  endclass
+
+  lvl_tso_model model;
+
+endpackage

@@ -1,0 +1,173 @@
+`timescale 1ps / 1ps
+`include "lvl_defs.vh"
+
+module lvl_tso_model_test
+  import lvl_tb_pkg::*;
+  import lvl_tso_pkg::*;
+;
+
+  localparam bit [55:0] A = 56'h8000_0000;
+  localparam bit [55:0] B = 56'h8000_0040;
+
+  int failures = 0;
+
+  function automatic lvl_uop uop(bit [`LVL_OP_W-1:0] op, int nbytes, bit [63:0] va,
+                                 bit [63:0] data);
+    lvl_uop u = new();
+    u.op = op;
+    u.size = nbytes == 1 ? 0 : nbytes == 2 ? 1 : nbytes == 4 ? 2 : 3;
+    u.va = va;
+    u.data = data;
+    u.disp_cycle = cycle;
+    return u;
+  endfunction
+
+  function automatic void bytes_of(bit [55:0] pa, output bit [55:0] list[8]);
+    for (int b = 0; b < 8; b++) list[b] = pa + b;
+  endfunction
+
+  // One load check that must pass (legal = 1) or must be refused.
+  function automatic void load(int tid, bit [55:0] pa, bit [63:0] value, bit legal, string what,
+                               longint disp_ev = 0);
+    bit [55:0] list[8];
+    longint lo, hi;
+    int seen_before = captured;
+    bit ok;
+    bytes_of(pa, list);
+    error_capture = 1;
+    ok = model.check_load(tid, list, 8, 1, value, disp_ev, what, lo, hi);
+    error_capture = 0;
+    if (ok != legal || (captured != seen_before) == legal) begin
+      failures++;
+      $error("%s: value %h judged %s", what, value, ok ? "legal" : "illegal");
+    end
+  endfunction
+
+  // A model call that must raise exactly one error.
+  task automatic expect_error(string what, int seen_before);
+    if (captured != seen_before + 1) begin
+      failures++;
+      $error("%s: %0d errors raised, expected one", what, captured - seen_before);
+    end
+  endtask
+
+  function automatic bit [63:0] word_at(bit [55:0] pa);
+    bit [63:0] value;
+    for (int b = 0; b < 8; b++) value[8*b+:8] = model.value_now(pa + b);
+    return value;
+  endfunction
+
+  initial begin
+    bit [63:0] init_a, init_b, old_b;
+    bit [55:0] list[8];
+    longint lo, hi;
+    int seen_before;
+    lvl_uop amo;
+    model  = new();
+    init_a = word_at(A);
+    init_b = word_at(B);
+
+    // A committed store not yet visible is the only value its own thread may read.
+    model.commit_store(0, uop(`LVL_OP_STORE, 8, A, 64'h1111), A, A, 0);
+    load(0, A, 64'h1111, 1, "own store seen_before visibility");
+    load(0, A, init_a, 0, "memory under an older own store");
+    load(1, A, init_a, 1, "other thread seen_before visibility");
+    load(1, A, 64'h1111, 0, "other thread sees a store before its record");
+    model.vis(0, A, 8'hff, 64'h1111);
+    load(1, A, 64'h1111, 1, "other thread after the record");
+
+    // Loads of one thread are ordered: after seeing the later of two writes in memory order,
+    // the thread may not see memory from seen_before the earlier one.
+    model.ext_write(B[55:6], 64'hff, {448'b0, 64'h2222});
+    model.ext_write(A[55:6], 64'hff, {448'b0, 64'h3333});
+    load(2, A, 64'h3333, 1, "message passing, flag");
+    load(2, B, init_b, 0, "message passing, stale data");
+    load(2, B, 64'h2222, 1, "message passing, data");
+    load(3, B, init_b, 1, "a thread with no earlier load may read old data");
+    load(3, B, init_b, 0, "same thread, a later load may not return to old data", model.ev_count);
+
+    // Records come in program order, each exactly once.
+    model.commit_store(0, uop(`LVL_OP_STORE, 4, A + 8, 64'h44), A + 8, A + 8, 0);
+    model.commit_store(0, uop(`LVL_OP_STORE, 4, A + 16, 64'h55), A + 16, A + 16, 0);
+    seen_before   = captured;
+    error_capture = 1;
+    model.vis(0, A + 16, 8'h0f, 64'h55);
+    error_capture = 0;
+    expect_error("younger store visible first", seen_before);
+    model.vis(0, A + 8, 8'h0f, 64'h44);
+    model.vis(0, A + 16, 8'h0f, 64'h55);
+    if (!model.fifo_empty(0)) begin
+      failures++;
+      $error("store FIFO not empty after both records");
+    end
+
+    // A misaligned store is two records, part 0 first.
+    model.commit_store(1, uop(`LVL_OP_STORE, 8, A + 60, 64'h0807060504030201), A + 60, A + 64, 0);
+    seen_before   = captured;
+    error_capture = 1;
+    model.vis(1, A + 64, 8'h0f, 64'h08070605);
+    error_capture = 0;
+    expect_error("part 1 first", seen_before);
+    model.vis(1, A + 56, 8'hf0, 64'h04030201_00000000);
+    model.vis(1, A + 64, 8'h0f, 64'h08070605);
+
+    // AMO: returns memory before its write and writes the function of it.
+    old_b = word_at(B);
+    model.vis(2, B, 8'hff, old_b + 5);
+    amo = uop(`LVL_OP_AMO, 8, B, 5);
+    amo.amo = `LVL_AMO_ADD;
+    model.commit_amo(2, amo, B, old_b);
+    seen_before = captured;
+    error_capture = 1;
+    old_b = word_at(B);
+    model.vis(2, B, 8'hff, old_b + 5);
+    model.commit_amo(2, amo, B, old_b - 5);
+    error_capture = 0;
+    expect_error("AMO returns a value older than its write", seen_before);
+
+    // SC: success needs the reservation of the same line with no write of another agent.
+    cycle = 100;
+    model.commit_lr(3, B, 100);
+    cycle = 110;
+    model.vis(3, B, 8'hff, 64'h77);
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h77), B, 0);
+    model.commit_lr(3, B, 120);
+    cycle = 130;
+    model.ext_write(B[55:6], 64'hff00, {448'b0, 64'h9900});
+    cycle = 140;
+    seen_before = captured;
+    error_capture = 1;
+    model.vis(3, B, 8'hff, 64'h78);
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h78), B, 0);
+    error_capture = 0;
+    expect_error("SC succeeds after another agent wrote the line", seen_before);
+    model.commit_lr(3, B, 150);
+    seen_before   = captured;
+    error_capture = 1;
+    model.vis(3, A, 8'hff, 64'h79);
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, A, 64'h79), A, 0);
+    error_capture = 0;
+    expect_error("SC succeeds on another line", seen_before);
+
+    // A fence orders later loads after the visibility of earlier stores.
+    model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
+    model.commit_fence(1);
+    seen_before   = captured;
+    error_capture = 1;
+    bytes_of(A + 32, list);
+    void'(model.check_load(
+        1, list, 8, 1, word_at(A + 32), 0, "load after a fence, store not visible", lo, hi
+    ));
+    error_capture = 0;
+    if (captured == seen_before) begin
+      failures++;
+      $error("a load after a fence committed seen_before the older store was visible, unnoticed");
+    end
+
+    if (failures == 0 && errors == 0)
+      $display("TEST PASSED lvl_tso_model_test (%0d expected errors seen)", captured);
+    else $error("TEST FAILED lvl_tso_model_test: %0d failures", failures);
+    $finish;
+  end
+
+endmodule
