@@ -163,9 +163,13 @@ module lvl_core_if #(
   // RESULT PORTS
   // An AMO, SC or MMIO result takes a port whose LS3 stage is empty, so it
   // never meets a pipe result. Pipe 0 is tried first.
+  // A result that a flush kills in this cycle is popped and dropped. Only an
+  // unstarted AMO or SC, that is a translation exception, can be hit.
+  wire ares_younger = `LVL_ROB_YOUNGER_EQ(s_ares_rob, s_flush_rob);
+  wire ares_flushed = s_ares_valid && s_flush_valid && (s_ares_tid == s_flush_tid) && ares_younger;
   wire ares_port = s_res_busy[0];
-  assign m_ares_ready = ~(s_res_busy[0] & s_res_busy[1]);
-  wire ares_take = s_ares_valid && m_ares_ready;
+  assign m_ares_ready = ares_flushed || ~(s_res_busy[0] & s_res_busy[1]);
+  wire ares_take = s_ares_valid && m_ares_ready && !ares_flushed;
 
   integer p;
   always @(posedge clk) begin

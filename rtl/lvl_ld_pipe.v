@@ -83,6 +83,7 @@ module lvl_ld_pipe #(
     output wire [      `LVL_TAG_W-1:0] m_dcq_tag,
     input  wire                        s_dcr_gnt,
     input  wire                        s_dcr_hit,
+    input  wire                        s_dcr_rpl,
     input  wire [       `LVL_XLEN-1:0] s_dcr_data,
 
     // MISS REQUEST
@@ -129,6 +130,7 @@ module lvl_ld_pipe #(
     // LR RESERVATION
     output wire                   m_lr_valid,
     output wire [ `LVL_TID_W-1:0] m_lr_tid,
+    output wire [ `LVL_ROB_W-1:0] m_lr_rob,
     output wire [`LVL_LINE_W-1:0] m_lr_line,
 
     // PAIR EXCHANGE
@@ -164,6 +166,7 @@ module lvl_ld_pipe #(
     input wire [                 3:0] s_wk_valid,
     input wire [   4*`LVL_WAKE_W-1:0] s_wk_kind,
     input wire [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
+    input wire [                 3:0] s_wk_err,
     input wire                        s_flush_valid,
     input wire [      `LVL_TID_W-1:0] s_flush_tid,
     input wire [      `LVL_ROB_W-1:0] s_flush_rob,
@@ -188,6 +191,7 @@ module lvl_ld_pipe #(
   localparam WAIT_W = `LVL_WAIT_W;
   localparam EXC_W = `LVL_EXC_W;
   localparam HISTORY = 3;  // wake events kept for the LS3 compare
+  localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
   localparam [1:0] MR_ALLOC = 2'd1;
   localparam [1:0] MR_FULL = 2'd2;
@@ -412,6 +416,11 @@ module lvl_ld_pipe #(
   endgenerate
   wire ls1_mmio = |region_hit;
 
+  // CACHE HIT
+  // A word shared with pipe 0 was read with pipe 0's way, so a hit in another
+  // way has the wrong data. The load then replays without a miss request.
+  wire ls1_hit = s_dcr_hit && !s_dcr_rpl;
+
   // MISS REQUEST
   wire ls1_translated = s_tlbr_hit && !s_tlbr_pf && !s_tlbr_af;
   wire ls1_mq = ls1_alive && ls1_need_mem_reg && ls1_gnt_reg && ls1_translated && !ls1_mmio &&
@@ -502,7 +511,7 @@ module lvl_ld_pipe #(
     ls2_pf_reg          <= s_tlbr_pf;
     ls2_af_reg          <= s_tlbr_af;
     ls2_mmio_reg        <= ls1_mmio;
-    ls2_hit_reg         <= ls1_gnt_reg && s_dcr_hit;
+    ls2_hit_reg         <= ls1_gnt_reg && ls1_hit;
     ls2_mq_reg          <= ls1_mq;
     m_swk_tid           <= ls1_tid_reg;
     m_swk_rob           <= ls1_rob_reg;
@@ -686,6 +695,7 @@ module lvl_ld_pipe #(
   reg [4*HISTORY-1:0] wk_hist_valid_reg;
   reg [4*HISTORY*KIND_W-1:0] wk_hist_kind_reg;
   reg [4*HISTORY*WID_W-1:0] wk_hist_id_reg;
+  reg [4*HISTORY-1:0] wk_hist_err_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -698,11 +708,13 @@ module lvl_ld_pipe #(
   always @(posedge clk) begin
     wk_hist_kind_reg <= {wk_hist_kind_reg[4*(HISTORY-1)*KIND_W-1:0], s_wk_kind};
     wk_hist_id_reg   <= {wk_hist_id_reg[4*(HISTORY-1)*WID_W-1:0], s_wk_id};
+    wk_hist_err_reg  <= {wk_hist_err_reg[4*(HISTORY-1)-1:0], s_wk_err};
   end
 
   wire [4*(HISTORY+1)-1:0] wk_all_valid = {wk_hist_valid_reg, s_wk_valid};
   wire [4*(HISTORY+1)*KIND_W-1:0] wk_all_kind = {wk_hist_kind_reg, s_wk_kind};
   wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
+  wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
 
   function automatic wake_seen;
     input [WAIT_W-1:0] wait_kind;
@@ -723,8 +735,6 @@ module lvl_ld_pipe #(
             `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
             `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
             `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_MSHR_FULL:
-            if (kind == `LVL_WAKE_MSHR_FREE || kind == `LVL_WAKE_FILL) wake_seen = 1'b1;
             `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
             `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
             `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
@@ -734,6 +744,38 @@ module lvl_ld_pipe #(
       end
     end
   endfunction
+
+  // FAILED FILL
+  // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
+  // that cycle can allocate the same ID again. So the event counts from LS1 on
+  // for a load that attached and only from LS2 on for one that allocated.
+  function automatic fill_failed;
+    input [`LVL_MSHR_ID_W-1:0] mshr_id;
+    input attached;
+    input [4*(HISTORY+1)-1:0] ev_valid;
+    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
+    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
+    input [4*(HISTORY+1)-1:0] ev_err;
+    integer e;
+    begin
+      fill_failed = 1'b0;
+      for (e = 0; e < 4 * HISTORY; e = e + 1) begin
+        if (ev_valid[e] && ev_err[e] && (e < LATE_EVENTS || attached) &&
+            ev_kind[e*KIND_W+:KIND_W] == `LVL_WAKE_FILL &&
+            ev_id[e*WID_W+:WID_W] == {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, mshr_id})
+          fill_failed = 1'b1;
+      end
+    end
+  endfunction
+
+  wire ls3_fill_failed = fill_failed(
+      ls3_mr_id_reg,
+      ls3_mr_status_reg == MR_ATTACH,
+      wk_all_valid,
+      wk_all_kind,
+      wk_all_id,
+      wk_all_err
+  );
 
   // OWN PART STATUS
   reg own_exc;
@@ -801,10 +843,18 @@ module lvl_ld_pipe #(
     end else if (ls3_mq_reg) begin
       case (ls3_mr_status_reg)
         MR_ATTACH, MR_ALLOC: begin
-          raw_wait = `LVL_WAIT_MISS;
-          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+          if (ls3_fill_failed) begin
+            own_exc = 1'b1;
+          end else begin
+            raw_wait = `LVL_WAIT_MISS;
+            own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+          end
         end
-        MR_FULL: raw_wait = `LVL_WAIT_MSHR_FULL;
+        // The LQ gives the miss pipe the line of the part named in bit 0
+        MR_FULL: begin
+          raw_wait = `LVL_WAIT_MSHR_FULL;
+          own_wait_id = {{(WID_W - 1) {1'b0}}, ls3_part1_reg};
+        end
         default: begin
           raw_wait = `LVL_WAIT_WB;
           own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
@@ -814,6 +864,8 @@ module lvl_ld_pipe #(
   end
 
   // A wake that came while the load was in flight makes it replay at once.
+  // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
+  // the next free MSHR and a replay would only compete with it.
   wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
   wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
   assign ls3_own_data = own_fwd ? s_fwdr_data : ls3_cache_data_reg;
@@ -903,6 +955,7 @@ module lvl_ld_pipe #(
   // LR RESERVATION
   assign m_lr_valid = ls3_result && !out_exc && (ls3_op_reg == `LVL_OP_LR);
   assign m_lr_tid = ls3_tid_reg;
+  assign m_lr_rob = ls3_rob_reg;
   assign m_lr_line = ls3_line;
 
   // REPLAY AT t+4
