@@ -24,6 +24,7 @@ module lvl_bank_arb (
     input  [2*`LVL_VADDR_IDX_W-1:0] ld_word_va,
     input                           tag_busy,
     output [                   1:0] ld_gnt,
+    output [                   1:0] ld_bank_ok,
 
     // HALF OWNERS FOR THE ACCESS
     output [`LVL_HALVES-1:0] own_fill,
@@ -96,8 +97,11 @@ module lvl_bank_arb (
   wire [`LVL_HALVES-1:0] want1 = ld_valid[1] ? half_mask(
       bank1, ld_halves[3:2]
   ) : {`LVL_HALVES{1'b0}};
-  wire gnt0 = ld_valid[0] && !tag_busy && ((want0 & taken_urgent) == {`LVL_HALVES{1'b0}});
-  wire [`LVL_HALVES-1:0] halves0 = gnt0 ? want0 : {`LVL_HALVES{1'b0}};
+  // A load that loses its bank still reads its tags, so a miss is found on
+  // this pass and only a hit has to come back for the data.
+  wire gnt0 = ld_valid[0] && !tag_busy;
+  wire bank_ok0 = gnt0 && ((want0 & taken_urgent) == {`LVL_HALVES{1'b0}});
+  wire [`LVL_HALVES-1:0] halves0 = bank_ok0 ? want0 : {`LVL_HALVES{1'b0}};
 
   // LOAD PIPE 1
   // Pipe 1 may use a half that pipe 0 reads only for the same word, and then
@@ -107,8 +111,9 @@ module lvl_bank_arb (
   wire same_word = (word0 == word1);
   wire [`LVL_HALVES-1:0] share1 = same_word ? (want1 & halves0) : {`LVL_HALVES{1'b0}};
   wire [`LVL_HALVES-1:0] alone1 = want1 & ~share1;
-  wire gnt1 = ld_valid[1] && !tag_busy && ((alone1 & (taken_urgent | halves0)) == {`LVL_HALVES{1'b0}});
-  wire [`LVL_HALVES-1:0] halves1 = gnt1 ? alone1 : {`LVL_HALVES{1'b0}};
+  wire gnt1 = ld_valid[1] && !tag_busy;
+  wire bank_ok1 = gnt1 && ((alone1 & (taken_urgent | halves0)) == {`LVL_HALVES{1'b0}});
+  wire [`LVL_HALVES-1:0] halves1 = bank_ok1 ? alone1 : {`LVL_HALVES{1'b0}};
 
   // ORDINARY DRAIN
   wire [`LVL_HALVES-1:0] taken_load = taken_urgent | halves0 | halves1;
@@ -120,12 +125,13 @@ module lvl_bank_arb (
   assign mrd_gnt      = mrd_ok;
   assign drb_gnt      = drain_gnt;
   assign ld_gnt       = {gnt1, gnt0};
+  assign ld_bank_ok   = {bank_ok1, bank_ok0};
   assign own_fill     = fill_halves;
   assign own_mrd      = mrd_halves;
   assign own_drain_rd = drain_gnt & drb_rd_halves;
   assign own_drain_wr = drain_gnt & drb_wr_halves;
   assign own_ld0      = halves0;
   assign own_ld1      = halves1;
-  assign shared_ld1   = gnt1 ? share1 : {`LVL_HALVES{1'b0}};
+  assign shared_ld1   = bank_ok1 ? share1 : {`LVL_HALVES{1'b0}};
 
 endmodule

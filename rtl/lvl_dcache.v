@@ -28,23 +28,27 @@ module lvl_dcache (
     // THIRD TAG COPY
     input  [                      2:0] s_t3q_valid,
     input  [         3*`LVL_SET_W-1:0] s_t3q_set,
+    input                              s_t3m_pf,
     output [                      2:0] m_t3_gnt,
     output [ `LVL_WAYS*`LVL_TAG_W-1:0] m_t3r_tags,
     output [`LVL_WAYS*`LVL_MESI_W-1:0] m_t3r_state,
     output [          `LVL_PLRU_W-1:0] m_t3r_plru,
 
     // DRAIN BANK ACCESS
-    input  [   `LVL_HALVES-1:0] s_drb_rd_halves,
-    input  [   `LVL_HALVES-1:0] s_drb_wr_halves,
-    input                       s_drb_urgent,
-    output [   `LVL_HALVES-1:0] m_drg_gnt,
-    input  [    `LVL_SET_W-1:0] s_drb_set,
-    input  [    `LVL_WAY_W-1:0] s_drb_way,
-    input  [`LVL_HALVES*32-1:0] s_drb_wdata,
-    output [`LVL_HALVES*32-1:0] m_drr_data,
-    input                       s_dsw_valid,
-    input  [    `LVL_SET_W-1:0] s_dsw_set,
-    input  [    `LVL_WAY_W-1:0] s_dsw_way,
+    input  [          `LVL_HALVES-1:0] s_drb_rd_halves,
+    input  [          `LVL_HALVES-1:0] s_drb_wr_halves,
+    input                              s_drb_urgent,
+    output [          `LVL_HALVES-1:0] m_drg_gnt,
+    input  [           `LVL_SET_W-1:0] s_drb_set,
+    input  [           `LVL_WAY_W-1:0] s_drb_way,
+    input  [       `LVL_HALVES*32-1:0] s_drb_wdata,
+    input  [          `LVL_HALVES-1:0] s_drb_wr_use,
+    input  [`LVL_BANKS*`LVL_SET_W-1:0] s_drb_bank_set,
+    input  [`LVL_BANKS*`LVL_WAY_W-1:0] s_drb_bank_way,
+    output [       `LVL_HALVES*32-1:0] m_drr_data,
+    input                              s_dsw_valid,
+    input  [           `LVL_SET_W-1:0] s_dsw_set,
+    input  [           `LVL_WAY_W-1:0] s_dsw_way,
 
     // FILL
     input                   s_fbw_valid,
@@ -93,6 +97,7 @@ module lvl_dcache (
   wire [`LVL_HALVES-1:0] own_ld1;
   wire [`LVL_HALVES-1:0] shared_ld1;
   wire [            1:0] ld_gnt;
+  wire [            1:0] ld_bank_ok;
 
   lvl_bank_arb u_bank_arb (
       .fbw_valid    (s_fbw_valid),
@@ -110,6 +115,7 @@ module lvl_dcache (
       .ld_word_va   (s_dcq_word_va),
       .tag_busy     (tag_busy),
       .ld_gnt       (ld_gnt),
+      .ld_bank_ok   (ld_bank_ok),
       .own_fill     (own_fill),
       .own_mrd      (own_mrd),
       .own_drain_rd (own_drain_rd),
@@ -123,6 +129,7 @@ module lvl_dcache (
 
   // STAGE REGISTERS (R to R+1)
   reg [            1:0] ls1_valid_reg;
+  reg [            1:0] ls1_bank_ok_reg;
   reg [ `LVL_SET_W-1:0] ls1_set_reg      [0:1];
   reg [`LVL_BANK_W-1:0] ls1_bank_reg     [0:1];
   reg [`LVL_BANK_W-1:0] ls2_bank_reg     [0:1];
@@ -141,6 +148,7 @@ module lvl_dcache (
   always @(posedge clk) begin
     if (rst) begin
       ls1_valid_reg    <= 2'b00;
+      ls1_bank_ok_reg  <= 2'b00;
       own_fill_reg     <= {`LVL_HALVES{1'b0}};
       own_mrd_reg      <= {`LVL_HALVES{1'b0}};
       own_drain_rd_reg <= {`LVL_HALVES{1'b0}};
@@ -150,6 +158,7 @@ module lvl_dcache (
       shared_ld1_reg   <= {`LVL_HALVES{1'b0}};
     end else begin
       ls1_valid_reg    <= ld_gnt;
+      ls1_bank_ok_reg  <= ld_bank_ok;
       own_fill_reg     <= own_fill;
       own_mrd_reg      <= own_mrd;
       own_drain_rd_reg <= own_drain_rd;
@@ -196,14 +205,16 @@ module lvl_dcache (
 
   // THIRD TAG COPY PORT
   // The probe pipeline goes first, and the drain and the miss pipe take
-  // turns so that neither starves the other.
+  // turns so that neither starves the other. A prefetch lookup of the miss
+  // pipe always yields to the drain.
   reg t3_turn_reg;
   reg [`LVL_SET_W-1:0] t3r_set_reg;
   wire [SET_TAGS_W-1:0] t3_tags;
 
+  wire t3_drain_first = !s_t3q_valid[2] || s_t3m_pf || !t3_turn_reg;
   wire t3_probe = s_t3q_valid[0] && !tag_busy;
-  wire t3_drain = s_t3q_valid[1] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[2] || !t3_turn_reg);
-  wire t3_miss = s_t3q_valid[2] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[1] || t3_turn_reg);
+  wire t3_drain = s_t3q_valid[1] && !tag_busy && !s_t3q_valid[0] && t3_drain_first;
+  wire t3_miss = s_t3q_valid[2] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[1] || !t3_drain_first);
   wire [`LVL_SET_W-1:0] t3_set = t3_probe ? s_t3q_set[0+:`LVL_SET_W] :
                                  t3_drain ? s_t3q_set[`LVL_SET_W+:`LVL_SET_W] :
                                             s_t3q_set[2*`LVL_SET_W+:`LVL_SET_W];
@@ -319,14 +330,15 @@ module lvl_dcache (
     end
   endgenerate
 
-  // Pipe 1 read a shared half with pipe 0's way, so a different hit way
-  // means its data is wrong and it must replay.
-  assign m_dcr_rpl[0] = 1'b0;
-  assign m_dcr_rpl[1] = ls1_valid_reg[1] && (|shared_ld1_reg) && ld_hit[0] && ld_hit[1] &&
-                        (ld_way[0] != ld_way[1]);
+  // A hit replays when its bank was not granted, or when pipe 1 read a
+  // shared half with pipe 0's way and hit in another way.
+  assign m_dcr_rpl[0] = m_dcr_hit[0] && !ls1_bank_ok_reg[0];
+  assign m_dcr_rpl[1] = m_dcr_hit[1] && (!ls1_bank_ok_reg[1] ||
+                        ((|shared_ld1_reg) && ld_hit[0] && (ld_way[0] != ld_way[1])));
 
   // DATA ACCESS (cycle R+1)
   wire [`LVL_WAY_W-1:0] shared_way = ld_hit[0] ? ld_way[0] : ld_way[1];
+  wire [`LVL_HALVES-1:0] drain_wr = own_drain_wr_reg & s_drb_wr_use;
   reg [`LVL_HALVES-1:0] bank_en;
   reg [`LVL_HALVES-1:0] bank_we;
   reg [`LVL_HALVES*`LVL_BANK_ADDR_W-1:0] bank_addr;
@@ -337,14 +349,19 @@ module lvl_dcache (
   always @* begin
     for (half = 0; half < `LVL_HALVES; half = half + 1) begin
       bank_en[half] = own_fill_reg[half] || own_mrd_reg[half] || own_drain_rd_reg[half] ||
-                      own_drain_wr_reg[half] || own_ld0_reg[half] || own_ld1_reg[half];
-      bank_we[half] = own_fill_reg[half] || own_drain_wr_reg[half];
+                      drain_wr[half] || own_ld0_reg[half] || own_ld1_reg[half];
+      bank_we[half] = own_fill_reg[half] || drain_wr[half];
       bank_wdata[half*32+:32] = own_fill_reg[half] ? s_fbw_data[(half%PART_HALVES)*32+:32] :
                                                      s_drb_wdata[half*32+:32];
       if (own_fill_reg[half]) begin
         bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {s_fbw_way, s_fbw_set};
       end else if (own_mrd_reg[half]) begin
         bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {mrd_way_reg, mrd_set_reg};
+      end else if (drain_wr[half]) begin
+        bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {
+          s_drb_bank_way[(half/2)*`LVL_WAY_W+:`LVL_WAY_W],
+          s_drb_bank_set[(half/2)*`LVL_SET_W+:`LVL_SET_W]
+        };
       end else if (own_drain_rd_reg[half] || own_drain_wr_reg[half]) begin
         bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {s_drb_way, s_drb_set};
       end else if (own_ld0_reg[half]) begin

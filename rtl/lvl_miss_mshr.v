@@ -39,6 +39,7 @@ module lvl_miss_mshr #(
 
     // MISS PIPE TAG READ
     output                             t3m_valid,
+    output                             t3m_pf,
     output [           `LVL_SET_W-1:0] t3m_set,
     input                              t3m_gnt,
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
@@ -159,7 +160,8 @@ module lvl_miss_mshr #(
   // MISS PIPE
   reg                      v1_valid_reg;
   reg [          ID_W-1:0] v1_id_reg;
-  reg                      v1_mw_reg;  // oldest waiting load, else a pending entry
+  reg                      v1_mw_reg;  // a line lookup, else a pending entry
+  reg                      v1_pf_reg;  // the line lookup is for the prefetch
   reg [  `LVL_LQ_ID_W-1:0] v1_lq_id_reg;
   reg [        LINE_W-1:0] v1_mw_line_reg;
   reg                      v0_turn_reg;
@@ -322,9 +324,14 @@ module lvl_miss_mshr #(
 
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   wire side_own = own_valid;
-  wire side_pend = !side_own && own_pend_reg && (block_loads || !(v1_valid_reg && v1_mw_reg));
-  wire side_mw = !side_own && !side_pend && v1_valid_reg && v1_mw_reg;
-  wire side_pf = !side_own && !side_pend && !side_mw && pf_pend_reg;
+  // A prefetch first looks up its line in the miss pipe and is dropped when
+  // the line is held E or M, so it takes no MSHR and raises no event.
+  wire v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg;
+  wire v1_pf = v1_valid_reg && v1_mw_reg && v1_pf_reg && pf_pend_reg;
+  wire pf_owned;
+  wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
+  wire side_mw = !side_own && !side_pend && v1_load;
+  wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned;
   wire side_valid = side_own || side_pend || side_mw || side_pf;
   wire side_load = side_mw;
   wire [LINE_W-1:0] side_line = side_own ? own_line :
@@ -487,10 +494,14 @@ module lvl_miss_mshr #(
   end
 
   // The oldest waiting load and the entries that still need a victim take
-  // turns at the tag port.
+  // turns at the tag port. The prefetch lookup comes last and yields to the
+  // drain there.
   wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
-  assign t3m_valid = (|pending_vec) || mw_valid;
-  assign t3m_set   = v0_pending ? line_reg[pending_id*LINE_W+:SET_W] : mw_line[SET_W-1:0];
+  wire v0_pf = !(|pending_vec) && !mw_valid && pf_pend_reg && !(v1_valid_reg && v1_pf_reg);
+  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf;
+  assign t3m_pf = v0_pf;
+  assign t3m_set   = v0_pending ? line_reg[pending_id*LINE_W+:SET_W] :
+                     mw_valid ? mw_line[SET_W-1:0] : pf_line_reg[SET_W-1:0];
 
   // MISS PIPE, V1: decide from the third tag copy
   wire [LINE_W-1:0] v1_line = v1_mw_reg ? v1_mw_line_reg : line_reg[v1_id_reg*LINE_W+:LINE_W];
@@ -565,17 +576,19 @@ module lvl_miss_mshr #(
   end
 
   wire v1_hit = |v1_match;
+  assign pf_owned = v1_hit && ((v1_hit_state == `LVL_MESI_E) || (v1_hit_state == `LVL_MESI_M));
   wire v1_done = v1_entry && ((v1_hit && (!v1_getm || (v1_hit_state != `LVL_MESI_S))) || v1_in_wb);
   wire v1_upgrade = v1_entry && !v1_done && v1_hit && !load_takes;
   wire v1_dirty = (v1_way_state == `LVL_MESI_M);
   wire v1_victim_ok = !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
   wire v1_takes = v1_entry && !v1_done && v1_victim_ok;
 
-  // The oldest waiting load takes its victim here when it gets an MSHR.
-  wire mw_takes = side_mw && allocs && v1_victim_ok;
+  // The oldest waiting load or the prefetch takes its victim here when it
+  // gets an MSHR.
+  wire side_takes = (side_mw || side_pf) && allocs && v1_victim_ok;
 
   // EVICTION
-  wire victim_valid = load_takes || v1_takes || mw_takes;
+  wire victim_valid = load_takes || v1_takes || side_takes;
   wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
   wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
   wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
@@ -637,7 +650,7 @@ module lvl_miss_mshr #(
         phase_reg[slot1*2+:2] <= (load_takes && first_pipe) ? victim_phase : PHASE_VICTIM;
       end
       if (allocs) begin
-        phase_reg[slots*2+:2] <= !mw_takes ? PHASE_VICTIM : new_sent ? PHASE_SENT : victim_phase;
+        phase_reg[slots*2+:2] <= !side_takes ? PHASE_VICTIM : new_sent ? PHASE_SENT : victim_phase;
       end
       v1_valid_reg <= t3m_valid && t3m_gnt;
       if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
@@ -674,8 +687,9 @@ module lvl_miss_mshr #(
     if (t3m_valid && t3m_gnt) begin
       v1_id_reg <= pending_id;
       v1_mw_reg <= !v0_pending;
+      v1_pf_reg <= v0_pf;
       v1_lq_id_reg <= mw_lq_id;
-      v1_mw_line_reg <= mw_line;
+      v1_mw_line_reg <= v0_pf ? pf_line_reg : mw_line;
     end
   end
 
@@ -706,7 +720,7 @@ module lvl_miss_mshr #(
       end
       if (pf_valid && !pf_pend_reg) begin
         pf_pend_reg <= 1'b1;
-      end else if (side_pf) begin
+      end else if (side_pf || (v1_pf && pf_owned)) begin
         pf_pend_reg <= 1'b0;
       end
     end
@@ -727,7 +741,7 @@ module lvl_miss_mshr #(
 
   // A waiting load's request with a clean victim is offered to the channel
   // in its allocation cycle.
-  assign new_valid = mw_takes && !victim_dirty;
+  assign new_valid = side_takes && !victim_dirty;
   assign new_id = slots;
   assign new_line = side_line;
   assign new_getm = side_getm;

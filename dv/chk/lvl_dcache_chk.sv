@@ -34,7 +34,8 @@ module lvl_dcache_chk (
     input logic [`LVL_HALVES-1:0] own_drain_rd,
     input logic [`LVL_HALVES-1:0] own_drain_wr,
     input logic [`LVL_HALVES-1:0] own_ld0,
-    input logic [`LVL_HALVES-1:0] own_ld1
+    input logic [`LVL_HALVES-1:0] own_ld1,
+    input logic [`LVL_HALVES-1:0] shared_ld1
 );
 
   default clocking cb @(posedge clk);
@@ -80,11 +81,16 @@ module lvl_dcache_chk (
   a_no_read_on_tag_write :
   assert property (s_fil_valid && s_fil_tag_we |-> m_dcr_gnt == 2'b00 && m_t3_gnt == 3'b000);
 
-  // A hit on pipe 1 replays only when it shared pipe 0's read
-  a_rpl_only_pipe1 :
-  assert property (!m_dcr_rpl[0]);
+  // A replay is reported only for a hit, so a miss is always requested
   a_rpl_on_hit :
-  assert property (m_dcr_rpl[1] |-> m_dcr_hit[1]);
+  assert property ((m_dcr_rpl & ~m_dcr_hit) == 2'b00);
+
+  // A load granted without its bank reads no half and replays on a hit
+  a_no_half_without_bank0 :
+  assert property (m_dcr_gnt[0] && own_ld0 == '0 && s_dcq_valid[0] |=> !m_dcr_hit[0] || m_dcr_rpl[0]);
+  a_no_half_without_bank1 :
+  assert property (m_dcr_gnt[1] && (own_ld1 | shared_ld1) == '0 && s_dcq_valid[1] |=>
+                   !m_dcr_hit[1] || m_dcr_rpl[1]);
 
   // STATE WRITERS NEVER MEET ON ONE WAY
   a_fill_victim :
@@ -136,5 +142,6 @@ bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
     .own_drain_rd   (own_drain_rd),
     .own_drain_wr   (own_drain_wr),
     .own_ld0        (own_ld0),
-    .own_ld1        (own_ld1)
+    .own_ld1        (own_ld1),
+    .shared_ld1     (shared_ld1)
 );

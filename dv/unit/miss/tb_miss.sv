@@ -113,6 +113,7 @@ module tb_miss;
   logic [`LVL_SET_W-1:0] drb_set;
   logic [`LVL_WAY_W-1:0] drb_way;
   logic [`LVL_HALVES*32-1:0] drb_wdata;
+  logic [`LVL_HALVES-1:0] drb_wr_use;
   logic [`LVL_HALVES*32-1:0] drr_data;
   logic dsw_valid;
   logic [`LVL_SET_W-1:0] dsw_set;
@@ -205,6 +206,7 @@ module tb_miss;
   logic t3p_valid;
   logic [`LVL_SET_W-1:0] t3p_set;
   logic t3m_valid;
+  logic t3m_pf;
   logic [`LVL_SET_W-1:0] t3m_set;
   logic drain_t3_valid;
   logic [`LVL_SET_W-1:0] drain_t3_set;
@@ -234,6 +236,7 @@ module tb_miss;
       .m_tagwr_next   (tagwr_next),
       .s_t3q_valid    (t3q_valid),
       .s_t3q_set      (t3q_set),
+      .s_t3m_pf       (t3m_pf),
       .m_t3_gnt       (t3_gnt),
       .m_t3r_tags     (t3r_tags),
       .m_t3r_state    (t3r_state),
@@ -245,6 +248,9 @@ module tb_miss;
       .s_drb_set      (drb_set),
       .s_drb_way      (drb_way),
       .s_drb_wdata    (drb_wdata),
+      .s_drb_wr_use   (drb_wr_use),
+      .s_drb_bank_set ({`LVL_BANKS{drb_set}}),
+      .s_drb_bank_way ({`LVL_BANKS{drb_way}}),
       .m_drr_data     (drr_data),
       .s_dsw_valid    (dsw_valid),
       .s_dsw_set      (dsw_set),
@@ -357,6 +363,7 @@ module tb_miss;
       .m_t3p_valid    (t3p_valid),
       .m_t3p_set      (t3p_set),
       .m_t3m_valid    (t3m_valid),
+      .m_t3m_pf       (t3m_pf),
       .m_t3m_set      (t3m_set),
       .s_t3_gnt       (t3_gnt),
       .s_t3r_tags     (t3r_tags),
@@ -1109,6 +1116,7 @@ module tb_miss;
   localparam int DR_READ1 = 10;
   localparam int DR_READ2 = 11;
   int stat_merge_reads;
+  int stat_unused_grants;
 
   int dr_state;
   int dr_line, dr_word, dr_hold;
@@ -1121,6 +1129,7 @@ module tb_miss;
 
   // Copies for the outputs, taken with nonblocking assignments.
   int dr_line_q, dr_word_q, dr_hold_q;
+  bit dr_skip, dr_skip_q;  // granted write not performed, as for a refused pair partner
   logic [63:0] dr_value_q;
   logic [`LVL_WAY_W-1:0] dr_way_q;
 
@@ -1133,6 +1142,7 @@ module tb_miss;
     drb_set = dr_line_q % NSETS;
     drb_way = dr_way_q;
     drb_wdata = '0;
+    drb_wr_use = '0;
     dsw_valid = 1'b0;
     dsw_set = dr_line_q % NSETS;
     dsw_way = dr_way_q;
@@ -1145,8 +1155,14 @@ module tb_miss;
       drb_wr_halves[dr_word_q*2+:2] = 2'b11;
       drb_urgent = dr_value_q[0];
     end
-    if (dr_state == DR_DATA) begin
+    // A declined write drives other data and another way, neither of which
+    // may reach the array
+    if (dr_state == DR_DATA && dr_skip_q) begin
+      drb_wdata[dr_word_q*64+:64] = ~dr_value_q;
+      drb_way = dr_way_q + 1'b1;
+    end else if (dr_state == DR_DATA) begin
       drb_wdata[dr_word_q*64+:64] = dr_value_q;
+      drb_wr_use[dr_word_q*2+:2] = 2'b11;
       dsw_valid = 1'b1;
     end
   end
@@ -1217,17 +1233,27 @@ module tb_miss;
         end
         DR_WRITE: begin
           if (dr_hold > 0) dr_hold--;
-          else if (drg_gnt[dr_word*2+:2] == 2'b11) dr_state <= DR_DATA;
+          else if (drg_gnt[dr_word*2+:2] == 2'b11) begin
+            dr_skip = cfg_random && ($urandom_range(99) < 15);
+            dr_state <= DR_DATA;
+          end
         end
         DR_DATA: begin
-          if (dir[dr_line] != DIR_O)
-            fail($sformatf(
-                 "store to line %0d written while the L2 does not record the L1D as owner", dr_line
-                 ));
-          ghost[dr_line][dr_word] = dr_value;
-          stat_stores++;
-          lk_valid[0] <= 1'b0;
-          dr_state <= DR_IDLE;
+          if (dr_skip) begin
+            stat_unused_grants++;
+            dr_skip = 0;
+            dr_state <= DR_WRITE;
+          end else begin
+            if (dir[dr_line] != DIR_O)
+              fail(
+                  $sformatf(
+                  "store to line %0d written while the L2 does not record the L1D as owner", dr_line
+                  ));
+            ghost[dr_line][dr_word] = dr_value;
+            stat_stores++;
+            lk_valid[0] <= 1'b0;
+            dr_state <= DR_IDLE;
+          end
         end
         DR_ASK:   dr_state <= DR_OWN;
         DR_OWN: begin
@@ -1273,6 +1299,7 @@ module tb_miss;
     dr_line_q  <= dr_line;
     dr_word_q  <= dr_word;
     dr_hold_q  <= dr_hold;
+    dr_skip_q  <= dr_skip;
     dr_value_q <= dr_value;
     dr_way_q   <= dr_way;
   end
@@ -1430,6 +1457,8 @@ module tb_miss;
   int cov_error_upgrade;  // failed GetM drops an S copy
   int cov_probe_dirty_shared;  // probe to S takes dirty data
   int cov_share_replay;  // pipe 1 shared pipe 0's read with another way
+  int cov_bank_replay;  // a hit whose bank was not granted
+  int cov_bank_miss;  // a miss found on a pass without its bank
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -1450,7 +1479,12 @@ module tb_miss;
       for (int p = 0; p < 2; p++)
       if (ls2_valid[p] && ls2_miss[p] && mr_status[p*2+:2] == 2'd3) cov_miss_on_wb++;
       if (u_miss.u_fill.drop_valid) cov_error_upgrade++;
-      if (dcr_rpl[1]) cov_share_replay++;
+      if (dcr_rpl[1] && u_dcache.ls1_bank_ok_reg[1]) cov_share_replay++;
+      for (int p = 0; p < 2; p++) begin
+        if (dcr_rpl[p] && !u_dcache.ls1_bank_ok_reg[p]) cov_bank_replay++;
+        if (u_dcache.ls1_valid_reg[p] && !u_dcache.ls1_bank_ok_reg[p] && !dcr_hit[p])
+          cov_bank_miss++;
+      end
       if (u_miss.u_probe.prd_valid && u_miss.u_probe.head_op == `LVL_PROBE_TO_S)
         cov_probe_dirty_shared++;
     end
@@ -1776,10 +1810,13 @@ module tb_miss;
         cov_error_upgrade, cov_probe_dirty_shared);
     $display("tb_miss: %0d merge reads by the drain, %0d pipe-1 share replays", stat_merge_reads,
              cov_share_replay);
+    $display("tb_miss: %0d declined drain grants, %0d hits and %0d misses without their bank",
+             stat_unused_grants, cov_bank_replay, cov_bank_miss);
     if (stat_loads < 100 || stat_stores < 20 || stat_putm < 5 || stat_probes < 5)
       fail("too little traffic to mean anything");
     if (cov_probe_upgrade == 0 || cov_probe_wb_data == 0 || cov_probe_wb_sent == 0 || cov_probe_locked == 0 ||
-        cov_miss_on_wb == 0 || cov_probe_dirty_shared == 0 || cov_error_upgrade == 0)
+        cov_miss_on_wb == 0 || cov_probe_dirty_shared == 0 || cov_error_upgrade == 0 ||
+        stat_unused_grants == 0 || cov_bank_replay == 0 || cov_bank_miss == 0)
       fail("a race of the specification was not reached");
     if (errors != 0) $fatal(1, "tb_miss: %0d errors", errors);
     $display("tb_miss: PASS");
