@@ -11,6 +11,7 @@ module lvl_amo #(
     input wire [            2-1:0] s_lr_valid,
     input wire [ 2*`LVL_TID_W-1:0] s_lr_tid,
     input wire [2*`LVL_LINE_W-1:0] s_lr_line,
+    input wire [ 2*`LVL_ROB_W-1:0] s_lr_rob,
 
     // snoop slots
     input wire [            3-1:0] s_snp_valid,
@@ -18,14 +19,18 @@ module lvl_amo #(
     input wire [ 3*`LVL_TID_W-1:0] s_snp_tid,
     input wire [            3-1:0] s_snp_all,
 
-    // flush
-    input wire                  s_flush_valid,
-    input wire [`LVL_TID_W-1:0] s_flush_tid,
+    // flush and turn
+    input wire                          s_flush_valid,
+    input wire [        `LVL_TID_W-1:0] s_flush_tid,
+    input wire [        `LVL_ROB_W-1:0] s_flush_rob,
+    input wire [           THREADS-1:0] s_turn_valid,
+    input wire [THREADS*`LVL_ROB_W-1:0] s_turn_rob,
 
     // SC check
     input  wire                   s_scq_valid,
     input  wire [ `LVL_TID_W-1:0] s_scq_tid,
     input  wire [`LVL_LINE_W-1:0] s_scq_line,
+    input  wire [ `LVL_ROB_W-1:0] s_scq_rob,
     output wire                   m_sc_ok,
 
     // ALU
@@ -106,39 +111,96 @@ module lvl_amo #(
   localparam [1:0] M_REQ = 2'd2;
   localparam [1:0] M_RSP = 2'd3;
 
-  integer                      t;
-  integer                      p;
+  integer                          t;
+  integer                          p;
 
   // ---------------------------------------------------------------------------
   // RESERVATIONS
   // ---------------------------------------------------------------------------
-  reg     [       THREADS-1:0] resv_valid_reg;
-  reg     [THREADS*LINE_W-1:0] resv_line_reg;
+  // LRs execute speculatively, so a reservation keeps the ROB ID of its LR. An SC takes only the
+  // reservation of an older LR, and an LR replaces only the reservation of an older one. Once the
+  // turn has passed the LR the reservation is marked committed and its ROB ID is no longer compared.
+  reg     [           THREADS-1:0] resv_valid_reg;
+  reg     [           THREADS-1:0] resv_done_reg;
+  reg     [    THREADS*LINE_W-1:0] resv_line_reg;
+  reg     [THREADS*`LVL_ROB_W-1:0] resv_rob_reg;
+
+  // LR taking the reservation of each thread, the younger one when both pipes carry one
+  reg     [           THREADS-1:0] lr_take;
+  reg     [    THREADS*LINE_W-1:0] lr_take_line;
+  reg     [THREADS*`LVL_ROB_W-1:0] lr_take_rob;
+  reg     [        `LVL_ROB_W-1:0] resv_rob;
+  reg     [        `LVL_ROB_W-1:0] lr_rob;
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      lr_take[t] = 1'b0;
+      lr_take_line[t*LINE_W+:LINE_W] = resv_line_reg[t*LINE_W+:LINE_W];
+      lr_take_rob[t*`LVL_ROB_W+:`LVL_ROB_W] = resv_rob_reg[t*`LVL_ROB_W+:`LVL_ROB_W];
+      for (p = 0; p < 2; p = p + 1) begin
+        resv_rob = lr_take_rob[t*`LVL_ROB_W+:`LVL_ROB_W];
+        lr_rob   = s_lr_rob[p*`LVL_ROB_W+:`LVL_ROB_W];
+        if (s_lr_valid[p] && s_lr_tid[p*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0] &&
+            !(s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0] &&
+            `LVL_ROB_YOUNGER_EQ(lr_rob, s_flush_rob)
+            ) && (!(resv_valid_reg[t] || lr_take[t]) || (resv_done_reg[t] && !lr_take[t]) ||
+            `LVL_ROB_YOUNGER_EQ(lr_rob, resv_rob)
+            )) begin
+          lr_take[t] = 1'b1;
+          lr_take_line[t*LINE_W+:LINE_W] = s_lr_line[p*LINE_W+:LINE_W];
+          lr_take_rob[t*`LVL_ROB_W+:`LVL_ROB_W] = lr_rob;
+        end
+      end
+    end
+  end
+
+  // SC check: a reservation of an older LR on the SC's line
+  wire [`LVL_ROB_W-1:0] sc_resv_rob = resv_rob_reg[s_scq_tid*`LVL_ROB_W+:`LVL_ROB_W];
+  wire sc_resv_older = resv_valid_reg[thread(
+      s_scq_tid
+  )] && (resv_done_reg[thread(
+      s_scq_tid
+  )] || !
+  `LVL_ROB_YOUNGER_EQ(sc_resv_rob, s_scq_rob)
+  );
+  assign m_sc_ok = sc_resv_older && (resv_line_reg[s_scq_tid*LINE_W+:LINE_W] == s_scq_line);
 
   always @(posedge clk) begin
-    if (rst) resv_valid_reg <= {THREADS{1'b0}};
-    else begin
+    if (rst) begin
+      resv_valid_reg <= {THREADS{1'b0}};
+      resv_done_reg  <= {THREADS{1'b0}};
+    end else begin
       for (t = 0; t < THREADS; t = t + 1) begin
-        for (p = 0; p < 2; p = p + 1) begin
-          if (s_lr_valid[p] && s_lr_tid[p*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0]) begin
-            resv_valid_reg[t] <= 1'b1;
-            resv_line_reg[t*LINE_W+:LINE_W] <= s_lr_line[p*LINE_W+:LINE_W];
-          end
+        if (s_turn_valid[t] && resv_valid_reg[t] && !
+            `LVL_ROB_YOUNGER_EQ(resv_rob_reg[t*`LVL_ROB_W+:`LVL_ROB_W],
+                                s_turn_rob[t*`LVL_ROB_W+:`LVL_ROB_W])
+            )
+          resv_done_reg[t] <= 1'b1;
+
+        if (lr_take[t]) begin
+          resv_valid_reg[t] <= 1'b1;
+          resv_done_reg[t] <= 1'b0;
+          resv_line_reg[t*LINE_W+:LINE_W] <= lr_take_line[t*LINE_W+:LINE_W];
+          resv_rob_reg[t*`LVL_ROB_W+:`LVL_ROB_W] <= lr_take_rob[t*`LVL_ROB_W+:`LVL_ROB_W];
         end
 
         // Clears win over a same-cycle LR, which then has to be repeated.
         for (p = 0; p < 3; p = p + 1) begin
           if (s_snp_valid[p] && (s_snp_all[p] || s_snp_tid[p*`LVL_TID_W+:`LVL_TID_W] != t[`LVL_TID_W-1:0]) &&
-              s_snp_line[p*LINE_W+:LINE_W] == resv_line_reg[t*LINE_W+:LINE_W])
+              s_snp_line[p*LINE_W+:LINE_W] == lr_take_line[t*LINE_W+:LINE_W])
             resv_valid_reg[t] <= 1'b0;
         end
-        if (s_scq_valid && s_scq_tid == t[`LVL_TID_W-1:0]) resv_valid_reg[t] <= 1'b0;
-        if (s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0]) resv_valid_reg[t] <= 1'b0;
+
+        // An SC ends only the reservation of an older LR; a younger LR keeps its own for its SC.
+        if (s_scq_valid && s_scq_tid == t[`LVL_TID_W-1:0] && sc_resv_older && !lr_take[t])
+          resv_valid_reg[t] <= 1'b0;
+        // A flush ends the reservation only when it kills the LR that set it.
+        if (s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0] && !lr_take[t] && !resv_done_reg[t] &&
+            `LVL_ROB_YOUNGER_EQ(resv_rob_reg[t*`LVL_ROB_W+:`LVL_ROB_W], s_flush_rob)
+            )
+          resv_valid_reg[t] <= 1'b0;
       end
     end
   end
-
-  assign m_sc_ok = resv_valid_reg[thread(s_scq_tid)] && (resv_line_reg[s_scq_tid*LINE_W+:LINE_W] == s_scq_line);
 
   // ---------------------------------------------------------------------------
   // ALU
@@ -170,7 +232,9 @@ module lvl_amo #(
 
   // The start is reported before the read leaves, and a flush until then drops the read.
   wire mm_report = (mm_state_reg == M_PEND) && !s_sqst_valid && !(s_flush_valid && s_flush_tid == mm_tid_reg);
-  wire mm_drop = (mm_state_reg == M_PEND) && s_flush_valid && s_flush_tid == mm_tid_reg;
+  wire mm_drop = (mm_state_reg == M_PEND) && s_flush_valid && s_flush_tid == mm_tid_reg &&
+  `LVL_ROB_YOUNGER_EQ(mm_rob_reg, s_flush_rob)
+  ;
 
   always @(posedge clk) begin
     if (rst) mm_state_reg <= M_IDLE;

@@ -98,15 +98,17 @@ module lvl_sq #(
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
 
     // bank requests
-    output wire [   `LVL_HALVES-1:0] m_drb_rd_halves,
-    output wire [   `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                      m_drb_urgent,
-    input  wire [   `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [    `LVL_SET_W-1:0] m_drb_set,
-    output wire [    `LVL_WAY_W-1:0] m_drb_way,
-    output wire [`LVL_HALVES*32-1:0] m_drb_wdata,
-    output wire [   `LVL_HALVES-1:0] m_drb_wr_use,
-    input  wire [`LVL_HALVES*32-1:0] s_drr_data,
+    output wire [          `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                             m_drb_urgent,
+    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [           `LVL_SET_W-1:0] m_drb_set,
+    output wire [           `LVL_WAY_W-1:0] m_drb_way,
+    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
 
     // line state write E to M
     output wire                  m_dsw_valid,
@@ -162,6 +164,7 @@ module lvl_sq #(
     output wire                   m_scq_valid,
     output wire [ `LVL_TID_W-1:0] m_scq_tid,
     output wire [`LVL_LINE_W-1:0] m_scq_line,
+    output wire [ `LVL_ROB_W-1:0] m_scq_rob,
     input  wire                   s_sc_ok,
     output reg                    m_amores_valid,
     output reg  [ `LVL_TID_W-1:0] m_amores_tid,
@@ -319,6 +322,7 @@ module lvl_sq #(
   reg [N-1:0] ent_is_store;
   reg [N-1:0] ent_is_amosc;
   reg [N-1:0] ent_is_fence;
+  reg [N-1:0] ent_is_sc;
   integer e;
   always @(*) begin
     for (e = 0; e < N; e = e + 1) begin
@@ -326,6 +330,7 @@ module lvl_sq #(
       ent_is_amosc[e] = (ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_AMO) ||
                         (ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_SC);
       ent_is_fence[e] = ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_FENCE;
+      ent_is_sc[e] = ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_SC;
     end
   end
 
@@ -595,7 +600,11 @@ module lvl_sq #(
     for (e = 0; e < N; e = e + 1) begin
       done_pending[e] = ent_valid_reg[e] && ent_is_store[e] && !ent_reported_reg[e] &&
                         (ent_err_reg[e] || (ent_addr_done_reg[e] && ent_data_ready_reg[e]));
-      exc_pending[e] = ent_valid_reg[e] && ent_is_amosc[e] && !ent_reported_reg[e] && ent_err_reg[e];
+      // A faulting AMO or SC reports at its turn, where no flush can take it back any more.
+      exc_pending[e] = ent_valid_reg[e] && ent_is_amosc[e] && !ent_reported_reg[e] && ent_err_reg[e] &&
+                       s_turn_valid[thread(ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W])] &&
+          (s_turn_rob[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]*`LVL_ROB_W+:`LVL_ROB_W] ==
+           ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W]);
     end
     done_take = |(done_pending & ~flush_kill);
     exc_take  = 1'b0;
@@ -697,6 +706,7 @@ module lvl_sq #(
           .s_ent_tid        (ent_tid_reg),
           .s_ent_amosc      (ent_is_amosc),
           .s_ent_fence      (ent_is_fence),
+          .s_ent_sc         (ent_is_sc),
           .s_ent_part0      (ent_part0_reg),
           .s_ent_part1      (ent_part1_reg),
           .s_ent_split      (ent_split_reg),
@@ -773,6 +783,8 @@ module lvl_sq #(
       .m_drb_way       (m_drb_way),
       .m_drb_wdata     (m_drb_wdata),
       .m_drb_wr_use    (m_drb_wr_use),
+      .m_drb_bank_set  (m_drb_bank_set),
+      .m_drb_bank_way  (m_drb_bank_way),
       .s_drr_data      (s_drr_data),
       .m_dsw_valid     (m_dsw_valid),
       .m_dsw_set       (m_dsw_set),
@@ -813,6 +825,7 @@ module lvl_sq #(
       .m_scq_valid     (m_scq_valid),
       .m_scq_tid       (m_scq_tid),
       .m_scq_line      (m_scq_line),
+      .m_scq_rob       (m_scq_rob),
       .s_sc_ok         (s_sc_ok),
       .m_sqst_valid    (m_sqst_valid),
       .m_sqst_tid      (m_sqst_tid),

@@ -59,15 +59,17 @@ module lvl_sq_drain #(
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
 
     // bank requests
-    output reg  [   `LVL_HALVES-1:0] m_drb_rd_halves,
-    output reg  [   `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                      m_drb_urgent,
-    input  wire [   `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [    `LVL_SET_W-1:0] m_drb_set,
-    output wire [    `LVL_WAY_W-1:0] m_drb_way,
-    output wire [`LVL_HALVES*32-1:0] m_drb_wdata,
-    output wire [   `LVL_HALVES-1:0] m_drb_wr_use,
-    input  wire [`LVL_HALVES*32-1:0] s_drr_data,
+    output reg  [          `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                             m_drb_urgent,
+    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [           `LVL_SET_W-1:0] m_drb_set,
+    output wire [           `LVL_WAY_W-1:0] m_drb_way,
+    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
 
     // line state write
     output wire                  m_dsw_valid,
@@ -119,8 +121,9 @@ module lvl_sq_drain #(
     output reg  [  `LVL_XLEN-1:0] m_alu_opnd,
     input  wire [  `LVL_XLEN-1:0] s_alu_new,
     output reg                    m_scq_valid,
-    output reg  [ `LVL_TID_W-1:0] m_scq_tid,
-    output reg  [`LVL_LINE_W-1:0] m_scq_line,
+    output wire [ `LVL_TID_W-1:0] m_scq_tid,
+    output wire [`LVL_LINE_W-1:0] m_scq_line,
+    output wire [ `LVL_ROB_W-1:0] m_scq_rob,
     input  wire                   s_sc_ok,
     output wire                   m_sqst_valid,
     output wire [ `LVL_TID_W-1:0] m_sqst_tid,
@@ -149,7 +152,6 @@ module lvl_sq_drain #(
   localparam LINE_W = `LVL_LINE_W;
   localparam XLEN = `LVL_XLEN;
   localparam HALVES = `LVL_HALVES;
-  localparam URGENT_WAIT = 16;
   localparam [THREADS-1:0] RR_FIRST = 1;
 
   // Slot states
@@ -532,6 +534,9 @@ module lvl_sq_drain #(
         tag_slot  = s[2:0];
       end
     end
+  end
+
+  always @(*) begin
     tag_unique = 1'b0;
     tag_way = {`LVL_WAY_W{1'b0}};
     for (j = 0; j < `LVL_WAYS; j = j + 1) begin
@@ -546,8 +551,6 @@ module lvl_sq_drain #(
     tag_miss = tag_valid && !tag_sc_fail && !tag_unique;
 
     m_scq_valid = tag_valid && sl_kind_reg[tag_slot] == K_SC && (tag_sc_fail || tag_unique);
-    m_scq_tid = sl_tid_reg[tag_slot];
-    m_scq_line = sl_line_reg[tag_slot];
 
     m_own_valid = tag_miss;
     m_own_line = sl_line_reg[tag_slot];
@@ -564,6 +567,11 @@ module lvl_sq_drain #(
         cancel_slot[s] = 1'b1;
     end
   end
+
+  // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
+  assign m_scq_tid  = sl_tid_reg[tag_slot];
+  assign m_scq_line = sl_line_reg[tag_slot];
+  assign m_scq_rob  = sl_rob_reg[tag_slot];
 
   // ---------------------------------------------------------------------------
   // LOCK LIST
@@ -650,135 +658,136 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   // WRITE STAGE
   // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] wr_ok;
-  reg wr_valid;
-  reg [2:0] wr_slot;
-  reg [2:0] wr_u0;
-  reg [2:0] wr_u1;
-  reg wr_has1;
-  reg [HALVES-1:0] wr_h0;
-  reg [HALVES-1:0] wr_h1;
-  reg wr_go0;
-  reg wr_go1;
-  reg wr_fail;
+  reg [SLOTS*4-1:0] fl_state;
+  reg [SLOTS*`LVL_TID_W-1:0] fl_tid;
+  reg [SLOTS*2-1:0] fl_kind;
+  reg [SLOTS*LINE_W-1:0] fl_line;
+  reg [SLOTS*`LVL_WAY_W-1:0] fl_way;
+  reg [SLOTS*3-1:0] fl_count;
+  reg [SLOTS*3-1:0] fl_wptr;
+  reg [SLOTS-1:0] fl_pair;
+  reg [SLOTS-1:0] fl_drop;
+  reg [SLOTS*UNITS*3-1:0] fl_bank;
+  reg [SLOTS*UNITS*`LVL_MASK_W-1:0] fl_mask;
+  reg [SLOTS*UNITS*XLEN-1:0] fl_data;
+  reg [SLOTS*UNITS*ID_W-1:0] fl_idx;
+  reg [SLOTS*UNITS-1:0] fl_last;
+  reg [SLOTS*`LVL_ROB_W-1:0] fl_rob;
+  reg [SLOTS*XLEN-1:0] fl_old;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      wr_ok[s] = (sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL);
-      // A slot in its last access cycle has finished writing and no longer holds the next one back.
-      for (j = 0; j < SLOTS; j = j + 1)
-      if (j != s && sl_busy[j] && sl_state_reg[j] != S_LAST && sl_tid_reg[j] == sl_tid_reg[s] &&
-            older_reg[j*SLOTS+s])
-        wr_ok[s] = 1'b0;
+      fl_state[s*4+:4] = sl_state_reg[s];
+      fl_tid[s*`LVL_TID_W+:`LVL_TID_W] = sl_tid_reg[s];
+      fl_kind[s*2+:2] = sl_kind_reg[s];
+      fl_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
+      fl_way[s*`LVL_WAY_W+:`LVL_WAY_W] = sl_way_reg[s];
+      fl_count[s*3+:3] = sl_count_reg[s];
+      fl_wptr[s*3+:3] = sl_wptr_reg[s];
+      fl_pair[s] = sl_pair_reg[s];
+      fl_drop[s] = sl_drop_reg[s];
+      fl_bank[s*UNITS*3+:UNITS*3] = sl_bank_reg[s];
+      fl_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_mask_reg[s];
+      fl_data[s*UNITS*XLEN+:UNITS*XLEN] = sl_data_reg[s];
+      fl_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
+      fl_last[s*UNITS+:UNITS] = sl_last_reg[s];
+      fl_rob[s*`LVL_ROB_W+:`LVL_ROB_W] = sl_rob_reg[s];
+      fl_old[s*XLEN+:XLEN] = sl_old_reg[s];
     end
-    wr_valid = |wr_ok;
-    wr_slot  = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) if (wr_ok[s]) wr_slot = s[2:0];
-    wr_fail = wr_valid && sl_state_reg[wr_slot] == S_FAIL;
-    wr_u0 = sl_wptr_reg[wr_slot];
-    wr_u1 = sl_wptr_reg[wr_slot] + 3'd1;
-    wr_has1 = wr_u1 < sl_count_reg[wr_slot];
-    wr_h0 = unit_halves(
-      sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3],
-      sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    );
-    wr_h1 = wr_has1 ? unit_halves(
-      sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3],
-      sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    ) : {HALVES{1'b0}};
-    m_drb_wr_halves = (wr_valid && !wr_fail) ? (wr_h0 | wr_h1) : {HALVES{1'b0}};
-    wr_go0 = wr_valid && !wr_fail && ((wr_h0 & ~s_drg_gnt) == {HALVES{1'b0}});
-    wr_go1 = wr_go0 && wr_has1 && ((wr_h1 & ~s_drg_gnt) == {HALVES{1'b0}});
-    if (sl_pair_reg[wr_slot] && !wr_go1) wr_go0 = 1'b0;
   end
 
-  // Access cycle of the write: bank write, visibility and removal
-  reg [`LVL_TID_W-1:0] w1_tid_reg;
-  reg [LINE_W-1:0] w1_line_reg;
-  reg [`LVL_WAY_W-1:0] w1_way_reg;
-  reg [HALVES-1:0] w1_use_reg;
-  reg [HALVES*32-1:0] w1_data_reg;
-  reg [1:0] w1_vis_reg;
-  reg [2*3-1:0] w1_bank_reg;
-  reg [2*`LVL_MASK_W-1:0] w1_mask_reg;
-  reg [2*XLEN-1:0] w1_vdata_reg;
-  reg [1:0] w1_free_reg;
-  reg [2*ID_W-1:0] w1_idx_reg;
-  reg w1_res_reg;
-  reg w1_res_exc_reg;
-  reg [`LVL_ROB_W-1:0] w1_rob_reg;
-  reg [XLEN-1:0] w1_res_data_reg;
+  wire [2:0] wa_slot;
+  wire wa_go;
+  wire wa_two;
+  wire wa_done;
+  wire wa_fail;
+  wire [2:0] wb_slot;
+  wire wb_go;
+  wire wb_done;
+  wire [1:0] wf_valid;
+  wire [2*ID_W-1:0] wf_idx;
+  wire [2*`LVL_TID_W-1:0] wf_tid;
+  wire wr_res_valid;
+  wire [`LVL_TID_W-1:0] wr_res_tid;
+  wire [`LVL_ROB_W-1:0] wr_res_rob;
+  wire [XLEN-1:0] wr_res_data;
+  wire wr_res_exc;
+  wire rd_denied = (m_drb_rd_halves != {HALVES{1'b0}}) && !rd_granted;
 
-  reg [HALVES*32-1:0] wr_data;
-  reg [XLEN-1:0] u0_data;
-  reg [XLEN-1:0] u1_data;
-  always @(*) begin
-    u0_data = sl_data_reg[wr_slot][wr_u0[1:0]*XLEN+:XLEN];
-    u1_data = sl_data_reg[wr_slot][wr_u1[1:0]*XLEN+:XLEN];
-    wr_data = {HALVES * 32{1'b0}};
-    wr_data[sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
-    if (wr_go1) wr_data[sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
-  end
+  lvl_sq_write #(
+      .THREADS(THREADS),
+      .SLOTS  (SLOTS),
+      .UNITS  (UNITS)
+  ) u_write (
+      .clk            (clk),
+      .rst            (rst),
+      .s_state        (fl_state),
+      .s_busy         (sl_busy),
+      .s_tid          (fl_tid),
+      .s_kind         (fl_kind),
+      .s_line         (fl_line),
+      .s_way          (fl_way),
+      .s_count        (fl_count),
+      .s_wptr         (fl_wptr),
+      .s_pair         (fl_pair),
+      .s_drop         (fl_drop),
+      .s_bank         (fl_bank),
+      .s_mask         (fl_mask),
+      .s_data         (fl_data),
+      .s_idx          (fl_idx),
+      .s_last         (fl_last),
+      .s_rob          (fl_rob),
+      .s_old          (fl_old),
+      .s_older        (older_reg),
+      .s_part_free    (s_part_free),
+      .s_rd_denied    (rd_denied),
+      .m_a_slot       (wa_slot),
+      .m_a_go         (wa_go),
+      .m_a_two        (wa_two),
+      .m_a_done       (wa_done),
+      .m_a_fail       (wa_fail),
+      .m_b_slot       (wb_slot),
+      .m_b_go         (wb_go),
+      .m_b_done       (wb_done),
+      .m_drb_wr_halves(m_drb_wr_halves),
+      .m_drb_urgent   (m_drb_urgent),
+      .s_drg_gnt      (s_drg_gnt),
+      .m_drb_wdata    (m_drb_wdata),
+      .m_drb_wr_use   (m_drb_wr_use),
+      .m_drb_bank_set (m_drb_bank_set),
+      .m_drb_bank_way (m_drb_bank_way),
+      .m_vis_valid    (m_vis_valid),
+      .m_vis_tid      (m_vis_tid),
+      .m_vis_addr     (m_vis_addr),
+      .m_vis_mask     (m_vis_mask),
+      .m_vis_data     (m_vis_data),
+      .m_free_valid   (wf_valid),
+      .m_free_idx     (wf_idx),
+      .m_free_tid     (wf_tid),
+      .m_res_valid    (wr_res_valid),
+      .m_res_tid      (wr_res_tid),
+      .m_res_rob      (wr_res_rob),
+      .m_res_data     (wr_res_data),
+      .m_res_exc      (wr_res_exc)
+  );
 
+  // Merge read address
+  assign m_drb_set = sl_line_reg[rd1_slot][`LVL_SET_W-1:0];
+  assign m_drb_way = sl_way_reg[rd1_slot];
+
+  // Line state E to M in the cycle after a successful lookup, because the write that follows is
+  // certain and two lines can be written in one cycle.
+  reg dsw_valid_reg;
+  reg [`LVL_SET_W-1:0] dsw_set_reg;
+  reg [`LVL_WAY_W-1:0] dsw_way_reg;
   always @(posedge clk) begin
-    if (rst) begin
-      w1_vis_reg  <= 2'b00;
-      w1_free_reg <= 2'b00;
-      w1_res_reg  <= 1'b0;
-      w1_use_reg  <= {HALVES{1'b0}};
-    end else begin
-      w1_vis_reg <= {wr_go1, wr_go0};
-      w1_free_reg[0] <= (wr_go0 && sl_last_reg[wr_slot][wr_u0[1:0]]) || wr_fail;
-      w1_free_reg[1] <= wr_go1 && sl_last_reg[wr_slot][wr_u1[1:0]];
-      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && sl_kind_reg[wr_slot] != K_STORE;
-      w1_use_reg <= wr_go0 ? (wr_h0 | (wr_go1 ? wr_h1 : {HALVES{1'b0}})) : {HALVES{1'b0}};
-    end
-    w1_tid_reg <= sl_tid_reg[wr_slot];
-    w1_line_reg <= sl_line_reg[wr_slot];
-    w1_way_reg <= sl_way_reg[wr_slot];
-    w1_data_reg <= wr_data;
-    w1_bank_reg <= {sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3], sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]};
-    w1_mask_reg <= {
-      sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W],
-      sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    };
-    w1_vdata_reg <= {u1_data, u0_data};
-    w1_idx_reg <= {
-      sl_idx_reg[wr_slot][wr_u1[1:0]*ID_W+:ID_W], sl_idx_reg[wr_slot][wr_u0[1:0]*ID_W+:ID_W]
-    };
-    w1_rob_reg <= sl_rob_reg[wr_slot];
-    w1_res_exc_reg <= sl_drop_reg[wr_slot] && sl_kind_reg[wr_slot] == K_AMO;
-    if (sl_kind_reg[wr_slot] == K_SC) w1_res_data_reg <= {{(XLEN - 1) {1'b0}}, wr_fail};
-    else w1_res_data_reg <= sl_old_reg[wr_slot];
+    if (rst) dsw_valid_reg <= 1'b0;
+    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !sl_drop_reg[tag_slot];
+    dsw_set_reg <= sl_line_reg[tag_slot][`LVL_SET_W-1:0];
+    dsw_way_reg <= tag_way;
   end
-
-  // Access address: the write if there is one, else the merge read
-  wire w1_write = w1_use_reg != {HALVES{1'b0}};
-  assign m_drb_wr_use = w1_use_reg;
-  assign m_drb_set = w1_write ? w1_line_reg[`LVL_SET_W-1:0] : sl_line_reg[rd1_slot][`LVL_SET_W-1:0];
-  assign m_drb_way = w1_write ? w1_way_reg : sl_way_reg[rd1_slot];
-  assign m_drb_wdata = w1_data_reg;
-  assign m_dsw_valid = w1_write;
-  assign m_dsw_set = w1_line_reg[`LVL_SET_W-1:0];
-  assign m_dsw_way = w1_way_reg;
-  assign m_vis_valid = w1_vis_reg;
-  assign m_vis_tid = {w1_tid_reg, w1_tid_reg};
-  assign m_vis_addr = {
-    w1_line_reg, w1_bank_reg[5:3], 3'b000, w1_line_reg, w1_bank_reg[2:0], 3'b000
-  };
-  assign m_vis_mask = w1_mask_reg;
-  assign m_vis_data = w1_vdata_reg;
-
-  // Urgent drain after a long wait or with a full partition
-  reg [4:0] urgent_reg;
-  wire drain_denied = (m_drb_wr_halves != {HALVES{1'b0}} && !wr_go0) ||
-                      (m_drb_rd_halves != {HALVES{1'b0}} && !rd_granted);
-  assign m_drb_urgent = (urgent_reg >= URGENT_WAIT[4:0]) ||
-                        (wr_valid && s_part_free[sl_tid_reg[wr_slot]*7+:7] == 7'd0);
-  always @(posedge clk) begin
-    if (rst) urgent_reg <= 5'd0;
-    else if (!drain_denied) urgent_reg <= 5'd0;
-    else if (urgent_reg != 5'd31) urgent_reg <= urgent_reg + 5'd1;
-  end
+  assign m_dsw_valid = dsw_valid_reg;
+  assign m_dsw_set   = dsw_set_reg;
+  assign m_dsw_way   = dsw_way_reg;
 
   // ---------------------------------------------------------------------------
   // QUEUE OUTPUTS
@@ -791,20 +800,24 @@ module lvl_sq_drain #(
     free_count = {THREADS * 3{1'b0}};
 
     // Write access cycle
-    if (w1_free_reg[0]) m_free[entry(w1_idx_reg[ID_W-1:0])] = 1'b1;
-    if (w1_free_reg[1]) m_free[entry(w1_idx_reg[2*ID_W-1:ID_W])] = 1'b1;
-    free_count[w1_tid_reg*3+:3] = {2'b00, w1_free_reg[0]} + {2'b00, w1_free_reg[1]};
-    if (w1_res_reg) m_ahead_set[thread(w1_tid_reg)] = 1'b1;
+    for (j = 0; j < 2; j = j + 1) begin
+      if (wf_valid[j]) begin
+        m_free[entry(wf_idx[j*ID_W+:ID_W])] = 1'b1;
+        free_count[wf_tid[j*`LVL_TID_W+:`LVL_TID_W]*3+:3] =
+            free_count[wf_tid[j*`LVL_TID_W+:`LVL_TID_W]*3+:3] + 3'd1;
+      end
+    end
+    if (wr_res_valid) m_ahead_set[thread(wr_res_tid)] = 1'b1;
 
     // Entries leaving at D0 without a write
     if (d0_fence) begin
       m_free[entry(g_e0)]   = 1'b1;
-      free_count[pick*3+:3] = 3'd1;
+      free_count[pick*3+:3] = free_count[pick*3+:3] + 3'd1;
     end
     if (d0_drop) begin
       for (u = 0; u < UNITS; u = u + 1)
       if (g_last[u] && u < g_count) m_free[entry(g_idx_all[u*ID_W+:ID_W])] = 1'b1;
-      free_count[pick*3+:3] = g_entries;
+      free_count[pick*3+:3] = free_count[pick*3+:3] + g_entries;
     end
     if (d0_amo || d0_amo_drop) m_start[entry(g_e0)] = 1'b1;
 
@@ -814,11 +827,11 @@ module lvl_sq_drain #(
       free_count[uc_tid_reg*3+:3] = free_count[uc_tid_reg*3+:3] + 3'd1;
     end
 
-    m_res_valid = w1_res_reg;
-    m_res_tid   = w1_tid_reg;
-    m_res_rob   = w1_rob_reg;
-    m_res_data  = w1_res_data_reg;
-    m_res_exc   = w1_res_exc_reg;
+    m_res_valid = wr_res_valid;
+    m_res_tid   = wr_res_tid;
+    m_res_rob   = wr_res_rob;
+    m_res_data  = wr_res_data;
+    m_res_exc   = wr_res_exc;
   end
 
   // ---------------------------------------------------------------------------
@@ -1018,12 +1031,15 @@ module lvl_sq_drain #(
             sl_state_reg[s] <= S_WRITE;
           end
           S_WRITE:
-          if (wr_slot == s[2:0] && wr_go0) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wr_go1 ? 3'd2 : 3'd1);
-            if ((wr_go1 ? wr_u1 : wr_u0) == sl_count_reg[s] - 3'd1) sl_state_reg[s] <= S_LAST;
+          if (wa_slot == s[2:0] && wa_go) begin
+            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+            if (wa_done) sl_state_reg[s] <= S_LAST;
+          end else if (wb_slot == s[2:0] && wb_go) begin
+            sl_wptr_reg[s] <= sl_wptr_reg[s] + 3'd1;
+            if (wb_done) sl_state_reg[s] <= S_LAST;
           end
           S_LAST:  sl_state_reg[s] <= S_IDLE;
-          S_FAIL:  if (wr_valid && wr_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
+          S_FAIL:  if (wa_fail && wa_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
           default: ;
         endcase
 

@@ -41,6 +41,7 @@ module lvl_sq_fwd #(
     input wire [ SQ_ENTRIES*`LVL_TID_W-1:0] s_ent_tid,
     input wire [            SQ_ENTRIES-1:0] s_ent_amosc,
     input wire [            SQ_ENTRIES-1:0] s_ent_fence,
+    input wire [            SQ_ENTRIES-1:0] s_ent_sc,
     input wire [            SQ_ENTRIES-1:0] s_ent_part0,
     input wire [            SQ_ENTRIES-1:0] s_ent_part1,
     input wire [            SQ_ENTRIES-1:0] s_ent_split,
@@ -156,7 +157,7 @@ module lvl_sq_fwd #(
       ls0_match0[e] = ls0_own && (s_ent_part0[e] || bypass0) && (low0 == s_fwdq_idx) && |(mask0 & s_fwdq_mask);
       ls0_match1[e] = ls0_own && (s_ent_part1[e] || bypass1) && (low1 == s_fwdq_idx) && |(mask1 & s_fwdq_mask);
       ls0_cover0[e] = (s_fwdq_mask & ~mask0) == {`LVL_MASK_W{1'b0}};
-      ls0_fence[e] = ls0_own && s_ent_fence[e];
+      ls0_fence[e] = ls0_own && (s_ent_fence[e] || s_ent_sc[e]);
     end
   end
 
@@ -261,6 +262,7 @@ module lvl_sq_fwd #(
   reg [     ID_W-1:0] sel_idx;
   reg [     ID_W-1:0] fence_idx;
   reg                 fence_wait;
+  reg                 fence_sc;
   reg [    POS_W-1:0] fence_pos;
   reg [    POS_W-1:0] fence_prev;
   // The last index of a partition is below 64.
@@ -285,22 +287,27 @@ module lvl_sq_fwd #(
     if (ls3_sel_reg[e]) sel_data = sel_data | s_ent_data[e*`LVL_XLEN+:`LVL_XLEN];
     sel_idx    = encode(ls3_sel_reg);
 
-    // Fence marker not yet at the head: wait until the head reaches it.
+    // Fence marker not yet at the head: wait until the head reaches it. An older SC that has
+    // not drained holds the load until it has, so that no younger LR moves the reservation
+    // before the SC has checked it.
     head       = s_head[ls3_tid_reg*POS_W+:POS_W];
     base       = s_part_base[ls3_tid_reg*ID_W+:ID_W];
     size       = s_part_size[ls3_tid_reg*7+:7];
     fence_idx  = encode(ls3_fence_sel_reg);
     fence_pos  = {s_ent_wrap[entry(fence_idx)], fence_idx};
-    fence_wait = |(ls3_fence_sel_reg & s_ent_valid) && (fence_pos != head);
+    fence_sc   = |(ls3_fence_sel_reg & s_ent_sc);
+    fence_wait = |(ls3_fence_sel_reg & s_ent_valid) && (fence_sc || fence_pos != head);
     fence_last = {1'b0, base} + size - 7'd1;
-    if (fence_idx == base) fence_prev = {~fence_pos[ID_W], fence_last[ID_W-1:0]};
+    if (fence_sc) fence_prev = fence_pos;
+    else if (fence_idx == base) fence_prev = {~fence_pos[ID_W], fence_last[ID_W-1:0]};
     else fence_prev = {fence_pos[ID_W], fence_idx - 1'b1};
 
     // Predicted store whose address has not executed
     pred_idx = ls3_pred_pos_reg[ID_W-1:0];
-    pred_wait = ls3_pred_valid_reg && s_ent_valid[entry(pred_idx)] && (s_ent_wrap[entry(pred_idx)] == ls3_pred_pos_reg[ID_W]) &&
-                (s_ent_tid[pred_idx*`LVL_TID_W+:`LVL_TID_W] == ls3_tid_reg) &&
-                is_older(ls3_pred_pos_reg, ls3_tail_reg) && !s_ent_addr_done[entry(pred_idx)];
+    pred_wait = ls3_pred_valid_reg && s_ent_valid[entry(pred_idx)] &&
+        (s_ent_wrap[entry(pred_idx)] == ls3_pred_pos_reg[ID_W]) &&
+        (s_ent_tid[pred_idx*`LVL_TID_W+:`LVL_TID_W] == ls3_tid_reg) &&
+        is_older(ls3_pred_pos_reg, ls3_tail_reg) && !s_ent_addr_done[entry(pred_idx)];
 
     data_wait = sel_any && !sel_amosc && !sel_split && ls3_sel_cover_reg && !sel_ready;
     drain_wait = (sel_any && (sel_amosc || sel_split || !ls3_sel_cover_reg)) || fence_wait;

@@ -7,24 +7,31 @@ module lvl_amo_chk #(
     input logic clk,
     input logic rst,
 
-    input logic                  m_ares_valid,
-    input logic                  s_ares_ready,
-    input logic [`LVL_TID_W-1:0] m_ares_tid,
-    input logic [`LVL_ROB_W-1:0] m_ares_rob,
-    input logic [ `LVL_XLEN-1:0] m_ares_data,
-    input logic [           3:0] count_reg,
-    input logic                  s_amores_valid,
-    input logic                  m_ucr_valid,
-    input logic                  s_ucr_ready,
-    input logic [ `LVL_PA_W-1:0] m_ucr_addr,
-    input logic                  s_ucr_rsp_valid,
-    input logic [           1:0] mm_state_reg,
-    input logic                  s_mm_valid,
-    input logic                  m_mm_ready,
-    input logic                  s_flush_valid,
-    input logic [`LVL_TID_W-1:0] s_flush_tid,
-    input logic [   THREADS-1:0] resv_valid_reg,
-    input logic                  m_started_valid
+    input logic                          m_ares_valid,
+    input logic                          s_ares_ready,
+    input logic [        `LVL_TID_W-1:0] m_ares_tid,
+    input logic [        `LVL_ROB_W-1:0] m_ares_rob,
+    input logic [         `LVL_XLEN-1:0] m_ares_data,
+    input logic [                   3:0] count_reg,
+    input logic                          s_amores_valid,
+    input logic                          m_ucr_valid,
+    input logic                          s_ucr_ready,
+    input logic [         `LVL_PA_W-1:0] m_ucr_addr,
+    input logic                          s_ucr_rsp_valid,
+    input logic [                   1:0] mm_state_reg,
+    input logic                          s_mm_valid,
+    input logic                          m_mm_ready,
+    input logic                          s_flush_valid,
+    input logic [        `LVL_TID_W-1:0] s_flush_tid,
+    input logic [        `LVL_ROB_W-1:0] s_flush_rob,
+    input logic [           THREADS-1:0] resv_valid_reg,
+    input logic [           THREADS-1:0] resv_done_reg,
+    input logic [THREADS*`LVL_ROB_W-1:0] resv_rob_reg,
+    input logic [           THREADS-1:0] lr_take,
+    input logic                          s_scq_valid,
+    input logic [        `LVL_TID_W-1:0] s_scq_tid,
+    input logic                          m_sc_ok,
+    input logic                          m_started_valid
 );
 
   default clocking cb @(posedge clk);
@@ -69,8 +76,22 @@ module lvl_amo_chk #(
 
   // RESERVATIONS
   a_flush_clears :
-  assert property (s_flush_valid |=> !resv_valid_reg[$past(s_flush_tid)])
-  else $error("flush leaves the thread's reservation");
+  assert property (s_flush_valid && !lr_take[s_flush_tid] && !resv_done_reg[s_flush_tid] &&
+  `LVL_ROB_YOUNGER_EQ(resv_rob_reg[s_flush_tid*`LVL_ROB_W+:`LVL_ROB_W], s_flush_rob)
+  |=> !resv_valid_reg[$past(
+      s_flush_tid
+  )])
+  else $error("flush of the reserving LR leaves the reservation");
+
+  a_sc_needs_reservation :
+  assert property (s_scq_valid && m_sc_ok |-> resv_valid_reg[s_scq_tid])
+  else $error("SC succeeds without a reservation");
+
+  a_sc_clears :
+  assert property (s_scq_valid && m_sc_ok && !lr_take[s_scq_tid] |=> !resv_valid_reg[$past(
+      s_scq_tid
+  )])
+  else $error("successful SC leaves the reservation");
 
   c_mmio :
   cover property (s_ucr_rsp_valid);

@@ -40,6 +40,10 @@ module lvl_sq_chk #(
     input logic [  `LVL_HALVES-1:0] m_drb_wr_halves,
     input logic [  `LVL_HALVES-1:0] m_drb_wr_use,
     input logic                     m_dsw_valid,
+    input logic [   `LVL_SET_W-1:0] m_dsw_set,
+    input logic [   `LVL_WAY_W-1:0] m_dsw_way,
+    input logic [ 6*`LVL_SET_W-1:0] m_lk_set,
+    input logic [ 6*`LVL_WAY_W-1:0] m_lk_way,
 
     input logic                 m_ucw_valid,
     input logic                 s_ucw_ready,
@@ -139,9 +143,25 @@ module lvl_sq_chk #(
   ))
   else $error("store visible on a line that is not locked");
 
-  a_write_marks_m :
-  assert property (m_drb_wr_use != 0 |-> m_dsw_valid)
-  else $error("bank write without the state write");
+  function automatic bit way_locked(input logic [`LVL_SET_W-1:0] set,
+                                    input logic [`LVL_WAY_W-1:0] way, input logic [5:0] way_valid,
+                                    input logic [6*`LVL_SET_W-1:0] sets,
+                                    input logic [6*`LVL_WAY_W-1:0] ways);
+    way_locked = 0;
+    for (int i = 0; i < 6; i++)
+    if (way_valid[i] && sets[i*`LVL_SET_W+:`LVL_SET_W] == set && ways[i*`LVL_WAY_W+:`LVL_WAY_W] == way)
+      way_locked = 1;
+  endfunction
+  a_vis1_locked :
+  assert property (m_vis_valid[1] |-> vis_locked(
+      m_vis_addr[`LVL_PA_W+`LVL_PA_W-1:`LVL_PA_W+6], m_lk_way_valid, m_lk_line
+  ))
+  else $error("store visible in slot 1 on a line that is not locked");
+  a_state_write_locked :
+  assert property (m_dsw_valid |-> way_locked(
+      m_dsw_set, m_dsw_way, m_lk_way_valid, m_lk_set, m_lk_way
+  ))
+  else $error("line state written to M on a way that is not locked");
 
   a_vis_with_write :
   assert property (m_vis_valid[0] |-> m_drb_wr_use != 0)

@@ -87,6 +87,8 @@ module tb_sq;
   wire [15:0] drg_gnt;
   wire [5:0] drb_set;
   wire [2:0] drb_way;
+  wire [8*6-1:0] drb_bank_set;
+  wire [8*3-1:0] drb_bank_way;
   wire [511:0] drb_wdata;
   reg [511:0] drr_data;
   wire dsw_valid;
@@ -219,6 +221,8 @@ module tb_sq;
       .m_drb_way           (drb_way),
       .m_drb_wdata         (drb_wdata),
       .m_drb_wr_use        (drb_use),
+      .m_drb_bank_set      (drb_bank_set),
+      .m_drb_bank_way      (drb_bank_way),
       .s_drr_data          (drr_data),
       .m_dsw_valid         (dsw_valid),
       .m_dsw_set           (dsw_set),
@@ -283,7 +287,7 @@ module tb_sq;
   int p_bank = 70, p_t3 = 85, p_probe = 2, p_exc = 2, p_mmio = 2, p_amo = 4, p_sc = 4, p_fence = 1;
   int p_split = 8, p_fill_err = 5, p_amores = 80, p_lr = 5, p_ucw_err = 10;
   int n_vis = 0, n_fwd_hit = 0, n_fwd_data = 0, n_fwd_drain = 0, n_fwd_pred = 0, n_fwd_none = 0;
-  int n_fwd_fence = 0, n_fwd_amosc = 0, n_fwd_bypass = 0, n_amo = 0, n_sc_ok = 0, n_sc_fail = 0;
+  int n_fwd_fence = 0, n_fwd_sc_hold = 0, n_fwd_amosc = 0, n_fwd_bypass = 0, n_amo = 0, n_sc_ok = 0, n_sc_fail = 0;
   int n_drop = 0, n_mmio = 0, n_stdone = 0, n_flush = 0, n_resets = 0;
   int n_own = 0, n_two_bank = 0;
   bit perf;
@@ -1040,7 +1044,8 @@ module tb_sq;
     for (int i = 0; i < LINES; i++) begin
       if (fill_pending[i] != NONE && cycle >= fill_pending[i]) begin
         fill_pending[i] = NONE;
-        if (!fill_err[i]) l1_state[i] = 2'd2;
+        // A second ownership fill of a line that another group has since made M leaves it M.
+        if (!fill_err[i] && l1_state[i] != 2'd3) l1_state[i] = 2'd2;
         else failed_line[fill_owner[i]][i] = 1;
         wakes.push_back('{kind: `LVL_WAKE_FILL, id: fill_id[i], err: fill_err[i], at: cycle});
       end
@@ -1085,23 +1090,26 @@ module tb_sq;
   // ---------------------------------------------------------------------------
   // Bank writes land at the end of the access cycle.
   task automatic apply_bank_write();
-    int li;
-    li = -1;
-    for (int i = 0; i < LINES; i++) if (i % 8 == drb_set && i / 8 == drb_way) li = i;
-    if (li < 0) begin
-      fail($sformatf("bank write to set %0d way %0d holds no pool line", drb_set, drb_way));
-      return;
+    int banks;
+    banks = 0;
+    for (int b = 0; b < 8; b++) begin
+      int li;
+      if (drb_use[b*2+:2] == 0) continue;
+      banks++;
+      li = -1;
+      for (int i = 0; i < LINES; i++)
+        if (i % 8 == drb_bank_set[b*6+:6] && i / 8 == drb_bank_way[b*3+:3]) li = i;
+      if (li < 0) begin
+        fail($sformatf("bank %0d write to set %0d way %0d holds no pool line", b, drb_bank_set[b*6+:6],
+                       drb_bank_way[b*3+:3]));
+        continue;
+      end
+      // The line state goes to M after the lookup, before the first write.
+      if (l1_state[li] != 2'd3) fail($sformatf("bank write to line %0d in state %0d", li, l1_state[li]));
+      for (int h = b * 2; h < b * 2 + 2; h++)
+        if (drb_use[h]) l1_mem[li][h/2][(h%2)*32+:32] = drb_wdata[h*32+:32];
     end
-    if (l1_state[li] != 2'd2 && l1_state[li] != 2'd3)
-      fail($sformatf("bank write to line %0d in state %0d", li, l1_state[li]));
-    for (int h = 0; h < 16; h++)
-      if (drb_use[h]) l1_mem[li][h/2][(h%2)*32+:32] = drb_wdata[h*32+:32];
-    begin
-      int banks;
-      banks = 0;
-      for (int b = 0; b < 8; b++) if (drb_use[b*2+:2] != 0) banks++;
-      if (banks == 2) n_two_bank++;
-    end
+    if (banks == 2) n_two_bank++;
   endtask
 
   // The oldest entry of a thread that still has units to write
@@ -1291,11 +1299,16 @@ module tb_sq;
       if (ent[e].valid && ent[e].split && ent[e].units_done == 1 && ent[e].word0[52:3] == ent[e].word1[52:3])
         fail($sformatf("entry %0d: part 0 visible without part 1 in one line", e));
     if (vis_valid == 2'b10) fail("vis slot 1 without slot 0");
-    if (drb_use != 0) apply_bank_write();
-    if (drb_use != 0 && !dsw_valid) fail("bank write without the state write");
     if (dsw_valid) begin
-      for (int i = 0; i < LINES; i++) if (i % 8 == dsw_set && i / 8 == dsw_way) l1_state[i] = 2'd3;
+      int li;
+      li = -1;
+      for (int i = 0; i < LINES; i++) if (i % 8 == dsw_set && i / 8 == dsw_way) li = i;
+      if (li < 0 || !locked(li)) fail("state write to a line without a lock");
+      else if (l1_state[li] != 2'd2 && l1_state[li] != 2'd3)
+        fail($sformatf("state write to line %0d in state %0d", li, l1_state[li]));
+      else l1_state[li] = 2'd3;
     end
+    if (drb_use != 0) apply_bank_write();
 
     // Head movement: what left must have finished
     for (int t = 0; t < T; t++) begin
@@ -1535,7 +1548,8 @@ module tb_sq;
                     ent[e].wrap, e, qq.tail_w, qq.tail_i
                 ))
               continue;
-            if (ent[e].op == `LVL_OP_FENCE) begin
+            // An older SC holds the load like a fence, until the SC itself has drained.
+            if (ent[e].op == `LVL_OP_FENCE || ent[e].op == `LVL_OP_SC) begin
               q[p][k].fence_e.push_back(e);
               q[p][k].fence_inst.push_back(ent[e].inst);
             end
@@ -1612,7 +1626,8 @@ module tb_sq;
           ready = any && ent[e].sdw_cycle < c;
           head = sq_head[qq.tid*POS_W+:POS_W];
           f = qq.fsel;
-          fwait = f >= 0 && present(f, c) && {ent[f].wrap, ID_W'(f)} != head;
+          fwait = f >= 0 && present(f, c) &&
+              (ent[f].op == `LVL_OP_SC || {ent[f].wrap, ID_W'(f)} != head);
           pwait = 0;
           if (qq.pred_valid) begin
             int pe;
@@ -1679,7 +1694,10 @@ module tb_sq;
             n_fwd_drain++;
             if (amosc) n_fwd_amosc++;
             if (any && (amosc || split || !covered)) exp_pos = {ent[e].wrap, ID_W'(e)};
-            else begin
+            else if (ent[f].op == `LVL_OP_SC) begin
+              n_fwd_sc_hold++;
+              exp_pos = {ent[f].wrap, ID_W'(f)};
+            end else begin
               n_fwd_fence++;
               exp_pos = (f == base_of(qq.tid)) ?
                   {!ent[f].wrap, ID_W'(base_of(qq.tid) + PART - 1)} : {ent[f].wrap, ID_W'(f - 1)};
@@ -1700,8 +1718,8 @@ module tb_sq;
   // ---------------------------------------------------------------------------
   task automatic finish();
     $display(
-        "sq: %0d cycles, %0d vis, %0d stdone, fwd hit %0d data %0d drain %0d (amo/sc %0d fence %0d) pred %0d none %0d bypass %0d",
-        cycle, n_vis, n_stdone, n_fwd_hit, n_fwd_data, n_fwd_drain, n_fwd_amosc, n_fwd_fence,
+        "sq: %0d cycles, %0d vis, %0d stdone, fwd hit %0d data %0d drain %0d (amo/sc %0d fence %0d sc hold %0d) pred %0d none %0d bypass %0d",
+        cycle, n_vis, n_stdone, n_fwd_hit, n_fwd_data, n_fwd_drain, n_fwd_amosc, n_fwd_fence, n_fwd_sc_hold,
         n_fwd_pred, n_fwd_none, n_fwd_bypass);
     $display(
         "sq: amo %0d sc ok %0d fail %0d, drops %0d, mmio %0d, flushes %0d, resets %0d, own %0d, two-bank writes %0d",

@@ -1,0 +1,394 @@
+// Store queue drain write stage: writer choice, bank writes, visibility and results.
+`include "lvl_defs.vh"
+
+module lvl_sq_write #(
+    parameter THREADS = 4,
+    parameter SLOTS   = 6,
+    parameter UNITS   = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    // drain slots
+    input wire [SLOTS*4-1:0] s_state,
+    input wire [SLOTS-1:0] s_busy,
+    input wire [SLOTS*`LVL_TID_W-1:0] s_tid,
+    input wire [SLOTS*2-1:0] s_kind,
+    input wire [SLOTS*`LVL_LINE_W-1:0] s_line,
+    input wire [SLOTS*`LVL_WAY_W-1:0] s_way,
+    input wire [SLOTS*3-1:0] s_count,
+    input wire [SLOTS*3-1:0] s_wptr,
+    input wire [SLOTS-1:0] s_pair,
+    input wire [SLOTS-1:0] s_drop,
+    input wire [SLOTS*UNITS*3-1:0] s_bank,
+    input wire [SLOTS*UNITS*`LVL_MASK_W-1:0] s_mask,
+    input wire [SLOTS*UNITS*`LVL_XLEN-1:0] s_data,
+    input wire [SLOTS*UNITS*`LVL_SQ_ID_W-1:0] s_idx,
+    input wire [SLOTS*UNITS-1:0] s_last,
+    input wire [SLOTS*`LVL_ROB_W-1:0] s_rob,
+    input wire [SLOTS*`LVL_XLEN-1:0] s_old,
+    input wire [    SLOTS*SLOTS-1:0] s_older,  // [i*SLOTS+j]: slot i holds an older group of its thread than slot j
+    input wire [THREADS*7-1:0] s_part_free,
+    input wire s_rd_denied,
+
+    // slot progress
+    output reg [2:0] m_a_slot,
+    output reg       m_a_go,
+    output reg       m_a_two,
+    output reg       m_a_done,
+    output reg       m_a_fail,
+    output reg [2:0] m_b_slot,
+    output reg       m_b_go,
+    output reg       m_b_done,
+
+    // bank requests and access
+    output reg  [          `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                             m_drb_urgent,
+    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+
+    // visibility
+    output wire [            2-1:0] m_vis_valid,
+    output wire [ 2*`LVL_TID_W-1:0] m_vis_tid,
+    output wire [  2*`LVL_PA_W-1:0] m_vis_addr,
+    output wire [2*`LVL_MASK_W-1:0] m_vis_mask,
+    output wire [  2*`LVL_XLEN-1:0] m_vis_data,
+
+    // entries written for the last time, and AMO and SC results
+    output wire [             2-1:0] m_free_valid,
+    output wire [2*`LVL_SQ_ID_W-1:0] m_free_idx,
+    output wire [  2*`LVL_TID_W-1:0] m_free_tid,
+    output wire                      m_res_valid,
+    output wire [    `LVL_TID_W-1:0] m_res_tid,
+    output wire [    `LVL_ROB_W-1:0] m_res_rob,
+    output wire [     `LVL_XLEN-1:0] m_res_data,
+    output wire                      m_res_exc
+);
+
+  localparam ID_W = `LVL_SQ_ID_W;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam XLEN = `LVL_XLEN;
+  localparam HALVES = `LVL_HALVES;
+  localparam URGENT_WAIT = 16;
+
+  // Slot states and group kinds of the drain
+  localparam [3:0] S_WRITE = 4'd7;
+  localparam [3:0] S_LAST = 4'd8;
+  localparam [3:0] S_FAIL = 4'd9;
+  localparam [1:0] K_STORE = 2'd0;
+  localparam [1:0] K_AMO = 2'd1;
+  localparam [1:0] K_SC = 2'd2;
+
+  function [1:0] halves_of;
+    input [`LVL_MASK_W-1:0] mask;
+    begin
+      halves_of = {|mask[7:4], |mask[3:0]};
+    end
+  endfunction
+
+  function [HALVES-1:0] unit_halves;
+    input [2:0] bank;
+    input [`LVL_MASK_W-1:0] mask;
+    begin
+      unit_halves = {{(HALVES - 2) {1'b0}}, halves_of(mask)} << {bank, 1'b0};
+    end
+  endfunction
+
+  integer s;
+  integer j;
+
+  // ---------------------------------------------------------------------------
+  // SLOT FIELDS
+  // ---------------------------------------------------------------------------
+  reg [3:0] sl_state_reg[0:SLOTS-1];
+  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOTS-1];
+  reg [1:0] sl_kind_reg[0:SLOTS-1];
+  reg [LINE_W-1:0] sl_line_reg[0:SLOTS-1];
+  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOTS-1];
+  reg [2:0] sl_count_reg[0:SLOTS-1];
+  reg [2:0] sl_wptr_reg[0:SLOTS-1];
+  reg sl_pair_reg[0:SLOTS-1];
+  reg sl_drop_reg[0:SLOTS-1];
+  reg [UNITS*3-1:0] sl_bank_reg[0:SLOTS-1];
+  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOTS-1];
+  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOTS-1];
+  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOTS-1];
+  reg [UNITS-1:0] sl_last_reg[0:SLOTS-1];
+  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOTS-1];
+  reg [XLEN-1:0] sl_old_reg[0:SLOTS-1];
+  wire [SLOTS-1:0] sl_busy = s_busy;
+  wire [SLOTS*SLOTS-1:0] older_reg = s_older;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      sl_state_reg[s] = s_state[s*4+:4];
+      sl_tid_reg[s]   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+      sl_kind_reg[s]  = s_kind[s*2+:2];
+      sl_line_reg[s]  = s_line[s*LINE_W+:LINE_W];
+      sl_way_reg[s]   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+      sl_count_reg[s] = s_count[s*3+:3];
+      sl_wptr_reg[s]  = s_wptr[s*3+:3];
+      sl_pair_reg[s]  = s_pair[s];
+      sl_drop_reg[s]  = s_drop[s];
+      sl_bank_reg[s]  = s_bank[s*UNITS*3+:UNITS*3];
+      sl_mask_reg[s]  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+      sl_data_reg[s]  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+      sl_idx_reg[s]   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+      sl_last_reg[s]  = s_last[s*UNITS+:UNITS];
+      sl_rob_reg[s]   = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
+      sl_old_reg[s]   = s_old[s*XLEN+:XLEN];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITER CHOICE
+  // ---------------------------------------------------------------------------
+  // The first writer (A) is the lowest slot whose older groups of its thread are done. It
+  // writes one or two units. A second store group (B) writes one unit in the same cycle when A
+  // writes only one, in another bank. B of A's thread must be A's next group and goes only with A.
+  reg [SLOTS-1:0] wr_ok;
+  reg [SLOTS-1:0] wrb_ok;
+  reg wr_valid;
+  reg [2:0] wr_slot;
+  reg [2:0] wr_u0;
+  reg [2:0] wr_u1;
+  reg wr_has1;
+  reg [HALVES-1:0] wr_h0;
+  reg [HALVES-1:0] wr_h1;
+  reg wr_go0;
+  reg wr_go1;
+  reg wr_fail;
+  reg wrb_valid;
+  reg [2:0] wrb_slot;
+  reg [2:0] wrb_u;
+  reg [HALVES-1:0] wrb_h;
+  reg [HALVES-1:0] wrb_want;
+  reg wrb_same;
+  reg wrb_go;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      wr_ok[s] = (sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL);
+      // A slot in its last access cycle has finished writing and no longer holds the next one back.
+      for (j = 0; j < SLOTS; j = j + 1)
+      if (j != s && sl_busy[j] && sl_state_reg[j] != S_LAST && sl_tid_reg[j] == sl_tid_reg[s] &&
+            older_reg[j*SLOTS+s])
+        wr_ok[s] = 1'b0;
+    end
+    wr_valid = |wr_ok;
+    wr_slot  = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) if (wr_ok[s]) wr_slot = s[2:0];
+    wr_fail = wr_valid && sl_state_reg[wr_slot] == S_FAIL;
+    wr_u0 = sl_wptr_reg[wr_slot];
+    wr_u1 = sl_wptr_reg[wr_slot] + 3'd1;
+    wr_has1 = wr_u1 < sl_count_reg[wr_slot];
+    wr_h0 = unit_halves(
+      sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3],
+      sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
+    );
+    wr_h1 = wr_has1 ? unit_halves(
+      sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3],
+      sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
+    ) : {HALVES{1'b0}};
+
+    // Second writer
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && (s[2:0] != wr_slot) && sl_state_reg[s] == S_WRITE &&
+                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
+                  (sl_bank_reg[s][sl_wptr_reg[s][1:0]*3+:3] !=
+                   sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]);
+      for (j = 0; j < SLOTS; j = j + 1)
+      if (j != s && j[2:0] != wr_slot && sl_busy[j] && sl_state_reg[j] != S_LAST &&
+            sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
+        wrb_ok[s] = 1'b0;
+    end
+    wrb_valid = |wrb_ok;
+    wrb_slot  = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) if (wrb_ok[s]) wrb_slot = s[2:0];
+    wrb_u = sl_wptr_reg[wrb_slot];
+    wrb_h = unit_halves(
+      sl_bank_reg[wrb_slot][wrb_u[1:0]*3+:3],
+      sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
+    );
+    wrb_want = wrb_valid ? wrb_h : {HALVES{1'b0}};
+    wrb_same = sl_tid_reg[wrb_slot] == sl_tid_reg[wr_slot];
+
+    m_drb_wr_halves = ((wr_valid && !wr_fail) ? (wr_h0 | wr_h1) : {HALVES{1'b0}}) | wrb_want;
+    wr_go0 = wr_valid && !wr_fail && ((wr_h0 & ~s_drg_gnt) == {HALVES{1'b0}});
+    wr_go1 = wr_go0 && wr_has1 && ((wr_h1 & ~s_drg_gnt) == {HALVES{1'b0}});
+    if (sl_pair_reg[wr_slot] && !wr_go1) wr_go0 = 1'b0;
+    wrb_go = wrb_valid && ((wrb_h & ~s_drg_gnt) == {HALVES{1'b0}}) && (wr_go0 || !wrb_same);
+  end
+
+
+  always @(*) begin
+    m_a_slot = wr_slot;
+    m_a_go   = wr_go0;
+    m_a_two  = wr_go1;
+    m_a_done = (wr_go1 ? wr_u1 : wr_u0) == sl_count_reg[wr_slot] - 3'd1;
+    m_a_fail = wr_fail;
+    m_b_slot = wrb_slot;
+    m_b_go   = wrb_go;
+    m_b_done = wrb_u == sl_count_reg[wrb_slot] - 3'd1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACCESS CYCLE
+  // ---------------------------------------------------------------------------
+  // Access cycle of the write: bank write, visibility and removal. Record 0 is the older one.
+  reg [HALVES-1:0] w1_use_reg;
+  reg [HALVES*32-1:0] w1_data_reg;
+  reg [1:0] w1_vis_reg;
+  reg [2*`LVL_TID_W-1:0] w1_tid_reg;
+  reg [2*LINE_W-1:0] w1_line_reg;
+  reg [2*`LVL_WAY_W-1:0] w1_way_reg;
+  reg [2*3-1:0] w1_bank_reg;
+  reg [2*`LVL_MASK_W-1:0] w1_mask_reg;
+  reg [2*XLEN-1:0] w1_vdata_reg;
+  reg [1:0] w1_free_reg;
+  reg [2*ID_W-1:0] w1_idx_reg;
+  reg w1_res_reg;
+  reg w1_res_exc_reg;
+  reg [`LVL_TID_W-1:0] w1_res_tid_reg;
+  reg [`LVL_ROB_W-1:0] w1_rob_reg;
+  reg [XLEN-1:0] w1_res_data_reg;
+
+  reg [HALVES*32-1:0] wr_data;
+  reg [XLEN-1:0] u0_data;
+  reg [XLEN-1:0] u1_data;
+  reg [XLEN-1:0] b_data;
+  reg [2:0] b_bank;
+  reg b_last;
+  reg b_first;  // B's unit is record 0 because A does not write
+  always @(*) begin
+    u0_data = sl_data_reg[wr_slot][wr_u0[1:0]*XLEN+:XLEN];
+    u1_data = sl_data_reg[wr_slot][wr_u1[1:0]*XLEN+:XLEN];
+    b_data = sl_data_reg[wrb_slot][wrb_u[1:0]*XLEN+:XLEN];
+    b_bank = sl_bank_reg[wrb_slot][wrb_u[1:0]*3+:3];
+    b_last = sl_last_reg[wrb_slot][wrb_u[1:0]];
+    b_first = wrb_go && !wr_go0;
+    wr_data = {HALVES * 32{1'b0}};
+    wr_data[sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
+    if (wr_go1) wr_data[sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
+    if (wrb_go) wr_data[b_bank*XLEN+:XLEN] = b_data;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w1_vis_reg  <= 2'b00;
+      w1_free_reg <= 2'b00;
+      w1_res_reg  <= 1'b0;
+      w1_use_reg  <= {HALVES{1'b0}};
+    end else begin
+      w1_vis_reg <= {wr_go1 || (wrb_go && wr_go0), wr_go0 || wrb_go};
+      w1_free_reg[0] <= b_first ? b_last : ((wr_go0 && sl_last_reg[wr_slot][wr_u0[1:0]]) || wr_fail);
+      w1_free_reg[1] <= (wr_go1 && sl_last_reg[wr_slot][wr_u1[1:0]]) || (wrb_go && wr_go0 && b_last);
+      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && sl_kind_reg[wr_slot] != K_STORE;
+      w1_use_reg <= (wr_go0 ? (wr_h0 | (wr_go1 ? wr_h1 : {HALVES{1'b0}})) : {HALVES{1'b0}}) |
+                    (wrb_go ? wrb_h : {HALVES{1'b0}});
+    end
+    w1_data_reg <= wr_data;
+
+    // Record 0
+    if (b_first) begin
+      w1_tid_reg[0+:`LVL_TID_W] <= sl_tid_reg[wrb_slot];
+      w1_line_reg[0+:LINE_W] <= sl_line_reg[wrb_slot];
+      w1_way_reg[0+:`LVL_WAY_W] <= sl_way_reg[wrb_slot];
+      w1_bank_reg[0+:3] <= b_bank;
+      w1_mask_reg[0+:`LVL_MASK_W] <= sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[0+:XLEN] <= b_data;
+      w1_idx_reg[0+:ID_W] <= sl_idx_reg[wrb_slot][wrb_u[1:0]*ID_W+:ID_W];
+    end else begin
+      w1_tid_reg[0+:`LVL_TID_W] <= sl_tid_reg[wr_slot];
+      w1_line_reg[0+:LINE_W] <= sl_line_reg[wr_slot];
+      w1_way_reg[0+:`LVL_WAY_W] <= sl_way_reg[wr_slot];
+      w1_bank_reg[0+:3] <= sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3];
+      w1_mask_reg[0+:`LVL_MASK_W] <= sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[0+:XLEN] <= u0_data;
+      w1_idx_reg[0+:ID_W] <= sl_idx_reg[wr_slot][wr_u0[1:0]*ID_W+:ID_W];
+    end
+
+    // Record 1
+    if (wr_go1 || !wrb_go) begin
+      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= sl_tid_reg[wr_slot];
+      w1_line_reg[LINE_W+:LINE_W] <= sl_line_reg[wr_slot];
+      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= sl_way_reg[wr_slot];
+      w1_bank_reg[3+:3] <= sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3];
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[XLEN+:XLEN] <= u1_data;
+      w1_idx_reg[ID_W+:ID_W] <= sl_idx_reg[wr_slot][wr_u1[1:0]*ID_W+:ID_W];
+    end else begin
+      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= sl_tid_reg[wrb_slot];
+      w1_line_reg[LINE_W+:LINE_W] <= sl_line_reg[wrb_slot];
+      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= sl_way_reg[wrb_slot];
+      w1_bank_reg[3+:3] <= b_bank;
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[XLEN+:XLEN] <= b_data;
+      w1_idx_reg[ID_W+:ID_W] <= sl_idx_reg[wrb_slot][wrb_u[1:0]*ID_W+:ID_W];
+    end
+
+    // AMO and SC result, from A only
+    w1_res_tid_reg <= sl_tid_reg[wr_slot];
+    w1_rob_reg <= sl_rob_reg[wr_slot];
+    w1_res_exc_reg <= sl_drop_reg[wr_slot] && sl_kind_reg[wr_slot] == K_AMO;
+    if (sl_kind_reg[wr_slot] == K_SC) w1_res_data_reg <= {{(XLEN - 1) {1'b0}}, wr_fail};
+    else w1_res_data_reg <= sl_old_reg[wr_slot];
+  end
+
+  // Write address per bank
+  reg [`LVL_BANKS*`LVL_SET_W-1:0] bank_set;
+  reg [`LVL_BANKS*`LVL_WAY_W-1:0] bank_way;
+  always @(*) begin
+    for (j = 0; j < `LVL_BANKS; j = j + 1) begin
+      if (w1_vis_reg[1] && w1_bank_reg[3+:3] == j[2:0]) begin
+        bank_set[j*`LVL_SET_W+:`LVL_SET_W] = w1_line_reg[LINE_W+:`LVL_SET_W];
+        bank_way[j*`LVL_WAY_W+:`LVL_WAY_W] = w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W];
+      end else begin
+        bank_set[j*`LVL_SET_W+:`LVL_SET_W] = w1_line_reg[0+:`LVL_SET_W];
+        bank_way[j*`LVL_WAY_W+:`LVL_WAY_W] = w1_way_reg[0+:`LVL_WAY_W];
+      end
+    end
+  end
+
+  assign m_drb_wr_use = w1_use_reg;
+  assign m_drb_wdata = w1_data_reg;
+  assign m_drb_bank_set = bank_set;
+  assign m_drb_bank_way = bank_way;
+  assign m_vis_valid = w1_vis_reg;
+  assign m_vis_tid = w1_tid_reg;
+  assign m_vis_addr = {
+    w1_line_reg[LINE_W+:LINE_W],
+    w1_bank_reg[5:3],
+    3'b000,
+    w1_line_reg[0+:LINE_W],
+    w1_bank_reg[2:0],
+    3'b000
+  };
+  assign m_vis_mask = w1_mask_reg;
+  assign m_vis_data = w1_vdata_reg;
+
+  // Urgent drain after a long wait or with a full partition
+  reg [4:0] urgent_reg;
+  wire drain_denied = (m_drb_wr_halves != {HALVES{1'b0}} && !wr_go0 && !wrb_go) || s_rd_denied;
+  assign m_drb_urgent = (urgent_reg >= URGENT_WAIT[4:0]) ||
+                        (wr_valid && s_part_free[sl_tid_reg[wr_slot]*7+:7] == 7'd0);
+  always @(posedge clk) begin
+    if (rst) urgent_reg <= 5'd0;
+    else if (!drain_denied) urgent_reg <= 5'd0;
+    else if (urgent_reg != 5'd31) urgent_reg <= urgent_reg + 5'd1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // QUEUE UPDATES
+  // ---------------------------------------------------------------------------
+  assign m_free_valid = w1_free_reg;
+  assign m_free_idx   = w1_idx_reg;
+  assign m_free_tid   = w1_tid_reg;
+  assign m_res_valid  = w1_res_reg;
+  assign m_res_tid    = w1_res_tid_reg;
+  assign m_res_rob    = w1_rob_reg;
+  assign m_res_data   = w1_res_data_reg;
+  assign m_res_exc    = w1_res_exc_reg;
+
+endmodule
