@@ -248,25 +248,37 @@ module lvl_alloc #(
 
   // DISPATCH SQ IDS
   // A slot's tail is the thread's tail advanced by the SQ entries that the
-  // slots before it take, wrapping at the end of the partition.
+  // slots before it take, wrapping at the end of the partition. Every
+  // thread's positions for ranks 0 to 3 are worked out ahead of the
+  // dispatch, which only selects them.
+  reg [THREADS*SLOTS*POS_W-1:0] rank_pos;
   reg [TID_W-1:0] disp_thread;
-  reg [POS_W-1:0] disp_tail;
-  reg [POS_W-1:0] disp_end;
-  reg [POS_W-1:0] disp_size;
+  reg [POS_W-1:0] thread_tail;
   reg [POS_W-1:0] advanced;
   reg wrap;
+  integer r;
 
   always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      thread_tail = s_sq_tail[t*POS_W+:POS_W];
+      for (r = 0; r < SLOTS; r = r + 1) begin
+        advanced = {1'b0, thread_tail[SQ_ID_W-1:0]} + r[POS_W-1:0];
+        wrap = advanced >= part_end_reg[t*POS_W+:POS_W];
+        if (wrap) advanced = advanced - part_size_reg[t*POS_W+:POS_W];
+        rank_pos[(t*SLOTS+r)*POS_W+:POS_W] = {thread_tail[POS_W-1] ^ wrap, advanced[SQ_ID_W-1:0]};
+      end
+    end
+
     disp_thread = s_disp_tid & THREAD_MASK;
-    disp_tail = s_sq_tail[disp_thread*POS_W+:POS_W];
-    disp_end = part_end_reg[disp_thread*POS_W+:POS_W];
-    disp_size = part_size_reg[disp_thread*POS_W+:POS_W];
     for (k = 0; k < SLOTS; k = k + 1) begin
-      advanced = {1'b0, disp_tail[SQ_ID_W-1:0]} + {4'd0, sq_rank[k]};
-      wrap = advanced >= disp_end;
-      if (wrap) advanced = advanced - disp_size;
-      m_alloc_sq_tail[k*POS_W+:POS_W]   = {disp_tail[POS_W-1] ^ wrap, advanced[SQ_ID_W-1:0]};
-      m_alloc_sq_id[k*SQ_ID_W+:SQ_ID_W] = advanced[SQ_ID_W-1:0];
+      m_alloc_sq_tail[k*POS_W+:POS_W] = {POS_W{1'b0}};
+      for (t = 0; t < THREADS; t = t + 1) begin
+        for (r = 0; r < SLOTS; r = r + 1) begin
+          if (disp_thread == t[TID_W-1:0] && sq_rank[k] == r[2:0])
+            m_alloc_sq_tail[k*POS_W+:POS_W] = rank_pos[(t*SLOTS+r)*POS_W+:POS_W];
+        end
+      end
+      m_alloc_sq_id[k*SQ_ID_W+:SQ_ID_W] = m_alloc_sq_tail[k*POS_W+:SQ_ID_W];
     end
   end
 
@@ -274,26 +286,62 @@ module lvl_alloc #(
   // A ready thread can take a whole group: four LQ IDs in the pick slots,
   // room under its cap, four entries beyond the guarantees that other active
   // threads have not yet used, and four SQ entries.
+  //
+  // The thread and the load count of this cycle's dispatch settle late, so
+  // the LQ checks are worked out from registers for every dispatching thread
+  // (THREADS stands for none) and every load count, and the dispatch only
+  // selects the result.
+  localparam CASES = THREADS + 1;
+  localparam COUNTS = SLOTS + 1;
+
+  reg [CASES*COUNTS*THREADS-1:0] lq_ok;  // by dispatching thread, load count and thread
   reg [THREADS*4-1:0] need;
   reg [6:0] need_total;
   reg [CNT_W-1:0] count;
+  reg [CNT_W-1:0] free_after;
+  reg [TID_W:0] dispatcher;
+  reg [THREADS-1:0] lq_ready;
   reg [THREADS-1:0] ready_next;
   reg [THREADS-1:0] ready_reg;
   reg [THREADS-1:0] refused_reg;
+  integer d;
+  integer n;
 
   always @(*) begin
-    need_total = 7'd0;
-    for (t = 0; t < THREADS; t = t + 1) begin
-      count = count_next[t*CNT_W+:CNT_W];
-      need[t*4+:4] = (s_active[t] && count < GUARANTEE) ? (GUARANTEE[3:0] - count[3:0]) : 4'd0;
-      need_total = need_total + {3'd0, need[t*4+:4]};
+    for (d = 0; d < CASES; d = d + 1) begin
+      for (n = 0; n < COUNTS; n = n + 1) begin
+        need_total = 7'd0;
+        for (t = 0; t < THREADS; t = t + 1) begin
+          count = count_reg[t*CNT_W+:CNT_W] - released_reg[t*CNT_W+:CNT_W]
+              + ((d == t) ? n[CNT_W-1:0] : {CNT_W{1'b0}});
+          need[t*4+:4] = (s_active[t] && count < GUARANTEE) ? (GUARANTEE[3:0] - count[3:0]) : 4'd0;
+          need_total = need_total + {3'd0, need[t*4+:4]};
+        end
+        free_after = free_count_reg + released_total - n[CNT_W-1:0];
+        for (t = 0; t < THREADS; t = t + 1) begin
+          count = count_reg[t*CNT_W+:CNT_W] - released_reg[t*CNT_W+:CNT_W]
+              + ((d == t) ? n[CNT_W-1:0] : {CNT_W{1'b0}});
+          lq_ok[(d*COUNTS+n)*THREADS+t] = {1'b0, count} + GROUP_ENTRIES <= {1'b0, s_share_cap[t*8+:8]}
+              && {1'b0, free_after} >= {2'd0, need_total - {3'd0, need[t*4+:4]}} + GROUP_ENTRIES;
+        end
+      end
     end
+
+    dispatcher = THREADS[TID_W:0];
     for (t = 0; t < THREADS; t = t + 1) begin
-      count = count_next[t*CNT_W+:CNT_W];
+      if (s_disp_tid == t[TID_W-1:0]) dispatcher = t[TID_W:0];
+    end
+    lq_ready = {THREADS{1'b0}};
+    for (d = 0; d < CASES; d = d + 1) begin
+      for (n = 0; n < COUNTS; n = n + 1) begin
+        if (dispatcher == d[TID_W:0] && lq_total == n[2:0])
+          lq_ready = lq_ok[(d*COUNTS+n)*THREADS+:THREADS];
+      end
+    end
+
+    for (t = 0; t < THREADS; t = t + 1) begin
       ready_next[t] = s_active[t] && (&pick_valid_next) && !moving[t] && !part_upd_reg[t]
-          && sq_room[t]
-          && {1'b0, count} + GROUP_ENTRIES <= {1'b0, s_share_cap[t*8+:8]}
-          && {1'b0, free_count_next} >= {2'd0, need_total - {3'd0, need[t*4+:4]}} + GROUP_ENTRIES;
+          && sq_room[t] && lq_ready[t];
     end
   end
 

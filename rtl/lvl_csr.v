@@ -98,12 +98,39 @@ module lvl_csr #(
   assign m_csr_ready = ~rst;
 
   // PERFORMANCE EVENTS
+  // Events are registered before they are counted, because several of them
+  // settle late in the cycle in the units that raise them. A count reaches
+  // its register one cycle after the event.
+  reg [1:0] loads_reg;
+  reg [1:0] stores_reg;
+  reg [1:0] replays_reg;
+  reg [THREADS-1:0] squashes_reg;
+  reg fills_reg;
+  reg probes_reg;
   reg [2:0] squash_events;
   integer t;
 
+  always @(posedge clk) begin
+    if (rst) begin
+      loads_reg <= 2'b00;
+      stores_reg <= 2'b00;
+      replays_reg <= 2'b00;
+      squashes_reg <= {THREADS{1'b0}};
+      fills_reg <= 1'b0;
+      probes_reg <= 1'b0;
+    end else begin
+      loads_reg <= s_perf_loads;
+      stores_reg <= s_perf_stores;
+      replays_reg <= s_perf_replays;
+      squashes_reg <= s_perf_squashes;
+      fills_reg <= s_perf_fills;
+      probes_reg <= s_perf_probes;
+    end
+  end
+
   always @(*) begin
     squash_events = 3'd0;
-    for (t = 0; t < THREADS; t = t + 1) squash_events = squash_events + {2'd0, s_perf_squashes[t]};
+    for (t = 0; t < THREADS; t = t + 1) squash_events = squash_events + {2'd0, squashes_reg[t]};
   end
 
   // READ DATA
@@ -182,12 +209,12 @@ module lvl_csr #(
       perf_fills_reg <= 64'd0;
       perf_probes_reg <= 64'd0;
     end else begin
-      perf_loads_reg <= perf_loads_reg + {63'd0, s_perf_loads[0]} + {63'd0, s_perf_loads[1]};
-      perf_stores_reg <= perf_stores_reg + {63'd0, s_perf_stores[0]} + {63'd0, s_perf_stores[1]};
-      perf_replays_reg <= perf_replays_reg + {63'd0, s_perf_replays[0]} + {63'd0, s_perf_replays[1]};
+      perf_loads_reg <= perf_loads_reg + {63'd0, loads_reg[0]} + {63'd0, loads_reg[1]};
+      perf_stores_reg <= perf_stores_reg + {63'd0, stores_reg[0]} + {63'd0, stores_reg[1]};
+      perf_replays_reg <= perf_replays_reg + {63'd0, replays_reg[0]} + {63'd0, replays_reg[1]};
       perf_squashes_reg <= perf_squashes_reg + {61'd0, squash_events};
-      perf_fills_reg <= perf_fills_reg + {63'd0, s_perf_fills};
-      perf_probes_reg <= perf_probes_reg + {63'd0, s_perf_probes};
+      perf_fills_reg <= perf_fills_reg + {63'd0, fills_reg};
+      perf_probes_reg <= perf_probes_reg + {63'd0, probes_reg};
     end
   end
 

@@ -91,6 +91,7 @@ module lvl_dtlb #(
   localparam MODE_W = `LVL_SATP_MODE_W;
   localparam PRIV_W = `LVL_PRIV_W;
   localparam TAG_VA_W = `LVL_PAGE_OFF_W + VPN_W;
+  localparam PAGE_W = PA_W - `LVL_PAGE_OFF_W;
   localparam integer THREAD_LAST = THREADS - 1;
   localparam [TID_W-1:0] TID_MASK = THREAD_LAST[TID_W-1:0];
 
@@ -193,6 +194,23 @@ module lvl_dtlb #(
     end
   endgenerate
 
+  // ASID CHECK
+  // Each entry is checked against the current ASID of its own thread, from
+  // registers and context inputs alone. A lookup that matches the entry's
+  // thread then needs no ASID select after its thread ID arrives.
+  reg [ENTRIES-1:0] asid_ok;
+  reg [TID_W-1:0] owner;
+  reg fill_asid_ok;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      owner = tid_reg[e*TID_W+:TID_W] & TID_MASK;
+      asid_ok[e] = global_reg[e] || asid_reg[e*ASID_W+:ASID_W] == s_satp_asid[owner*ASID_W+:ASID_W];
+    end
+    owner = fill_tid & TID_MASK;
+    fill_asid_ok = fill_global || fill_asid == s_satp_asid[owner*ASID_W+:ASID_W];
+  end
+
   reg [TID_W-1:0] look_tid;
   reg [ASID_W-1:0] look_asid;
   reg fill_hit;
@@ -214,12 +232,10 @@ module lvl_dtlb #(
       look_tid  = s_tlbq_tid[port*TID_W+:TID_W] & TID_MASK;
       look_asid = s_satp_asid[look_tid*ASID_W+:ASID_W];
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_hit[e] = valid_reg[e] && page_match[port*ENTRIES+e]
-            && tid_reg[e*TID_W+:TID_W] == s_tlbq_tid[port*TID_W+:TID_W]
-            && (global_reg[e] || asid_reg[e*ASID_W+:ASID_W] == look_asid);
+        entry_hit[e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
+            && tid_reg[e*TID_W+:TID_W] == s_tlbq_tid[port*TID_W+:TID_W];
       end
-      fill_hit = fill_page_match[port] && fill_tid == s_tlbq_tid[port*TID_W+:TID_W]
-          && (fill_global || fill_asid == look_asid);
+      fill_hit = fill_asid_ok && fill_page_match[port] && fill_tid == s_tlbq_tid[port*TID_W+:TID_W];
       match_next[port*ENTRIES+:ENTRIES] = (entry_hit & ~fence_kill & ~fill_write)
           | (fill_write & {ENTRIES{fill_hit}});
 
@@ -287,8 +303,9 @@ module lvl_dtlb #(
   reg [ENTRIES-1:0] match;
   reg hit;
   reg [PPN_W-1:0] ppn;
+  reg [PAGE_W-1:0] entry_page;
+  reg [PAGE_W-1:0] page;
   reg [PERM_W-1:0] perm;
-  reg [PGSZ_W-1:0] size;
   reg walk_pf;
   reg walk_af;
   reg grant;
@@ -306,32 +323,34 @@ module lvl_dtlb #(
                                            : (&va[XLEN-1:47] || ~|va[XLEN-1:47]);
 
       // one-hot select of the matching entry
+      // Each entry merges the VA into its own page number by its page size
+      // before the select, so the late match vector passes one AND-OR level
+      // and no size mux.
       match = match_reg[port*ENTRIES+:ENTRIES];
       hit = |match;
-      ppn = {PPN_W{1'b0}};
+      page = {PAGE_W{1'b0}};
       perm = {PERM_W{1'b0}};
-      size = {PGSZ_W{1'b0}};
       walk_pf = 1'b0;
       walk_af = 1'b0;
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        ppn = ppn | (ppn_reg[e*PPN_W+:PPN_W] & {PPN_W{match[e]}});
+        ppn = ppn_reg[e*PPN_W+:PPN_W];
+        case (size_reg[e*PGSZ_W+:PGSZ_W])
+          `LVL_PGSZ_1G: entry_page = {ppn[PPN_W-1:18], va[29:`LVL_PAGE_OFF_W]};
+          `LVL_PGSZ_2M: entry_page = {ppn[PPN_W-1:9], va[20:`LVL_PAGE_OFF_W]};
+          default:      entry_page = ppn;
+        endcase
+        page = page | (entry_page & {PAGE_W{match[e]}});
         perm = perm | (perm_reg[e*PERM_W+:PERM_W] & {PERM_W{match[e]}});
-        size = size | (size_reg[e*PGSZ_W+:PGSZ_W] & {PGSZ_W{match[e]}});
         walk_pf = walk_pf | (pf_reg[e] & match[e]);
         walk_af = walk_af | (af_reg[e] & match[e]);
       end
+      pa = {page, va[`LVL_PAGE_OFF_W-1:0]};
 
       // permission
       grant = perm[`LVL_PERM_A]
           && (s_tlbq_store[port] ? (perm[`LVL_PERM_W_BIT] && perm[`LVL_PERM_D])
                                  : (perm[`LVL_PERM_R] || (perm[`LVL_PERM_X] && mxr)))
           && (priv == `LVL_PRIV_U ? perm[`LVL_PERM_U] : (!perm[`LVL_PERM_U] || sum));
-
-      case (size)
-        `LVL_PGSZ_1G: pa = {ppn[PPN_W-1:18], va[29:0]};
-        `LVL_PGSZ_2M: pa = {ppn[PPN_W-1:9], va[20:0]};
-        default:      pa = {ppn, va[`LVL_PAGE_OFF_W-1:0]};
-      endcase
 
       if (!translate) begin
         m_tlbr_hit[port] = ls1_valid_reg[port];

@@ -107,6 +107,12 @@ module lvl_lq #(
     input [    `LVL_TID_W-1:0] s_started_tid,
     input [    `LVL_ROB_W-1:0] s_started_rob,
 
+    // AMO, SC AND MMIO RESULTS TO THE CORE
+    input                  s_ares_valid,
+    input                  s_ares_ready,
+    input [`LVL_TID_W-1:0] s_ares_tid,
+    input [`LVL_ROB_W-1:0] s_ares_rob,
+
     // STORE QUEUE POINTERS AND TURN
     input [THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
     input [THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail,
@@ -142,6 +148,7 @@ module lvl_lq #(
     output [  `LVL_TID_W-1:0] m_mm_tid,
     output [  `LVL_ROB_W-1:0] m_mm_rob,
     output [   `LVL_PA_W-1:0] m_mm_pa,
+    output [   `LVL_XLEN-1:0] m_mm_va,
     output [ `LVL_SIZE_W-1:0] m_mm_size,
     output                    m_mm_unsigned,
     input                     s_mm_ready
@@ -290,6 +297,7 @@ module lvl_lq #(
   wire mm_fire = mm_valid_reg && !mm_kill && s_mm_ready;
 
   reg [N-1:0] older_unperf;
+  wire ares_taken = s_ares_valid && s_ares_ready;
 
   // ENTRIES
   genvar e;
@@ -360,6 +368,9 @@ module lvl_lq #(
           .s_started_valid(s_started_valid),
           .s_started_tid(s_started_tid),
           .s_started_rob(s_started_rob),
+          .s_ares_valid(ares_taken),
+          .s_ares_tid(s_ares_tid),
+          .s_ares_rob(s_ares_rob),
           .s_sq_head(s_sq_head),
           .s_sq_tail(s_sq_tail),
           .s_sq_moved(sq_moved),
@@ -559,10 +570,12 @@ module lvl_lq #(
   reg [  ROB_W-1:0] mm_rob;
   reg [ WORD_W-1:0] mm_word;
   reg [        2:0] mm_offset;
+  reg [   XLEN-1:0] mm_va;
   reg [ SIZE_W-1:0] mm_size;
   reg               mm_unsigned;
   reg [ WORD_W-1:0] mm_word_reg;
   reg [        2:0] mm_offset_reg;
+  reg [   XLEN-1:0] mm_va_reg;
   reg [ SIZE_W-1:0] mm_size_reg;
   reg               mm_unsigned_reg;
 
@@ -573,6 +586,7 @@ module lvl_lq #(
     mm_rob = {ROB_W{1'b0}};
     mm_word = {WORD_W{1'b0}};
     mm_offset = 3'd0;
+    mm_va = {XLEN{1'b0}};
     mm_size = {SIZE_W{1'b0}};
     mm_unsigned = 1'b0;
     for (i = N - 1; i >= 0; i = i - 1) begin
@@ -583,6 +597,7 @@ module lvl_lq #(
         mm_rob = ent_rob[i*ROB_W+:ROB_W];
         mm_word = ent_word[i*WORD_W+:WORD_W];
         mm_offset = ent_va[i*XLEN+:3];
+        mm_va = ent_va[i*XLEN+:XLEN];
         mm_size = ent_size[i*SIZE_W+:SIZE_W];
         mm_unsigned = ent_unsigned[i];
       end
@@ -597,6 +612,7 @@ module lvl_lq #(
       mm_rob_reg <= {ROB_W{1'b0}};
       mm_word_reg <= {WORD_W{1'b0}};
       mm_offset_reg <= 3'd0;
+      mm_va_reg <= {XLEN{1'b0}};
       mm_size_reg <= {SIZE_W{1'b0}};
       mm_unsigned_reg <= 1'b0;
     end else if (mm_valid_reg) begin
@@ -608,6 +624,7 @@ module lvl_lq #(
       mm_rob_reg <= mm_rob;
       mm_word_reg <= mm_word;
       mm_offset_reg <= mm_offset;
+      mm_va_reg <= mm_va;
       mm_size_reg <= mm_size;
       mm_unsigned_reg <= mm_unsigned;
     end
@@ -773,6 +790,7 @@ module lvl_lq #(
   assign m_mm_tid = mm_tid_reg;
   assign m_mm_rob = mm_rob_reg;
   assign m_mm_pa = {mm_word_reg, mm_offset_reg};
+  assign m_mm_va = mm_va_reg;
   assign m_mm_size = mm_size_reg;
   assign m_mm_unsigned = mm_unsigned_reg;
 

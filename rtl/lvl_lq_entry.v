@@ -72,6 +72,9 @@ module lvl_lq_entry #(
     input                      s_started_valid,
     input [    `LVL_TID_W-1:0] s_started_tid,
     input [    `LVL_ROB_W-1:0] s_started_rob,
+    input                      s_ares_valid,
+    input [    `LVL_TID_W-1:0] s_ares_tid,
+    input [    `LVL_ROB_W-1:0] s_ares_rob,
 
     // STORE QUEUE POINTERS AND TURN
     input [THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
@@ -161,6 +164,7 @@ module lvl_lq_entry #(
   reg     [ POS_W-1:0] pred_pos_reg;
   reg     [ PCH_W-1:0] pch_reg;
   reg                  amo_reg;  // AMO or SC, never issued to a load pipe
+  reg                  result_reg;  // AMO, SC or MMIO result taken for the core
   reg                  split_reg;
   reg                  err_reg;
   reg                  exc_reg;
@@ -259,6 +263,8 @@ module lvl_lq_entry #(
   end
 
   wire started_now = s_started_valid && s_started_tid == tid_reg && s_started_rob == rob_reg;
+  wire result_now = wait_reg == WAIT_COMMIT && s_ares_valid && s_ares_tid == tid_reg &&
+      s_ares_rob == rob_reg;
   wire flush_kill = valid_reg && s_flush_valid && s_flush_tid == tid_reg &&
   `LVL_ROB_YOUNGER_EQ(rob_reg, s_flush_rob)
   && !started_reg && !started_now;
@@ -393,6 +399,7 @@ module lvl_lq_entry #(
       tid_reg <= {TID_W{1'b0}};
       rob_reg <= {ROB_W{1'b0}};
       amo_reg <= 1'b0;
+      result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
       exc_reg <= 1'b0;
@@ -408,6 +415,7 @@ module lvl_lq_entry #(
       tid_reg <= alloc_tid;
       rob_reg <= alloc_rob;
       amo_reg <= alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC;
+      result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
       exc_reg <= 1'b0;
@@ -430,6 +438,7 @@ module lvl_lq_entry #(
       if (lqu_hit) exc_reg <= lqu_exc;
       if (fill_err) err_reg <= 1'b1;
       if (s_mm_start || started_now) started_reg <= 1'b1;
+      if (result_now) result_reg <= 1'b1;
       if (lqw_hit0) pa_valid_reg[s_lqw_part[0]] <= |s_lqw_mask[0+:MASK_W];
       if (lqw_hit1) pa_valid_reg[s_lqw_part[1]] <= |s_lqw_mask[MASK_W+:MASK_W];
       if (lqu_hit0 || lqu_hit1)
@@ -495,9 +504,12 @@ module lvl_lq_entry #(
   assign m_word = word0_reg;
   assign m_ready = valid_reg && ready_state && !flush_kill;
   assign m_pair = split_reg || wait_reg == `LVL_WAIT_PAIR;
-  // An AMO or SC orders younger loads like a fence, so it counts as an
-  // unperformed older load until it commits.
-  assign m_unperf = valid_reg && (amo_reg || (!done && wait_reg != WAIT_COMMIT));
+  // An AMO, SC or started MMIO load counts as an unperformed older load
+  // until its result is taken for the core, because its access completes
+  // somewhere in between. A snoop in that cycle still raises its squash with
+  // the result, and a later one must not, because the core may then commit
+  // the younger loads.
+  assign m_unperf = valid_reg && (wait_reg == WAIT_COMMIT ? !result_reg : !done);
   assign m_cand = (chk_hit || snoop_squash) && !free && older_than_pending;
   assign m_chk_cand = chk_hit;
   assign m_full_wait = valid_reg && wait_reg == `LVL_WAIT_MSHR_FULL && !mg_hit && !free;

@@ -69,6 +69,9 @@ package lq_ref_pkg;
     bit started_valid;
     int started_tid;
     int started_rob;
+    bit ares_fire;
+    int ares_tid;
+    int ares_rob;
     int sq_head[MAX_THREADS];
     int sq_tail[MAX_THREADS];
     bit turn_valid[MAX_THREADS];
@@ -116,6 +119,7 @@ package lq_ref_pkg;
     int mm_tid;
     int mm_rob;
     longint mm_pa;
+    longint mm_va;
     int mm_size;
     bit mm_unsigned;
   } lq_out_t;
@@ -137,6 +141,7 @@ package lq_ref_pkg;
     bit err;
     bit exc;
     bit started;
+    bit result_sent;  // AMO or SC result taken for the core
     phase_e phase;
     int reason;
     int reason_id;
@@ -187,6 +192,7 @@ package lq_ref_pkg;
     e.err = 0;
     e.exc = 0;
     e.started = 0;
+    e.result_sent = 0;
     e.phase = PH_ISSUE;
     e.reason = 0;
     e.reason_id = 0;
@@ -321,7 +327,7 @@ package lq_ref_pkg;
       for (int j = 0; j < entries; j++) begin
         if (!ent[j].valid || j == i || ent[j].tid != ent[i].tid || ent[j].seq >= ent[i].seq)
           continue;
-        if (ent[j].is_amo) return 1;
+        if (ent[j].phase == PH_COMMIT && !ent[j].result_sent) return 1;
         if (ent[j].phase != PH_DONE && ent[j].phase != PH_COMMIT) return 1;
       end
       return 0;
@@ -473,6 +479,7 @@ package lq_ref_pkg;
             nx.mm_tid = ent[i].tid;
             nx.mm_rob = ent[i].rob;
             nx.mm_pa = (ent[i].word[0] << 3) | (ent[i].va & 7);
+            nx.mm_va = ent[i].va;
             nx.mm_size = ent[i].size;
             nx.mm_unsigned = ent[i].unsigned_flag;
           end
@@ -590,6 +597,9 @@ package lq_ref_pkg;
             ent[i].started = 1;
           end
           if (started_now(i, in)) ent[i].started = 1;
+          if (old.phase == PH_COMMIT && in.ares_fire && in.ares_tid == ent[i].tid &&
+              in.ares_rob == ent[i].rob)
+            ent[i].result_sent = 1;
 
           // Wakes, for a stored wait or the one being recorded now
           if (lqu_pipe >= 0 && in.lqu_wait[lqu_pipe] != `LVL_WAIT_DONE) begin

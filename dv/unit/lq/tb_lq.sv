@@ -109,6 +109,10 @@ module tb_lq;
   reg                       started_valid;
   reg  [         TID_W-1:0] started_tid;
   reg  [         ROB_W-1:0] started_rob;
+  reg                       ares_valid;
+  reg                       ares_ready;
+  reg  [         TID_W-1:0] ares_tid;
+  reg  [         ROB_W-1:0] ares_rob;
   reg  [       T*POS_W-1:0] sq_head;
   reg  [       T*POS_W-1:0] sq_tail;
   reg  [             T-1:0] turn_valid;
@@ -133,6 +137,7 @@ module tb_lq;
   wire [         TID_W-1:0] mm_tid;
   wire [         ROB_W-1:0] mm_rob;
   wire [     `LVL_PA_W-1:0] mm_pa;
+  wire [     `LVL_XLEN-1:0] mm_va;
   wire [        SIZE_W-1:0] mm_size;
   wire                      mm_unsigned;
   reg                       mm_ready;
@@ -222,6 +227,10 @@ module tb_lq;
       .s_started_valid(started_valid),
       .s_started_tid(started_tid),
       .s_started_rob(started_rob),
+      .s_ares_valid(ares_valid),
+      .s_ares_ready(ares_ready),
+      .s_ares_tid(ares_tid),
+      .s_ares_rob(ares_rob),
       .s_sq_head(sq_head),
       .s_sq_tail(sq_tail),
       .s_turn_valid(turn_valid),
@@ -246,6 +255,7 @@ module tb_lq;
       .m_mm_tid(mm_tid),
       .m_mm_rob(mm_rob),
       .m_mm_pa(mm_pa),
+      .m_mm_va(mm_va),
       .m_mm_size(mm_size),
       .m_mm_unsigned(mm_unsigned),
       .s_mm_ready(mm_ready)
@@ -257,9 +267,10 @@ module tb_lq;
     int     rob;
     int     op;
     int     lq_id;
-    int     sq_pos;    // -1 without an SQ entry
-    longint ready_at;  // stores and AMO results complete at this cycle
+    int     sq_pos;       // -1 without an SQ entry
+    longint ready_at;     // stores and AMO results complete at this cycle
     bit     started;
+    bit     result_sent;
   } uop_t;
 
   uop_t prog[T][$];
@@ -307,6 +318,8 @@ module tb_lq;
   int n_train = 0;
   int n_mm = 0;
   int n_mw = 0;
+  int n_ares = 0;
+  bit ares_offer = 0;
   int n_commit = 0;
   int n_flush = 0;
   int n_reset = 0;
@@ -387,6 +400,10 @@ module tb_lq;
     started_valid = in.started_valid;
     started_tid = in.started_tid[TID_W-1:0];
     started_rob = in.started_rob[ROB_W-1:0];
+    ares_valid = in.ares_fire || ares_offer;
+    ares_ready = in.ares_fire;
+    ares_tid = in.ares_tid[TID_W-1:0];
+    ares_rob = in.ares_rob[ROB_W-1:0];
     for (int t = 0; t < T; t++) begin
       sq_head[t*POS_W+:POS_W] = in.sq_head[t][POS_W-1:0];
       sq_tail[t*POS_W+:POS_W] = in.sq_tail[t][POS_W-1:0];
@@ -479,6 +496,7 @@ module tb_lq;
     else if (offer) begin
       if (mm_lq_id != ref_model.out.mm_id || mm_tid != ref_model.out.mm_tid ||
           mm_rob != ref_model.out.mm_rob || mm_pa != ref_model.out.mm_pa[`LVL_PA_W-1:0] ||
+          mm_va != ref_model.out.mm_va ||
           mm_size != ref_model.out.mm_size || mm_unsigned != ref_model.out.mm_unsigned)
         fail("mm fields");
     end
@@ -697,6 +715,29 @@ module tb_lq;
     commit_t = $urandom_range(0, T - 1);
     if (commit_t != flush_this) do_commit(commit_t);
 
+    // AMO, SC and MMIO results, sometimes held by a busy result port
+    ares_offer = 0;
+    for (int t = 0; t < T; t++) begin
+      bit has_result = 0;
+      if (prog[t].size() > 0 && !prog[t][0].result_sent) begin
+        uop_t u = prog[t][0];
+        if (u.op == `LVL_OP_AMO || u.op == `LVL_OP_SC)
+          has_result = u.started && cycle >= u.ready_at;
+        else if (u.lq_id >= 0 && $urandom_range(0, 3) == 0)
+          has_result = ref_model.ent[u.lq_id].phase == PH_COMMIT && ref_model.ent[u.lq_id].started;
+      end
+      if (has_result && !in.ares_fire && !ares_offer) begin
+        in.ares_tid = t;
+        in.ares_rob = prog[t][0].rob;
+        if ($urandom_range(0, 2) == 0) ares_offer = 1;
+        else begin
+          in.ares_fire = 1;
+          prog[t][0].result_sent = 1;
+          n_ares++;
+        end
+      end
+    end
+
     // Non-speculative turn and started AMOs
     for (int t = 0; t < T; t++) begin
       if (prog[t].size() > 0 && $urandom_range(0, 4) != 0 && t != flush_this) begin
@@ -784,9 +825,8 @@ module tb_lq;
       case (u.op)
         `LVL_OP_LOAD, `LVL_OP_LR:
         done = ref_model.ent[u.lq_id].phase == PH_DONE ||
-            (ref_model.ent[u.lq_id].phase == PH_COMMIT && ref_model.ent[u.lq_id].started &&
-             $urandom_range(0, 3) == 0);
-        `LVL_OP_AMO, `LVL_OP_SC: done = u.started && cycle >= u.ready_at;
+            (ref_model.ent[u.lq_id].phase == PH_COMMIT && u.result_sent);
+        `LVL_OP_AMO, `LVL_OP_SC: done = u.result_sent;
         default: done = cycle >= u.ready_at;
       endcase
       if (!done || $urandom_range(0, 5) == 0) break;
@@ -842,6 +882,7 @@ module tb_lq;
       u.op = op;
       u.lq_id = id;
       u.started = 0;
+      u.result_sent = 0;
       u.ready_at = cycle + $urandom_range(1, 8);
       u.sq_pos = -1;
       next_rob[t] = (next_rob[t] + 1) & 255;
@@ -1331,6 +1372,78 @@ module tb_lq;
     d_idle(2);
   endtask
 
+  // AMO RESULT CLOSES THE SNOOP WINDOW
+  // An AMO orders the younger loads until its result is taken. A snoop in
+  // the result cycle still squashes, one after it must not.
+  task automatic case_amo_result();
+    int ops[4] = '{`LVL_OP_AMO, `LVL_OP_LOAD, `LVL_OP_LOAD, 0};
+    int robs[4] = '{70, 71, 72, 0};
+    int ids[4] = '{24, 25, 26, 0};
+    int tails[4] = '{0, 0, 0, 0};
+    longint x = make_word(6, 3);
+    longint y = make_word(7, 5);
+    int ta = 1 % T;
+    $display("case: AMO result and snoops");
+    do_reset(1);
+    for (int s = 0; s < 3; s++) tails[s] = sq_tail_pos[ta];
+    d_dispatch(ta, 3, ops, robs, ids, tails);
+    settle();
+    next_cycle();
+    d_issue_done(0, 25, x, 8'hff, `LVL_WAIT_DONE, 0);
+    d_issue_done(1, 26, y, 8'hff, `LVL_WAIT_DONE, 0);
+    in.started_valid = 1;
+    in.started_tid   = ta;
+    in.started_rob   = 70;
+    settle();
+    next_cycle();
+    // Result offered but not taken: the AMO is still unperformed
+    ares_offer      = 1;
+    in.ares_tid     = ta;
+    in.ares_rob     = 70;
+    in.snp_valid[0] = 1;
+    in.snp_line[0]  = y >> 3;
+    in.snp_all[0]   = 1;
+    settle();
+    next_cycle();
+    ares_offer = 0;
+    expect_squash(ta, 1, 72, "snoop while the result waits");
+    in.flush_valid = 1;
+    in.flush_tid   = ta;
+    in.flush_rob   = 72;
+    settle();
+    next_cycle();
+    // Result taken in the snoop cycle
+    in.ares_fire    = 1;
+    in.ares_tid     = ta;
+    in.ares_rob     = 70;
+    in.snp_valid[0] = 1;
+    in.snp_line[0]  = x >> 3;
+    in.snp_all[0]   = 1;
+    settle();
+    next_cycle();
+    expect_squash(ta, 1, 71, "snoop in the result cycle");
+    in.flush_valid = 1;
+    in.flush_tid   = ta;
+    in.flush_rob   = 71;
+    settle();
+    next_cycle();
+    // The same load again after the result: a snoop leaves it alone
+    ops[0]  = `LVL_OP_LOAD;
+    robs[0] = 71;
+    ids[0]  = 27;
+    d_dispatch(ta, 1, ops, robs, ids, tails);
+    settle();
+    next_cycle();
+    d_issue_done(0, 27, x, 8'hff, `LVL_WAIT_DONE, 0);
+    in.snp_valid[0] = 1;
+    in.snp_line[0]  = x >> 3;
+    in.snp_all[0]   = 1;
+    settle();
+    next_cycle();
+    expect_squash(ta, 0, 0, "snoop after the result");
+    d_idle(2);
+  endtask
+
   // MAIN
   initial begin
     int cycles;
@@ -1352,6 +1465,7 @@ module tb_lq;
     case_store_check();
     case_wake_window();
     case_split();
+    case_amo_result();
 
     // Random traffic with a reset in the middle
     do_reset(3);
@@ -1366,9 +1480,11 @@ module tb_lq;
     end
 
     $display(
-        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, mmio %0d, mshr grants %0d, commits %0d, flushes %0d, resets %0d",
-        cycles, n_replay, n_pair, n_squash, n_train, n_mm, n_mw, n_commit, n_flush, n_reset);
-    if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_mm == 0 || n_commit == 0 || n_flush == 0)
+        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d",
+        cycles, n_replay, n_pair, n_squash, n_train, n_mm, n_mw, n_ares, n_commit, n_flush,
+        n_reset);
+    if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_mm == 0 || n_ares == 0 || n_commit == 0 ||
+        n_flush == 0)
       fail("random traffic left a feature unexercised");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS");
