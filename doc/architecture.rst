@@ -68,8 +68,15 @@ in LS0. Fill writes are registered twice before they write, so they are known
 in time. The priority is fill write, probe and victim reads, a drain that has
 waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
 then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
-both read the same word of the same set. A load that loses its bank or tag
-port replays.
+both read the same word of the same set and way. A load that loses its tag
+port replays. A load that loses only its bank still looks up its tags, so a
+miss is requested on that pass and only a hit replays.
+
+The drain gives each bank its own {way, set}, so stores of different lines
+can be written in one cycle when they fall in different banks. A store
+prefetch looks up its line in the third tag copy before it takes an MSHR and
+is dropped when the line is already held E or M. That lookup yields the tag
+port to the drain.
 
 Load pipe
 ---------
@@ -176,8 +183,13 @@ is selected. It forwards when it covers every byte and its data is present.
 If its data is absent the load waits for the data, and if it covers only some
 bytes, is a split store, an AMO or an SC, the load waits until it drains. AMO
 and SC entries never forward, because an SC can fail and an AMO writes a
-computed value. An older FENCE marker that is not yet at the head holds
-younger loads of its thread.
+computed value. An older FENCE marker that is not yet at the head, or an older
+SC that has not drained, holds every younger load of its thread.
+
+The drain runs two writers, so two groups of different lines can write
+different banks in one cycle. Each bank gets its own {way, set}, and the L1D
+writes only the halves that a writer uses. The line goes to M in the cycle
+after the tag lookup that finds it E or M.
 
 Repartitioning happens only when every thread whose range changes has an
 empty partition. Those threads stop allocating stores until then.
@@ -243,9 +255,11 @@ AMOs, SCs and MMIO loads run at their non-speculative turn, after every older
 store of the thread has drained. The LSU then reports that it has started the
 micro-op, and from then on the core must commit it. An AMO or SC runs through
 the drain: it takes the line unique, locks it, reads, computes and writes,
-and returns its result on a load result port. LR sets a per-thread
-reservation that probes, evictions, other threads' L1D writes, the thread's
-own SC and a flush clear. A FENCE is an SQ marker that holds the younger loads
+and returns its result on a load result port. An AMO or SC that faulted in
+translation reports its exception at its turn too. LR sets a per-thread
+reservation that keeps the LR's ROB ID. Probes, evictions, other threads' L1D
+writes, the thread's own SC and a flush that kills the LR clear it, and an SC
+uses only a reservation set by an older LR. A FENCE is an SQ marker that holds the younger loads
 of its thread until every older store has drained.
 
 An MMIO load is one uncached read at its turn. An MMIO store drains in order

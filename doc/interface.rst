@@ -234,6 +234,9 @@ returned its result may have read a value that TSO forbids:
   by another thread (a drain, an AMO or an SC) hits a line that the load has
   read, and the thread has an older load that has not yet performed.
 
+An AMO, an SC or an MMIO load counts as a load that has not performed until
+its result is returned on a load result port.
+
 The request is a level. An older squash replaces a pending one, a younger
 one is absorbed by it. The request is raised no later than the cycle in which
 the LSU returns the result of any load of the thread that is older than the

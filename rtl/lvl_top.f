@@ -36,5 +36,6 @@ rtl/lvl_sq.v
 rtl/lvl_sq_drain.v
 rtl/lvl_sq_fwd.v
 rtl/lvl_sq_pick.v
+rtl/lvl_sq_write.v
 rtl/lvl_st_pipe.v
 rtl/lvl_top.v

@@ -452,6 +452,7 @@ module lvl_top #(
   wire [2*`LVL_TID_W-1:0] swk_tid;
   wire [2-1:0] swk_valid;
   wire [3-1:0] t3_gnt;
+  wire t3m_pf;
   wire [`LVL_SET_W-1:0] t3m_set;
   wire t3m_valid;
   wire [`LVL_SET_W-1:0] t3p_set;
@@ -1454,6 +1455,7 @@ module lvl_top #(
       .m_tagwr_next(tagwr_next),
       .s_t3q_valid(t3q_valid_all),
       .s_t3q_set(t3q_set_all),
+      .s_t3m_pf(t3m_pf),
       .m_t3_gnt(t3_gnt),
       .m_t3r_tags(t3r_tags),
       .m_t3r_state(t3r_state),
@@ -1581,6 +1583,7 @@ module lvl_top #(
       .m_t3p_valid(t3p_valid),
       .m_t3p_set(t3p_set),
       .m_t3m_valid(t3m_valid),
+      .m_t3m_pf(t3m_pf),
       .m_t3m_set(t3m_set),
       .s_t3_gnt(t3_gnt),
       .s_t3r_tags(t3r_tags),
@@ -1628,6 +1631,7 @@ module lvl_top #(
       .s_snp_all(snp_all),
       .s_flush_valid(flush_valid),
       .s_flush_tid(flush_tid),
+      .s_flush_rob(flush_rob),
       .s_turn_valid(s_turn_valid),
       .s_turn_rob(s_turn_rob),
       .s_scq_valid(scq_valid),
