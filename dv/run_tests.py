@@ -5,12 +5,14 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-DEFAULT_FILELISTS = ["rtl/lvl_top.f", "dv/tb/tb.f"]
+DEFAULT_FILELISTS = ["rtl/lvl_top.f", "dv/chk/chk.f", "dv/tb/tb.f"]
 DEFAULT_TOP = "tb"
 
 
@@ -72,7 +74,7 @@ def command(test):
 
 
 def run(test, build, timeout):
-    """Run one test; returns (passed, reason, targets, seconds)."""
+    """Run one test; returns (passed, reason, targets, processor seconds)."""
     log_path = os.path.join(build, test["name"] + ".log")
     missing = [f for f in test["filelists"] if not os.path.exists(os.path.join(ROOT, f))]
     if missing:
@@ -83,17 +85,27 @@ def run(test, build, timeout):
         log.write(" ".join(cmd) + "\n")
         log.flush()
         try:
-            code = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return False, f"timed out after {timeout} s", [], time.time() - start
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    start_new_session=True)
         except OSError as error:
-            return False, f"cannot run the simulator: {error}", [], time.time() - start
-    seconds = time.time() - start
+            return False, f"cannot run the simulator: {error}", [], 0.0
+        # wait4 gives the processor time, which on a loaded machine says more than the wall time
+        timer = threading.Timer(timeout, os.killpg, (proc.pid, signal.SIGKILL))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        code = proc.returncode
+        seconds = usage.ru_utime + usage.ru_stime
+        if time.time() - start >= timeout:
+            return False, f"timed out after {timeout} s", [], seconds
     with open(log_path, errors="replace") as log:
         text = log.read()
     targets = re.findall(r"^TARGET .*$", text, re.M)
-    errors = re.findall(r"^(?:ERROR|FATAL|%Error|%Fatal).*$", text, re.M)
+    # an assertion failure names its assertion on the next line
+    errors = [m.group(1) + (" " + m.group(2) if m.group(2) and "Assert" in m.group(1) else "")
+              for m in re.finditer(r"^((?:ERROR|FATAL|%Error|%Fatal).*)$(?:\n\s*Time:.*Scope: (\S+))?",
+                                   text, re.M)]
     if code != 0 or errors:
         reason = errors[0] if errors else f"simulator exit code {code}"
         return False, reason[:200], targets, seconds
@@ -114,8 +126,11 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     args = parser.parse_args()
 
-    tests = [t for t in read_tests(args.list) if re.search(args.filter, t["name"])]
+    every = read_tests(args.list)
+    tests = [t for t in every if re.search(args.filter, t["name"])]
     known = read_known(args.known)
+    for name in sorted(set(known) - {t["name"] for t in every}):
+        print(f"known issue {name} names no test of the list; the entry can go")
     os.makedirs(args.build, exist_ok=True)
     if not tests:
         print("no test selected")
@@ -123,11 +138,14 @@ def main():
         return 1
 
     passed = failed = known_failed = 0
+    started = time.time()
+    busy = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run, t, args.build, args.timeout): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             ok, reason, targets, seconds = future.result()
+            busy += seconds
             for line in targets:
                 print("  " + line)
             name = test["name"]
@@ -142,6 +160,8 @@ def main():
                 failed += 1
                 print(f"FAIL  {name} {seconds:.0f}s: {reason} (log {os.path.join(args.build, name + '.log')})",
                       flush=True)
+    print(f"{len(tests)} tests in {time.time() - started:.0f} s on {args.jobs} jobs, "
+          f"{busy:.0f} processor seconds")
     print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -597,6 +597,13 @@ module lvl_core_bfm
       tb_error($sformatf("%s: started out of turn or twice", who(u)));
     u.started = 1;
     u.start_cycle = cycle;
+    if (u.op == `LVL_OP_LOAD) begin
+      bit exp_exc;
+      bit [`LVL_EXC_W-1:0] exp_cause;
+      bit [63:0] exp_tval;
+      expected_exception(u, exp_exc, exp_cause, exp_tval);
+      if (!exp_exc) stat_mmio_started++;
+    end
     tb_debug($sformatf("%s: started", who(u)));
   endtask
 
@@ -649,11 +656,24 @@ module lvl_core_bfm
     int index = find(rob);
     tb_debug($sformatf("thread %0d: flush at ROB %0d%s", TID, rob, exc ? " after an exception" : ""
              ));
-    model.flush(TID);
     stat_flushes[TID]++;
     last_flush_cycle = cycle;
     last_flush_rob   = rob;
-    if (index < 0) return;
+    if (index < 0) begin
+      model.flush(TID, 0, 0);
+      return;
+    end
+    begin
+      bit killed_lr = 0;
+      longint killed_lr_result = 0;
+      for (int i = index; i < window.size(); i++)
+      if (window[i].op == `LVL_OP_LR && window[i].res_valid && !window[i].res_exc &&
+          window[i].res_cycle > killed_lr_result) begin
+        killed_lr = 1;
+        killed_lr_result = window[i].res_cycle;
+      end
+      model.flush(TID, killed_lr, killed_lr_result);
+    end
     if (window[index].started)
       tb_error($sformatf("%s: flushed after it started", who(window[index])));
     for (int i = window.size() - 1; i >= index; i--) begin

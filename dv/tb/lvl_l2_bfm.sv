@@ -198,6 +198,7 @@ module lvl_l2_bfm
     rsp.due = cycle + cfg_l2_latency + rnd(cfg_l2_jitter + 1);
     if (rsp.err) uc_err_at[word] = cycle;
     if (msg.op == `LVL_L2REQ_UC_RD) begin
+      stat_uc_reads++;
       rsp.op = `LVL_L2RSP_UC_RD;
       for (int b = 0; b < 8; b++) rsp.word[8*b+:8] = model.value_now(word + b);
     end else begin

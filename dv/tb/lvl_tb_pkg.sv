@@ -246,6 +246,8 @@ package lvl_tb_pkg;
   longint stat_probes = 0;
   longint stat_ext_writes = 0;
   longint stat_putm = 0;
+  longint stat_uc_reads = 0;
+  longint stat_mmio_started = 0;  // started MMIO loads that expect no exception
   longint stat_walks = 0;
   longint stat_replays = 0;
   longint stat_hit_latency_checked = 0;

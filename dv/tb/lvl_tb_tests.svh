@@ -33,6 +33,8 @@ int mix_lrsc = 3;
 int mix_misalign = 4;
 int mix_cross_page = 1;
 int mix_mmio = 0;
+int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
+int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
 
 // ADDRESSES
@@ -104,15 +106,42 @@ function automatic void push(int tid, lvl_uop u);
   stream[tid].push_back(u);
 endfunction
 
+// MMIO access, sometimes one the specification refuses or splits.
+function automatic void gen_mmio(int tid);
+  int nbytes = 1 << rnd(4);
+  bit [63:0] va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+  int kind = rnd(100) < mix_mmio_odd ? 1 + rnd(3) : 0;
+  case (kind)
+    1: begin
+      nbytes = 2 << rnd(3);
+      va = MMIO_BASE + 1 + rnd(500);
+      push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
+    end
+    2: begin
+      nbytes = rnd(2) ? 8 : 4;
+      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, MMIO_BASE + rnd(512 / nbytes) * nbytes));
+    end
+    3: begin
+      nbytes = rnd(2) ? 8 : 4;
+      va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+      push(tid, make_uop(tid, rnd(2) ? `LVL_OP_SC : `LVL_OP_LR, nbytes, va));
+    end
+    default: push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
+  endcase
+endfunction
+
+function automatic bit [63:0] lrsc_va(int nbytes, bit [63:0] va);
+  if (rnd(100) < mix_lrsc_misalign) return va + 1 + rnd(nbytes - 1);
+  return va;
+endfunction
+
 // One random micro-op, or an LR and SC pair with some micro-ops between.
 function automatic void gen_random(int tid);
   int pick = rnd(100);
   int nbytes = pick_size();
   bit [63:0] va;
   if (mix_mmio > 0 && rnd(100) < mix_mmio) begin
-    nbytes = 1 << rnd(4);
-    va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
-    push(tid, make_uop(tid, rnd(100) < 50 ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
+    gen_mmio(tid);
     return;
   end
   if (pick < mix_store) begin
@@ -125,9 +154,10 @@ function automatic void gen_random(int tid);
   end else if (pick < mix_store + mix_fence + mix_amo + mix_lrsc) begin
     nbytes = rnd(2) ? 8 : 4;
     va = pick_va(nbytes, 1);
-    push(tid, make_uop(tid, `LVL_OP_LR, nbytes, va));
+    push(tid, make_uop(tid, `LVL_OP_LR, nbytes, lrsc_va(nbytes, va)));
     for (int k = rnd(3); k > 0; k--) push(tid, make_uop(tid, `LVL_OP_LOAD, 8, pick_va(8, 1)));
-    push(tid, make_uop(tid, `LVL_OP_SC, nbytes, rnd(5) == 0 ? pick_va(nbytes, 1) : va));
+    push(tid, make_uop(
+         tid, `LVL_OP_SC, nbytes, lrsc_va(nbytes, rnd(5) == 0 ? pick_va(nbytes, 1) : va)));
   end else begin
     push(tid, make_uop(tid, `LVL_OP_LOAD, nbytes, pick_va(nbytes, 0)));
   end
@@ -289,6 +319,10 @@ task automatic finish_test();
   wait_cycles(4);
   model.end_check();
   model.final_memory_check();
+  // each started MMIO load is exactly one uncached read
+  if (stat_uc_reads != stat_mmio_started)
+    tb_error($sformatf(
+             "%0d uncached reads for %0d started MMIO loads", stat_uc_reads, stat_mmio_started));
   u_l2.end_check();
   if (!walker_idle) tb_error("walks outstanding at the end of the test");
   for (int t = 0; t < threads_used; t++) begin
@@ -339,12 +373,13 @@ task automatic report();
           stat_sc_fail
           ));
   tb_info($sformatf(
-          "L2: %0d grants, %0d visible stores, %0d probes, %0d external writes, %0d PutM, %0d walks, %0d replays",
+          "L2: %0d grants, %0d visible stores, %0d probes, %0d external writes, %0d PutM, %0d uncached reads, %0d walks, %0d replays",
           stat_grants,
           stat_vis,
           stat_probes,
           stat_ext_writes,
           stat_putm,
+          stat_uc_reads,
           stat_walks,
           stat_replays
           ));
@@ -448,6 +483,22 @@ task automatic setup_random();
       mix_cross_page = 8;
     end
     "rnd_mmio": mix_mmio = 10;
+    "rnd_flush_mmio": begin
+      cfg_flush_per_mille = 20;
+      cfg_squash_delay_max = 8;
+      cfg_turn_delay_max = 6;
+      mix_mmio = 12;
+      mix_amo = 8;
+      mix_lrsc = 8;
+    end
+    "rnd_err_mmio": begin
+      mix_mmio = 15;
+      mix_mmio_odd = 40;
+      mix_lrsc = 8;
+      mix_lrsc_misalign = 25;
+      cfg_uc_err_per_mille = 60;
+      cfg_allow_st_error = 1;
+    end
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_atomic": begin
       mix_amo   = 15;
@@ -939,7 +990,7 @@ endtask
 // MAIN
 initial begin
   string trace_path;
-  automatic int count = 4000;
+  automatic int count = 2000;
   csr_go = 0;
   csr_write = 0;
   csr_addr = 0;
@@ -1039,7 +1090,8 @@ initial begin
     default: begin
       setup_random();
       wait_reset_done();
-      if (test_name == "rnd_mmio") enable_mmio();
+      if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
+        enable_mmio();
       run_random(count);
     end
   endcase

@@ -64,7 +64,8 @@ package lvl_tso_pkg;
     bit resv_valid[`LVL_MAX_THREADS];
     bit [`LVL_LINE_W-1:0] resv_line[`LVL_MAX_THREADS];
     longint resv_cycle[`LVL_MAX_THREADS];
-    longint flush_cycle[`LVL_MAX_THREADS];
+    longint lr_kill_cycle[`LVL_MAX_THREADS];  // last flush that killed an LR with a result
+    longint lr_kill_result[`LVL_MAX_THREADS];  // that LR's result cycle
     lvl_probe_rec probes[bit [`LVL_LINE_W-1:0]][$];
 
     bit st_error_expected[`LVL_MAX_THREADS];
@@ -79,7 +80,8 @@ package lvl_tso_pkg;
         resv_valid[t] = 0;
         resv_line[t] = 0;
         resv_cycle[t] = 0;
-        flush_cycle[t] = -1;
+        lr_kill_cycle[t] = -1;
+        lr_kill_result[t] = -1;
         st_error_expected[t] = 0;
       end
     endfunction
@@ -360,6 +362,14 @@ package lvl_tso_pkg;
       if (disp_ev > lower) lower = disp_ev;
       if (fence_rec[tid] != null) begin
         lvl_st_rec rec = fence_rec[tid];
+        // a store lost to an ownership error shows no visibility, so drop it here
+        foreach (stores[tid][i]) begin
+          if (stores[tid][i].done < stores[tid][i].nparts) begin
+            if (!drop_legal(stores[tid][i])) break;
+            drop(stores[tid][i]);
+          end
+          if (stores[tid][i] == rec) break;
+        end
         if (rec.done < rec.nparts) begin
           tb_error($sformatf(
                    "%s: committed before the stores older than its fence were visible (%s)",
@@ -440,8 +450,14 @@ package lvl_tso_pkg;
       if (stores[tid].size() > 0) fence_rec[tid] = stores[tid][stores[tid].size()-1];
     endfunction
 
-    function void flush(int tid);
-      flush_cycle[tid] = cycle;
+    // A flush clears the reservation only when it kills the LR that set it. The youngest killed LR
+    // with a result is enough: an SC is judged against the committed LR, so only a kill of an LR
+    // that read after it moved the reservation.
+    function void flush(int tid, bit killed_lr, longint killed_lr_result);
+      if (killed_lr && killed_lr_result > lr_kill_result[tid]) begin
+        lr_kill_cycle[tid]  = cycle;
+        lr_kill_result[tid] = killed_lr_result;
+      end
     endfunction
 
     function void probe_done(bit [`LVL_LINE_W-1:0] line, longint sent);
@@ -568,12 +584,12 @@ package lvl_tso_pkg;
         judged = u.started ? u.start_cycle : w.cycle;
         if (!resv_valid[tid] || resv_line[tid] != line)
           tb_error($sformatf("%s: succeeded without a reservation on its line", what));
-        else if (flush_cycle[tid] > resv_cycle[tid] && flush_cycle[tid] < judged)
+        else if (lr_kill_result[tid] > resv_cycle[tid] && lr_kill_cycle[tid] < judged)
           tb_error($sformatf(
-                   "%s: started at %0d after a flush of the thread at cycle %0d cleared the reservation",
+                   "%s: started at %0d after a flush at cycle %0d killed a younger LR that had reset the reservation",
                    what,
                    judged,
-                   flush_cycle[tid]
+                   lr_kill_cycle[tid]
                    ));
         else begin
           if (probes.exists(line))
@@ -620,7 +636,8 @@ package lvl_tso_pkg;
         low_tau[t] = ev_count;
         fence_rec[t] = null;
         resv_valid[t] = 0;
-        flush_cycle[t] = -1;
+        lr_kill_cycle[t] = -1;
+        lr_kill_result[t] = -1;
         st_error_expected[t] = 0;
       end
     endfunction

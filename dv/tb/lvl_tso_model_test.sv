@@ -149,6 +149,32 @@ module lvl_tso_model_test
     error_capture = 0;
     expect_error("SC succeeds on another line", seen_before);
 
+    // A flush of younger micro-ops keeps the reservation; killing a younger LR that read clears it.
+    cycle = 160;
+    model.commit_lr(3, B, 160);
+    cycle = 165;
+    model.flush(3, 0, 0);
+    cycle = 170;
+    seen_before = captured;
+    error_capture = 1;
+    model.vis(3, B, 8'hff, 64'h7a);
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h7a), B, 0);
+    error_capture = 0;
+    if (captured != seen_before) begin
+      failures++;
+      $error("SC after a flush of younger micro-ops only was refused");
+    end
+    model.commit_lr(3, B, 180);
+    cycle = 190;
+    model.flush(3, 1, 185);
+    cycle = 200;
+    seen_before = captured;
+    error_capture = 1;
+    model.vis(3, B, 8'hff, 64'h7b);
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h7b), B, 0);
+    error_capture = 0;
+    expect_error("SC succeeds after a flush killed the LR that set the reservation", seen_before);
+
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
     model.commit_fence(1);
