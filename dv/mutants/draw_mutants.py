@@ -69,6 +69,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="laval-lsu-mutants")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="draw only for this unit (repeat); with --count, a top-up for rows whose line is gone")
+    parser.add_argument("--count", type=int, default=0, help="rows per unit named by --unit")
     args = parser.parse_args()
     # shuf reads its randomness from a fixed byte stream, so the draw repeats
     source = tempfile.NamedTemporaryFile(delete=False)
@@ -86,9 +89,13 @@ def main():
                 fields = line.rstrip("\n").split("\t")
                 rows.append(fields)
                 taken.add((fields[2], fields[3]))
-    next_id = len(rows) + 1
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
     added = []
     for unit, (files, share) in UNITS.items():
+        if args.unit:
+            if unit not in args.unit:
+                continue
+            share = args.count or share
         pool = []
         for path in files:
             if os.path.exists(path):
