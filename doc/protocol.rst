@@ -209,12 +209,15 @@ Pipelines
 
 The third tag copy serves one lookup a cycle. A fill's tag write comes first,
 then the probe pipe (P0), then the drain and atomic pipe (D1), then the miss
-pipe (M1). The loser retries in the next cycle (D1 goes back to D0).
+pipe (M1). The loser retries in the next cycle (D1 goes back to D0). Because
+the tag write wins the port, neither D1 nor M1 can find a fill in its last
+stage and record a wait on it.
 
 A probe is looked up in P0 and applied in P1. From P0 to P1 the probe holds
 the line with a probe lock, which holds off D1, victim choice and the first
 PUTM beat of that line. The drain and AMO lock runs from D1 to the write
-stage, four cycles, so a probe waits at most four cycles on a lock. No new
+stage, four cycles when the write stage finds its banks free, so a probe
+waits on a lock for at most four cycles plus that bank wait. No new
 lock can be taken on the line while the probe waits, because the line is
 still locked and the probe then wins the tag port.
 
@@ -248,9 +251,9 @@ testbench checks them.
    PUTM and the L2 would serve its stale copy.
 6. GRANT_ACK is sent for every GRANT, an error GRANT included, in the cycle
    after the fill's tag write. The L2 sends no probe for the line between
-   GRANT and GRANT_ACK. If GRANT_ACK left with the last beat, a probe could
-   find the line not yet installed, be answered with PROBE_ACK, and the fill
-   would then install a second writer.
+   GRANT and GRANT_ACK. A probe that passed the GRANT would find the line in
+   I, be answered with PROBE_ACK, and the fill would then install a second
+   writer.
 7. A line with an MSHR keeps its way reserved, and a reserved way is never a
    victim. For a GETM from S the S copy stays readable in that way until a
    probe or the fill replaces it.
@@ -259,41 +262,40 @@ testbench checks them.
    request.
 9. Every new miss, ownership request and prefetch (in LS1, D1 and the miss
    pipe) is compared with the writeback buffer as well as with the MSHRs and
-   the fill pipeline, and waits while the line is in the buffer, until
-   PUT_ACK. PUT_ACK is a wake event.
-10. A GRANT with error installs nothing. Waiting loads get an access fault,
+   the fill pipeline, and waits while the line is in the buffer. The fill
+   pipeline is compared until its tag write is readable.
+10. Freeing a writeback entry is a wake event for its line, whether PUT_ACK
+    frees it or a probe takes its data (rule 4). Without the second, a load
+    that waits on the entry is never woken.
+11. A GRANT with error installs nothing. Waiting loads get an access fault,
     and a committed store or AMO drops its write and sets the thread's sticky
     error bit.
-11. The probe lock (P0 to P1) holds off D1, victim choice and the first PUTM
-    beat of the line. Without it a drain that reaches D1 while the probe is
-    in P1 locks a line the probe then invalidates, and the store is written
-    into a line the L1D no longer owns.
-12. A lock (drain, AMO, SC or probe) counts for victim choice in the cycle it
-    is taken. A load in LS1 that picks its victim in the cycle a drain locks
-    that line in D1 would otherwise evict it under the drain.
-13. A snoop event (probe invalidation or downgrade, eviction, sibling write)
+12. The probe lock (P0 to P1) holds off D1, victim choice and the first PUTM
+    beat of the line.
+13. A lock (drain, AMO, SC or probe) counts for victim choice in the cycle it
+    is taken.
+14. A snoop event (probe invalidation or downgrade, eviction, sibling write)
     is compared with every executed load and with the loads in LS1 to LS3.
-14. A wake event (fill tag write, PUT_ACK) also reaches a wait that D1 or the
-    miss pipe records in the same cycle, as it does for LS1 to LS3.
-    Otherwise a drain that finds the fill in its last stage waits for a wake
-    that has just passed, and its thread hangs.
-15. A way is not a victim in the four cycles after its fill's tag write. In a
-    set whose other ways are reserved or locked, a miss pipe that retries
-    every cycle otherwise evicts each fill before the op that asked for it
+15. A wake event also reaches a wait that D1 or the miss pipe records in the
+    same cycle, as it does for LS1 to LS3. This matters for PUT_ACK, which
+    can arrive in the cycle D1 finds the line in the writeback buffer.
+16. A way is not a victim in the four cycles after its fill's tag write.
+    Otherwise, in a set whose other ways are reserved or locked, a miss that
+    retries every cycle evicts each fill before the op that asked for it
     reaches it, and the two ops evict each other forever.
-16. An eviction clears every LR reservation on the line. A probe that finds
+17. An eviction clears every LR reservation on the line. A probe that finds
     the line gone clears nothing, so without this an SC can succeed after
     another core wrote the line.
-17. One MSHR is allocated per cycle, and the miss pipe and D1 go before LS1.
-    While any op waits for a freed MSHR, LS1 and D1 do not allocate
-    directly, so a freed MSHR always goes through the miss pipe.
-18. The miss pipe gives a freed MSHR to the oldest waiting load, except that
+18. One MSHR is allocated per cycle, D1 and the miss pipe before LS1. While
+    any op waits for a freed MSHR, LS1 and D1 do not allocate directly, so a
+    freed MSHR always goes through the miss pipe.
+19. The miss pipe gives a freed MSHR to the oldest waiting load, except that
     a waiting drain, AMO or SC goes first once two loads have been given an
-    MSHR since it started waiting.
-19. A miss whose set has no victim (every way reserved, locked or in its four
+    MSHR by the miss pipe since it started waiting.
+20. A miss whose set has no victim (every way reserved, locked or in its four
     cycles after a fill, or a dirty victim with the writeback buffer full)
     waits as if the MSHR file were full.
-20. On the request channel a waiting GETS or GETM goes ahead of a PUTM that
+21. On the request channel a waiting GETS or GETM goes ahead of a PUTM that
     has not started, and the two PUTM beats are consecutive.
 
 Decisions
@@ -301,22 +303,26 @@ Decisions
 
 These points were open in the architecture, and we chose as follows.
 
-- A probe never waits for an outstanding GETS or GETM (rule 1). The L2 is
-  what orders the two, because it serves the request only after the probe's
+- A probe never waits for an outstanding GETS or GETM (rule 1). The L2
+  orders the two, because it serves the request only after the probe's
   transaction has finished.
 - PROBE_ACK_DATA is sent only from M or from a writeback entry, never from E.
 - GRANT_ACK waits for the tag write (rule 6) rather than having the probe
-  pipe compare against the fill pipeline.
-- A probe waits on a drain or AMO lock for at most four cycles, and on a
-  started PUTM until PUT_ACK (rule 5). The second wait is bounded only by the
+  pipe compare against the fill pipeline. The pipeline model also passes
+  with GRANT_ACK at the last beat, because a probe cannot reach P0 before the
+  tag write at the model's shortest L2 turnaround. We keep the later
+  GRANT_ACK so that correctness does not rest on the L2's latency.
+- A probe waits on a drain or AMO lock for at most four cycles plus the
+  write stage's wait for its banks, and on a started PUTM until PUT_ACK
+  (rule 5). The second wait is bounded only by the
   L2, which must therefore take a PUTM even while a probe for that line is
   outstanding and never hold a PUTM behind a request for a busy line.
-- The probe pipe takes a lock of its own (rule 11) rather than comparing D1
+- The probe pipe takes a lock of its own (rule 12) rather than comparing D1
   and the victim choice against P1.
-- A miss that is held on the writeback buffer keeps waiting until PUT_ACK and
-  not only until its PUTM has been sent. With rule 5 the message model also
-  passes with the shorter hold, but the longer one keeps a line in one place
-  (rule 9), so the probe pipe never has to choose between two hits.
+- A miss held on the writeback buffer waits until the entry is freed and not
+  only until its PUTM has been sent. With rule 5 the message model also
+  passes with the shorter hold, but the longer one keeps a line in one place,
+  so the probe pipe never has to choose between two hits.
 - The fairness bound for writers waiting on a freed MSHR is two load grants.
 
 L2 rules
@@ -340,10 +346,12 @@ The L2 is a testbench model, and it must follow these rules.
 Models
 ------
 
-``make model`` runs both models with rumur, each run limited to five minutes
-on two cores. Each run either must find no error or, for a variant with one
-rule switched off, must stop on the named error. The models keep their rule
-switches as constants, and the make target edits them in a copy.
+``make model`` runs both models with rumur. Each run is limited to 600 s of
+CPU time, which is five minutes on two cores, and the limit counts CPU time
+so that a busy machine does not fail a run. A run either must find no error
+or, for a variant with one rule switched off, must stop on the named error.
+The models keep their rule switches and sizes as constants, and the make
+target edits them in a copy.
 
 The message model (``model/lvl_proto.m``) has two lines, one MSHR per line,
 one writeback entry, two REQ credits, two probe credits, values 0 to 2 and an
@@ -353,30 +361,38 @@ valid L1D copy holds the last value in the global order and that every read
 by the other core returns it, that a line in E or M is recorded by the L2 as
 owned by the L1D, that a line in the writeback buffer is in no other L1D
 structure, that every MSHR, probe, writeback entry and busy L2 line can still
-finish from every state (rumur liveness, which proves that completion stays
-reachable and not that it happens under every schedule), that no state is
-stuck, and that no message arrives that its state does not expect. Cover
-points confirm that the races of rules 1, 2, 4 and 5, a PUTM meeting a probe
-at the L2, a probe to S taking dirty data, and an error GRANT dropping an S
-copy are reached.
+finish from every state, that no state is stuck, and that no message arrives
+that its state does not expect. Cover points confirm that the races of rules
+1, 2, 4 and 5, a PUTM meeting a probe at the L2, a probe to S taking dirty
+data, and an error GRANT dropping an S copy are reached.
 
 The pipeline model (``model/lvl_pipe.m``) is cycle by cycle. One load pipe
 (LS0 to LS3), the drain and atomic pipe (D0, D1, D2, D3, write), the miss
-pipe (M0, M1), the probe pipe (P0, P1), the fill pipeline and the request
-channel each compute their next state from the current one. Each thread has
-one operation at a time (load, LR, store, AMO or SC). In each cycle either
-the core issues one operation or the L2 takes one action (serve a request,
-send a GRANT beat or PUT_ACK, or let the other core read or write). It has
-one set, and it checks the message model's properties plus these:
+pipe (M0, M1), the probe pipe (P0, P1), the fill pipeline, the writeback
+buffer and the request channel each compute their next state from the
+current one, with the MSHR file, locks, reservations and line states as
+tables. Each thread has one operation at a time (load, LR, store, AMO or SC).
+In each cycle either the core issues one operation or the L2 takes one action
+(serve a request, send a GRANT beat or PUT_ACK, or let the other core read or
+write). It has one set, and it checks the message model's properties and
+these:
 
 - a load returns the last write in the global order,
 - an executed load that no snoop event has hit still finds its line and its
   value in the L1D,
-- a store, AMO or SC writes only a line held unique, and an AMO is atomic,
+- a store, AMO or SC writes only a line held unique, no way is written twice
+  in a cycle, and an AMO is atomic,
 - an SC succeeds only if no other agent wrote the line since its LR,
+- every wait on a line has a fill, MSHR or writeback entry in flight to wake
+  it,
 - a probe waits at most four cycles on a lock,
 - a waiting writer sees at most two load grants before it gets an MSHR,
 - every operation, probe and writeback can always still complete.
+
+Liveness is checked in rumur's sense, which is that completion stays
+reachable from every state. That does not prove that it happens under every
+schedule, so the fairness rule and the wake rules are checked as safety
+properties.
 
 .. list-table::
    :header-rows: 1
@@ -384,164 +400,259 @@ one set, and it checks the message model's properties plus these:
    * - Run
      - Size and operations
      - States
-     - Time
+     - CPU time
    * - proto
      - message model as specified
      - 602,484
-     - 20 s
+     - 25 s
+   * - proto_wb_until_putm
+     - message model, a miss held only until its line's PUTM is sent
+     - 1,323,213
+     - 54 s
    * - pipe_miss
      - 2 lines, 1 way, 2 MSHRs, thread 0 loads, thread 1 stores, probes
-     - 1,328,981
-     - 99 s
+     - 695,956
+     - 159 s
+   * - pipe_wide
+     - 3 lines, 2 ways, 2 MSHRs, thread 0 loads, thread 1 stores, no probes,
+       one value
+     - 192,622
+     - 32 s
    * - pipe_lock
      - 2 lines, 1 way, thread 0 stores, thread 1 AMOs, probes
-     - 662,904
-     - 202 s
+     - 614,600
+     - 145 s
    * - pipe_lrsc
      - 2 lines, 1 way, thread 0 LR and SC, thread 1 stores, probes, one value
-     - 181,832
-     - 46 s
+     - 181,070
+     - 38 s
    * - pipe_fair
      - 2 lines, 1 way, 1 MSHR, threads 0 and 1 load, thread 2 stores, no
        probes, one value
-     - 79,361
-     - 18 s
+     - 76,491
+     - 17 s
+   * - pipe_grantack_at_last_beat
+     - pipe_miss with GRANT_ACK sent with the last GRANT beat
+     - 912,628
+     - 190 s
 
-The times were measured with ``make model`` on two cores. The pipeline
-configurations use one REQ credit and one probe credit, because two of each
-pushed them past five minutes.
+Every pipeline configuration uses one REQ credit and one probe credit. The
+runs below switch one rule off and must stop on the error named. The states
+are those explored until the error was found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule switched off
+     - Error found
+     - States
+   * - proto_miss_on_writeback
+     - 9
+     - L1 copy holds the last write
+     - 10,628
+   * - proto_probe_passes_putm
+     - 5
+     - other core reads a stale value
+     - 17,015
+   * - proto_probe_passes_grant
+     - 6 (L2 side)
+     - probe between Grant and GrantAck
+     - 445
+   * - proto_getm_without_data
+     - L2 answers GETM with data
+     - Grant without data for a line the L1 does not hold
+     - 3,619
+   * - proto_putm_behind_busy_line
+     - L2 serves PUTM past a busy line
+     - deadlock
+     - 272,152
+   * - pipe_miss_on_writeback
+     - 9
+     - PutM from an L1 that does not own the line
+     - 5,873
+   * - pipe_fill_not_in_cam
+     - 9 (fill pipeline compare)
+     - line held once
+     - 969
+   * - pipe_probe_unlocked
+     - 12
+     - two writes to one way in a cycle
+     - 387
+   * - pipe_snoop_misses_pipe
+     - 14
+     - executed load is covered
+     - 1,902
+   * - pipe_lock_next_cycle
+     - 13
+     - other core reads a stale value
+     - 43,900
+   * - pipe_wait_misses_wake
+     - 15
+     - every wait has a wake in flight
+     - 30,571
+   * - pipe_probe_frees_writeback
+     - 10
+     - every wait has a wake in flight
+     - 18,152
+   * - pipe_fill_evicted_at_once
+     - 16 (pipe_miss without probes)
+     - liveness
+     - 54,097
+   * - pipe_eviction_keeps_reservation
+     - 17
+     - reservation implies no foreign write
+     - 6,874
+   * - pipe_loads_first
+     - 19
+     - writer waits for a bounded number of load grants
+     - 28,499
+
+The figures were measured by ``make model``, whose whole run took 23 minutes
+on a machine shared with other jobs. A run that stops on an error explores a
+slightly different number of states each time, because two threads search.
 
 What the models leave out
 -------------------------
 
 - Uncached reads and writes, whose addresses never hold cached lines.
-- The message model has no pipelines, locks or timing. It treats a GRANT and
-  a PUTM as single messages.
-- The pipeline model has one load pipe, no store queue (a load never
-  forwards, and a thread's own drain never meets its own load), no
-  coalescing, no read-modify-write merge, no GRANT errors, and only one of
-  the core and the L2 acting in a cycle. Its LS0 picker always serves the
-  lowest thread first, which is allowed only because liveness is checked as
-  reachability. It runs with one REQ and one probe credit.
-- The pipeline model has one way. At that size a PUTM always leaves before a
-  new miss to its line can find a victim, so the stale-read race of rule 9
-  is shown by the message model only, and the pipeline model checks only
-  that the rule keeps a line in one place.
-- The LR/SC and fairness configurations use a single data value, so they
-  check no data. The fairness configuration has no probes.
-- Liveness is checked as "can still complete", so starvation under an
-  adversarial schedule is not excluded. The fairness rule (rule 18) is
-  checked as a safety bound instead.
+- The message model has no pipelines, locks or timing, and treats a GRANT
+  and a PUTM as single messages.
+- The pipeline model has one load pipe and no banks, so a load may read a
+  line in the cycle a drain writes it, and the write stage never waits. The
+  four-cycle bound on a probe's wait for a lock therefore leaves out the
+  write stage's wait for its banks, which the drain priority rule of the
+  architecture bounds.
+- The pipeline model has no store queue (a load never forwards, and a
+  thread's own drain never meets its own load), no coalescing, no
+  read-modify-write merge, no GRANT errors, no prefetch, and only one of the
+  core and the L2 acting in a cycle. Its LS0 picker always serves the lowest
+  thread first, which is allowed only because liveness is checked as
+  reachability.
+- Each pipeline configuration is a cut of the full model, because the whole
+  model at two lines and two threads did not finish in five minutes. Only
+  pipe_wide has two ways, and it has no probes. The LR/SC, two-way and
+  fairness configurations use a single data value, so they check protocol
+  state and ordering but no data. The fairness configuration has no probes.
 
 Counterexamples and their tests
 -------------------------------
 
-Each counterexample below is what a model found with one rule switched off.
-The directed test named for it must pass with the rule in place. Line A and
-line B map to the same set, and "fill the set" means loading other lines of
-that set so that the named line is the PLRU victim.
+Each counterexample below was found by the named run with one rule switched
+off. The directed test named for it must pass with the rule in place. Lines A
+and B map to the same set, and "fill the set" means loading other lines of
+that set first so that the named line is the PLRU victim.
 
-``lvl_dir_miss_on_writeback`` (rule 9, run proto_miss_on_writeback)
-  Thread 0 stores 1 to A, and A is M while the L2 holds 0. The L2 model
-  returns no REQ credit, so PUTM A cannot start. A load of B (after filling
-  the set) evicts A into the writeback buffer. A load of A then misses.
-  The test checks that no GETS A is sent before PUT_ACK A and that the load
-  returns 1. Without rule 9, GETS A passes PUTM A, the L2 serves 0, and the
-  load returns 0.
+``lvl_dir_miss_on_writeback`` (rule 9, runs proto_miss_on_writeback and pipe_miss_on_writeback)
+  Thread 0 stores 1 to A, so A is M while the L2 holds 0. Thread 1 stores to
+  B after filling the set, so A is evicted into the writeback buffer and GETM
+  B goes first on the request channel. Thread 0 then loads A. The test checks
+  that no GETS A is sent before PUT_ACK A and that the load returns 1. Without
+  rule 9, GETS A passes PUTM A, the L2 serves 0, and the PUTM then arrives
+  from an L1D that no longer owns A.
 
 ``lvl_dir_probe_passes_putm`` (rule 5, run proto_probe_passes_putm)
-  A is M with value 1. A is evicted, and both PUTM beats are sent. The L2
-  model holds the PUTM, probes A to S, and delays PUT_ACK. The test checks
-  that the PROBE_ACK comes only after PUT_ACK and that the other core then
-  reads 1. Without rule 5 the PROBE_ACK arrives first and the L2 serves 0.
+  A is M with value 1. A is evicted and both PUTM beats are sent. The L2
+  model holds the PUTM, probes A to S and delays PUT_ACK. The test checks
+  that the PROBE_ACK comes only after PUT_ACK and that the other core reads
+  1. Without rule 5 the PROBE_ACK arrives first and the L2 serves 0.
 
-``lvl_dir_probe_passes_grant`` (rule 6, runs proto_probe_passes_grant and pipe_grantack_at_last_beat)
+``lvl_dir_probe_passes_grant`` (rule 6, run proto_probe_passes_grant)
   Thread 1 stores to A, which is not held, so GETM A is sent. The L2 model
-  sends both GRANT beats and probes A to I in the first cycle it may, which
-  is the cycle after it takes GRANT_ACK. The test checks that GRANT_ACK comes
-  no earlier than one cycle after the fill's tag write, that the probe is
-  answered from the installed line (PROBE_ACK_DATA once the store has
-  written), and that the other core's write is not lost. With GRANT_ACK at
-  the last beat, the probe misses the fill, the line is installed unique
-  after the PROBE_ACK, and two writers exist.
+  sends both GRANT beats and probes A to I in the first cycle after it takes
+  GRANT_ACK. The test checks that GRANT_ACK comes no earlier than the cycle
+  after the fill's tag write, that the probe is answered from the installed
+  line, and that neither the store nor the other core's write is lost. An L2
+  that probes before GRANT_ACK makes the probe meet the line before it is
+  installed.
 
 ``lvl_dir_getm_without_data`` (L2 rule, run proto_getm_without_data)
   A is loaded in S, then dropped silently by filling the set. A store to A
   sends GETM A while the L2 still records the L1D as sharer. The test checks
-  that the GRANT carries data and that the store merges into it. It also
-  checks the L2 model itself, which must never answer GETM without data.
+  that the GRANT carries data and that the store lands in it. It also checks
+  the L2 model, which must never answer GETM without data.
 
 ``lvl_dir_putm_behind_busy_line`` (L2 rule, run proto_putm_behind_busy_line)
-  A is M and B is S. Thread 1 stores to B, so GETM B is sent. A is evicted
-  and its PUTM follows GETM B. The L2 model probes A to I and then B to I
-  before it serves GETM B. The probe of A waits for PUT_ACK A (rule 5). The
-  test checks that the L2 model serves PUTM A while GETM B waits and that
-  both probes complete. A strictly in-order L2 hangs here.
+  A is S and B is M. Thread 1 stores to A, so GETM A is sent. B is evicted
+  and its PUTM follows GETM A. Before serving GETM A, the L2 model probes B
+  to I and then A to I. The probe of B waits for PUT_ACK B (rule 5). The test
+  checks that the L2 model serves PUTM B while GETM A waits and that both
+  probes complete. A strictly in-order L2 hangs here.
 
-``lvl_dir_fill_in_cam`` (run pipe_fill_not_in_cam)
-  Thread 0 misses on A. The last GRANT beat is accepted in cycle a. Thread 1
-  issues a load of A that is in LS1 in cycle a+1, a+2 or a+3 (one test per
-  cycle). The test checks that no second GETS A is sent and that A ends in
-  one way. Without the fill pipeline in the line compare, the load allocates
-  a second MSHR.
+``lvl_dir_fill_in_cam`` (rule 9, run pipe_fill_not_in_cam)
+  Thread 0's load misses on A, and A comes in S. Thread 1's store to A
+  reaches D1 in the cycle after the last GRANT beat (one test each for the
+  three cycles until the tag write is readable, and the same for a load of A
+  in LS1). The test checks that no request for A is sent before the fill's
+  tag write and that A is in one way. Without the fill pipeline in the
+  compare, D1 allocates a second MSHR for A while the fill is in flight.
 
-``lvl_dir_probe_lock`` (rule 11, run pipe_probe_unlocked)
-  A is E in the L1D. Thread 1's store to A drains and reaches D1 in the
-  cycle after a probe to I for A enters P0. The test checks that the drain
-  waits, asks for ownership again and writes only after a new GRANT, and
-  that the L2 ends with the store's value. Without the probe lock the drain
-  locks the line in D1 while P1 invalidates it, and the write stage writes a
-  line that is no longer held.
+``lvl_dir_probe_frees_writeback`` (rule 10, run pipe_probe_frees_writeback)
+  Thread 1 stores to A, so A is M. Thread 1's store to B evicts A into the
+  writeback buffer, and GETM B holds the REQ credit so PUTM A has not
+  started. Thread 0 loads A and waits on the writeback entry. The other core
+  reads A, and the probe takes the entry's data. The test checks that the
+  load is woken, misses and returns the value written by thread 1.
 
-``lvl_dir_lock_same_cycle`` (rule 12, run pipe_lock_next_cycle)
-  A is E and the set is otherwise full of reserved or locked ways. Thread 1's
-  store to A reaches D1 in the same cycle as thread 0's load miss on B is in
-  LS1. The test checks that B does not pick A's way and that the store is
-  written to A.
+``lvl_dir_probe_lock`` (rule 12, run pipe_probe_unlocked)
+  Thread 1's store makes A M. The other core reads A, and the probe's P1
+  falls in the cycle thread 0's load miss on B is in LS1 with A as its only
+  victim. The test checks that B does not take A's way until the probe is
+  done, that the other core reads the stored value and that A is not also
+  sent as a PUTM. Without the probe lock the probe and the victim choice
+  write A's way in the same cycle.
 
-``lvl_dir_snoop_in_pipe`` (rule 13, run pipe_snoop_misses_pipe)
-  Thread 0's load of A is in LS2 while a miss on B evicts A in the same
-  cycle. The test checks that the load replays and then misses. Without the
-  compare of LS1 to LS3, the load returns A's data and stays executed
-  although A has left the L1D, so a later write by another core is never
-  seen by it.
+``lvl_dir_lock_same_cycle`` (rule 13, run pipe_lock_next_cycle)
+  As in ``lvl_dir_probe_lock``, but the probe enters P0 in the cycle thread
+  0's load miss on B is in LS1 and picks A. The test checks the same
+  outcome. If the lock counted only from the next cycle, A would move to the
+  writeback buffer, the probe would find neither copy and answer PROBE_ACK,
+  and the other core would read the stale L2 copy. A second test does the
+  same with thread 1's drain of A reaching D1 in that cycle.
 
-``lvl_dir_wake_same_cycle`` (rule 14, run pipe_wait_misses_wake)
-  Thread 1's store to A misses, and its GETM is granted. The drain is
-  replayed (by a lost tag port) so that it is in D1 in the cycle the fill of
-  A writes its tag. The test checks that the store completes within a
-  bounded time.
+``lvl_dir_snoop_in_pipe`` (rule 14, run pipe_snoop_misses_pipe)
+  Thread 1's store to A drains. Thread 0 loads A so that the load reads its
+  bank in LS2 in the cycle thread 1's write stage writes A, while an older
+  load of thread 0 misses. The test checks that the younger load is replayed
+  or squashed and returns the new value. Without the compare of LS1 to LS3,
+  the load keeps the old value after the older load performs.
 
-``lvl_dir_fill_guard`` (rule 15, run pipe_fill_evicted_at_once)
+``lvl_dir_wake_same_cycle`` (rule 15, run pipe_wait_misses_wake)
+  A is in the writeback buffer with its PUTM sent. Thread 1's store to A
+  reaches D1 in the cycle PUT_ACK A arrives. The test checks that the store
+  completes within a bounded time.
+
+``lvl_dir_fill_guard`` (rule 16, run pipe_fill_evicted_at_once)
   Every way of a set but one is locked or reserved. Thread 0's load of A and
-  thread 1's store to B map to that set and miss repeatedly. The test checks
-  that both complete, and that a way is not chosen as a victim in the four
+  thread 1's store to B map to that set and miss in turn. The test checks
+  that both complete and that no way is chosen as a victim in the four
   cycles after its fill.
 
-``lvl_dir_evict_clears_reservation`` (rule 16, run pipe_eviction_keeps_reservation)
+``lvl_dir_evict_clears_reservation`` (rule 17, run pipe_eviction_keeps_reservation)
   Thread 0 runs LR A, and A is S. Thread 1's store to B evicts A. The other
-  core writes A, and its probe finds nothing. Thread 0's SC A must fail.
+  core writes A, and its probe finds nothing. The test checks that thread
+  0's SC A fails.
 
-``lvl_dir_writer_gets_mshr`` (rule 18, run pipe_loads_first)
+``lvl_dir_writer_gets_mshr`` (rule 19, run pipe_loads_first)
   A build with four MSHRs. Three threads keep issuing loads that miss, so
   every MSHR is busy and loads wait for one. Thread 3's committed store needs
-  GETM. The test checks that the store's GETM is sent after at most two
-  further load GETS once the store started waiting.
+  GETM and waits for an MSHR. The test checks that its GETM is sent after at
+  most two further load misses get an MSHR.
 
-The races that need a test but gave no counterexample are also covered by
-directed tests:
+These races need a directed test too, although no rule was switched off for
+them:
 
 - ``lvl_dir_probe_meets_gets``: a probe to I for A while GETS A is
   outstanding (rule 1).
 - ``lvl_dir_probe_meets_getm``: a probe to I for A while A is S and GETM A is
   outstanding. A load of A before the probe returns the old value and is
-  squashed by the snoop event if an older load of its thread is pending.
-  The GRANT brings the other core's value (rule 2).
-- ``lvl_dir_probe_unsent_putm``: the L2 model returns no REQ credit, so
-  PUTM A waits, and a probe for A gets PROBE_ACK_DATA with the dirty value.
-  No PUTM A is ever sent (rule 4).
+  squashed by the snoop event if an older load of its thread is pending. The
+  GRANT brings the other core's value (rule 2).
+- ``lvl_dir_probe_unsent_putm``: the L2 model returns no REQ credit, so PUTM A
+  waits, and a probe for A gets PROBE_ACK_DATA with the dirty value. No PUTM
+  A is ever sent (rule 4).
 - ``lvl_dir_probe_on_lock``: a probe for A arrives while an AMO holds A
   locked. The PROBE_ACK_DATA carries the AMO's result and comes at most four
   cycles after the probe would otherwise have been taken.
 - ``lvl_dir_evict_executed_load``: an eviction of a line that executed loads
-  have read raises a snoop event for them (rule 13).
+  have read raises a snoop event for them (rule 14).
