@@ -407,7 +407,8 @@ s_l2rsp_error       1                in
 
 Responses need no credit and are always taken. A GRANT has two beats in
 order, and the beats of different GRANTs do not interleave. The LSU sends
-GRANT_ACK after the last beat of a GRANT. A GRANT with ``error`` installs
+GRANT_ACK for every GRANT, an erroneous one included, in the cycle after the
+fill's tag write, so the line is installed before the L2 may probe it. A GRANT with ``error`` installs
 nothing. For a load miss the waiting loads return an access fault. For an
 ownership request of a committed store, the store's write is dropped and the
 thread's sticky store error is set. An uncached read response with error
@@ -430,8 +431,8 @@ m_l2prb_credit      1                out   one probe credit returned
 The L2 starts with PROBE_CREDITS probe credits and sends a probe only with
 a credit. The L2 sends no probe for a line between a GRANT of that line and
 the LSU's GRANT_ACK. The LSU answers every probe with PROBE_ACK_DATA when
-its copy is modified and with PROBE_ACK otherwise, in probe order for one
-line. The rules of the races between probes, misses and writebacks are in
+its copy is modified and with PROBE_ACK otherwise, in the order the probes
+arrived. The rules of the races between probes, misses and writebacks are in
 the protocol note, and they are part of this specification.
 
 The L2 is inclusive of the L1D. Before another core writes a line, the L2

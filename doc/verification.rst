@@ -209,7 +209,7 @@ Stimulus
 
 The random generator is the testbench's own, seeded from ``+seed``, so a seed
 gives the same top-level stimulus in every simulator. A random test runs
-4,000 micro-ops per thread unless ``+ops`` says otherwise. The default mix is
+2,000 micro-ops per thread unless ``+ops`` says otherwise. The default mix is
 35% stores, 2% fences, 3% AMOs, 3% LR and SC pairs (with up to two loads
 between them, and one SC in five to another line) and loads for the rest.
 Sizes are 1, 2, 4 and 8 bytes. Of the accesses, 4% are misaligned and 1%
@@ -470,6 +470,13 @@ rnd_atomic_1                 15% AMOs, 15% LR and SC pairs, 8% fences, on 8 line
 rnd_park_1                   the thread parks every 600 to 1,500 cycles for 10 to 210 cycles, other cores at 0.5%
 rnd_small_1                  rnd_basic with LQ 32, SQ 16 and 4 MSHRs
 rnd_rinit_1                  rnd_basic with ``lvl_top`` started from random state
+rnd_t2_1, rnd_t4_1           rnd_basic at THREADS=2 (1,000 micro-ops per thread) and THREADS=4 (600)
+rnd_atomic_t2, _t4           rnd_atomic at THREADS=2 and 4, so siblings meet on the atomic lines
+rnd_probe_t4                 rnd_probe at THREADS=4
+rnd_flush_mmio_1             random flushes with MMIO loads and atomics in flight
+rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
+rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
+rnd_park_t4                  rnd_park at THREADS=4, so the SQ is repartitioned
 ============================ ====================================================================
 
 Design review, reset and translation

@@ -84,10 +84,32 @@ that run each step are named in `tools/README.rst`.
 
 ## Results
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| loads per cycle, one thread, L1-resident | 1.7 | not yet measured | `make test` (tgt_ld_st_bw) |
-| stores per cycle, same run | 0.8 | not yet measured | `make test` (tgt_ld_st_bw) |
-| line fills per cycle, 40-cycle L2 | 0.35 | not yet measured | `make test` (tgt_fill_bw) |
+Figures from `make test` (seed 1, THREADS=1) and `make synth`. The test
+names are those of `dv/tests/tests.list`.
 
-Known issues are listed in `dv/tests/known_issues.txt`.
+| figure | target | measured | make target (test) |
+|---|---|---|---|
+| loads per cycle, one thread, L1-resident, 20,000 cycles | 1.7 | 1.849 | `make test` (tgt_ld_st_bw) |
+| stores per cycle, same run | 0.8 | 0.924 | `make test` (tgt_ld_st_bw) |
+| line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
+| loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
+| line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
+| load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
+| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps | -1,785 ps | `make synth` |
+| cells, registers, area | | 560,180 cells, 69,617 registers, 76,600 um2 | `make synth` |
+| macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
+
+The third target of the requirements (fairness with four threads) is not yet
+measured. The design does not yet meet 2.5 ns: the longest paths run from the
+fill pipeline through the miss handling and the L1D line-state update, and
+from the registered DTLB match through the load pipe's miss request. The
+verification note lists what is run and what is not, and known failures are
+in `dv/tests/known_issues.txt`.
+
+## Verification
+
+The testbench, the reference model, the unit testbenches, the RV64 programs
+and their Spike traces, the litmus suite and the mutation table are described
+in `doc/verification.rst`. Spike traces are regenerated outside CI with
+`make traces SPIKE=<path to spike>`, and the protocol models run with
+`make model`.
