@@ -157,11 +157,9 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
   its thread still waiting, and must return memory just before that write.
   Its write must be its function of that value and its operand.
 - An SC may succeed only while its LR's reservation stands. A probe of the
-  line, a write of the line by another agent, or any flush of the thread
-  between the LR's result and the SC's start makes success an error. The
-  interface specification (section Ordering where requests meet) clears the
-  reservation only on a flush that kills the LR, so this part of the model
-  is stricter than the specification and can fail a legal SC.
+  line, a write of the line by another agent, or a flush that kills the LR
+  makes success an error, as the interface specification (section Ordering
+  where requests meet) states. An SC failure is always accepted.
 
 The rule works on event order, not on cycles, and it does not decide which
 of several legal values a load returns. It is stricter than TSO in one
@@ -827,11 +825,10 @@ Assertions
 
 Each unit has a checker module in ``dv/chk``, bound to the unit with
 ``bind`` and holding concurrent assertions on its handshakes, FIFOs and
-invariants. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
-``lvl_dcache_chk`` and ``lvl_miss_chk``. Neither ``rtl/lvl_top.f`` nor
-``dv/tb/tb.f`` lists a checker, so the top-level tests run without them, and
-the checkers of the allocation, pipe, DTLB, predictor, atomics and core
-interface units are compiled by no test.
+invariants. ``dv/chk/chk.f`` lists every checker, and the test runner
+compiles it into every top-level test, so a failed assertion fails the test.
+The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
+``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
 Mutation table
 --------------
@@ -865,13 +862,15 @@ not run, and any survivor that is not waived, fails the run. A waived row
 that survives is reported with its reason.
 
 ``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile, which is ``lq`` alone (M11 to M14, against unit_lq_1). M13 is
-waived, because it changes the reset value of the replay record, which no
-consumer reads while its valid bit is 0. The status column of the other rows
-still reads ``not run``. The rows of the store queue name unit_sq_1, those of
-the L1D and miss handling name unit_miss_1, and the 14 rows of units without
-a testbench of their own name rnd_basic_1. No run has yet confirmed that
-these tests catch their rows.
+the Makefile: allocation, core interface, DTLB, load queue, store queue and
+miss handling, whose rows are all killed or waived. The status column records
+the last run. M13 is waived, because it changes the reset value of the replay
+record, which no consumer reads while its valid bit is 0. Rows M03, M04 and
+M06 (pipes), M19 (predictor), M20 (L1D), M28 (atomics) and M30 (registers)
+survived their tests and the other tests tried on them, so the rows of those
+units are not yet in CI and the survivors stand in the known issues. Rows M17
+and M21 left the table because their lines are gone, and M31 and M32 were
+drawn in their place.
 
 Not yet verified
 ----------------
@@ -884,19 +883,14 @@ Not yet verified
   thread's stores reach the L1D exactly once and in order, and LQ allocation
   completes within a bound) are not proved, and no concurrent SVA copy of
   them exists.
-- The top-level tests run without the bound checkers (see Assertions).
-- The reference model's SC rule is stricter than the specification for
-  flushes that do not kill the LR (see Reference model and checking rule).
-- There is no random test at THREADS=2 or 4. Multi-thread traffic at the
-  top level comes only from the litmus suite (THREADS=4), four directed tests
-  at THREADS=2 and dir_mshr_starve at THREADS=4. At the top level, the
-  default build (THREADS 4, LQ 72, SQ 48, 16 MSHRs) runs only the litmus suite
-  and dir_mshr_starve,
-  and the shipped reduced build at THREADS=2 (LQ 32, SQ 16, 4 MSHRs) is linted
-  and elaborated but not simulated.
-- No parameter sweep runs. The top level runs the THREADS=1 defaults and one
-  reduced size (rnd_small_1), and the unit tests add the sizes in their
-  table. Store-queue repartitioning between threads is not reached.
+- Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,
+  rnd_atomic_t4, rnd_probe_t4, rnd_small_t2 (the reduced build) and
+  rnd_park_t4, each on one seed, beside the litmus suite and the directed
+  tests at THREADS=2 and 4.
+- No parameter sweep runs. The top level runs the THREADS=1 defaults, two
+  reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
+  in their table. Store-queue repartitioning is reached only by rnd_park_t4,
+  which fails a checker (known issue).
 - The third target is not measured. No test runs the four-thread fairness
   case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
   a load-queue entry, and the interval controller's caps are not checked.
