@@ -86,6 +86,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
 
     units = set(u for u in args.units.split(",") if u)
     rows = [r for r in read_rows(args.table) if not units or r["unit"] in units]
