@@ -106,10 +106,10 @@ L1D -1,645, load queue -1,151, store queue -1,103, registers -823, allocation
 -98, core interface -61, interval controller +835.
 
 The third target of the requirements (fairness with four threads) is not yet
-measured. The design does not yet meet 2.5 ns: the longest paths run from the
-fill pipeline through the miss handling and the L1D line-state update, and
-from the registered DTLB match through the load pipe's miss request. The
-verification note lists what is run and what is not, and known failures are
+measured. The design does not yet meet 2.5 ns. Before repair the worst paths
+run from the fill pipeline through miss handling into the L1D line state, and
+with the layout estimate the latest path runs from the allocation unit's
+partition update into the store queue's drain head. The verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
 
 ## Verification
