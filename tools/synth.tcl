@@ -35,7 +35,8 @@ set units {u_core_if u_alloc u_share_ctrl u_ld_pipe0 u_ld_pipe1 u_st_pipe u_dtlb
   u_dcache u_miss u_amo u_csr}
 set out [open $build/cells.rpt w]
 puts $out "cells [llength [get_cells *]]"
-puts $out "registers [llength [all_registers -cells]]"
+set macro_count [llength [get_cells -filter "is_macro == true" *]]
+puts $out "flip-flops [expr {[llength [all_registers -cells]] - $macro_count}]"
 foreach macro $macros {
   puts $out "macro $macro [llength [get_cells -filter "ref_name == $macro" *]]"
 }
@@ -48,15 +49,15 @@ report_memories >> $build/cells.rpt
 report_cell_usage > $build/cell_usage.rpt
 
 # TIMING
-# The estimate of the layout decides: it counts the buffering and sizing
-# that layout adds. The netlist's own timing is before any repair, so its
-# slacks are far lower on wide nets and serve only to rank paths by unit.
+# The estimate of the layout decides, because it counts the buffering and
+# sizing that layout adds. The netlist's own timing is before any repair,
+# so its slacks are far lower on wide nets and only rank paths by unit.
 report_estimate -path_count 4 > $build/estimate.rpt
 report_results > $build/timing.rpt
 report_check_types >> $build/timing.rpt
 report_checks -path_count 40 -format end >> $build/timing.rpt
 
-# A path counts for the unit of its end point: a register or a macro.
+# A path counts for the unit of its end point, a register or a macro.
 set ends_all [concat [all_registers -cells] [get_cells -filter "is_macro == true" *]]
 close [open $build/units.rpt w]
 close [open $build/paths.rpt w]
