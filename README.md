@@ -95,21 +95,16 @@ names are those of `dv/tests/tests.list`.
 | loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
-| worst setup slack at 2.5 ns, slow corner, ideal wires, before repair | 0 ps | -1,778 ps | `make synth` |
-| same, with the synthesis estimate of layout and repair | 0 ps | -331 ps | `make synth` |
-| cells, registers, area | | 562,980 cells, 69,540 registers, 76,628 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
+| cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
 
-Worst slack by unit before repair (`make synth`, ps): miss handling -1,778,
-L1D -1,645, load queue -1,151, store queue -1,103, registers -823, allocation
--768, predictor -442, store pipe -413, atomics -272, DTLB -193, load pipes
--98, core interface -61, interval controller +835.
-
 The third target of the requirements (fairness with four threads) is not yet
-measured. The design does not yet meet 2.5 ns. Before repair the worst paths
-run from the fill pipeline through miss handling into the L1D line state, and
-with the layout estimate the latest path runs from the allocation unit's
-partition update into the store queue's drain head. The verification note lists what is run and what is not, and known failures are
+measured. The design does not yet meet 2.5 ns. The failing paths end at the
+two drain pointer registers of the store queue, reached from the allocation
+unit's partition update through the drain pick and the pointer wrap
+arithmetic. Outside the store queue the tightest stage is LS1, from the
+registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
 
 ## Verification
