@@ -17,19 +17,14 @@ PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 all: lint test elab
 
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint $$b"; \
-	  case $$b in default) p='$(PARAMS_default)';; t1) p='$(PARAMS_t1)';; t2) p='$(PARAMS_t2)';; esac; \
-	  $(call lint_verilator,$(FILELIST),lvl_top,$$p); \
-	  $(call lint_slang,$(FILELIST),lvl_top,$$p); \
-	done
+	@set -e; $(foreach b,$(BUILDS),echo "lint $(b)"; \
+	  $(call lint_verilator,$(FILELIST),lvl_top,$(PARAMS_$(b))); \
+	  $(call lint_slang,$(FILELIST),lvl_top,$(PARAMS_$(b)));)
 
 elab:
-	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  case $$b in default) p='$(PARAMS_default)';; t1) p='$(PARAMS_t1)';; t2) p='$(PARAMS_t2)';; esac; \
-	  $(call elab_chip,$(FILELIST),lvl_top,$$p) > $(BUILD)/elab_$$b.log 2>&1 || { cat $(BUILD)/elab_$$b.log; exit 1; }; \
-	done
+	@mkdir -p $(BUILD); set -e; $(foreach b,$(BUILDS),echo "elab $(b)"; \
+	  $(call elab_chip,$(FILELIST),lvl_top,$(PARAMS_$(b))) > $(BUILD)/elab_$(b).log 2>&1 \
+	  || { cat $(BUILD)/elab_$(b).log; exit 1; };)
 
 test:
 	@mkdir -p $(BUILD)/test
