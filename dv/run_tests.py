@@ -101,6 +101,12 @@ def run(test, build, timeout):
             return False, f"timed out after {timeout} s", [], seconds
     with open(log_path, errors="replace") as log:
         text = log.read()
+    passed, reason, targets = judge(test, code, text)
+    return passed, reason, targets, seconds
+
+
+def judge(test, code, text):
+    """Pass or fail of one finished run from its exit code and log; returns (passed, reason, targets)."""
     targets = re.findall(r"^TARGET .*$", text, re.M)
     # an assertion failure names its assertion on the next line
     errors = [m.group(1) + (" " + m.group(2) if m.group(2) and "Assert" in m.group(1) else "")
@@ -108,13 +114,12 @@ def run(test, build, timeout):
                                    text, re.M)]
     if code != 0 or errors:
         reason = errors[0] if errors else f"simulator exit code {code}"
-        return False, reason[:200], targets, seconds
+        return False, reason[:200], targets
     if test["top"] == DEFAULT_TOP and "TEST PASSED" not in text:
-        return False, "no TEST PASSED line", targets, seconds
+        return False, "no TEST PASSED line", targets
     if any(t.endswith("FAIL") for t in targets):
-        return False, "target missed", targets, seconds
-    return True, "", targets, seconds
-
+        return False, "target missed", targets
+    return True, "", targets
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)

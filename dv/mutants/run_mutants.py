@@ -72,10 +72,8 @@ def run_in(folder, test, build, timeout):
         return True, False, "wall-clock time-out"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    failed = code != 0 or any(line.startswith(("ERROR", "FATAL")) for line in text.splitlines())
-    if test["top"] == run_tests.DEFAULT_TOP and "TEST PASSED" not in text:
-        failed = True
-    return True, not failed, "" if not failed else "test failed"
+    passed, _, _ = run_tests.judge(test, code, text)
+    return True, passed, "" if passed else "test failed"
 
 
 def main():
