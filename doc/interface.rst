@@ -95,6 +95,60 @@ The ROB IDs of the micro-ops of one thread that are in flight at once span
 less than half the ROB ID space, so the LSU orders them by modular
 difference.
 
+LQ shares and the allocation bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every active thread is guaranteed ``G`` LQ entries, where ``G`` is 8, or
+``LQ_ENTRIES / THREADS`` rounded down when that is smaller (4 at
+``THREADS`` = 2 and ``LQ_ENTRIES`` = 8). ``G`` must be at least 4, the size
+of a group. Every 1,024 cycles the interval controller sets each active
+thread's cap (the LQ_CAP register) to ``G`` plus a share of the entries above
+the guarantees. A thread is ready for a group as far as the LQ goes when all
+of these hold:
+
+- its count plus 4 is at most its cap,
+- the free entries, less the entries that other active threads still lack to
+  reach ``G``, are at least 4,
+- each of the four allocation banks (IDs equal modulo 4) has a free entry.
+
+Caps never take entries back. A thread above a lowered cap keeps its entries
+and allocates again once its own entries have drained below the cap.
+
+Let ``F`` be the longest time an LQ entry stays allocated, from the dispatch
+cycle to the cycle in which its entry is freed by commit or flush. The LSU
+assumes that ``F`` is finite, which means that the core commits or flushes
+every load and the L2 answers every request. An active thread that is held
+for lack of LQ entries is ready for them again within ``2F + 8`` cycles.
+Counting starts at the later of the first held cycle and the last cycle in
+which a thread joined ``s_active``. The bound holds for the following
+reasons:
+
+- The guarantees are reserved in every cycle. No thread takes an entry above
+  its own ``G`` when that would leave fewer free entries than the other active
+  threads lack. Once no thread has joined for ``F`` cycles, a thread with at
+  most ``G - 4`` entries is held neither by the pool nor by its cap, which is
+  at least ``G``.
+- A thread with more than ``G - 4`` entries is held by its cap only until its
+  own entries drain, and those are freed within ``F``.
+- Every entry allocated before the hold is freed within ``F``. A bank that
+  entries allocated later have filled stops dispatch for every thread, so it
+  drains within a second ``F``. The 8 cycles cover the two cycles in which a
+  free reaches the counts, the registered ready and the four cycles in which
+  a joining thread gets its first cap.
+- The interval, ``THREADS`` and ``LQ_ENTRIES`` enter only through ``G``. A cap
+  change at the end of an interval never moves a cap below ``G`` and never
+  revokes an entry.
+- A thread that joins ``s_active`` holds no entry, but its guarantee can be
+  taken by other threads until their entries above ``G`` drain, so the count
+  starts again at a join.
+
+The wait for an LQ entry that the fairness tests report is counted at the
+core. It runs from the first cycle in which a thread has a group to dispatch
+and ``m_disp_ready`` is low to the cycle in which that thread's next group is
+dispatched, so it includes the cycles lost to other threads at the shared
+dispatch port. Those tests dispatch no store, so the LQ is the only reason
+for a low ready.
+
 Load issue
 ~~~~~~~~~~
 

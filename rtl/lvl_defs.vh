@@ -174,6 +174,9 @@
 
 // INTERVAL CONTROLLER
 `define LVL_LQ_GUARANTEE 8
+// Builds with fewer than eight LQ entries per thread guarantee an equal split.
+`define LVL_LQ_GUARANTEE_OF(entries, threads) \
+  (((entries) / (threads) < `LVL_LQ_GUARANTEE) ? (entries) / (threads) : `LVL_LQ_GUARANTEE)
 `define LVL_SHARE_INTERVAL 1024
 `define LVL_MDP_CLEAR_DEFAULT 65536
 

@@ -26,7 +26,7 @@ module lvl_share_ctrl #(
   localparam PHASE_W = 10;  // log2 of the interval
   localparam OCC_W = CAP_W + PHASE_W + 1;
   localparam CYC_W = PHASE_W + 1;
-  localparam GUARANTEE = `LVL_LQ_GUARANTEE;
+  localparam GUARANTEE = `LVL_LQ_GUARANTEE_OF(LQ_ENTRIES, THREADS);
   localparam MISS_SHARE = 4;  // extra entries of a miss-bound thread
   localparam [CYC_W-1:0] REFUSE_MIN = INTERVAL / 8;  // refused cycles that count as pressure
   localparam IDX_W = 8;

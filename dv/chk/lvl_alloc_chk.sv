@@ -22,7 +22,9 @@ module lvl_alloc_chk #(
     input logic [   THREADS*`LVL_SQ_POS_W-1:0] part_size_reg,
     input logic [                 THREADS-1:0] part_upd_reg,
     input logic [   THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
-    input logic [   THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail
+    input logic [   THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail,
+    input logic [                 THREADS-1:0] lq_ready,
+    input logic [             `LVL_DISP_W-1:0] pick_valid_next
 );
 
   localparam SLOTS = `LVL_DISP_W;
@@ -88,6 +90,61 @@ module lvl_alloc_chk #(
   assert property (counted == LQ_ENTRIES);
   a_counts_cover_busy :
   assert property (LQ_ENTRIES - free_count_reg >= busy_count);
+
+  // LQ ALLOCATION BOUND
+  // The longest LQ entry lifetime includes the age of every entry still
+  // allocated, so the bound only bites once those entries have drained.
+  localparam BOUND_PIPE = 8;
+
+  logic [31:0] now_reg;
+  logic [31:0] born_reg[LQ_ENTRIES];
+  logic [31:0] life_max_reg;
+  logic [31:0] life_max_next;
+  logic [31:0] life;
+  logic [31:0] hold_reg[THREADS];
+  logic [THREADS-1:0] active_reg;
+  logic [THREADS-1:0] lq_clear;
+  logic [THREADS-1:0] lq_held;
+  logic joined;
+
+  always_comb begin
+    life_max_next = life_max_reg;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (busy_reg[i] && s_lq_free_mask[i] && now_reg - born_reg[i] > life_max_next)
+        life_max_next = now_reg - born_reg[i];
+    end
+    life = life_max_next;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (busy_reg[i] && now_reg - born_reg[i] > life) life = now_reg - born_reg[i];
+    end
+    lq_clear = lq_ready & {THREADS{&pick_valid_next}};
+    lq_held  = s_active & ~lq_clear;
+    joined   = |(s_active & ~active_reg);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now_reg <= '0;
+      life_max_reg <= '0;
+      active_reg <= s_active;
+      for (int t = 0; t < THREADS; t++) hold_reg[t] <= '0;
+    end else begin
+      now_reg <= now_reg + 1;
+      life_max_reg <= life_max_next;
+      active_reg <= s_active;
+      for (int i = 0; i < LQ_ENTRIES; i++) if (granted[i]) born_reg[i] <= now_reg;
+      for (int t = 0; t < THREADS; t++) begin
+        hold_reg[t] <= !lq_held[t] ? '0 : joined ? 32'd1 : hold_reg[t] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar h = 0; h < THREADS; h++) begin : g_lq_wait
+      a_lq_wait_bound :
+      assert property (lq_held[h] && !joined |-> hold_reg[h] < 2 * life + BOUND_PIPE);
+    end
+  endgenerate
 
   // SQ PARTITIONS
   genvar t;
