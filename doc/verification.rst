@@ -58,6 +58,11 @@ the core's side of every core port:
   3 cycles, and now and then at an older micro-op that has not started.
 - It flushes the head after an exception and, in some tests, at random
   points or to park the thread. Flushed micro-ops are dispatched again.
+- A load marked as a chase load is issued only once the thread's previous
+  load has its result, which becomes the chase load's address.
+- It records the longest wait of each thread for dispatch, from the first
+  cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
+  which that group is dispatched.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -508,6 +513,8 @@ test             measures
 ================ ====================================================================
 tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
+tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
+tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
 
 Spike traces
@@ -827,7 +834,10 @@ Each unit has a checker module in ``dv/chk``, bound to the unit with
 ``bind`` and holding concurrent assertions on its handshakes, FIFOs and
 invariants. ``dv/chk/chk.f`` lists every checker, and the test runner
 compiles it into every top-level test, so a failed assertion fails the test.
-The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
+The allocation checker's a_lq_wait_bound holds every thread to the LQ
+allocation bound of the interface specification, using as ``F`` the longest
+lifetime of an LQ entry seen so far, the age of entries still allocated
+included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
 Mutation table
@@ -891,9 +901,9 @@ Not yet verified
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
   in their table. Store-queue repartitioning is reached only by rnd_park_t4,
   which fails a checker (known issue).
-- The third target is not measured. No test runs the four-thread fairness
-  case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
-  a load-queue entry, and the interval controller's caps are not checked.
+- The interval controller's caps are not checked against a model. The
+  fairness tests print LQ_CAP but require only the throughput ratios and the
+  LQ wait, and a_lq_wait_bound checks the allocation bound, not the shares.
 - Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
   ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
   ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and

@@ -82,6 +82,9 @@ module lvl_core_bfm
   int turn_wait;
   int park_state;  // 0 run, 1 draining, 2 parked, 3 rejoining
   int park_timer;
+  longint disp_wait_since;  // first cycle of a wait for dispatch ready, -1 when none
+  bit [63:0] chase_last;  // result of the last committed chase load
+  bit chase_seen;
 
   // wakeups of the last cycles, by port, for the wakeup and replay check
   bit wake_hist_valid[2][2];
@@ -232,6 +235,10 @@ module lvl_core_bfm
             tau_hi
         ));
         if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle);
+        if (u.chase) begin
+          chase_last = u.res_data;
+          chase_seen = 1;
+        end
         stat_loads_committed[TID]++;
       end
       `LVL_OP_STORE: begin
@@ -355,9 +362,11 @@ module lvl_core_bfm
   task automatic plan_dispatch();
     int space = cfg_window - window.size();
     int want;
+    if (park_state != 0) disp_wait_since = -1;
     if (!flush_req && park_state == 0 && (pending.size() > 0 || stream[TID].size() > 0)) begin
       if (!disp_ready) stat_disp_blocked++;
       else if (space <= 0) stat_window_full++;
+      if (!disp_ready && disp_wait_since < 0) disp_wait_since = cycle;
     end
     if (flush_req || !disp_ready || park_state != 0 || space <= 0) return;
     if (chance(10 * cfg_disp_hold_pct)) return;
@@ -385,6 +394,26 @@ module lvl_core_bfm
     return flush_req && younger_eq(u.rob, flush_rob);
   endfunction
 
+  // POINTER CHASE
+  // A chase load takes its address from the result of the previous load of the thread, so
+  // it waits until that result is back. The first load of a chain keeps its own address.
+  function automatic bit chase_ready(int index);
+    lvl_uop u = window[index];
+    bit [63:0] address = u.va;
+    int previous = -1;
+    for (int i = index - 1; i >= 0 && previous < 0; i--) if (window[i].uses_ld_port()) previous = i;
+    if (previous >= 0) begin
+      if (!window[previous].res_valid || window[previous].res_exc) return 0;
+      address = window[previous].res_data;
+    end else if (chase_seen) begin
+      address = chase_last;
+    end
+    u.va = address;
+    u.base = address;
+    u.offset = 0;
+    return 1;
+  endfunction
+
   task automatic plan_issue();
     int pipe_order[2];
     int next = 0;
@@ -394,6 +423,7 @@ module lvl_core_bfm
     foreach (window[i]) begin
       lvl_uop u = window[i];
       if (killed_now(u)) break;
+      if (u.chase && !u.ld_issued && !chase_ready(i)) continue;
       if (u.uses_ld_port() && !u.ld_issued && !u.ld_hold && u.ld_at <= cycle) begin
         while (next < 2 && !ld_ready[pipe_order[next]]) begin
           stat_ld_blocked[pipe_order[next]]++;
@@ -685,6 +715,9 @@ module lvl_core_bfm
   endtask
 
   task automatic apply_dispatch();
+    if (disp_wait_since >= 0 && cycle - disp_wait_since > stat_disp_wait_max[TID])
+      stat_disp_wait_max[TID] = cycle - disp_wait_since;
+    disp_wait_since = -1;
     for (int k = 0; k < disp_group.size(); k++) begin
       lvl_uop u = pending.pop_front();
       if (u != disp_group[k]) $fatal(1, "dispatch group out of step");
@@ -717,6 +750,8 @@ module lvl_core_bfm
       last_flush_cycle = -10;
       last_flush_rob = 0;
       turn_wait = 0;
+      disp_wait_since = -1;
+      chase_seen = 0;
       park_state = 0;
       parked[TID] = 0;
       for (int p = 0; p < 2; p++) for (int k = 0; k < 2; k++) wake_hist_valid[p][k] = 0;

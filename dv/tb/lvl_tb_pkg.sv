@@ -59,6 +59,7 @@ package lvl_tb_pkg;
     bit ld_hold;  // a directed test holds the port until it clears the bit
     bit sta_hold;
     bit std_hold;
+    bit chase;  // the address is the result of the thread's previous load
 
     // execution state, cleared on every dispatch
     bit [`LVL_ROB_W-1:0] rob;
@@ -103,6 +104,7 @@ package lvl_tb_pkg;
       u.ld_delay = ld_delay;
       u.sta_delay = sta_delay;
       u.std_delay = std_delay;
+      u.chase = chase;
       return u;
     endfunction
 
@@ -259,6 +261,7 @@ package lvl_tb_pkg;
   longint stat_sta_blocked = 0;
   longint stat_gets_outstanding = 0;  // sum over cycles of misses awaiting their Grant
   longint stat_committed_stores = 0;  // sum over cycles of committed stores not yet visible
+  longint stat_disp_wait_max[`LVL_MAX_THREADS] = '{default: 0};  // longest wait for dispatch ready
 
   // L2 control and status
   bit [`LVL_LINE_W-1:0] ext_lines[$];  // lines that other cores access

@@ -390,6 +390,11 @@ function automatic void target(string name, real value, real limit);
   if (value < limit) tb_error($sformatf("target %s: %0.3f below %0.3f", name, value, limit));
 endfunction
 
+function automatic void target_max(string name, real value, real limit);
+  $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value <= limit ? "PASS" : "FAIL");
+  if (value > limit) tb_error($sformatf("target %s: %0.3f above %0.3f", name, value, limit));
+endfunction
+
 task automatic enable_mmio();
   mmio_base[0] = MMIO_BASE;
   mmio_mask[0] = 64'hffff_ffff_ffff_f000;
@@ -774,6 +779,136 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
   finish_test();
 endtask
 
+// FAIRNESS
+// Threads 0 to 2 stream loads over their own L1-resident lines. Thread 3 follows a chain of
+// pointers through cold lines, one miss per load, or streams independent misses, or stays
+// idle while active.
+localparam int CHASE_LINES = 4096;
+localparam int CHASE_STEP = 65;  // odd, so the chain visits every line once
+localparam int HIT_LINES = 16;  // per hit thread
+
+typedef enum {
+  FAIR_IDLE,
+  FAIR_HIT,
+  FAIR_CHASE,
+  FAIR_MISS
+} fair_kind_t;
+
+fair_kind_t fair_kind[`LVL_MAX_THREADS];
+int fair_next_line[`LVL_MAX_THREADS] = '{default: 0};
+
+function automatic void build_chase();
+  for (int k = 0; k < CHASE_LINES; k++) begin
+    bit [63:0] next = COLD_BASE + 64 * ((k + CHASE_STEP) % CHASE_LINES);
+    for (int b = 0; b < 8; b++) model.preload(COLD_BASE + 64 * k + b, next[8*b+:8]);
+  end
+endfunction
+
+function automatic lvl_uop fair_uop(int tid);
+  lvl_uop u;
+  case (fair_kind[tid])
+    FAIR_HIT:
+    u = make_uop(tid, `LVL_OP_LOAD, 8,
+                 WARM_BASE + 64 * (HIT_LINES * tid + rnd(HIT_LINES)) + 8 * rnd(8));
+    FAIR_CHASE: begin
+      u = make_uop(tid, `LVL_OP_LOAD, 8, COLD_BASE);
+      u.chase = 1;
+    end
+    default: begin
+      // a quarter of the cold lines per thread, each seen again only after 2,048 others
+      u = make_uop(tid, `LVL_OP_LOAD, 8,
+                   COLD_BASE + 64 * (2048 * tid + fair_next_line[tid] % 2048));
+      fair_next_line[tid]++;
+    end
+  endcase
+  return u;
+endfunction
+
+task automatic fair_feed();
+  forever begin
+    for (int t = 0; t < threads_used; t++)
+    if (fair_kind[t] != FAIR_IDLE) while (stream[t].size() < 96) push(t, fair_uop(t));
+    @(posedge clk);
+  end
+endtask
+
+// Loads per cycle of each thread and the longest dispatch wait over one window.
+task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_THREADS],
+                           output longint wait_max, output longint fills);
+  longint loads0[`LVL_MAX_THREADS];
+  longint start;
+  longint grants0;
+  bit [63:0] caps;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3000);
+  for (int t = 0; t < threads_used; t++) begin
+    loads0[t] = stat_loads_committed[t];
+    stat_disp_wait_max[t] = 0;
+  end
+  start   = cycle;
+  grants0 = stat_grants;
+  wait_cycles(cycles);
+  fills = stat_grants - grants0;
+  csr_read_reg(8'h48, caps);
+  wait_max = 0;
+  for (int t = 0; t < threads_used; t++) begin
+    rate[t] = real'(stat_loads_committed[t] - loads0[t]) / real'(cycle - start);
+    if (stat_disp_wait_max[t] > wait_max) wait_max = stat_disp_wait_max[t];
+    tb_info($sformatf(
+            "%s thread %0d: %0.3f loads per cycle, LQ cap %0d, longest dispatch wait %0d cycles",
+            name,
+            t,
+            rate[t],
+            caps[8*t+:8],
+            stat_disp_wait_max[t]
+            ));
+  end
+  disable fork;
+  for (int t = 0; t < threads_used; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
+  wait_idle(20000, {name, " drain"});
+endtask
+
+task automatic test_fair(int cycles);
+  real idle_rate [`LVL_MAX_THREADS];
+  real chase_rate[`LVL_MAX_THREADS];
+  longint idle_wait, chase_wait;
+  longint fills;
+  longint chase_loads;
+  if (threads_used != 4) $fatal(1, "tgt_fair needs four threads");
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_IDLE;
+  fair_window("idle", cycles, idle_rate, idle_wait, fills);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fair_window("chase", cycles, chase_rate, chase_wait, fills);
+  chase_loads = longint'(chase_rate[3] * cycles + 0.5);
+  if (chase_loads < 100 || fills < chase_loads)
+    tb_error($sformatf(
+             "chase: %0d loads and %0d fills, expected a miss for every load", chase_loads, fills));
+  for (int t = 0; t < 3; t++)
+    target($sformatf("tgt_fair_t%0d", t), chase_rate[t] / idle_rate[t], 0.85);
+  target_max("tgt_fair_lq_wait", real'(chase_wait > idle_wait ? chase_wait : idle_wait), 2048);
+  finish_test();
+endtask
+
+task automatic test_fair_miss(int cycles);
+  real rate[`LVL_MAX_THREADS];
+  longint wait_max;
+  longint fills;
+  for (int t = 0; t < threads_used; t++) fair_kind[t] = FAIR_MISS;
+  fair_window("miss", cycles, rate, wait_max, fills);
+  tb_info($sformatf("miss: %0.3f fills per cycle", real'(fills) / cycles));
+  target_max("tgt_fair_miss_lq_wait", real'(wait_max), 2048);
+  finish_test();
+endtask
+
 // DR-11: every victim dirty. Stores make all 512 lines of the L1D dirty, then loads miss
 // on new lines of the same sets. The review's failing case gave 4/44 fills per cycle; the
 // fixed writeback buffer must do better, and every PutM must carry the line's data.
@@ -1086,6 +1221,16 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
+    end
+    "tgt_fair": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair(20000);
+    end
+    "tgt_fair_miss": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair_miss(20000);
     end
     default: begin
       setup_random();
