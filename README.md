@@ -84,8 +84,8 @@ that run each step are named in `tools/README.rst`.
 
 ## Results
 
-Figures from `make test` (seed 1, THREADS=1) and `make synth`. The test
-names are those of `dv/tests/tests.list`.
+Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise)
+and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -95,13 +95,15 @@ names are those of `dv/tests/tests.list`.
 | loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
+| hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.878, 0.958 | `make test` (tgt_fair) |
+| longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
+| longest wait for an LQ entry, four miss streams | 2,048 cycles | 187 cycles | `make test` (tgt_fair_miss) |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
 | cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
 
-The third target of the requirements (fairness with four threads) is not yet
-measured. The design does not yet meet 2.5 ns. The failing paths end at the
-two drain pointer registers of the store queue, reached from the allocation
+The design does not yet meet 2.5 ns. The failing paths end at the two drain
+pointer registers of the store queue, reached from the allocation
 unit's partition update through the drain pick and the pointer wrap
 arithmetic. Outside the store queue the tightest stage is LS1, from the
 registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
