@@ -218,7 +218,10 @@ module lvl_core_bfm
     access_pa(u, pa0, pa1, pa);
     case (u.op)
       `LVL_OP_LOAD, `LVL_OP_LR: begin
-        void'(model.check_load(
+        if (u.op == `LVL_OP_LOAD && is_mmio(pa0) && u.uc_reads != 1)
+          tb_error($sformatf("%s: MMIO load committed after %0d uncached reads", who(u), u.uc_reads));
+        if (!u.res_exc)
+          void'(model.check_load(
             TID,
             pa,
             u.bytes(),
@@ -231,7 +234,7 @@ module lvl_core_bfm
             tau_lo,
             tau_hi
         ));
-        if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle);
+        if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle, u.disp_cycle);
         stat_loads_committed[TID]++;
       end
       `LVL_OP_STORE: begin
@@ -243,8 +246,12 @@ module lvl_core_bfm
       if (u.res_exc) model.expect_no_atomic(TID, who(u));
       else model.commit_amo(TID, u, pa0, u.res_data);
       `LVL_OP_SC:
-      if (u.res_exc) model.expect_no_atomic(TID, who(u));
-      else model.commit_sc(TID, u, pa0, u.res_data);
+      if (u.res_exc) begin
+        model.expect_no_atomic(TID, who(u));
+        model.sc_exception(TID);
+      end else begin
+        model.commit_sc(TID, u, pa0, u.res_data);
+      end
       default: ;
     endcase
     if (u.has_expect && u.op != `LVL_OP_STORE && u.op != `LVL_OP_FENCE && u.res_data != u.expect_value)
@@ -491,7 +498,12 @@ module lvl_core_bfm
       plan_issue();
     end
     inflight[TID] = window.size() + pending.size() + stream[TID].size();
+    publish_turn();
   end
+
+  function automatic void publish_turn();
+    turn_head[TID] = window.size() > 0 && window[0].turn_given ? window[0] : null;
+  endfunction
 
   // POSITIVE EDGE: take the LSU's events of the cycle, then the granted transfers
   task automatic take_result(int port);
@@ -586,6 +598,11 @@ module lvl_core_bfm
   task automatic take_started();
     int index = find(started_rob);
     lvl_uop u;
+    if (!thread_on[TID]) begin
+      tb_error($sformatf("thread %0d: started for ROB %0d, but the thread runs nothing", TID,
+                         started_rob));
+      return;
+    end
     if (index < 0) begin
       tb_error($sformatf("thread %0d: started for ROB %0d, which is not in flight", TID, started_rob
                ));
@@ -666,13 +683,18 @@ module lvl_core_bfm
     begin
       bit killed_lr = 0;
       longint killed_lr_result = 0;
-      for (int i = index; i < window.size(); i++)
-      if (window[i].op == `LVL_OP_LR && window[i].res_valid && !window[i].res_exc &&
-          window[i].res_cycle > killed_lr_result) begin
-        killed_lr = 1;
-        killed_lr_result = window[i].res_cycle;
+      bit killed_lr_issued = 0;
+      for (int i = index; i < window.size(); i++) begin
+        if (window[i].op == `LVL_OP_LR && window[i].res_valid && !window[i].res_exc &&
+            window[i].res_cycle > killed_lr_result) begin
+          killed_lr = 1;
+          killed_lr_result = window[i].res_cycle;
+        end
+        if (window[i].op == `LVL_OP_LR && window[i].ld_issued) killed_lr_issued = 1;
+        if (window[i].uc_reads > 0)
+          tb_error($sformatf("%s: flushed after its uncached read", who(window[i])));
       end
-      model.flush(TID, killed_lr, killed_lr_result);
+      model.flush(TID, killed_lr, killed_lr_result, killed_lr_issued);
     end
     if (window[index].started)
       tb_error($sformatf("%s: flushed after it started", who(window[index])));
@@ -806,8 +828,14 @@ module lvl_core_bfm
         end
         default: if (disp_ready) park_state = 0;
       endcase
+    end else if (started_valid === 1'b1 && started_tid === TID) begin
+      take_started();
     end
+    // a report that names no thread is checked once, by thread 0
+    if (!rst && TID == 0 && started_valid === 1'b1 && $isunknown(started_tid))
+      tb_error("started report with an unknown thread");
     inflight[TID] = window.size() + pending.size() + stream[TID].size();
+    publish_turn();
   end
 
 endmodule

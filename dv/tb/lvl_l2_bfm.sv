@@ -101,6 +101,7 @@ module lvl_l2_bfm
   int ack_reserved;
   int probe_credits;
   bit uc_busy[int];
+  int uc_tid[int];  // thread of each uncached write
   bit putm_busy[int];
   int pending_ext;
   int credits_issued[2];  // initial credits of the last reset
@@ -143,6 +144,8 @@ module lvl_l2_bfm
                "L2: %s for %s while a request for it is outstanding", kind, line_name(line)));
     if (state.putm_wait)
       tb_error($sformatf("L2: %s for %s before its PutAck", kind, line_name(line)));
+    if (is_mmio(msg.addr)) tb_error($sformatf("L2: %s for %s, which is MMIO space", kind, line_name(line)));
+    model.miss_sent(line);
     if (get_id_line.exists(msg.id))
       tb_error($sformatf(
                "L2: %s with MSHR ID %0d, already waiting for %s",
@@ -170,6 +173,7 @@ module lvl_l2_bfm
     if (state.gets.size() > 0)
       tb_error($sformatf("L2: PutM for %s with a miss outstanding", line_name(line)));
     void'(model.check_line(line, msg.data, "PutM data"));
+    model.putm_sent(line);
     l2_mem[line] = msg.data;
     state.dir = DIR_I;
     state.putm_wait = 1;
@@ -199,15 +203,44 @@ module lvl_l2_bfm
     if (rsp.err) uc_err_at[word] = cycle;
     if (msg.op == `LVL_L2REQ_UC_RD) begin
       stat_uc_reads++;
+      match_uncached_read(msg);
       rsp.op = `LVL_L2RSP_UC_RD;
       for (int b = 0; b < 8; b++) rsp.word[8*b+:8] = model.value_now(word + b);
     end else begin
       rsp.op = `LVL_L2RSP_UC_WR;
-      model.mmio_write(msg.addr, msg.mask, msg.data[63:0], rsp.err);
+      uc_tid[msg.id] = model.mmio_write(msg.addr, msg.mask, msg.data[63:0], rsp.err, 1 << msg.size);
       if (!rsp.err)
         for (int b = 0; b < 8; b++) if (msg.mask[b]) mem_write_byte(word + b, msg.data[8*b+:8]);
     end
     rsp_q.push_back(rsp);
+  endfunction
+
+  // An uncached read belongs to the MMIO load of some thread that has the turn, with its
+  // address and size, once, after every older store of that thread is visible.
+  function automatic void match_uncached_read(lvl_l2_msg msg);
+    for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
+      lvl_uop u = turn_head[t];
+      bit exc;
+      bit [`LVL_EXC_W-1:0] cause;
+      bit [`LVL_PA_W-1:0] pa;
+      if (u == null || u.op != `LVL_OP_LOAD || u.uc_reads != 0 || u.size != msg.size) continue;
+      translate(t, u.va, 0, exc, cause, pa);
+      if (exc || pa != msg.addr) continue;
+      u.uc_reads++;
+      u.uc_cycle = cycle;
+      if (!model.fifo_empty(t))
+        tb_error($sformatf(
+                 "L2: uncached read for thread %0d %s before its older stores were visible",
+                 t,
+                 u.name()
+                 ));
+      return;
+    end
+    tb_error($sformatf(
+             "L2: uncached read of %0d bytes at %h is no MMIO load at its turn",
+             1 << msg.size,
+             msg.addr
+             ));
   endfunction
 
   function automatic void take_probe_ack(lvl_l2_msg msg);
@@ -414,6 +447,7 @@ module lvl_l2_bfm
     rsp.err = chance(cfg_grant_err_per_mille);
     rsp.unique_grant = unique_grant;
     stat_grants++;
+    model.miss_granted(rsp.line);
     if (rsp.err) begin
       grant_err_at[rsp.line] = cycle;
       data = 0;
@@ -478,6 +512,10 @@ module lvl_l2_bfm
     end else begin
       uc_busy.delete(rsp.id);
       s_l2rsp_data[63:0] = rsp.word;
+      if (rsp.op == `LVL_L2RSP_UC_WR && uc_tid.exists(rsp.id)) begin
+        model.mmio_write_done(uc_tid[rsp.id]);
+        uc_tid.delete(rsp.id);
+      end
     end
   endtask
 
@@ -491,6 +529,7 @@ module lvl_l2_bfm
     state.ext_mask = mask;
     state.ext_data = data;
     state.probe_sent = cycle;
+    model.probe_start(line);
     tb_debug($sformatf("L2: probe %s to %s", line_name(line), to_shared ? "S" : "I"));
     probe_credits--;
     ack_reserved++;
@@ -616,6 +655,7 @@ module lvl_l2_bfm
       beat1 = null;
       part  = null;
       uc_busy.delete();
+      uc_tid.delete();
       putm_busy.delete();
       for (int c = 0; c < 2; c++) begin
         credit_due[c].delete();

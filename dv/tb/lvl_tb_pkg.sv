@@ -84,6 +84,8 @@ package lvl_tb_pkg;
     bit started;
     longint start_cycle;
     bit turn_given;
+    int uc_reads;  // uncached reads of an MMIO load
+    longint uc_cycle;
 
     function lvl_uop copy();
       lvl_uop u = new();
@@ -228,6 +230,7 @@ package lvl_tb_pkg;
   int inflight[`LVL_MAX_THREADS] = '{default: 0};
   int flush_at_seq[`LVL_MAX_THREADS] = '{default: -1};  // directed flush at this micro-op
   lvl_uop retired[`LVL_MAX_THREADS][$];  // committed micro-ops, kept with cfg_keep_retired
+  lvl_uop turn_head[`LVL_MAX_THREADS] = '{default: null};  // oldest micro-op once given the turn
 
   // Micro-op streams, filled by the tests and drained by the core BFMs
   lvl_uop stream[`LVL_MAX_THREADS][$];

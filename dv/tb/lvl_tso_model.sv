@@ -3,8 +3,9 @@
 // the head store of its thread. A committed load is legal when some event index, not below the
 // thread's previous load, fence, AMO or the load's dispatch and not above its commit, gives its
 // value from memory overlaid with the thread's own older stores not yet visible; the smallest
-// such index is kept. An AMO returns memory just before its write, and an SC succeeds only while
-// its LR reservation stands.
+// such index is kept. An AMO returns memory just before its write. An SC succeeds only while its
+// LR reservation stands, and it fails only when some event since the LR's dispatch may have
+// cleared that reservation.
 
 `timescale 1ps / 1ps
 `include "lvl_defs.vh"
@@ -25,6 +26,8 @@ package lvl_tso_pkg;
     int tid;
     int nparts;
     bit mmio;
+    bit [`LVL_PA_W-1:0] byte_addr;
+    int nbytes;
     bit [`LVL_PA_W-1:0] addr[2];
     bit [7:0] mask[2];
     bit [63:0] data[2];
@@ -50,6 +53,19 @@ package lvl_tso_pkg;
     longint acked;
   endclass
 
+  class lvl_sc_rec;
+    int tid;
+    bit [`LVL_LINE_W-1:0] line;
+    longint from;
+    string what;
+  endclass
+
+  class lvl_miss_rec;
+    bit [`LVL_LINE_W-1:0] line;
+    longint sent;
+    longint granted;  // -1 while outstanding
+  endclass
+
   class lvl_tso_model;
     write_t hist[bit [`LVL_PA_W-1:0]][$];
     bit [7:0] base[bit [`LVL_PA_W-1:0]];
@@ -64,11 +80,19 @@ package lvl_tso_pkg;
     bit resv_valid[`LVL_MAX_THREADS];
     bit [`LVL_LINE_W-1:0] resv_line[`LVL_MAX_THREADS];
     longint resv_cycle[`LVL_MAX_THREADS];
+    longint resv_disp[`LVL_MAX_THREADS];  // dispatch of the LR that set it
+    longint lr_kills[`LVL_MAX_THREADS][$];  // flushes that killed an issued LR
     longint lr_kill_cycle[`LVL_MAX_THREADS];  // last flush that killed an LR with a result
     longint lr_kill_result[`LVL_MAX_THREADS];  // that LR's result cycle
     lvl_probe_rec probes[bit [`LVL_LINE_W-1:0]][$];
+    longint probes_open[bit [`LVL_LINE_W-1:0]][$];  // sent, not yet acknowledged
+    lvl_miss_rec misses[bit [5:0]][$];  // GETS and GETM by set
+    longint putms[bit [`LVL_LINE_W-1:0]][$];
+    longint sc_fail_checked = 0;
+    lvl_sc_rec sc_unexplained[$];  // failures that only a later miss of the set can explain
 
     bit st_error_expected[`LVL_MAX_THREADS];
+    bit mmio_open[`LVL_MAX_THREADS];  // an uncached write awaits its response
     longint loads_checked = 0;
     longint stores_checked = 0;
     longint atomics_checked = 0;
@@ -80,9 +104,11 @@ package lvl_tso_pkg;
         resv_valid[t] = 0;
         resv_line[t] = 0;
         resv_cycle[t] = 0;
+        resv_disp[t] = 0;
         lr_kill_cycle[t] = -1;
         lr_kill_result[t] = -1;
         st_error_expected[t] = 0;
+        mmio_open[t] = 0;
       end
     endfunction
 
@@ -190,6 +216,8 @@ package lvl_tso_pkg;
       int first = 8 - u.va[2:0];
       rec.tid = tid;
       rec.mmio = mmio;
+      rec.byte_addr = pa0;
+      rec.nbytes = nbytes;
       rec.disp_cycle = u.disp_cycle;
       rec.name = u.name();
       rec.nparts = is_split(u.va, nbytes) ? 2 : 1;
@@ -262,6 +290,9 @@ package lvl_tso_pkg;
 
     function void vis(int tid, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data);
       lvl_st_rec rec;
+      if (mmio_open[tid])
+        tb_error($sformatf(
+                 "vis: thread %0d wrote %h before the response of its uncached write", tid, addr));
       forever begin
         rec = head(tid);
         if (rec == null) begin
@@ -319,11 +350,27 @@ package lvl_tso_pkg;
     endfunction
 
     // An uncached write is the visibility of the oldest store of a thread that waits on MMIO.
-    function void mmio_write(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data, bit failed);
+    // It returns the thread, or -1.
+    function int mmio_write(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data, bit failed,
+                            int nbytes = 0);
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
         lvl_st_rec rec = head(t);
         if (rec == null || !rec.mmio) continue;
         if (!part_matches(rec, 0, {addr[`LVL_PA_W-1:3], 3'b0}, mask, data)) continue;
+        if (nbytes > 0 && (addr != rec.byte_addr || nbytes != rec.nbytes))
+          tb_error($sformatf(
+                   "uncached write of %0d bytes at %h for thread %0d store %s of %0d bytes at %h",
+                   nbytes,
+                   addr,
+                   t,
+                   rec.name,
+                   rec.nbytes,
+                   rec.byte_addr
+                   ));
+        if (mmio_open[t])
+          tb_error($sformatf(
+                   "uncached write at %h before the response of thread %0d's previous one", addr, t));
+        mmio_open[t] = 1;
         if (failed) begin
           drop(rec);
         end else begin
@@ -331,11 +378,16 @@ package lvl_tso_pkg;
           rec.visible[0] = 1;
           rec.done = 1;
         end
-        return;
+        return t;
       end
       tb_error(
           $sformatf(
           "uncached write %h mask %b data %h matches no thread's oldest store", addr, mask, data));
+      return -1;
+    endfunction
+
+    function void mmio_write_done(int tid);
+      if (tid >= 0) mmio_open[tid] = 0;
     endfunction
 
     // LOADS
@@ -453,11 +505,16 @@ package lvl_tso_pkg;
     // A flush clears the reservation only when it kills the LR that set it. The youngest killed LR
     // with a result is enough: an SC is judged against the committed LR, so only a kill of an LR
     // that read after it moved the reservation.
-    function void flush(int tid, bit killed_lr, longint killed_lr_result);
+    function void flush(int tid, bit killed_lr, longint killed_lr_result, bit killed_lr_issued = 0);
       if (killed_lr && killed_lr_result > lr_kill_result[tid]) begin
         lr_kill_cycle[tid]  = cycle;
         lr_kill_result[tid] = killed_lr_result;
       end
+      if (killed_lr || killed_lr_issued) lr_kills[tid].push_back(cycle);
+    endfunction
+
+    function void probe_start(bit [`LVL_LINE_W-1:0] line);
+      probes_open[line].push_back(cycle);
     endfunction
 
     function void probe_done(bit [`LVL_LINE_W-1:0] line, longint sent);
@@ -465,12 +522,104 @@ package lvl_tso_pkg;
       rec.sent  = sent;
       rec.acked = cycle;
       probes[line].push_back(rec);
+      if (probes_open.exists(line))
+        for (int i = 0; i < probes_open[line].size(); i++)
+        if (probes_open[line][i] == sent) begin
+          probes_open[line].delete(i);
+          break;
+        end
     endfunction
 
-    function void commit_lr(int tid, bit [`LVL_PA_W-1:0] pa, longint result_cycle);
+    // Misses of other lines in the set of a reserved line are the only sign of its eviction.
+    function void miss_sent(bit [`LVL_LINE_W-1:0] line);
+      lvl_miss_rec rec = new();
+      rec.line = line;
+      rec.sent = cycle;
+      rec.granted = -1;
+      misses[line[5:0]].push_back(rec);
+    endfunction
+
+    function void miss_granted(bit [`LVL_LINE_W-1:0] line);
+      if (misses.exists(line[5:0]))
+        for (int i = 0; i < misses[line[5:0]].size(); i++)
+        if (misses[line[5:0]][i].line == line && misses[line[5:0]][i].granted < 0) begin
+          misses[line[5:0]][i].granted = cycle;
+          break;
+        end
+    endfunction
+
+    function void putm_sent(bit [`LVL_LINE_W-1:0] line);
+      putms[line].push_back(cycle);
+    endfunction
+
+    // A miss that allocates before the SC may send its request after the SC's result, so any
+    // miss of another line of the set that was still outstanding at or after from counts.
+    function string set_miss(bit [`LVL_LINE_W-1:0] line, longint from);
+      if (misses.exists(line[5:0]))
+        for (int i = 0; i < misses[line[5:0]].size(); i++) begin
+          lvl_miss_rec rec = misses[line[5:0]][i];
+          if (rec.line != line && (rec.granted < 0 || rec.granted >= from))
+            return $sformatf("miss of line %h in the same set sent at %0d", {rec.line, 6'b0}, rec.sent);
+        end
+      return "";
+    endfunction
+
+    function void judge_unexplained_sc();
+      foreach (sc_unexplained[i]) begin
+        lvl_sc_rec rec = sc_unexplained[i];
+        if (set_miss(rec.line, rec.from) == "")
+          tb_error($sformatf(
+                   "%s: failed, but nothing cleared the reservation set by the LR dispatched at %0d",
+                   rec.what,
+                   rec.from
+                   ));
+      end
+      sc_unexplained.delete();
+    endfunction
+
+    function void commit_lr(int tid, bit [`LVL_PA_W-1:0] pa, longint result_cycle,
+                            longint disp_cycle = -1);
       resv_valid[tid] = 1;
       resv_line[tid]  = pa[`LVL_PA_W-1:6];
       resv_cycle[tid] = result_cycle;
+      resv_disp[tid]  = disp_cycle < 0 ? result_cycle : disp_cycle;
+    endfunction
+
+    // The first event between the LR's dispatch and the SC's result that may have cleared the
+    // reservation, or an empty string when there is none and the SC must succeed.
+    function string sc_fail_reason(int tid, bit [`LVL_LINE_W-1:0] line, longint upto);
+      longint from = resv_disp[tid];
+      if (!resv_valid[tid]) return "no LR reservation since the last SC";
+      if (resv_line[tid] != line) return "the SC is outside the reserved line";
+      if (probes.exists(line))
+        for (int i = 0; i < probes[line].size(); i++)
+        if (probes[line][i].sent <= upto && probes[line][i].acked >= from)
+          return $sformatf("probe sent at %0d", probes[line][i].sent);
+      if (probes_open.exists(line))
+        for (int i = 0; i < probes_open[line].size(); i++)
+        if (probes_open[line][i] <= upto) return $sformatf("probe sent at %0d", probes_open[line][i]);
+      for (int b = 0; b < 64; b++) begin
+        bit [`LVL_PA_W-1:0] byte_pa = {line, b[5:0]};
+        if (!hist.exists(byte_pa)) continue;
+        for (int i = 0; i < hist[byte_pa].size(); i++)
+        if (hist[byte_pa][i].writer != tid && hist[byte_pa][i].cycle >= from &&
+            hist[byte_pa][i].cycle <= upto)
+          return $sformatf("write by agent %0d at %0d", hist[byte_pa][i].writer, hist[byte_pa][i].cycle);
+      end
+      begin
+        string miss = set_miss(line, from);
+        if (miss != "") return miss;
+      end
+      if (putms.exists(line))
+        for (int i = 0; i < putms[line].size(); i++)
+        if (putms[line][i] >= from && putms[line][i] <= upto)
+          return $sformatf("writeback of the line at %0d", putms[line][i]);
+      if (grant_err_at.exists(line) && grant_err_at[line] >= from)
+        return $sformatf("Grant error at %0d", grant_err_at[line]);
+      for (int i = 0; i < lr_kills[tid].size(); i++)
+      if (lr_kills[tid][i] >= from && lr_kills[tid][i] <= upto)
+        return $sformatf("flush of an issued LR at %0d", lr_kills[tid][i]);
+      return "";
     endfunction
 
     // ATOMICS
@@ -495,6 +644,11 @@ package lvl_tso_pkg;
                  ));
         stash[tid].delete();
       end
+    endfunction
+
+    // An SC that raised an exception is still an SC of the thread.
+    function void sc_exception(int tid);
+      resv_valid[tid] = 0;
     endfunction
 
     function bit [7:0] size_mask(bit [`LVL_PA_W-1:0] pa, int nbytes);
@@ -565,8 +719,20 @@ package lvl_tso_pkg;
       longint judged;
       atomics_checked++;
       if (result == 1) begin
+        string reason = sc_fail_reason(tid, line, u.res_valid ? u.res_cycle : cycle);
         stat_sc_fail++;
+        sc_fail_checked++;
         if (had) tb_error($sformatf("%s: failed but wrote the L1D", what));
+        if (reason == "") begin
+          lvl_sc_rec rec = new();
+          rec.tid  = tid;
+          rec.line = line;
+          rec.from = resv_disp[tid];
+          rec.what = what;
+          sc_unexplained.push_back(rec);
+        end else begin
+          tb_debug($sformatf("%s: failed after %s", what, reason));
+        end
       end else if (result != 0) begin
         tb_error($sformatf("%s: result %h is neither 0 nor 1", what, result));
       end else if (!had) begin
@@ -627,9 +793,13 @@ package lvl_tso_pkg;
     // RESET
     // The L1D loses its lines, so memory becomes what the L2 holds.
     function void reset();
+      judge_unexplained_sc();
       foreach (hist[pa]) base[pa] = mem_byte(pa);
       hist.delete();
       probes.delete();
+      probes_open.delete();
+      misses.delete();
+      putms.delete();
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
         stores[t].delete();
         stash[t].delete();
@@ -638,12 +808,15 @@ package lvl_tso_pkg;
         resv_valid[t] = 0;
         lr_kill_cycle[t] = -1;
         lr_kill_result[t] = -1;
+        lr_kills[t].delete();
         st_error_expected[t] = 0;
+        mmio_open[t] = 0;
       end
     endfunction
 
     // END OF TEST
     function void end_check();
+      judge_unexplained_sc();
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
         lvl_st_rec rec = head(t);
         while (rec != null) begin

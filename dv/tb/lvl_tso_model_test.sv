@@ -175,6 +175,43 @@ module lvl_tso_model_test
     error_capture = 0;
     expect_error("SC succeeds after a flush killed the LR that set the reservation", seen_before);
 
+    // An SC may fail only after an event that can clear the reservation.
+    cycle = 300;
+    model.commit_lr(3, B, 305, 300);
+    cycle = 310;
+    seen_before = captured;
+    error_capture = 1;
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h7c), B, 1);
+    model.end_check();
+    error_capture = 0;
+    expect_error("SC fails with nothing that clears the reservation", seen_before);
+    model.commit_lr(3, B, 325, 320);
+    cycle = 330;
+    model.probe_start(B[55:6]);
+    cycle = 335;
+    model.probe_done(B[55:6], 330);
+    seen_before = captured;
+    error_capture = 1;
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h7d), B, 1);
+    model.end_check();
+    error_capture = 0;
+    if (captured != seen_before) begin
+      failures++;
+      $error("SC failure after a probe of the line was refused");
+    end
+    model.commit_lr(3, B, 345, 340);
+    cycle = 350;
+    model.miss_sent({B[55:12] + 44'd1, B[11:6]});
+    seen_before = captured;
+    error_capture = 1;
+    model.commit_sc(3, uop(`LVL_OP_SC, 8, B, 64'h7e), B, 1);
+    model.end_check();
+    error_capture = 0;
+    if (captured != seen_before) begin
+      failures++;
+      $error("SC failure after a miss in the set of the line was refused");
+    end
+
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
     model.commit_fence(1);

@@ -563,6 +563,42 @@ module tb
     end
   end
 
+  // No port takes or offers a transfer while reset holds.
+  logic rst_seen = 0;
+  always @(posedge clk) begin
+    if (rst_seen) begin
+      if (m_ldres_valid !== 0 || m_wake_valid !== 0 || m_replay_valid !== 0 || m_stdone_valid !== 0 ||
+          m_started_valid !== 0 || m_squash_valid !== 0 || m_walk_valid !== 0 || m_l2req_valid !== 0 ||
+          m_l2prb_credit !== 0 || m_csr_rvalid !== 0 || m_vis_valid !== 0)
+        tb_error($sformatf(
+                 "%s reset: valid outputs ldres %b wake %b replay %b stdone %b started %b squash %b walk %b l2req %b probe credit %b csr %b vis %b",
+                 rst ? "during" : "first cycle after",
+                 m_ldres_valid,
+                 m_wake_valid,
+                 m_replay_valid,
+                 m_stdone_valid,
+                 m_started_valid,
+                 m_squash_valid,
+                 m_walk_valid,
+                 m_l2req_valid,
+                 m_l2prb_credit,
+                 m_csr_rvalid,
+                 m_vis_valid
+                 ));
+      if (rst && (m_disp_ready !== 0 || m_ld_ready !== 0 || m_sta_ready !== 0 || m_std_ready !== 0 ||
+                  m_csr_ready !== 0))
+        tb_error($sformatf(
+                 "during reset: readies disp %b ld %b sta %b std %b csr %b",
+                 m_disp_ready,
+                 m_ld_ready,
+                 m_sta_ready,
+                 m_std_ready,
+                 m_csr_ready
+                 ));
+    end
+    rst_seen <= rst;
+  end
+
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
   `include "lvl_tb_tests.svh"
