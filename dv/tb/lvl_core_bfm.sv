@@ -218,8 +218,8 @@ module lvl_core_bfm
     access_pa(u, pa0, pa1, pa);
     case (u.op)
       `LVL_OP_LOAD, `LVL_OP_LR: begin
-        if (u.op == `LVL_OP_LOAD && is_mmio(pa0) && u.uc_reads != 1)
-          tb_error($sformatf("%s: MMIO load committed after %0d uncached reads", who(u), u.uc_reads));
+        if (u.op == `LVL_OP_LOAD && u.uc_reads != (is_mmio(pa0) ? 1 : 0))
+          tb_error($sformatf("%s: committed after %0d uncached reads", who(u), u.uc_reads));
         if (!u.res_exc)
           void'(model.check_load(
             TID,
@@ -503,6 +503,12 @@ module lvl_core_bfm
 
   function automatic void publish_turn();
     turn_head[TID] = window.size() > 0 && window[0].turn_given ? window[0] : null;
+    sq_held[TID] = 0;
+    lq_held[TID] = 0;
+    foreach (window[i]) begin
+      if (window[i].takes_sq()) sq_held[TID]++;
+      if (window[i].takes_lq()) lq_held[TID]++;
+    end
   endfunction
 
   // POSITIVE EDGE: take the LSU's events of the cycle, then the granted transfers

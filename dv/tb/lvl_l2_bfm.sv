@@ -225,7 +225,7 @@ module lvl_l2_bfm
       bit [`LVL_PA_W-1:0] pa;
       if (u == null || u.op != `LVL_OP_LOAD || u.uc_reads != 0 || u.size != msg.size) continue;
       translate(t, u.va, 0, exc, cause, pa);
-      if (exc || pa != msg.addr) continue;
+      if (exc || pa != msg.addr || !is_mmio(pa)) continue;
       u.uc_reads++;
       u.uc_cycle = cycle;
       if (!model.fifo_empty(t))

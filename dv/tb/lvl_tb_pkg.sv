@@ -228,6 +228,8 @@ package lvl_tb_pkg;
   bit park_req[`LVL_MAX_THREADS] = '{default: 0};
   bit parked[`LVL_MAX_THREADS] = '{default: 0};
   int inflight[`LVL_MAX_THREADS] = '{default: 0};
+  int sq_held[`LVL_MAX_THREADS] = '{default: 0};  // dispatched, uncommitted micro-ops with an SQ entry
+  int lq_held[`LVL_MAX_THREADS] = '{default: 0};
   int flush_at_seq[`LVL_MAX_THREADS] = '{default: -1};  // directed flush at this micro-op
   lvl_uop retired[`LVL_MAX_THREADS][$];  // committed micro-ops, kept with cfg_keep_retired
   lvl_uop turn_head[`LVL_MAX_THREADS] = '{default: null};  // oldest micro-op once given the turn

@@ -4,6 +4,7 @@ localparam bit [63:0] WARM_BASE = 64'h8001_0000;  // 512 lines
 localparam bit [63:0] COLD_BASE = 64'h8010_0000;  // 8192 lines
 localparam bit [63:0] SET_BASE = 64'h8100_0000;  // 16 lines of one set
 localparam bit [63:0] MMIO_BASE = 64'h1000_0000;  // one 4 KiB region
+localparam bit [63:0] MMIO1_BASE = 64'h2000_0000;  // 8 KiB, in tests that use region 1
 localparam bit [63:0] VA_XOR = 64'h30_0000_1000;  // translated view: swap page pairs
 localparam bit [63:0] BIG2M_VA = 64'h50_0020_0000;
 localparam bit [63:0] BIG2M_PA = 64'h8040_0000;
@@ -36,6 +37,7 @@ int mix_mmio = 0;
 int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
 int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
+int mmio_regions_used = 1;  // region 1 is 8 KiB at MMIO1_BASE
 
 // ADDRESSES
 function automatic bit [63:0] va_of(bit [63:0] pa);
@@ -109,21 +111,22 @@ endfunction
 // MMIO access, sometimes one the specification refuses or splits.
 function automatic void gen_mmio(int tid);
   int nbytes = 1 << rnd(4);
-  bit [63:0] va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+  bit [63:0] region = mmio_regions_used > 1 && rnd(2) ? MMIO1_BASE + 4096 * rnd(2) : MMIO_BASE;
+  bit [63:0] va = region + rnd(512 / nbytes) * nbytes;
   int kind = rnd(100) < mix_mmio_odd ? 1 + rnd(3) : 0;
   case (kind)
     1: begin
       nbytes = 2 << rnd(3);
-      va = MMIO_BASE + 1 + rnd(500);
+      va = region + 1 + rnd(500);
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
     end
     2: begin
       nbytes = rnd(2) ? 8 : 4;
-      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, MMIO_BASE + rnd(512 / nbytes) * nbytes));
+      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, region + rnd(512 / nbytes) * nbytes));
     end
     3: begin
       nbytes = rnd(2) ? 8 : 4;
-      va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+      va = region + rnd(512 / nbytes) * nbytes;
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_SC : `LVL_OP_LR, nbytes, va));
     end
     default: push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
@@ -500,6 +503,8 @@ task automatic setup_random();
       cfg_allow_st_error = 1;
     end
     "rnd_park": cfg_ext_per_mille = 5;
+    "rnd_shared": setup_shared();
+    "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
       mix_lrsc  = 15;
@@ -1071,6 +1076,11 @@ initial begin
       litmus_run();
       finish_test();
     end
+    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
+      wait_reset_done();
+      verif_run(test_name);
+      finish_test();
+    end
     "dir_sibling_drain", "dir_half_cover", "dir_flush_amo_lock", "dir_mdp_late", "dir_split_tlb_probe",
         "dir_wb_refetch", "dir_squash_replace", "dir_sc_amo_forward", "dir_mshr_starve", "dir_sta_ls0": begin
       wait_reset_done();
@@ -1092,6 +1102,7 @@ initial begin
       wait_reset_done();
       if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
         enable_mmio();
+      if (test_name == "rnd_mmio2") program_mmio_regions();
       run_random(count);
     end
   endcase

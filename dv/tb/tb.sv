@@ -602,5 +602,6 @@ module tb
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
   `include "lvl_tb_tests.svh"
+  `include "lvl_stress_tests.svh"
 
 endmodule

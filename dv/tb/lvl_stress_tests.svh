@@ -1,0 +1,295 @@
+// ADDRESS MAP
+localparam bit [63:0] LRSC_BASE = 64'h8400_0000;  // 32 lines
+localparam bit [63:0] MDP_BASE = 64'h8500_0000;
+localparam bit [63:0] PARK_BASE = 64'h8600_0000;  // cold lines, 64 per step
+
+// RANDOM SETUPS
+// Four threads on four hot lines and twelve lines of one set, so the set evicts.
+function automatic void setup_shared();
+  regions.delete();
+  add_region(HOT_BASE, 4, 64, 2);
+  add_region(SET_BASE, 12, 4096, 1);
+  mix_amo = 10;
+  mix_lrsc = 10;
+  mix_fence = 4;
+  cfg_ext_per_mille = 20;
+  cfg_ext_read_pct = 40;
+  cfg_flush_per_mille = 10;
+  cfg_squash_delay_max = 8;
+  cfg_turn_delay_max = 4;
+endfunction
+
+// Both MMIO regions, with cacheable lines right behind each of them.
+function automatic void setup_mmio2();
+  mix_mmio = 12;
+  mmio_regions_used = 2;
+  add_region(MMIO_BASE + 4096, 16, 64, 10);
+  add_region(MMIO1_BASE + 8192, 16, 64, 10);
+  cfg_flush_per_mille = 10;
+endfunction
+
+// Region 0 is 4 KiB and region 1 8 KiB. Every register written is read back.
+task automatic program_mmio_regions();
+  bit [`LVL_CSR_ADDR_W-1:0] addr[4] = '{8'h10, 8'h18, 8'h20, 8'h28};
+  bit [63:0] value[4];
+  bit [63:0] back;
+  mmio_base[0] = MMIO_BASE;
+  mmio_mask[0] = 64'h00ff_ffff_ffff_f000;
+  mmio_base[1] = MMIO1_BASE;
+  mmio_mask[1] = 64'h00ff_ffff_ffff_e000;
+  value = '{mmio_base[0], mmio_mask[0], mmio_base[1], mmio_mask[1]};
+  for (int i = 0; i < 4; i++) csr_write_reg(addr[i], value[i]);
+  for (int i = 0; i < 4; i++) begin
+    csr_read_reg(addr[i], back);
+    if (back != value[i])
+      tb_error($sformatf("register %h reads %h after a write of %h", addr[i], back, value[i]));
+  end
+  wait_cycles(2);
+endtask
+
+// UNCONTENDED LR AND SC
+// Two threads run LR and SC pairs on their own resident lines, with loads and stores to
+// other own lines between them and sometimes a flush of the micro-ops after the LR.
+// Nothing can clear a reservation, so every SC must succeed.
+task automatic dir_lrsc();
+  int pairs = 0;
+  int flushed = 0;
+  longint fails = stat_sc_fail;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  warm_lines(LRSC_BASE, 32);
+  for (int round = 0; round < 60; round++) begin
+    for (int t = 0; t < 2; t++) begin
+      bit [63:0] line = LRSC_BASE + 64 * (16 * t + rnd(8));
+      int lr_bytes = rnd(2) ? 8 : 4;
+      int sc_bytes = rnd(2) ? 8 : 4;
+      lvl_uop lr = dir_uop(t, `LVL_OP_LR, lr_bytes, line + lr_bytes * rnd(64 / lr_bytes));
+      lvl_uop between[$];
+      push(t, lr);
+      for (int k = rnd(4); k > 0; k--) begin
+        bit [63:0] other = LRSC_BASE + 64 * (16 * t + 8 + rnd(8)) + 8 * rnd(8);
+        between.push_back(dir_uop(t, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, 8, other, rnd64()));
+        push(t, between[between.size()-1]);
+      end
+      push(t, dir_uop(t, `LVL_OP_SC, sc_bytes, line + sc_bytes * rnd(64 / sc_bytes), rnd64()));
+      if (between.size() > 0 && round % 3 == 0) begin
+        flush_at_seq[t] = between[0].seq;
+        flushed++;
+      end
+      pairs++;
+    end
+    dir_quiet_all();
+    flush_at_seq[0] = -1;
+    flush_at_seq[1] = -1;
+  end
+  if (stat_sc_fail != fails)
+    tb_error($sformatf("dir_lrsc: %0d of %0d uncontended SCs failed", stat_sc_fail - fails, pairs));
+  dir_require(pairs == 120, $sformatf("%0d uncontended LR and SC pairs, %0d with a flush between",
+                                      pairs, flushed));
+endtask
+
+// PREDICTOR AFTER RESET
+// A store-address squash trains a store set whose store was dispatched before the set existed.
+// Later loads of the set, with no older store of their thread in flight or with the set's store
+// long drained, hit the L1D and must return at t+4.
+task automatic dir_mdp_reset();
+  int squashed = 0;
+  cfg_keep_retired = 1;
+  warm_lines(MDP_BASE, 16);
+  for (int round = 0; round < 6; round++) begin
+    bit [63:0] x = MDP_BASE + 64 * round;
+    bit [`LVL_PCH_W-1:0] store_pc = 8'(40 + 2 * round);
+    bit [`LVL_PCH_W-1:0] load_pc = 8'(41 + 2 * round);
+    longint squashes = stat_squashes[0];
+    lvl_uop st = dir_uop(0, `LVL_OP_STORE, 8, x, 64'h5a5a_0000 + round);
+    lvl_uop ld = dir_uop(0, `LVL_OP_LOAD, 8, x);
+    st.pch = store_pc;
+    st.sta_hold = 1;
+    ld.pch = load_pc;
+    push(0, st);
+    push(0, ld);
+    dir_wait_result(ld, "load before the store address");
+    @(posedge clk);
+    st.sta_hold = 0;
+    dir_quiet(0);
+    if (stat_squashes[0] != squashes) squashed++;
+
+    // thirty older stores of other store sets, addresses held, on every SQ position over the rounds
+    begin
+      lvl_uop held[$];
+      lvl_uop probe = dir_uop(0, `LVL_OP_LOAD, 8, x + 8 * rnd(8));
+      for (int k = 0; k < 30; k++) begin
+        held.push_back(dir_uop(0, `LVL_OP_STORE, 8, MDP_BASE + 64 * (8 + k % 8) + 8 * rnd(8), rnd64()));
+        held[k].pch = 8'(200 + k);
+        held[k].sta_hold = 1;
+        push(0, held[k]);
+      end
+      probe.pch = load_pc;
+      probe.expect_hit = 1;
+      probe.ld_delay = 0;
+      push(0, probe);
+      dir_wait_result(probe, "load behind held store addresses");
+      foreach (held[k]) held[k].sta_hold = 0;
+      dir_quiet(0);
+    end
+
+    // no older store in flight
+    for (int k = 0; k < 4; k++) begin
+      lvl_uop probe = dir_uop(0, `LVL_OP_LOAD, 8, x + 8 * rnd(8));
+      probe.pch = load_pc;
+      probe.expect_hit = 1;
+      probe.ld_delay = 0;
+      push(0, probe);
+      dir_quiet(0);
+    end
+
+    // the set's store has drained
+    begin
+      lvl_uop again = dir_uop(0, `LVL_OP_STORE, 8, x + 8, 64'h6b6b_0000 + round);
+      again.pch = store_pc;
+      push(0, again);
+      dir_quiet(0);
+    end
+    for (int k = 0; k < 4; k++) begin
+      lvl_uop probe = dir_uop(0, `LVL_OP_LOAD, 8, x + 8 * rnd(8));
+      probe.pch = load_pc;
+      probe.expect_hit = 1;
+      probe.ld_delay = 0;
+      push(0, probe);
+      dir_quiet(0);
+    end
+  end
+  if (stat_hit_latency_checked != 54)
+    tb_error($sformatf("dir_mdp_reset: %0d of 54 load-to-use latencies checked",
+                       stat_hit_latency_checked));
+  dir_require(squashed > 0, $sformatf("store sets trained by a squash in %0d of 6 rounds", squashed));
+endtask
+
+// MISALIGNED ATOMICS
+// Every misaligned AMO, LR and SC raises address-misaligned and touches no memory.
+task automatic dir_atomic_misalign();
+  int count = 0;
+  longint exceptions = stat_exceptions[0];
+  bit [`LVL_OP_W-1:0] ops[3] = '{`LVL_OP_AMO, `LVL_OP_LR, `LVL_OP_SC};
+  warm_lines(MDP_BASE + 4096, 2);
+  foreach (ops[o])
+  for (int nbytes = 4; nbytes <= 8; nbytes *= 2)
+  for (int offset = 1; offset < nbytes; offset++) begin
+    bit [63:0] va = MDP_BASE + 4096 + 64 * rnd(2) + 8 * rnd(7) + offset;
+    lvl_uop u = dir_uop(0, ops[o], nbytes, va, rnd64());
+    u.amo = rnd(9);
+    push(0, u);
+    if (rnd(2)) push(0, dir_uop(0, `LVL_OP_LOAD, 8, MDP_BASE + 4096 + 8 * rnd(8)));
+    count++;
+    dir_quiet(0);
+  end
+  if (stat_exceptions[0] - exceptions != count)
+    tb_error($sformatf("dir_atomic_misalign: %0d exceptions for %0d misaligned atomics",
+                       stat_exceptions[0] - exceptions, count));
+  dir_require(count == 30, $sformatf("%0d misaligned AMO, LR and SC", count));
+endtask
+
+// PARKING
+// Each step parks or rejoins one thread while the others have committed stores draining to
+// slow lines, an AMO holding a slow line, a sibling store waiting on that line and loads
+// waiting on misses. The thread that parks has committed stores still draining too.
+int park_wait_max = 0;
+int park_bound = 0;
+
+task automatic park_monitor();
+  int waiting[`LVL_MAX_THREADS] = '{default: 0};
+  forever begin
+    bit empty = 1;
+    @(posedge clk);
+    for (int t = 0; t < T; t++) if (sq_held[t] != 0 || !model.fifo_empty(t)) empty = 0;
+    for (int t = 0; t < T; t++) begin
+      if (s_active[t] && !m_disp_ready[t] && empty && lq_held[t] <= 4) waiting[t]++;
+      else waiting[t] = 0;
+      if (waiting[t] > park_wait_max) park_wait_max = waiting[t];
+      if (park_bound > 0 && waiting[t] == park_bound + 1)
+        tb_error($sformatf("thread %0d: dispatch not ready %0d cycles after every partition was empty",
+                           t, waiting[t]));
+    end
+  end
+endtask
+
+task automatic park_load(int step, int t, bit lock);
+  bit [63:0] base = PARK_BASE + 64'(step) * 64'h1_0000 + 64'(t) * 64'h1000;
+  for (int k = 0; k < 10; k++) begin
+    l2_line_latency[(base + 64 * k) >> 6] = 120 + rnd(200);
+    push(t, dir_uop(t, `LVL_OP_STORE, 8, base + 64 * k + 8 * rnd(8), rnd64()));
+  end
+  for (int k = 0; k < 4; k++) push(t, dir_uop(t, `LVL_OP_LOAD, 8, base + 64 * (16 + k)));
+  if (lock) begin
+    bit [63:0] amo_line = PARK_BASE + 64'(step) * 64'h1_0000 + 64'h8000;
+    l2_line_latency[amo_line >> 6] = 150 + rnd(150);
+    push(t, dir_amo(t, `LVL_AMO_ADD, 8, amo_line, 1));
+    push(t, dir_uop(t, `LVL_OP_LOAD, 8, base + 64 * 20));
+  end
+endtask
+
+task automatic park_step(int step, int victim, bit park);
+  int waited = 0;
+  int locker = -1;
+  for (int t = 0; t < T; t++) if (t != victim && thread_on[t] && !parked[t] && locker < 0) locker = t;
+  for (int t = 0; t < T; t++) if (thread_on[t] && !parked[t]) park_load(step, t, t == locker);
+  // a sibling store to the AMO's line waits behind its lock
+  for (int t = 0; t < T; t++)
+  if (t != locker && thread_on[t] && !parked[t]) begin
+    push(t, dir_uop(t, `LVL_OP_STORE, 8, PARK_BASE + 64'(step) * 64'h1_0000 + 64'h8008, rnd64()));
+    break;
+  end
+  wait_cycles(60 + rnd(120));
+  park_req[victim] = park;
+  if (park) begin
+    while (!parked[victim]) begin
+      @(posedge clk);
+      if (++waited > 20000) begin
+        tb_error($sformatf("dir_park step %0d: thread %0d did not park", step, victim));
+        return;
+      end
+    end
+  end else begin
+    while (parked[victim] || !m_disp_ready[victim]) begin
+      @(posedge clk);
+      if (++waited > 20000) begin
+        tb_error($sformatf("dir_park step %0d: thread %0d did not rejoin", step, victim));
+        return;
+      end
+    end
+    park_load(step, victim, 0);
+  end
+  tb_info($sformatf("dir_park step %0d: thread %0d %s after %0d cycles", step, victim,
+                    park ? "parked" : "rejoined", waited));
+  for (int t = 0; t < T; t++) if (thread_on[t] && !parked[t]) dir_quiet(t);
+endtask
+
+task automatic dir_park();
+  int step = 0;
+  dir_need_threads(T);
+  if (test_name == "dir_park_ready" && !$value$plusargs("park_bound=%d", park_bound))
+    tb_error("dir_park_ready: the specification states no bound on dispatch ready after a repartition");
+  fork
+    park_monitor();
+  join_none
+  for (int victim = T - 1; victim > 0; victim--) park_step(step++, victim, 1);
+  for (int victim = 1; victim < T; victim++) park_step(step++, victim, 0);
+  for (int victim = T - 1; victim > 0; victim--) park_step(step++, victim, 1);
+  for (int victim = T - 1; victim > 0; victim--) park_step(step++, victim, 0);
+  disable fork;
+  tb_info($sformatf("MEASURE %s %0d cycles of dispatch not ready with every partition empty",
+                    test_name, park_wait_max));
+  dir_require(step == 4 * (T - 1), $sformatf("%0d changes of the active set", step));
+endtask
+
+// SELECTOR
+task automatic verif_run(string name);
+  case (name)
+    "dir_lrsc": dir_lrsc();
+    "dir_mdp_reset": dir_mdp_reset();
+    "dir_atomic_misalign": dir_atomic_misalign();
+    "dir_park", "dir_park_ready": dir_park();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  cfg_keep_retired = 0;
+endtask
