@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
 
@@ -73,7 +74,10 @@ The core BFM checks, as each event arrives:
   the access under the thread's page tables, or is explained by an injected
   error,
 - ``m_started`` comes only for the oldest micro-op after its turn, never for
-  a STORE, FENCE or LR, and a started micro-op is never squashed or flushed,
+  a STORE, FENCE or LR, never with an unknown thread or for a thread that
+  runs nothing, and a started micro-op is never squashed or flushed,
+- every MMIO load commits after exactly one uncached read, every other load
+  after none, and no load is flushed after its uncached read,
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
@@ -111,7 +115,14 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions,
+- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
+  MMIO line,
+- each uncached read is the MMIO load of a thread that has the turn, with its
+  physical address and size, issued once and only after every older store
+  of that thread is visible,
+- each uncached write is the oldest store of its thread, with its byte
+  address, size, mask and data, and the thread writes nothing more until its
+  response,
 - the data of every PutM and ProbeAck, and the L2's own copy after a
   ProbeAck without data, against the reference model's memory,
 - every store-visibility record is 8-byte aligned and lies in a line the L2
@@ -159,7 +170,14 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
 - An SC may succeed only while its LR's reservation stands. A probe of the
   line, a write of the line by another agent, or a flush that kills the LR
   makes success an error, as the interface specification (section Ordering
-  where requests meet) states. An SC failure is always accepted.
+  where requests meet) states.
+- An SC may fail only when some event between its LR's dispatch and its
+  result may have cleared the reservation (same section): no reservation, an
+  SC outside the reserved line, a probe, another agent's write, a PUTM or
+  failed Grant of the line, a flush of an issued LR, or a miss of another
+  line of the same set. Because a miss can leave after the SC's result, a
+  failure that nothing explains yet is judged again at the end of the test
+  or at the next reset.
 
 The rule works on event order, not on cycles, and it does not decide which
 of several legal values a load returns. It is stricter than TSO in one

@@ -369,11 +369,12 @@ task automatic report();
             stat_exceptions[t]
             ));
   tb_info($sformatf(
-          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures",
+          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures (by first cause:%s)",
           model.loads_checked,
           model.stores_checked,
           model.atomics_checked,
-          stat_sc_fail
+          stat_sc_fail,
+          model.sc_summary()
           ));
   tb_info($sformatf(
           "L2: %0d grants, %0d visible stores, %0d probes, %0d external writes, %0d PutM, %0d uncached reads, %0d walks, %0d replays",

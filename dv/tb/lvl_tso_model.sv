@@ -90,6 +90,7 @@ package lvl_tso_pkg;
     longint putms[bit [`LVL_LINE_W-1:0]][$];
     longint sc_fail_checked = 0;
     lvl_sc_rec sc_unexplained[$];  // failures that only a later miss of the set can explain
+    int sc_fail_causes[string];
 
     bit st_error_expected[`LVL_MAX_THREADS];
     bit mmio_open[`LVL_MAX_THREADS];  // an uncached write awaits its response
@@ -564,9 +565,17 @@ package lvl_tso_pkg;
       return "";
     endfunction
 
+    function string sc_summary();
+      string text = "";
+      foreach (sc_fail_causes[cause]) text = {text, $sformatf(" %s..%0d", cause, sc_fail_causes[cause])};
+      return text;
+    endfunction
+
     function void judge_unexplained_sc();
       foreach (sc_unexplained[i]) begin
         lvl_sc_rec rec = sc_unexplained[i];
+        if (!sc_fail_causes.exists("late")) sc_fail_causes["late"] = 0;
+        sc_fail_causes["late"]++;
         if (set_miss(rec.line, rec.from) == "")
           tb_error($sformatf(
                    "%s: failed, but nothing cleared the reservation set by the LR dispatched at %0d",
@@ -731,7 +740,10 @@ package lvl_tso_pkg;
           rec.what = what;
           sc_unexplained.push_back(rec);
         end else begin
+          string cause = reason.substr(0, 6);
           tb_debug($sformatf("%s: failed after %s", what, reason));
+          if (!sc_fail_causes.exists(cause)) sc_fail_causes[cause] = 0;
+          sc_fail_causes[cause]++;
         end
       end else if (result != 0) begin
         tb_error($sformatf("%s: result %h is neither 0 nor 1", what, result));
