@@ -21,7 +21,7 @@ allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free 
 address generation, pipes        lvl_ld_pipe (x2), lvl_st_pipe,         AGU, stage registers, resource replay, misaligned pairs
                                  lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
-DTLB                             lvl_dtlb                               48-entry CAM, three lookup ports, miss queue, walker port
+DTLB                             lvl_dtlb                               48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
@@ -84,8 +84,8 @@ Load pipe
 ===== ====== =====================================================================
 stage cycle  work
 ===== ====== =====================================================================
-LS0   t      64-bit AGU; DTLB sum-addressed match of base and offset, registered as a match vector; SQ CAM on VA[11:3] and byte mask; misalignment and bank check; tag copy read with VA[11:6]
-LS1   t+1    PPN select and permission check; tag compare, state, hit way; data bank addressed with {way, set}; line CAM against MSHRs, fill pipeline and writeback buffer; PA written to the LQ entry
+LS0   t      64-bit AGU; DTLB sum-addressed match of base and offset, encoded to an entry number that addresses the payload macro; SQ CAM on VA[11:3] and byte mask; misalignment and bank check; tag copy read with VA[11:6]
+LS1   t+1    DTLB payload read, page merge and permission check; tag compare, state, hit way; data bank addressed with {way, set}; line CAM against MSHRs, fill pipeline and writeback buffer; PA written to the LQ entry
 LS2   t+2    data bank read; SQ upper-PA compare of the LS0 candidates and youngest-older select; predictor wait check; miss status; speculative wakeup
 LS3   t+3    forwarding flags and data, merge, align, sign-extend, hit or replay decision, LQ status update
 out   t+4    result registered on the load result port
@@ -111,6 +111,100 @@ pair on both pipes in one cycle, each pipe handling one part with its own TLB
 lookup, and LS3 of pipe 0 merges the parts. If either part misses or replays,
 the pair replays, so no part is performed alone. Both parts' word addresses
 and masks are kept in the LQ entry and compared in every check.
+
+DTLB
+----
+
+The DTLB holds 48 translations in one pool shared by all threads. The match
+fields of an entry are flops, because every lookup compares them with every
+entry. What a hit needs once its entry is known is the payload, and it is
+held in 1R1W register-file macros (``fakeregfile_64x64``) through the
+``lvl_ram_2p`` wrapper. Each of the three lookup ports (load pipe 0, load
+pipe 1 and the store-address pipe) reads its own copy, and a fill writes the
+same row of all three copies in one cycle. Rows 48 to 63 are never used.
+
+============== ======= ======= ============================================
+field          bits    held in use
+============== ======= ======= ============================================
+valid          1       flops   cleared by reset, SFENCE.VMA and overlap
+thread         TID_W   flops   match, fence and overlap
+ASID           16      flops   match against the thread's current ASID
+global         1       flops   matches every ASID of the thread
+VPN            36      flops   sum-addressed match, VA[47:12]
+page size      2       both    match mask in flops, page merge in payload
+PPN            44      payload leaf PPN
+permissions    7       payload {D, A, G, U, X, W, R}
+page fault     1       payload walk returned a page fault
+access fault   1       payload walk returned an access fault
+============== ======= ======= ============================================
+
+A lookup works like this:
+
+- In LS0 the port compares base plus offset with every entry's VPN under its
+  page size, and with its valid bit, thread and ASID. An entry's ASID check
+  uses the current ASID of the entry's own thread, so it is ready before the
+  lookup's thread ID arrives.
+- The 48-bit match is encoded into a 6-bit entry number at the end of LS0.
+  It addresses the port's macro copy, and the hit bit is registered beside
+  it.
+- In LS1 the payload arrives about 0.22 ns after the clock. The VA is merged
+  into the PPN by the page size, the permissions are checked, and the PA goes
+  on to the L1D tag compare as before.
+
+A payload row is read only through a valid match, and LS1 masks the payload
+with the registered hit bit, so rows that were never written after reset
+never reach an output.
+
+A walker response fills one entry at the end of its cycle. The victim is the
+lowest invalid entry, else a round-robin pointer. The walk's fault or
+access error fills a non-global 4 KiB entry that carries the fault, so the
+page reports its fault without a new walk until an SFENCE.VMA of its thread
+removes it or it is replaced.
+
+At most one entry
+~~~~~~~~~~~~~~~~~
+
+An encoded match is only correct when at most one entry matches any lookup.
+Two entries of one thread can cover the same address when a superpage is
+filled over a cached 4 KiB page of its range, or the reverse, after the page
+tables changed without an SFENCE.VMA. A fill therefore invalidates, in the
+same cycle, every valid entry of the fill's thread whose range overlaps the
+new page and whose ASID equals the fill's, or where either entry is global.
+Two ranges overlap when their VPNs agree on every bit above the larger of
+the two page sizes. Entries of other ASIDs can stay, because the ASID check
+lets only one ASID of a thread match at a time. The DTLB checker asserts that
+no lookup matches two entries.
+
+Races
+~~~~~
+
+- A fill and a lookup in LS0 in the same cycle. The lookup compares the
+  victim row with the new tag, not the old one. If the lookup hits the new
+  entry, its match is that entry alone, because every other entry that could
+  match overlaps the new page and is invalidated by the fill. The macro would
+  then be read at the row that is written on the same edge, and what an SRAM
+  returns then is undefined. We register the fill payload instead and select
+  it in LS1 for that port. An entry that the fill invalidates but that does
+  not cover the new page can still serve the lookup in that cycle, because
+  its row is not written.
+- A fill while a lookup is in LS1. The lookup's read was taken on the edge
+  before, so the write does not disturb it.
+- SFENCE.VMA. It removes the matching entries at the end of its cycle: those
+  of its thread, of its ASID unless rs2 is x0 (global entries only with
+  rs2 = x0), of its page unless rs1 is x0, and every fault entry of the
+  thread. A lookup in LS0 in that cycle drops those entries from its match.
+  The fence also cancels every walk of its thread in flight, a response in
+  the fence cycle included, so no translation read before the fence is
+  filled after it. The response of a cancelled walk still frees its ID and
+  wakes its loads, which then miss again.
+- Two misses to one page while its walk is in flight merge in the miss
+  queue, so one page is filled once.
+- Entries of other threads take part in no match, fence or overlap check of
+  a thread, even when the ASIDs are equal.
+
+The model of ``fakeregfile_64x64`` returns X for a read of the row that is
+written on the same edge, so a design that used that read fails in a
+four-state run.
 
 Store pipe and drain
 --------------------
@@ -271,7 +365,7 @@ Budgets
 ============= ============================= ===================================================
 budget        figure                        basis
 ============= ============================= ===================================================
-clock         2.5 ns, slow corner           LS1 holds the PPN select from the registered match vector, the 44-bit tag compare, way select and macro setup
+clock         2.5 ns, slow corner           LS0 holds the DTLB match, its encoder and the payload macro's address setup; LS1 holds the payload macro's 0.22 ns read, the page merge, the 44-bit tag compare, way select and data macro setup
 load-to-use   4 cycles                      stage table, with or without forwarding
 loads         1.7 per cycle                 two pipes, pipe 1 loses about one bank conflict in eight
 stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
