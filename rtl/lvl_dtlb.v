@@ -95,17 +95,23 @@ module lvl_dtlb #(
   localparam integer THREAD_LAST = THREADS - 1;
   localparam [TID_W-1:0] TID_MASK = THREAD_LAST[TID_W-1:0];
 
-  // ENTRY ARRAY
+  // Payload row of an entry
+  localparam ROW_W = 64;
+  localparam PAY_PPN = 0;
+  localparam PAY_PERM = PAY_PPN + PPN_W;
+  localparam PAY_SIZE = PAY_PERM + PERM_W;
+  localparam PAY_PF = PAY_SIZE + PGSZ_W;
+  localparam PAY_AF = PAY_PF + 1;
+  localparam PAYLOAD_W = PAY_AF + 1;
+
+  // ENTRY TAGS
   reg     [       ENTRIES-1:0] valid_reg;
   reg     [ ENTRIES*TID_W-1:0] tid_reg;
   reg     [ENTRIES*ASID_W-1:0] asid_reg;
   reg     [       ENTRIES-1:0] global_reg;
   reg     [ ENTRIES*VPN_W-1:0] vpn_reg;
   reg     [ENTRIES*PGSZ_W-1:0] size_reg;
-  reg     [ ENTRIES*PPN_W-1:0] ppn_reg;
-  reg     [ENTRIES*PERM_W-1:0] perm_reg;
-  reg     [       ENTRIES-1:0] pf_reg;  // walk returned a page fault
-  reg     [       ENTRIES-1:0] af_reg;  // walk returned an access fault
+  reg     [       ENTRIES-1:0] fault_reg;  // walk returned a page or access fault
   reg     [       ENTRY_W-1:0] victim_ptr_reg;
 
   // FILL FROM THE MISS QUEUE
@@ -135,6 +141,37 @@ module lvl_dtlb #(
 
   wire [ENTRIES-1:0] fill_write = fill_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << victim) : {ENTRIES{1'b0}};
 
+  wire [PAYLOAD_W-1:0] fill_payload = {
+    s_walkres_error, s_walkres_fault & ~s_walkres_error, fill_size, s_walkres_perm, s_walkres_ppn
+  };
+
+  // OVERLAP
+  // A fill removes every entry of its thread that covers part of the new
+  // page under the same ASID or a global one. The lookup returns a single
+  // encoded entry, so two matching entries must never coexist.
+  localparam LEVEL_W = 9;
+  reg [ENTRIES-1:0] overlap_kill;
+  reg [VPN_W-1:0] entry_vpn;
+  reg [PGSZ_W-1:0] entry_size;
+  reg same_low;
+  reg same_mid;
+  reg same_high;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_vpn = vpn_reg[e*VPN_W+:VPN_W];
+      entry_size = size_reg[e*PGSZ_W+:PGSZ_W];
+      same_high = entry_vpn[VPN_W-1:2*LEVEL_W] == fill_vpn[VPN_W-1:2*LEVEL_W];
+      same_mid = entry_vpn[2*LEVEL_W-1:LEVEL_W] == fill_vpn[2*LEVEL_W-1:LEVEL_W]
+          || entry_size == `LVL_PGSZ_1G || fill_size == `LVL_PGSZ_1G;
+      same_low = entry_vpn[LEVEL_W-1:0] == fill_vpn[LEVEL_W-1:0]
+          || entry_size != `LVL_PGSZ_4K || fill_size != `LVL_PGSZ_4K;
+      overlap_kill[e] = fill_valid && valid_reg[e] && tid_reg[e*TID_W+:TID_W] == fill_tid
+          && (global_reg[e] || fill_global || asid_reg[e*ASID_W+:ASID_W] == fill_asid)
+          && same_high && same_mid && same_low;
+    end
+  end
+
   // SFENCE.VMA
   // Entries that hold a walk fault go with any fence of their thread.
   wire [ENTRIES-1:0] fence_page;
@@ -154,7 +191,7 @@ module lvl_dtlb #(
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       fence_kill[e] = s_sfence_valid && valid_reg[e] && tid_reg[e*TID_W+:TID_W] == s_sfence_tid
-          && (pf_reg[e] || af_reg[e]
+          && (fault_reg[e]
               || ((s_sfence_all_asid || (!global_reg[e] && asid_reg[e*ASID_W+:ASID_W] == s_sfence_asid))
                   && (s_sfence_all_addr || fence_page[e])));
     end
@@ -163,8 +200,6 @@ module lvl_dtlb #(
   // LS0 MATCH
   reg  [        PORTS-1:0] ls1_valid_reg;
   reg  [  PORTS*TID_W-1:0] ls1_tid_reg;
-  reg  [PORTS*ENTRIES-1:0] match_reg;
-  reg  [PORTS*ENTRIES-1:0] match_next;
   wire [PORTS*ENTRIES-1:0] page_match;
   wire [        PORTS-1:0] fill_page_match;
 
@@ -213,8 +248,11 @@ module lvl_dtlb #(
 
   reg [TID_W-1:0] look_tid;
   reg [ASID_W-1:0] look_asid;
-  reg fill_hit;
-  reg [ENTRIES-1:0] entry_hit;
+  reg [PORTS*ENTRIES-1:0] look_match;  // valid entries that match, before this cycle's fill and fence
+  reg [ENTRIES-1:0] keep_match;
+  reg [PORTS-1:0] fill_hit;
+  reg [PORTS-1:0] read_hit;
+  reg [PORTS*ENTRY_W-1:0] read_entry;
   reg [PORTS-1:0] look_translate;
   reg [PORTS*MODE_W-1:0] look_mode;
   reg [PORTS*PRIV_W-1:0] look_priv;
@@ -225,19 +263,31 @@ module lvl_dtlb #(
   integer port;
   integer t;
 
-  // A fence or fill at the end of this cycle changes the entry that LS1
-  // reads, so its match bit is cleared or recomputed against the new tag.
+  // A fence or fill at the end of this cycle changes the entries that LS1
+  // would read. Fenced entries and the old content of the victim row drop
+  // out of the match. A lookup that hits the new entry takes the fill
+  // payload from a register in LS1, because the macro row is written on the
+  // edge that reads it.
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
       look_tid  = s_tlbq_tid[port*TID_W+:TID_W] & TID_MASK;
       look_asid = s_satp_asid[look_tid*ASID_W+:ASID_W];
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_hit[e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
+        look_match[port*ENTRIES+e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
             && tid_reg[e*TID_W+:TID_W] == s_tlbq_tid[port*TID_W+:TID_W];
       end
-      fill_hit = fill_asid_ok && fill_page_match[port] && fill_tid == s_tlbq_tid[port*TID_W+:TID_W];
-      match_next[port*ENTRIES+:ENTRIES] = (entry_hit & ~fence_kill & ~fill_write)
-          | (fill_write & {ENTRIES{fill_hit}});
+      fill_hit[port] = fill_valid && fill_asid_ok && fill_page_match[port]
+          && fill_tid == s_tlbq_tid[port*TID_W+:TID_W];
+      keep_match = look_match[port*ENTRIES+:ENTRIES] & ~fence_kill & ~fill_write;
+      read_hit[port] = |keep_match;
+
+      // encoder
+      read_entry[port*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (keep_match[e]) begin
+          read_entry[port*ENTRY_W+:ENTRY_W] = read_entry[port*ENTRY_W+:ENTRY_W] | e[ENTRY_W-1:0];
+        end
+      end
 
       // thread context, taken in LS0 so that LS1 decodes no thread
       look_mode[port*MODE_W+:MODE_W] = s_satp_mode[look_tid*MODE_W+:MODE_W];
@@ -260,6 +310,48 @@ module lvl_dtlb #(
     end
   end
 
+  // PAYLOAD MACROS
+  wire [PORTS*ROW_W-1:0] row_data;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_payload
+      lvl_ram_2p #(
+          .DEPTH (ENTRIES),
+          .WIDTH (ROW_W),
+          .MACRO (1),
+          .ADDR_W(ENTRY_W)
+      ) u_payload (
+          .clk    (clk),
+          .wr_en  (fill_valid),
+          .wr_addr(victim),
+          .wr_data({{(ROW_W - PAYLOAD_W) {1'b0}}, fill_payload}),
+          .rd_en  (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p]),
+          .rd_addr(read_entry[p*ENTRY_W+:ENTRY_W]),
+          .rd_data(row_data[p*ROW_W+:ROW_W])
+      );
+    end
+  endgenerate
+
+  reg [PORTS-1:0] hit_reg;
+  reg [PORTS-1:0] bypass_reg;
+  reg [PAYLOAD_W-1:0] fill_payload_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_reg <= {PORTS{1'b0}};
+      bypass_reg <= {PORTS{1'b0}};
+    end else begin
+      hit_reg <= s_tlbq_valid & (read_hit | fill_hit);
+      bypass_reg <= s_tlbq_valid & fill_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      fill_payload_reg <= fill_payload;
+    end
+  end
+
   reg [PORTS-1:0] ls1_translate_reg;
   reg [PORTS*MODE_W-1:0] ls1_mode_reg;
   reg [PORTS*PRIV_W-1:0] ls1_priv_reg;
@@ -271,10 +363,8 @@ module lvl_dtlb #(
   always @(posedge clk) begin
     if (rst) begin
       ls1_valid_reg <= {PORTS{1'b0}};
-      match_reg <= {PORTS * ENTRIES{1'b0}};
     end else begin
       ls1_valid_reg <= s_tlbq_valid;
-      match_reg <= match_next;
     end
   end
 
@@ -300,12 +390,14 @@ module lvl_dtlb #(
   reg translate;
   reg canonical;
   reg [XLEN-1:0] va;
-  reg [ENTRIES-1:0] match;
   reg hit;
+  reg [PAYLOAD_W-1:0] payload;
   reg [PPN_W-1:0] ppn;
-  reg [PAGE_W-1:0] entry_page;
   reg [PAGE_W-1:0] page;
+  // G took effect at the fill and is not checked on a hit.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PERM_W-1:0] perm;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg walk_pf;
   reg walk_af;
   reg grant;
@@ -322,28 +414,28 @@ module lvl_dtlb #(
       canonical = (mode == `LVL_SATP_SV39) ? (&va[XLEN-1:38] || ~|va[XLEN-1:38])
                                            : (&va[XLEN-1:47] || ~|va[XLEN-1:47]);
 
-      // one-hot select of the matching entry
-      // Each entry merges the VA into its own page number by its page size
-      // before the select, so the late match vector passes one AND-OR level
-      // and no size mux.
-      match = match_reg[port*ENTRIES+:ENTRIES];
-      hit = |match;
-      page = {PAGE_W{1'b0}};
-      perm = {PERM_W{1'b0}};
-      walk_pf = 1'b0;
-      walk_af = 1'b0;
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        ppn = ppn_reg[e*PPN_W+:PPN_W];
-        case (size_reg[e*PGSZ_W+:PGSZ_W])
-          `LVL_PGSZ_1G: entry_page = {ppn[PPN_W-1:18], va[29:`LVL_PAGE_OFF_W]};
-          `LVL_PGSZ_2M: entry_page = {ppn[PPN_W-1:9], va[20:`LVL_PAGE_OFF_W]};
-          default:      entry_page = ppn;
-        endcase
-        page = page | (entry_page & {PAGE_W{match[e]}});
-        perm = perm | (perm_reg[e*PERM_W+:PERM_W] & {PERM_W{match[e]}});
-        walk_pf = walk_pf | (pf_reg[e] & match[e]);
-        walk_af = walk_af | (af_reg[e] & match[e]);
+      // payload of the hit entry
+      // Rows that were never written after reset hold X, so a miss reads
+      // zero instead of the macro output.
+      hit = hit_reg[port];
+      if (!hit) begin
+        payload = {PAYLOAD_W{1'b0}};
+      end else if (bypass_reg[port]) begin
+        payload = fill_payload_reg;
+      end else begin
+        payload = row_data[port*ROW_W+:PAYLOAD_W];
       end
+      ppn = payload[PAY_PPN+:PPN_W];
+      perm = payload[PAY_PERM+:PERM_W];
+      walk_pf = payload[PAY_PF];
+      walk_af = payload[PAY_AF];
+
+      // page merge
+      case (payload[PAY_SIZE+:PGSZ_W])
+        `LVL_PGSZ_1G: page = {ppn[PPN_W-1:18], va[29:`LVL_PAGE_OFF_W]};
+        `LVL_PGSZ_2M: page = {ppn[PPN_W-1:9], va[20:`LVL_PAGE_OFF_W]};
+        default:      page = ppn;
+      endcase
       pa = {page, va[`LVL_PAGE_OFF_W-1:0]};
 
       // permission
@@ -420,7 +512,7 @@ module lvl_dtlb #(
       valid_reg <= {ENTRIES{1'b0}};
       victim_ptr_reg <= {ENTRY_W{1'b0}};
     end else begin
-      valid_reg <= (valid_reg & ~fence_kill) | fill_write;
+      valid_reg <= (valid_reg & ~fence_kill & ~overlap_kill) | fill_write;
       if (fill_valid && !victim_free) begin
         victim_ptr_reg <= (victim_ptr_reg == ENTRIES - 1) ? {ENTRY_W{1'b0}} : victim_ptr_reg + 1'b1;
       end
@@ -435,10 +527,7 @@ module lvl_dtlb #(
         global_reg[e] <= fill_global;
         vpn_reg[e*VPN_W+:VPN_W] <= fill_vpn;
         size_reg[e*PGSZ_W+:PGSZ_W] <= fill_size;
-        ppn_reg[e*PPN_W+:PPN_W] <= s_walkres_ppn;
-        perm_reg[e*PERM_W+:PERM_W] <= s_walkres_perm;
-        pf_reg[e] <= s_walkres_fault & ~s_walkres_error;
-        af_reg[e] <= s_walkres_error;
+        fault_reg[e] <= fill_faulty;
       end
     end
   end

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ram/fakeram7_256x32.v
 rtl/ram/fakeram_64x22.v
+rtl/ram/fakeregfile_64x64.v
 rtl/lvl_alloc.v
 rtl/lvl_amo.v
 rtl/lvl_amo_alu.v

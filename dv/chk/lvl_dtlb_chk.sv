@@ -7,8 +7,14 @@ module lvl_dtlb_chk #(
     input logic clk,
     input logic rst,
 
+    input logic [     2:0] s_tlbq_valid,
+    input logic [3*48-1:0] look_match,
+    input logic [ 3*6-1:0] read_entry,
+    input logic [     2:0] read_hit,
+    input logic [     2:0] fill_hit,
     input logic [     2:0] ls1_valid_reg,
-    input logic [3*48-1:0] match_reg,
+    input logic [     2:0] hit_reg,
+    input logic [     2:0] bypass_reg,
     input logic [  48-1:0] valid_reg,
     input logic [     2:0] m_tlbr_hit,
     input logic [     2:0] m_tlbr_miss,
@@ -61,8 +67,16 @@ module lvl_dtlb_chk #(
       assert property (m_tlbr_mq_full[p] |-> m_tlbr_miss[p]);
       a_one_fault :
       assert property (m_tlbr_hit[p] |-> !(m_tlbr_pf[p] && m_tlbr_af[p]));
-      a_match_valid :
-      assert property ((match_reg[p*48+:48] & ~valid_reg) == '0);
+      a_one_match :
+      assert property (s_tlbq_valid[p] |-> $onehot0(look_match[p*48+:48]));
+      a_read_valid :
+      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
+      a_hit_registered :
+      assert property (hit_reg[p] |-> ls1_valid_reg[p]);
+      a_bypass_is_hit :
+      assert property (bypass_reg[p] |-> hit_reg[p]);
+      a_hit_answered :
+      assert property (hit_reg[p] |-> m_tlbr_hit[p]);
     end
   endgenerate
 
