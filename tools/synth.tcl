@@ -9,7 +9,7 @@ foreach group {SEQ INVBUF SIMPLE AO OA} {
     read_liberty $file
   }
 }
-set macros {fakeram7_256x32 fakeram_64x22}
+set macros {fakeram7_256x32 fakeram_64x22 fakeregfile_64x64}
 foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
 }
