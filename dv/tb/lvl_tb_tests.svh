@@ -896,6 +896,95 @@ task automatic test_sfence();
   finish_test();
 endtask
 
+// DTLB OVERLAP
+// Superpages are filled over cached smaller pages of the same range and the
+// reverse, with the page tables changed but no SFENCE.VMA in between. Every
+// mapping of the range gives the same PA, so any translation the DTLB may
+// still hold yields the reference model's value.
+localparam bit [63:0] OVL_VA = 64'h20_4000_0000;  // 1 GiB aligned
+localparam bit [63:0] OVL_PA = 64'h2_8000_0000;
+localparam bit [63:0] OVL_2M = 64'h20_4060_0000;  // 2 MiB region inside
+localparam bit [63:0] OVL_2M_OTHER = 64'h20_40e0_0000;
+
+function automatic void ovl_map(bit [63:0] va, int level);
+  bit [63:0] mask = (64'd1 << (12 + 9 * level)) - 1;
+  pt_map(ctx_root[0], ctx_mode[0], va & ~mask, OVL_PA + ((va & ~mask) - OVL_VA), level, 8'hcf);
+endfunction
+
+function automatic void ovl_access(bit [63:0] page, int count);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = page + 8 * rnd(512);
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
+endfunction
+
+task automatic test_tlb_overlap();
+  bit [63:0] page_a = OVL_2M + 5 * 4096;
+  bit [63:0] page_b = OVL_2M + 9 * 4096;
+  bit [63:0] page_d = OVL_2M + 17 * 4096;
+  bit [63:0] page_e = OVL_2M_OTHER + 2 * 4096;
+  bit [63:0] page_f = OVL_VA + 64'h0160_3000;
+  longint walks;
+  cfg_walk_jitter = 0;
+
+  // 2 MiB over cached 4 KiB pages
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_access(page_a, 6);
+  wait_idle(5000, "4 KiB page A");
+  ovl_access(page_b, 6);
+  wait_idle(5000, "4 KiB page B");
+  ovl_map(OVL_2M, 1);
+  ovl_access(page_d, 4);
+  wait_idle(5000, "2 MiB fill through page D");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+  end
+  wait_idle(5000, "after the 2 MiB fill");
+
+  // 4 KiB over a cached 2 MiB page
+  // The 2 MiB walk is taken before the tables change, and the 4 KiB walk of
+  // page B starts while it is in flight, so the 4 KiB fill lands second.
+  sfence(0, 0, 1, 0);
+  cfg_walk_latency = 80;
+  ovl_map(OVL_2M, 1);
+  walks = stat_walks;
+  push(0, make_uop(0, `LVL_OP_LOAD, 8, page_a));
+  while (stat_walks == walks) @(posedge clk);
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_map(page_d, 0);
+  ovl_access(page_b, 2);
+  wait_idle(5000, "2 MiB and 4 KiB walks in flight");
+  cfg_walk_latency = 20;
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+  end
+  wait_idle(5000, "after the 4 KiB fill");
+
+  // 1 GiB over a cached 2 MiB page and a cached 4 KiB page
+  sfence(0, 0, 1, 0);
+  ovl_map(OVL_2M, 1);
+  ovl_map(page_e, 0);
+  ovl_access(page_a, 4);
+  ovl_access(page_e, 4);
+  wait_idle(5000, "2 MiB and 4 KiB pages before the 1 GiB fill");
+  ovl_map(OVL_VA, 2);
+  ovl_access(page_f, 4);
+  wait_idle(5000, "1 GiB fill through page F");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_e, 3);
+    ovl_access(page_f, 3);
+  end
+  wait_idle(5000, "after the 1 GiB fill");
+  finish_test();
+endtask
+
 // TRACE REPLAY
 function automatic int amo_code(string name);
   string names[9] = '{"swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"};
@@ -1041,6 +1130,11 @@ initial begin
       map_regions(0, 0);
       wait_reset_done();
       test_sfence();
+    end
+    "dir_tlb_overlap": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_tlb_overlap();
     end
     "dir_dr8": begin
       wait_reset_done();
