@@ -7,20 +7,25 @@ module lvl_dtlb_chk #(
     input logic clk,
     input logic rst,
 
-    input logic [     2:0] s_tlbq_valid,
-    input logic [3*48-1:0] look_match,
-    input logic [ 3*6-1:0] read_entry,
-    input logic [     2:0] read_hit,
-    input logic [     2:0] fill_hit,
-    input logic [     2:0] ls1_valid_reg,
-    input logic [     2:0] hit_reg,
-    input logic [     2:0] bypass_reg,
-    input logic [  48-1:0] valid_reg,
-    input logic [     2:0] m_tlbr_hit,
-    input logic [     2:0] m_tlbr_miss,
-    input logic [     2:0] m_tlbr_mq_full,
-    input logic [     2:0] m_tlbr_pf,
-    input logic [     2:0] m_tlbr_af,
+    input logic [              2:0] s_tlbq_valid,
+    input logic [         3*48-1:0] look_match,
+    input logic [          3*6-1:0] read_entry,
+    input logic [              2:0] read_hit,
+    input logic [              2:0] fill_hit,
+    input logic [              2:0] ls1_valid_reg,
+    input logic [              2:0] hit_reg,
+    input logic [              2:0] bypass_reg,
+    input logic [           48-1:0] valid_reg,
+    input logic [48*`LVL_TID_W-1:0] tid_reg,
+    input logic                     fill_valid,
+    input logic [   `LVL_TID_W-1:0] fill_tid,
+    input logic [              5:0] victim,
+    input logic [           48-1:0] overlap_kill,
+    input logic [              2:0] m_tlbr_hit,
+    input logic [              2:0] m_tlbr_miss,
+    input logic [              2:0] m_tlbr_mq_full,
+    input logic [              2:0] m_tlbr_pf,
+    input logic [              2:0] m_tlbr_af,
 
     input logic                        m_walk_valid,
     input logic [  `LVL_WALK_ID_W-1:0] m_walk_id,
@@ -71,12 +76,24 @@ module lvl_dtlb_chk #(
       assert property (s_tlbq_valid[p] |-> $onehot0(look_match[p*48+:48]));
       a_read_valid :
       assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
+      // A read of the row that a fill writes on the same edge is undefined.
+      a_no_collision :
+      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] && fill_valid |-> read_entry[p*6+:6] != victim);
       a_hit_registered :
       assert property (hit_reg[p] |-> ls1_valid_reg[p]);
       a_bypass_is_hit :
       assert property (bypass_reg[p] |-> hit_reg[p]);
       a_hit_answered :
       assert property (hit_reg[p] |-> m_tlbr_hit[p]);
+    end
+  endgenerate
+
+  // OVERLAP
+  genvar e;
+  generate
+    for (e = 0; e < 48; e = e + 1) begin : g_entry
+      a_overlap_own_thread :
+      assert property (overlap_kill[e] |-> fill_valid && tid_reg[e*`LVL_TID_W+:`LVL_TID_W] == fill_tid);
     end
   endgenerate
 

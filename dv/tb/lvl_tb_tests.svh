@@ -906,9 +906,20 @@ localparam bit [63:0] OVL_PA = 64'h2_8000_0000;
 localparam bit [63:0] OVL_2M = 64'h20_4060_0000;  // 2 MiB region inside
 localparam bit [63:0] OVL_2M_OTHER = 64'h20_40e0_0000;
 
-function automatic void ovl_map(bit [63:0] va, int level);
+function automatic void ovl_map(bit [63:0] va, int level, bit global_page = 0);
   bit [63:0] mask = (64'd1 << (12 + 9 * level)) - 1;
-  pt_map(ctx_root[0], ctx_mode[0], va & ~mask, OVL_PA + ((va & ~mask) - OVL_VA), level, 8'hcf);
+  bit [7:0] flags = 8'hcf;
+  flags[PTE_G] = global_page;
+  pt_map(ctx_root[0], ctx_mode[0], va & ~mask, OVL_PA + ((va & ~mask) - OVL_VA), level, flags);
+endfunction
+
+// Accesses within 2 KiB of a page edge, so that base plus offset often
+// carries or borrows across it.
+function automatic void ovl_edge(bit [63:0] edge_va, int count);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = rnd(2) ? edge_va - 8 * (1 + rnd(256)) : edge_va + 8 * rnd(256);
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
 endfunction
 
 function automatic void ovl_access(bit [63:0] page, int count);
@@ -924,6 +935,7 @@ task automatic test_tlb_overlap();
   bit [63:0] page_d = OVL_2M + 17 * 4096;
   bit [63:0] page_e = OVL_2M_OTHER + 2 * 4096;
   bit [63:0] page_f = OVL_VA + 64'h0160_3000;
+  bit [`LVL_PPN_W-1:0] first_root = ctx_root[0];
   longint walks;
   cfg_walk_jitter = 0;
 
@@ -943,6 +955,18 @@ task automatic test_tlb_overlap();
     ovl_access(page_d, 3);
   end
   wait_idle(5000, "after the 2 MiB fill");
+
+  // neighbours of the cached 2 MiB page, reached with carries across its edges
+  // The 2 MiB page above it is checked with borrows into bit 21 as well.
+  ovl_map(OVL_2M - 4096, 0);
+  ovl_map(OVL_2M + (1 << 21), 1);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_2M, 6);
+    ovl_edge(OVL_2M + (1 << 21), 6);
+    ovl_edge(OVL_2M + (1 << 21) + 8 * 4096, 6);
+    ovl_access(page_a, 2);
+  end
+  wait_idle(5000, "edges of the 2 MiB page");
 
   // 4 KiB over a cached 2 MiB page
   // The 2 MiB walk is taken before the tables change, and the 4 KiB walk of
@@ -982,6 +1006,73 @@ task automatic test_tlb_overlap();
     ovl_access(page_f, 3);
   end
   wait_idle(5000, "after the 1 GiB fill");
+
+  // neighbours of the cached 1 GiB page
+  ovl_map(OVL_VA - 4096, 0);
+  ovl_map(OVL_VA + (1 << 30), 2);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_VA, 6);
+    ovl_edge(OVL_VA + (1 << 30), 6);
+    ovl_edge(OVL_VA + (1 << 30) + (1 << 21), 6);
+    ovl_access(page_f, 2);
+  end
+  wait_idle(5000, "edges of the 1 GiB page");
+
+  // A global 2 MiB page over a 4 KiB page of another ASID
+  // Software mapped the range differently in two address spaces. The global
+  // fill must remove the other ASID's entry, or both match once the thread
+  // returns to that ASID.
+  sfence(0, 0, 1, 1);
+  ovl_map(page_a, 0);
+  ovl_access(page_a, 4);
+  wait_idle(5000, "4 KiB page in the first ASID");
+  ctx_asid[0] = ctx_asid[0] + 16'h100;
+  ctx_root[0] = pt_new_table();
+  ovl_map(OVL_2M, 1, 1);
+  wait_cycles(2);
+  ovl_access(page_b, 4);
+  wait_idle(5000, "global 2 MiB page in the second ASID");
+  ctx_asid[0] = ctx_asid[0] - 16'h100;
+  ctx_root[0] = first_root;
+  wait_cycles(2);
+  for (int k = 0; k < 4; k++) ovl_access(page_a, 3);
+  wait_idle(5000, "first ASID again");
+  finish_test();
+endtask
+
+// SFENCE.VMA WITH A WALK IN FLIGHT
+// A page is remapped while the walk of its old PTE is in flight, and the
+// fence is given in each of the cycles up to the walk response. The walk
+// must fill nothing, so the load and every later access use the new page.
+localparam bit [63:0] SFW_VA = 64'h18_0000_0000;
+localparam bit [63:0] SFW_PA = 64'h3_0000_0000;
+
+task automatic test_sfence_walk();
+  int same_cycle = 0;
+  cfg_walk_jitter = 0;
+  cfg_walk_latency = 30;
+  fork
+    forever begin
+      @(posedge clk);
+      if (s_sfence_valid && s_walkres_valid) same_cycle++;
+    end
+  join_none
+  for (int round = 0; round < 24; round++) begin
+    bit [63:0] page = SFW_VA + 4096 * round;
+    bit [63:0] old_pa = SFW_PA + 8192 * round;
+    longint walks = stat_walks;
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa, 0, 8'hcf);
+    push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
+    while (stat_walks == walks) @(posedge clk);
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa + 4096, 0, 8'hcf);
+    wait_cycles(cfg_walk_latency - 8 + round % 8);
+    sfence(0, page, 0, 0);
+    for (int k = 0; k < 4; k++)
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
+    wait_idle(5000, "accesses after the fence");
+  end
+  tb_info($sformatf("fence in the cycle of a walk response in %0d rounds", same_cycle));
+  if (same_cycle == 0) tb_error("no fence met a walk response in its cycle");
   finish_test();
 endtask
 
@@ -1135,6 +1226,11 @@ initial begin
       set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
       wait_reset_done();
       test_tlb_overlap();
+    end
+    "dir_sfence_walk": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_sfence_walk();
     end
     "dir_dr8": begin
       wait_reset_done();
