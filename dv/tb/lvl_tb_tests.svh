@@ -922,10 +922,10 @@ function automatic void ovl_edge(bit [63:0] edge_va, int count);
   end
 endfunction
 
-function automatic void ovl_access(bit [63:0] page, int count);
+function automatic void ovl_access(bit [63:0] page, int count, int tid = 0);
   for (int k = 0; k < count; k++) begin
     bit [63:0] va = page + 8 * rnd(512);
-    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+    push(tid, make_uop(tid, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
   end
 endfunction
 
@@ -939,10 +939,17 @@ task automatic test_tlb_overlap();
   longint walks;
   cfg_walk_jitter = 0;
 
+  // Thread 1 shares the address space and keeps its own 4 KiB entries,
+  // which the fills of thread 0 must leave alone.
+  ctx_asid[1] = ctx_asid[0];
+  ctx_root[1] = ctx_root[0];
+  wait_cycles(2);
+
   // 2 MiB over cached 4 KiB pages
   ovl_map(page_a, 0);
   ovl_map(page_b, 0);
   ovl_access(page_a, 6);
+  ovl_access(page_a, 4, 1);
   wait_idle(5000, "4 KiB page A");
   ovl_access(page_b, 6);
   wait_idle(5000, "4 KiB page B");
@@ -953,6 +960,7 @@ task automatic test_tlb_overlap();
     ovl_access(page_a, 3);
     ovl_access(page_b, 3);
     ovl_access(page_d, 3);
+    ovl_access(page_a, 2, 1);
   end
   wait_idle(5000, "after the 2 MiB fill");
 
