@@ -118,3 +118,54 @@ Second review
      - high
      - The SA2 address write is bypassed into the LS0 CAM.
      - dir_sta_ls0, SQ unit test
+
+DTLB payload review
+-------------------
+
+The move of the DTLB payload into register-file macros read by an encoded
+match was reviewed in the same way. The rows below are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - ID
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T-1
+     - A fill picked as victim the entry that a lookup in LS0 matched, and the lookup read that payload row on the edge that wrote it, which the macro leaves undefined.
+     - high
+     - The victim row drops out of the lookup's match, and a lookup that hits the new entry takes the fill payload from a register in LS1. No port reads a row on its write edge, and the macro model returns X if one does. A two-cycle fill was not needed.
+     - rnd_sv39_1, rnd_sv48_1, rnd_err_1 (they fail without the register), a_no_collision
+   * - T-2
+     - A global 2 MiB page filled over a non-global 4 KiB entry of another ASID of the thread left both valid, and both matched when the thread returned to that ASID.
+     - high
+     - A fill removes every overlapping entry of its thread whose ASID is the fill's, or where either entry is global. The checker asserts that no lookup matches two entries, so no second encoder path was added.
+     - dir_tlb_overlap, a_one_match
+   * - T-3
+     - Overlap removal across threads made threads that share an address space evict each other's entries on every fill.
+     - medium
+     - Overlap removal is limited to the filling thread, whose entries are the only ones a lookup of that thread can match.
+     - dir_tlb_overlap (a second thread shares the address space), a_overlap_own_thread
+   * - T-4
+     - A walk cancelled by SFENCE.VMA could free its ID early and fill a later miss, or leave its loads asleep, and a response in the fence cycle escaped the cancel.
+     - high
+     - A cancelled miss entry keeps its ID until the response, which fills nothing and still wakes its loads. A response in the fence cycle is cancelled too. The walker is reset with the LSU.
+     - dir_sfence_walk
+   * - T-5
+     - A load after SFENCE.VMA walked before the thread's store to the PTE had drained, or had executed before the fence with the old page.
+     - high
+     - The specification now has the core give SFENCE.VMA after the thread's older stores have drained and flush the younger micro-ops with it, and has walks observe stores written to the L1D. The LSU needs no change.
+     - none, because the testbench walker keeps its page tables apart from data memory
+   * - T-6
+     - A sum-addressed compare that derived the carry into VA[21] or VA[30] from the entry's own bits matched the wrong superpage, or missed for ever.
+     - medium
+     - The compare already takes the true carries into VA[21] and VA[30] from the base bits and the offset sign, selected by the entry's page size.
+     - dir_tlb_overlap (it fails with either carry taken from VA[12])
+   * - T-7
+     - The stage table still named a registered match vector, and a payload row never written after reset could reach the outputs.
+     - low
+     - The LS0 and LS1 rows name the encoder and the payload read. LS1 zeroes the payload without a registered hit.
+     - rnd_rinit_1

@@ -292,10 +292,14 @@ m_st_error           T                out   sticky store error
 ==================== ================ ===== ===========================================
 
 The context of a thread changes only when the thread has no micro-op in
-flight, and SFENCE.VMA is issued by the core with the thread's older memory
-micro-ops completed. An SFENCE.VMA removes the matching translations in the
-cycle after it is given, and a walk in flight for that thread at that time
-fills no entry.
+flight. The core gives SFENCE.VMA at its commit, once the thread's older
+memory micro-ops have completed and its older stores have drained, and
+flushes the thread's younger micro-ops with it, because an access that
+translated before the fence keeps its translation. An SFENCE.VMA removes the
+matching translations in the cycle after it is given. A walk of that thread
+that is in flight then, or whose response arrives in that cycle, fills no
+entry, and the loads that wait for it are woken and translate again. A walk
+must observe every store written to the L1D before its request.
 
 A thread leaves ``s_active`` only after the core has flushed all its
 micro-ops. Its committed stores still drain. It joins ``s_active`` with no
@@ -318,6 +322,12 @@ fault. Such a response leaves a faulting entry for the page in the DTLB, and
 every access of the thread to that page takes the same exception, without a
 new walk, until an SFENCE.VMA removes the entry or the entry is replaced. The
 LSU never sets A or D.
+
+When the page tables change without an SFENCE.VMA, an access may use the old
+or the new translation of its page. A fill removes every translation of its
+thread whose page overlaps the filled page and whose ASID is the fill's, or
+where either page is global. After a walk has filled a page, no access of the
+thread to that page uses such an older translation.
 
 Walker port
 -----------
