@@ -1051,7 +1051,8 @@ endtask
 // SFENCE.VMA WITH A WALK IN FLIGHT
 // A page is remapped while the walk of its old PTE is in flight, and the
 // fence is given in each of the cycles up to the walk response. The walk
-// must fill nothing, so the load and every later access use the new page.
+// must fill nothing, so every later access uses the new page. The load is
+// left in flight, where the core would flush it, so it must translate again.
 localparam bit [63:0] SFW_VA = 64'h18_0000_0000;
 localparam bit [63:0] SFW_PA = 64'h3_0000_0000;
 
