@@ -1,4 +1,4 @@
-// Load pipe LS0 to LS3 with its AGU, request ports and the status decision.
+// Load pipe LS0 to LS2 with its AGU and request ports, and the LS3 stage below it.
 `include "lvl_defs.vh"
 
 module lvl_ld_pipe #(
@@ -123,9 +123,9 @@ module lvl_ld_pipe #(
     output reg                   m_swk_valid,
     output reg  [`LVL_TID_W-1:0] m_swk_tid,
     output reg  [`LVL_ROB_W-1:0] m_swk_rob,
-    output reg                   m_rpl_valid,
-    output reg  [`LVL_TID_W-1:0] m_rpl_tid,
-    output reg  [`LVL_ROB_W-1:0] m_rpl_rob,
+    output wire                  m_rpl_valid,
+    output wire [`LVL_TID_W-1:0] m_rpl_tid,
+    output wire [`LVL_ROB_W-1:0] m_rpl_rob,
 
     // LR RESERVATION
     output wire                   m_lr_valid,
@@ -186,15 +186,6 @@ module lvl_ld_pipe #(
   localparam WORD_W = `LVL_WORD_W;
   localparam LINE_W = `LVL_LINE_W;
   localparam MASK_W = `LVL_MASK_W;
-  localparam KIND_W = `LVL_WAKE_W;
-  localparam WID_W = `LVL_WAKE_ID_W;
-  localparam WAIT_W = `LVL_WAIT_W;
-  localparam EXC_W = `LVL_EXC_W;
-  localparam HISTORY = 3;  // wake events kept for the LS3 compare
-  localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
-  localparam [1:0] MR_ATTACH = 2'd0;
-  localparam [1:0] MR_ALLOC = 2'd1;
-  localparam [1:0] MR_FULL = 2'd2;
   localparam IS_PIPE1 = (PIPE == 1);
 
   // FLUSH MATCH
@@ -289,11 +280,11 @@ module lvl_ld_pipe #(
   wire ls0_cross;
   wire ls0_unaligned;
   wire [XLEN-1:0] merged_data;
-  reg [2:0] ls3_offset_reg;
-  reg [`LVL_SIZE_W-1:0] ls3_size_reg;
-  reg ls3_unsigned_reg;
+  wire [2:0] ls3_offset;
+  wire [`LVL_SIZE_W-1:0] ls3_size;
+  wire ls3_unsigned;
   wire [XLEN-1:0] ls3_own_data;
-  wire ls3_merge;
+  wire [XLEN-1:0] ls3_partner_data;
 
   lvl_misalign u_misalign (
       .s_req_offset   (ls0_offset),
@@ -302,11 +293,11 @@ module lvl_ld_pipe #(
       .m_req_mask_hi  (mask_hi),
       .m_req_cross    (ls0_cross),
       .m_req_unaligned(ls0_unaligned),
-      .s_mrg_offset   (ls3_offset_reg),
-      .s_mrg_size     (ls3_size_reg),
-      .s_mrg_unsigned (ls3_unsigned_reg),
+      .s_mrg_offset   (ls3_offset),
+      .s_mrg_size     (ls3_size),
+      .s_mrg_unsigned (ls3_unsigned),
       .s_mrg_lo       (ls3_own_data),
-      .s_mrg_hi       (ls3_merge ? s_pr_data : {XLEN{1'b0}}),
+      .s_mrg_hi       (ls3_partner_data),
       .m_mrg_data     (merged_data)
   );
 
@@ -594,381 +585,113 @@ module lvl_ld_pipe #(
   );
 
   // LS3
-
-  reg ls3_valid_reg;
-  reg ls3_pair_reg;
-  reg ls3_part1_reg;
-  reg [`LVL_LQ_ID_W-1:0] ls3_lq_id_reg;
-  reg [TID_W-1:0] ls3_tid_reg;
-  reg [ROB_W-1:0] ls3_rob_reg;
-  reg [`LVL_OP_W-1:0] ls3_op_reg;
-  reg [POS_W-1:0] ls3_sq_tail_reg;
-  reg [XLEN-1:0] ls3_va_reg;
-  reg [MASK_W-1:0] ls3_mask_reg;
-  reg ls3_err_reg;
-  reg ls3_first_split_reg;
-  reg ls3_lr_mis_reg;
-  reg ls3_gnt_reg;
-  reg [WORD_W-1:0] ls3_word_reg;
-  reg ls3_tlb_hit_reg;
-  reg ls3_tlb_miss_reg;
-  reg [`LVL_WALK_ID_W-1:0] ls3_walk_id_reg;
-  reg ls3_mq_full_reg;
-  reg ls3_pf_reg;
-  reg ls3_af_reg;
-  reg ls3_mmio_reg;
-  reg ls3_hit_reg;
-  reg ls3_mq_reg;
-  reg ls3_fwd_req_reg;
-  reg ls3_event_reg;
-  reg [XLEN-1:0] ls3_cache_data_reg;
-  reg [1:0] ls3_mr_status_reg;
-  reg [`LVL_MSHR_ID_W-1:0] ls3_mr_id_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ls3_valid_reg <= 1'b0;
-    end else begin
-      ls3_valid_reg <= ls2_alive;
-    end
-  end
-
-  always @(posedge clk) begin
-    ls3_pair_reg        <= ls2_pair_reg;
-    ls3_part1_reg       <= ls2_part1_reg;
-    ls3_lq_id_reg       <= ls2_lq_id_reg;
-    ls3_tid_reg         <= ls2_tid_reg;
-    ls3_rob_reg         <= ls2_rob_reg;
-    ls3_op_reg          <= ls2_op_reg;
-    ls3_size_reg        <= ls2_size_reg;
-    ls3_unsigned_reg    <= ls2_unsigned_reg;
-    ls3_sq_tail_reg     <= ls2_sq_tail_reg;
-    ls3_offset_reg      <= ls2_offset_reg;
-    ls3_va_reg          <= ls2_va_reg;
-    ls3_mask_reg        <= ls2_mask_reg;
-    ls3_err_reg         <= ls2_err_reg;
-    ls3_first_split_reg <= ls2_first_split_reg;
-    ls3_lr_mis_reg      <= ls2_lr_mis_reg;
-    ls3_gnt_reg         <= ls2_gnt_reg;
-    ls3_word_reg        <= ls2_word;
-    ls3_tlb_hit_reg     <= ls2_tlb_hit_reg;
-    ls3_tlb_miss_reg    <= ls2_tlb_miss_reg;
-    ls3_walk_id_reg     <= ls2_walk_id_reg;
-    ls3_mq_full_reg     <= ls2_mq_full_reg;
-    ls3_pf_reg          <= ls2_pf_reg;
-    ls3_af_reg          <= ls2_af_reg;
-    ls3_mmio_reg        <= ls2_mmio_reg;
-    ls3_hit_reg         <= ls2_hit_reg;
-    ls3_mq_reg          <= ls2_mq_reg;
-    ls3_fwd_req_reg     <= ls2_wants_data;
-    ls3_event_reg       <= ls2_event;
-    ls3_cache_data_reg  <= s_dcr_data;
-    ls3_mr_status_reg   <= s_mr_status;
-    ls3_mr_id_reg       <= s_mr_id;
-  end
-
-  wire ls3_alive = ls3_valid_reg && !flush_hit(
-      s_flush_valid, s_flush_tid, s_flush_rob, ls3_tid_reg, ls3_rob_reg
+  lvl_ld_pipe_ls3 #(
+      .PIPE(PIPE)
+  ) u_ls3 (
+      .clk              (clk),
+      .rst              (rst),
+      .s_ls2_alive      (ls2_alive),
+      .s_ls2_pair       (ls2_pair_reg),
+      .s_ls2_part1      (ls2_part1_reg),
+      .s_ls2_lq_id      (ls2_lq_id_reg),
+      .s_ls2_tid        (ls2_tid_reg),
+      .s_ls2_rob        (ls2_rob_reg),
+      .s_ls2_op         (ls2_op_reg),
+      .s_ls2_size       (ls2_size_reg),
+      .s_ls2_unsigned   (ls2_unsigned_reg),
+      .s_ls2_sq_tail    (ls2_sq_tail_reg),
+      .s_ls2_offset     (ls2_offset_reg),
+      .s_ls2_va         (ls2_va_reg),
+      .s_ls2_mask       (ls2_mask_reg),
+      .s_ls2_err        (ls2_err_reg),
+      .s_ls2_first_split(ls2_first_split_reg),
+      .s_ls2_lr_mis     (ls2_lr_mis_reg),
+      .s_ls2_gnt        (ls2_gnt_reg),
+      .s_ls2_tlb_hit    (ls2_tlb_hit_reg),
+      .s_ls2_tlb_miss   (ls2_tlb_miss_reg),
+      .s_ls2_walk_id    (ls2_walk_id_reg),
+      .s_ls2_mq_full    (ls2_mq_full_reg),
+      .s_ls2_pf         (ls2_pf_reg),
+      .s_ls2_af         (ls2_af_reg),
+      .s_ls2_mmio       (ls2_mmio_reg),
+      .s_ls2_hit        (ls2_hit_reg),
+      .s_ls2_mq         (ls2_mq_reg),
+      .s_ls2_word       (ls2_word),
+      .s_ls2_wants_data (ls2_wants_data),
+      .s_ls2_event      (ls2_event),
+      .s_dcr_data       (s_dcr_data),
+      .s_mr_status      (s_mr_status),
+      .s_mr_id          (s_mr_id),
+      .s_fwdr_hit       (s_fwdr_hit),
+      .s_fwdr_data      (s_fwdr_data),
+      .s_fwdr_pos       (s_fwdr_pos),
+      .s_fwdr_wait_data (s_fwdr_wait_data),
+      .s_fwdr_wait_drain(s_fwdr_wait_drain),
+      .s_fwdr_pred_wait (s_fwdr_pred_wait),
+      .s_fwdr_wait_pos  (s_fwdr_wait_pos),
+      .m_mrg_offset     (ls3_offset),
+      .m_mrg_size       (ls3_size),
+      .m_mrg_unsigned   (ls3_unsigned),
+      .m_mrg_lo         (ls3_own_data),
+      .m_mrg_hi         (ls3_partner_data),
+      .s_mrg_data       (merged_data),
+      .m_lqu_valid      (m_lqu_valid),
+      .m_lqu_lq_id      (m_lqu_lq_id),
+      .m_lqu_wait       (m_lqu_wait),
+      .m_lqu_wait_id    (m_lqu_wait_id),
+      .m_lqu_fwd_valid  (m_lqu_fwd_valid),
+      .m_lqu_fwd_pos    (m_lqu_fwd_pos),
+      .m_lqu_exc        (m_lqu_exc),
+      .m_lqu_fwd_only   (m_lqu_fwd_only),
+      .m_res_valid      (m_res_valid),
+      .m_res_tid        (m_res_tid),
+      .m_res_rob        (m_res_rob),
+      .m_res_data       (m_res_data),
+      .m_res_exc        (m_res_exc),
+      .m_res_cause      (m_res_cause),
+      .m_res_tval       (m_res_tval),
+      .m_res_busy       (m_res_busy),
+      .m_rpl_valid      (m_rpl_valid),
+      .m_rpl_tid        (m_rpl_tid),
+      .m_rpl_rob        (m_rpl_rob),
+      .m_lr_valid       (m_lr_valid),
+      .m_lr_tid         (m_lr_tid),
+      .m_lr_rob         (m_lr_rob),
+      .m_lr_line        (m_lr_line),
+      .m_pr_valid       (m_pr_valid),
+      .m_pr_data        (m_pr_data),
+      .m_pr_ok          (m_pr_ok),
+      .m_pr_exc         (m_pr_exc),
+      .m_pr_tlb         (m_pr_tlb),
+      .m_pr_wait        (m_pr_wait),
+      .m_pr_wait_id     (m_pr_wait_id),
+      .m_pr_cause       (m_pr_cause),
+      .m_pr_tval        (m_pr_tval),
+      .s_pr_valid       (s_pr_valid),
+      .s_pr_data        (s_pr_data),
+      .s_pr_ok          (s_pr_ok),
+      .s_pr_exc         (s_pr_exc),
+      .s_pr_tlb         (s_pr_tlb),
+      .s_pr_wait        (s_pr_wait),
+      .s_pr_wait_id     (s_pr_wait_id),
+      .s_pr_cause       (s_pr_cause),
+      .s_pr_tval        (s_pr_tval),
+      .s_chk_valid      (s_chk_valid),
+      .s_chk_tid        (s_chk_tid),
+      .s_chk_sq_pos     (s_chk_sq_pos),
+      .s_chk_word       (s_chk_word),
+      .s_chk_mask       (s_chk_mask),
+      .s_snp_valid      (s_snp_valid),
+      .s_snp_line       (s_snp_line),
+      .s_snp_tid        (s_snp_tid),
+      .s_snp_all        (s_snp_all),
+      .s_wk_valid       (s_wk_valid),
+      .s_wk_kind        (s_wk_kind),
+      .s_wk_id          (s_wk_id),
+      .s_wk_err         (s_wk_err),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_tid      (s_flush_tid),
+      .s_flush_rob      (s_flush_rob)
   );
-  assign m_res_busy = ls3_valid_reg;
-
-  // EVENTS OF THE LS3 CYCLE
-  wire [WORD_W-1:0] ls3_word = ls3_word_reg;
-  wire [LINE_W-1:0] ls3_line = ls3_word_reg[WORD_W-1:3];
-  wire ls3_event = ls3_event_reg || chk_hit(
-      s_chk_valid,
-      s_chk_tid,
-      s_chk_sq_pos,
-      s_chk_word,
-      s_chk_mask,
-      ls3_tid_reg,
-      ls3_sq_tail_reg,
-      ls3_word,
-      ls3_mask_reg
-  ) || snp_hit(
-      s_snp_valid, s_snp_line, s_snp_tid, s_snp_all, ls3_tid_reg, ls3_line
-  );
-
-  // WAKE HISTORY
-  // A wait is recorded at the end of LS3 and the LQ sees wake events only
-  // from then on, so the events of the cycles LS0 to LS3 are kept here.
-  reg [4*HISTORY-1:0] wk_hist_valid_reg;
-  reg [4*HISTORY*KIND_W-1:0] wk_hist_kind_reg;
-  reg [4*HISTORY*WID_W-1:0] wk_hist_id_reg;
-  reg [4*HISTORY-1:0] wk_hist_err_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wk_hist_valid_reg <= {4 * HISTORY{1'b0}};
-    end else begin
-      wk_hist_valid_reg <= {wk_hist_valid_reg[4*(HISTORY-1)-1:0], s_wk_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    wk_hist_kind_reg <= {wk_hist_kind_reg[4*(HISTORY-1)*KIND_W-1:0], s_wk_kind};
-    wk_hist_id_reg   <= {wk_hist_id_reg[4*(HISTORY-1)*WID_W-1:0], s_wk_id};
-    wk_hist_err_reg  <= {wk_hist_err_reg[4*(HISTORY-1)-1:0], s_wk_err};
-  end
-
-  wire [4*(HISTORY+1)-1:0] wk_all_valid = {wk_hist_valid_reg, s_wk_valid};
-  wire [4*(HISTORY+1)*KIND_W-1:0] wk_all_kind = {wk_hist_kind_reg, s_wk_kind};
-  wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
-  wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
-
-  function automatic wake_seen;
-    input [WAIT_W-1:0] wait_kind;
-    input [WID_W-1:0] wait_id;
-    input [4*(HISTORY+1)-1:0] ev_valid;
-    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
-    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
-    integer e;
-    reg [KIND_W-1:0] kind;
-    reg same_id;
-    begin
-      wake_seen = 1'b0;
-      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
-        kind = ev_kind[e*KIND_W+:KIND_W];
-        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
-        if (ev_valid[e]) begin
-          case (wait_kind)
-            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
-            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
-            default: ;
-          endcase
-        end
-      end
-    end
-  endfunction
-
-  // FAILED FILL
-  // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
-  // that cycle can allocate the same ID again. So the event counts from LS1 on
-  // for a load that attached and only from LS2 on for one that allocated.
-  function automatic fill_failed;
-    input [`LVL_MSHR_ID_W-1:0] mshr_id;
-    input attached;
-    input [4*(HISTORY+1)-1:0] ev_valid;
-    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
-    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
-    input [4*(HISTORY+1)-1:0] ev_err;
-    integer e;
-    begin
-      fill_failed = 1'b0;
-      for (e = 0; e < 4 * HISTORY; e = e + 1) begin
-        if (ev_valid[e] && ev_err[e] && (e < LATE_EVENTS || attached) &&
-            ev_kind[e*KIND_W+:KIND_W] == `LVL_WAKE_FILL &&
-            ev_id[e*WID_W+:WID_W] == {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, mshr_id})
-          fill_failed = 1'b1;
-      end
-    end
-  endfunction
-
-  wire ls3_fill_failed = fill_failed(
-      ls3_mr_id_reg,
-      ls3_mr_status_reg == MR_ATTACH,
-      wk_all_valid,
-      wk_all_kind,
-      wk_all_id,
-      wk_all_err
-  );
-
-  // OWN PART STATUS
-  reg own_exc;
-  reg [EXC_W-1:0] own_cause;
-  reg own_tlb;
-  reg own_ok;
-  reg own_fwd;
-  reg [WAIT_W-1:0] raw_wait;
-  reg [WID_W-1:0] own_wait_id;
-
-  always @(*) begin
-    own_exc = 1'b0;
-    own_cause = `LVL_EXC_LD_ACCESS;
-    own_tlb = 1'b0;
-    own_ok = 1'b0;
-    own_fwd = 1'b0;
-    raw_wait = `LVL_WAIT_NONE;
-    own_wait_id = {WID_W{1'b0}};
-    if (ls3_lr_mis_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_MISALIGN;
-    end else if (ls3_err_reg) begin
-      own_exc = 1'b1;
-    end else if (ls3_first_split_reg) begin
-      raw_wait = `LVL_WAIT_PAIR;
-    end else if (ls3_tlb_hit_reg && ls3_pf_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_PAGE;
-    end else if (ls3_tlb_hit_reg && ls3_af_reg) begin
-      own_exc = 1'b1;
-    end else if (!ls3_tlb_hit_reg) begin
-      own_tlb = 1'b1;
-      if (ls3_tlb_miss_reg && ls3_mq_full_reg) begin
-        raw_wait = `LVL_WAIT_TLB_ANY;
-      end else if (ls3_tlb_miss_reg) begin
-        raw_wait = `LVL_WAIT_TLB;
-        own_wait_id = {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, ls3_walk_id_reg};
-      end
-    end else if (ls3_mmio_reg) begin
-      // An MMIO access is one uncached read of its size, so an access that
-      // needs two parts, and every LR, takes an access fault.
-      if (ls3_pair_reg || ls3_op_reg == `LVL_OP_LR) begin
-        own_exc = 1'b1;
-      end else begin
-        raw_wait = `LVL_WAIT_TURN;
-      end
-    end else if (ls3_event) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
-      raw_wait = `LVL_WAIT_ST_DATA;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_drain) begin
-      raw_wait = `LVL_WAIT_ST_DRAIN;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_pred_wait) begin
-      raw_wait = `LVL_WAIT_ST_ADDR;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_hit) begin
-      own_ok  = 1'b1;
-      own_fwd = 1'b1;
-    end else if (!ls3_gnt_reg) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_hit_reg) begin
-      own_ok = 1'b1;
-    end else if (ls3_mq_reg) begin
-      case (ls3_mr_status_reg)
-        MR_ATTACH, MR_ALLOC: begin
-          if (ls3_fill_failed) begin
-            own_exc = 1'b1;
-          end else begin
-            raw_wait = `LVL_WAIT_MISS;
-            own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-          end
-        end
-        // The LQ gives the miss pipe the line of the part named in bit 0
-        MR_FULL: begin
-          raw_wait = `LVL_WAIT_MSHR_FULL;
-          own_wait_id = {{(WID_W - 1) {1'b0}}, ls3_part1_reg};
-        end
-        default: begin
-          raw_wait = `LVL_WAIT_WB;
-          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-        end
-      endcase
-    end
-  end
-
-  // A wake that came while the load was in flight makes it replay at once.
-  // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
-  // the next free MSHR and a replay would only compete with it.
-  wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
-  wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
-  assign ls3_own_data = own_fwd ? s_fwdr_data : ls3_cache_data_reg;
-
-  // PAIR EXCHANGE
-  assign m_pr_valid = ls3_alive && ls3_pair_reg;
-  assign m_pr_data = ls3_own_data;
-  assign m_pr_ok = own_ok;
-  assign m_pr_exc = own_exc;
-  assign m_pr_tlb = own_tlb;
-  assign m_pr_wait = own_wait;
-  assign m_pr_wait_id = own_wait_id;
-  assign m_pr_cause = own_cause;
-  assign m_pr_tval = ls3_va_reg;
-
-  // LOAD OUTCOME
-  // Pipe 0 decides for a pair. Part 0 faults and TLB waits come first so
-  // that the lower address reports its exception.
-  assign ls3_merge = ls3_pair_reg && !IS_PIPE1;
-
-  reg out_done;
-  reg out_exc;
-  reg [EXC_W-1:0] out_cause;
-  reg [XLEN-1:0] out_tval;
-  reg [WAIT_W-1:0] out_wait;
-  reg [WID_W-1:0] out_wait_id;
-
-  always @(*) begin
-    out_done = 1'b0;
-    out_exc = 1'b0;
-    out_cause = own_cause;
-    out_tval = ls3_va_reg;
-    out_wait = own_wait;
-    out_wait_id = own_wait_id;
-    if (own_exc) begin
-      out_done = 1'b1;
-      out_exc  = 1'b1;
-    end else if (ls3_merge && !s_pr_valid) begin
-      out_wait    = `LVL_WAIT_NONE;
-      out_wait_id = {WID_W{1'b0}};
-    end else if (ls3_merge && !own_tlb && s_pr_exc) begin
-      out_done  = 1'b1;
-      out_exc   = 1'b1;
-      out_cause = s_pr_cause;
-      out_tval  = s_pr_tval;
-    end else if (ls3_merge && !own_tlb && s_pr_tlb) begin
-      out_wait    = s_pr_wait;
-      out_wait_id = s_pr_wait_id;
-    end else if (!own_ok) begin
-      out_done = 1'b0;
-    end else if (ls3_merge && !s_pr_ok) begin
-      out_wait    = s_pr_wait;
-      out_wait_id = s_pr_wait_id;
-    end else begin
-      out_done = 1'b1;
-    end
-    if (out_done) begin
-      out_wait    = `LVL_WAIT_DONE;
-      out_wait_id = {WID_W{1'b0}};
-    end
-  end
-
-  wire ls3_decides = ls3_alive && !ls3_part1_reg;
-  wire ls3_result = ls3_decides && out_done;
-
-  // LQ STATUS
-  // Part 1 of a pair reports only its forwarding source, and only when both
-  // parts perform.
-  assign m_lqu_valid = ls3_decides;
-  assign m_lqu_lq_id = ls3_lq_id_reg;
-  assign m_lqu_wait = out_wait;
-  assign m_lqu_wait_id = out_wait_id;
-  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok) : (own_fwd && out_done && !out_exc);
-  assign m_lqu_fwd_pos = s_fwdr_pos;
-  assign m_lqu_exc = out_exc;
-  assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;
-
-  // RESULT
-  assign m_res_valid = ls3_result;
-  assign m_res_tid = ls3_tid_reg;
-  assign m_res_rob = ls3_rob_reg;
-  assign m_res_data = merged_data;
-  assign m_res_exc = out_exc;
-  assign m_res_cause = out_cause;
-  assign m_res_tval = out_tval;
-
-  // LR RESERVATION
-  assign m_lr_valid = ls3_result && !out_exc && (ls3_op_reg == `LVL_OP_LR);
-  assign m_lr_tid = ls3_tid_reg;
-  assign m_lr_rob = ls3_rob_reg;
-  assign m_lr_line = ls3_line;
-
-  // REPLAY AT t+4
-  always @(posedge clk) begin
-    if (rst) begin
-      m_rpl_valid <= 1'b0;
-      m_rpl_tid   <= {TID_W{1'b0}};
-      m_rpl_rob   <= {ROB_W{1'b0}};
-    end else begin
-      m_rpl_valid <= ls3_decides && !out_done;
-      m_rpl_tid   <= ls3_tid_reg;
-      m_rpl_rob   <= ls3_rob_reg;
-    end
-  end
 
 endmodule

@@ -16,6 +16,7 @@ rtl/lvl_dtlb.v
 rtl/lvl_dtlb_match.v
 rtl/lvl_dtlb_mq.v
 rtl/lvl_ld_pipe.v
+rtl/lvl_ld_pipe_ls3.v
 rtl/lvl_lq.v
 rtl/lvl_lq_age.v
 rtl/lvl_lq_entry.v

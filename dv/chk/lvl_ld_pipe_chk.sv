@@ -170,9 +170,9 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .ls2_alive      (ls2_alive),
     .ls2_fwd_req_reg(ls2_fwd_req_reg),
     .ls2_part1_reg  (ls2_part1_reg),
-    .ls3_valid_reg  (ls3_valid_reg),
-    .ls3_alive      (ls3_alive),
-    .ls3_decides    (ls3_decides),
-    .ls3_pair_reg   (ls3_pair_reg),
-    .ls3_part1_reg  (ls3_part1_reg)
+    .ls3_valid_reg  (u_ls3.ls3_valid_reg),
+    .ls3_alive      (u_ls3.ls3_alive),
+    .ls3_decides    (u_ls3.ls3_decides),
+    .ls3_pair_reg   (u_ls3.ls3_pair_reg),
+    .ls3_part1_reg  (u_ls3.ls3_part1_reg)
 );

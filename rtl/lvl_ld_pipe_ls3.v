@@ -1,0 +1,594 @@
+// Load pipe LS3: outcome of the load, LQ status, result and pair exchange.
+`include "lvl_defs.vh"
+
+module lvl_ld_pipe_ls3 #(
+    parameter PIPE = 0
+) (
+    input wire clk,
+    input wire rst,
+
+    // LS2 STAGE
+    input wire                      s_ls2_alive,
+    input wire                      s_ls2_pair,
+    input wire                      s_ls2_part1,
+    input wire [  `LVL_LQ_ID_W-1:0] s_ls2_lq_id,
+    input wire [    `LVL_TID_W-1:0] s_ls2_tid,
+    input wire [    `LVL_ROB_W-1:0] s_ls2_rob,
+    input wire [     `LVL_OP_W-1:0] s_ls2_op,
+    input wire [   `LVL_SIZE_W-1:0] s_ls2_size,
+    input wire                      s_ls2_unsigned,
+    input wire [ `LVL_SQ_POS_W-1:0] s_ls2_sq_tail,
+    input wire [               2:0] s_ls2_offset,
+    input wire [     `LVL_XLEN-1:0] s_ls2_va,
+    input wire [   `LVL_MASK_W-1:0] s_ls2_mask,
+    input wire                      s_ls2_err,
+    input wire                      s_ls2_first_split,
+    input wire                      s_ls2_lr_mis,
+    input wire                      s_ls2_gnt,
+    input wire [   `LVL_WORD_W-1:0] s_ls2_word,
+    input wire                      s_ls2_tlb_hit,
+    input wire                      s_ls2_tlb_miss,
+    input wire [`LVL_WALK_ID_W-1:0] s_ls2_walk_id,
+    input wire                      s_ls2_mq_full,
+    input wire                      s_ls2_pf,
+    input wire                      s_ls2_af,
+    input wire                      s_ls2_mmio,
+    input wire                      s_ls2_hit,
+    input wire                      s_ls2_mq,
+    input wire                      s_ls2_wants_data,
+    input wire                      s_ls2_event,
+
+    // L1D DATA AND MISS STATUS
+    input wire [     `LVL_XLEN-1:0] s_dcr_data,
+    input wire [               1:0] s_mr_status,
+    input wire [`LVL_MSHR_ID_W-1:0] s_mr_id,
+
+    // SQ FORWARDING
+    input wire                     s_fwdr_hit,
+    input wire [    `LVL_XLEN-1:0] s_fwdr_data,
+    input wire [`LVL_SQ_POS_W-1:0] s_fwdr_pos,
+    input wire                     s_fwdr_wait_data,
+    input wire                     s_fwdr_wait_drain,
+    input wire                     s_fwdr_pred_wait,
+    input wire [`LVL_SQ_POS_W-1:0] s_fwdr_wait_pos,
+
+    // MERGE OF THE PARTS
+    output wire [            2:0] m_mrg_offset,
+    output wire [`LVL_SIZE_W-1:0] m_mrg_size,
+    output wire                   m_mrg_unsigned,
+    output wire [  `LVL_XLEN-1:0] m_mrg_lo,
+    output wire [  `LVL_XLEN-1:0] m_mrg_hi,
+    input  wire [  `LVL_XLEN-1:0] s_mrg_data,
+
+    // LQ STATUS
+    output wire                      m_lqu_valid,
+    output wire [  `LVL_LQ_ID_W-1:0] m_lqu_lq_id,
+    output wire [   `LVL_WAIT_W-1:0] m_lqu_wait,
+    output wire [`LVL_WAKE_ID_W-1:0] m_lqu_wait_id,
+    output wire                      m_lqu_fwd_valid,
+    output wire [ `LVL_SQ_POS_W-1:0] m_lqu_fwd_pos,
+    output wire                      m_lqu_exc,
+    output wire                      m_lqu_fwd_only,
+
+    // RESULT AND REPLAY
+    output wire                  m_res_valid,
+    output wire [`LVL_TID_W-1:0] m_res_tid,
+    output wire [`LVL_ROB_W-1:0] m_res_rob,
+    output wire [ `LVL_XLEN-1:0] m_res_data,
+    output wire                  m_res_exc,
+    output wire [`LVL_EXC_W-1:0] m_res_cause,
+    output wire [ `LVL_XLEN-1:0] m_res_tval,
+    output wire                  m_res_busy,
+    output reg                   m_rpl_valid,
+    output reg  [`LVL_TID_W-1:0] m_rpl_tid,
+    output reg  [`LVL_ROB_W-1:0] m_rpl_rob,
+
+    // LR RESERVATION
+    output wire                   m_lr_valid,
+    output wire [ `LVL_TID_W-1:0] m_lr_tid,
+    output wire [ `LVL_ROB_W-1:0] m_lr_rob,
+    output wire [`LVL_LINE_W-1:0] m_lr_line,
+
+    // PAIR EXCHANGE
+    output wire                      m_pr_valid,
+    output wire [     `LVL_XLEN-1:0] m_pr_data,
+    output wire                      m_pr_ok,
+    output wire                      m_pr_exc,
+    output wire                      m_pr_tlb,
+    output wire [   `LVL_WAIT_W-1:0] m_pr_wait,
+    output wire [`LVL_WAKE_ID_W-1:0] m_pr_wait_id,
+    output wire [    `LVL_EXC_W-1:0] m_pr_cause,
+    output wire [     `LVL_XLEN-1:0] m_pr_tval,
+    input  wire                      s_pr_valid,
+    input  wire [     `LVL_XLEN-1:0] s_pr_data,
+    input  wire                      s_pr_ok,
+    input  wire                      s_pr_exc,
+    input  wire                      s_pr_tlb,
+    input  wire [   `LVL_WAIT_W-1:0] s_pr_wait,
+    input  wire [`LVL_WAKE_ID_W-1:0] s_pr_wait_id,
+    input  wire [    `LVL_EXC_W-1:0] s_pr_cause,
+    input  wire [     `LVL_XLEN-1:0] s_pr_tval,
+
+    // EVENTS
+    input wire                        s_chk_valid,
+    input wire [      `LVL_TID_W-1:0] s_chk_tid,
+    input wire [   `LVL_SQ_POS_W-1:0] s_chk_sq_pos,
+    input wire [     `LVL_WORD_W-1:0] s_chk_word,
+    input wire [     `LVL_MASK_W-1:0] s_chk_mask,
+    input wire [                 2:0] s_snp_valid,
+    input wire [   3*`LVL_LINE_W-1:0] s_snp_line,
+    input wire [    3*`LVL_TID_W-1:0] s_snp_tid,
+    input wire [                 2:0] s_snp_all,
+    input wire [                 3:0] s_wk_valid,
+    input wire [   4*`LVL_WAKE_W-1:0] s_wk_kind,
+    input wire [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
+    input wire [                 3:0] s_wk_err,
+    input wire                        s_flush_valid,
+    input wire [      `LVL_TID_W-1:0] s_flush_tid,
+    input wire [      `LVL_ROB_W-1:0] s_flush_rob
+);
+
+  localparam XLEN = `LVL_XLEN;
+  localparam TID_W = `LVL_TID_W;
+  localparam ROB_W = `LVL_ROB_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam IDX_W = `LVL_SQ_ID_W;
+  localparam WORD_W = `LVL_WORD_W;
+  localparam LINE_W = `LVL_LINE_W;
+  localparam MASK_W = `LVL_MASK_W;
+  localparam KIND_W = `LVL_WAKE_W;
+  localparam WID_W = `LVL_WAKE_ID_W;
+  localparam WAIT_W = `LVL_WAIT_W;
+  localparam EXC_W = `LVL_EXC_W;
+  localparam HISTORY = 3;  // wake events kept for the LS3 compare
+  localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
+  localparam [1:0] MR_ATTACH = 2'd0;
+  localparam [1:0] MR_ALLOC = 2'd1;
+  localparam [1:0] MR_FULL = 2'd2;
+  localparam IS_PIPE1 = (PIPE == 1);
+
+  // FLUSH MATCH
+  function automatic flush_hit;
+    input flush_valid;
+    input [TID_W-1:0] flush_tid;
+    input [ROB_W-1:0] flush_rob;
+    input [TID_W-1:0] tid;
+    input [ROB_W-1:0] rob;
+    begin
+      flush_hit = flush_valid && (tid == flush_tid) && `LVL_ROB_YOUNGER_EQ(rob, flush_rob);
+    end
+  endfunction
+
+  // STORE OLDER THAN A LOAD'S SQ TAIL
+  function automatic store_older;
+    input [POS_W-1:0] pos;
+    input [POS_W-1:0] tail;
+    begin
+      store_older = (pos[POS_W-1] == tail[POS_W-1]) == (pos[IDX_W-1:0] < tail[IDX_W-1:0]);
+    end
+  endfunction
+
+  // STORE-ADDRESS CHECK AGAINST ONE LOAD
+  function automatic chk_hit;
+    input chk_valid;
+    input [TID_W-1:0] chk_tid;
+    input [POS_W-1:0] chk_pos;
+    input [WORD_W-1:0] chk_word;
+    input [MASK_W-1:0] chk_mask;
+    input [TID_W-1:0] tid;
+    input [POS_W-1:0] tail;
+    input [WORD_W-1:0] word;
+    input [MASK_W-1:0] mask;
+    begin
+      chk_hit = chk_valid && (chk_tid == tid) && (chk_word == word) && |(chk_mask & mask) &&
+          store_older(chk_pos, tail);
+    end
+  endfunction
+
+  // SNOOP AGAINST ONE LOAD
+  function automatic snp_hit;
+    input [2:0] valid;
+    input [3*LINE_W-1:0] line;
+    input [3*TID_W-1:0] snp_tid;
+    input [2:0] all;
+    input [TID_W-1:0] tid;
+    input [LINE_W-1:0] load_line;
+    integer s;
+    begin
+      snp_hit = 1'b0;
+      for (s = 0; s < 3; s = s + 1) begin
+        if (valid[s] && (line[s*LINE_W+:LINE_W] == load_line) &&
+            (all[s] || (snp_tid[s*TID_W+:TID_W] != tid)))
+          snp_hit = 1'b1;
+      end
+    end
+  endfunction
+
+  // LS3 REGISTERS
+  reg ls3_valid_reg;
+  reg ls3_pair_reg;
+  reg ls3_part1_reg;
+  reg [`LVL_LQ_ID_W-1:0] ls3_lq_id_reg;
+  reg [TID_W-1:0] ls3_tid_reg;
+  reg [ROB_W-1:0] ls3_rob_reg;
+  reg [`LVL_OP_W-1:0] ls3_op_reg;
+  reg [`LVL_SIZE_W-1:0] ls3_size_reg;
+  reg ls3_unsigned_reg;
+  reg [POS_W-1:0] ls3_sq_tail_reg;
+  reg [2:0] ls3_offset_reg;
+  reg [XLEN-1:0] ls3_va_reg;
+  reg [MASK_W-1:0] ls3_mask_reg;
+  reg ls3_err_reg;
+  reg ls3_first_split_reg;
+  reg ls3_lr_mis_reg;
+  reg ls3_gnt_reg;
+  reg [WORD_W-1:0] ls3_word_reg;
+  reg ls3_tlb_hit_reg;
+  reg ls3_tlb_miss_reg;
+  reg [`LVL_WALK_ID_W-1:0] ls3_walk_id_reg;
+  reg ls3_mq_full_reg;
+  reg ls3_pf_reg;
+  reg ls3_af_reg;
+  reg ls3_mmio_reg;
+  reg ls3_hit_reg;
+  reg ls3_mq_reg;
+  reg ls3_fwd_req_reg;
+  reg ls3_event_reg;
+  reg [XLEN-1:0] ls3_cache_data_reg;
+  reg [1:0] ls3_mr_status_reg;
+  reg [`LVL_MSHR_ID_W-1:0] ls3_mr_id_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ls3_valid_reg <= 1'b0;
+    end else begin
+      ls3_valid_reg <= s_ls2_alive;
+    end
+  end
+
+  always @(posedge clk) begin
+    ls3_pair_reg        <= s_ls2_pair;
+    ls3_part1_reg       <= s_ls2_part1;
+    ls3_lq_id_reg       <= s_ls2_lq_id;
+    ls3_tid_reg         <= s_ls2_tid;
+    ls3_rob_reg         <= s_ls2_rob;
+    ls3_op_reg          <= s_ls2_op;
+    ls3_size_reg        <= s_ls2_size;
+    ls3_unsigned_reg    <= s_ls2_unsigned;
+    ls3_sq_tail_reg     <= s_ls2_sq_tail;
+    ls3_offset_reg      <= s_ls2_offset;
+    ls3_va_reg          <= s_ls2_va;
+    ls3_mask_reg        <= s_ls2_mask;
+    ls3_err_reg         <= s_ls2_err;
+    ls3_first_split_reg <= s_ls2_first_split;
+    ls3_lr_mis_reg      <= s_ls2_lr_mis;
+    ls3_gnt_reg         <= s_ls2_gnt;
+    ls3_word_reg        <= s_ls2_word;
+    ls3_tlb_hit_reg     <= s_ls2_tlb_hit;
+    ls3_tlb_miss_reg    <= s_ls2_tlb_miss;
+    ls3_walk_id_reg     <= s_ls2_walk_id;
+    ls3_mq_full_reg     <= s_ls2_mq_full;
+    ls3_pf_reg          <= s_ls2_pf;
+    ls3_af_reg          <= s_ls2_af;
+    ls3_mmio_reg        <= s_ls2_mmio;
+    ls3_hit_reg         <= s_ls2_hit;
+    ls3_mq_reg          <= s_ls2_mq;
+    ls3_fwd_req_reg     <= s_ls2_wants_data;
+    ls3_event_reg       <= s_ls2_event;
+    ls3_cache_data_reg  <= s_dcr_data;
+    ls3_mr_status_reg   <= s_mr_status;
+    ls3_mr_id_reg       <= s_mr_id;
+  end
+
+  wire ls3_alive = ls3_valid_reg && !flush_hit(
+      s_flush_valid, s_flush_tid, s_flush_rob, ls3_tid_reg, ls3_rob_reg
+  );
+  assign m_res_busy = ls3_valid_reg;
+
+  // EVENTS OF THE LS3 CYCLE
+  wire [WORD_W-1:0] ls3_word = ls3_word_reg;
+  wire [LINE_W-1:0] ls3_line = ls3_word_reg[WORD_W-1:3];
+  wire ls3_event = ls3_event_reg || chk_hit(
+      s_chk_valid,
+      s_chk_tid,
+      s_chk_sq_pos,
+      s_chk_word,
+      s_chk_mask,
+      ls3_tid_reg,
+      ls3_sq_tail_reg,
+      ls3_word,
+      ls3_mask_reg
+  ) || snp_hit(
+      s_snp_valid, s_snp_line, s_snp_tid, s_snp_all, ls3_tid_reg, ls3_line
+  );
+
+  // WAKE HISTORY
+  // A wait is recorded at the end of LS3 and the LQ sees wake events only
+  // from then on, so the events of the cycles LS0 to LS3 are kept here.
+  reg [4*HISTORY-1:0] wk_hist_valid_reg;
+  reg [4*HISTORY*KIND_W-1:0] wk_hist_kind_reg;
+  reg [4*HISTORY*WID_W-1:0] wk_hist_id_reg;
+  reg [4*HISTORY-1:0] wk_hist_err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wk_hist_valid_reg <= {4 * HISTORY{1'b0}};
+    end else begin
+      wk_hist_valid_reg <= {wk_hist_valid_reg[4*(HISTORY-1)-1:0], s_wk_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    wk_hist_kind_reg <= {wk_hist_kind_reg[4*(HISTORY-1)*KIND_W-1:0], s_wk_kind};
+    wk_hist_id_reg   <= {wk_hist_id_reg[4*(HISTORY-1)*WID_W-1:0], s_wk_id};
+    wk_hist_err_reg  <= {wk_hist_err_reg[4*(HISTORY-1)-1:0], s_wk_err};
+  end
+
+  wire [4*(HISTORY+1)-1:0] wk_all_valid = {wk_hist_valid_reg, s_wk_valid};
+  wire [4*(HISTORY+1)*KIND_W-1:0] wk_all_kind = {wk_hist_kind_reg, s_wk_kind};
+  wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
+  wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
+
+  function automatic wake_seen;
+    input [WAIT_W-1:0] wait_kind;
+    input [WID_W-1:0] wait_id;
+    input [4*(HISTORY+1)-1:0] ev_valid;
+    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
+    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
+    integer e;
+    reg [KIND_W-1:0] kind;
+    reg same_id;
+    begin
+      wake_seen = 1'b0;
+      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
+        kind = ev_kind[e*KIND_W+:KIND_W];
+        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
+        if (ev_valid[e]) begin
+          case (wait_kind)
+            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
+            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
+            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  // FAILED FILL
+  // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
+  // that cycle can allocate the same ID again. So the event counts from LS1 on
+  // for a load that attached and only from LS2 on for one that allocated.
+  function automatic fill_failed;
+    input [`LVL_MSHR_ID_W-1:0] mshr_id;
+    input attached;
+    input [4*(HISTORY+1)-1:0] ev_valid;
+    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
+    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
+    input [4*(HISTORY+1)-1:0] ev_err;
+    integer e;
+    begin
+      fill_failed = 1'b0;
+      for (e = 0; e < 4 * HISTORY; e = e + 1) begin
+        if (ev_valid[e] && ev_err[e] && (e < LATE_EVENTS || attached) &&
+            ev_kind[e*KIND_W+:KIND_W] == `LVL_WAKE_FILL &&
+            ev_id[e*WID_W+:WID_W] == {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, mshr_id})
+          fill_failed = 1'b1;
+      end
+    end
+  endfunction
+
+  wire ls3_fill_failed = fill_failed(
+      ls3_mr_id_reg,
+      ls3_mr_status_reg == MR_ATTACH,
+      wk_all_valid,
+      wk_all_kind,
+      wk_all_id,
+      wk_all_err
+  );
+
+  // OWN PART STATUS
+  reg own_exc;
+  reg [EXC_W-1:0] own_cause;
+  reg own_tlb;
+  reg own_ok;
+  reg own_fwd;
+  reg [WAIT_W-1:0] raw_wait;
+  reg [WID_W-1:0] own_wait_id;
+
+  always @(*) begin
+    own_exc = 1'b0;
+    own_cause = `LVL_EXC_LD_ACCESS;
+    own_tlb = 1'b0;
+    own_ok = 1'b0;
+    own_fwd = 1'b0;
+    raw_wait = `LVL_WAIT_NONE;
+    own_wait_id = {WID_W{1'b0}};
+    if (ls3_lr_mis_reg) begin
+      own_exc   = 1'b1;
+      own_cause = `LVL_EXC_LD_MISALIGN;
+    end else if (ls3_err_reg) begin
+      own_exc = 1'b1;
+    end else if (ls3_first_split_reg) begin
+      raw_wait = `LVL_WAIT_PAIR;
+    end else if (ls3_tlb_hit_reg && ls3_pf_reg) begin
+      own_exc   = 1'b1;
+      own_cause = `LVL_EXC_LD_PAGE;
+    end else if (ls3_tlb_hit_reg && ls3_af_reg) begin
+      own_exc = 1'b1;
+    end else if (!ls3_tlb_hit_reg) begin
+      own_tlb = 1'b1;
+      if (ls3_tlb_miss_reg && ls3_mq_full_reg) begin
+        raw_wait = `LVL_WAIT_TLB_ANY;
+      end else if (ls3_tlb_miss_reg) begin
+        raw_wait = `LVL_WAIT_TLB;
+        own_wait_id = {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, ls3_walk_id_reg};
+      end
+    end else if (ls3_mmio_reg) begin
+      // An MMIO access is one uncached read of its size, so an access that
+      // needs two parts, and every LR, takes an access fault.
+      if (ls3_pair_reg || ls3_op_reg == `LVL_OP_LR) begin
+        own_exc = 1'b1;
+      end else begin
+        raw_wait = `LVL_WAIT_TURN;
+      end
+    end else if (ls3_event) begin
+      raw_wait = `LVL_WAIT_NONE;
+    end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
+      raw_wait = `LVL_WAIT_ST_DATA;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_wait_drain) begin
+      raw_wait = `LVL_WAIT_ST_DRAIN;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_pred_wait) begin
+      raw_wait = `LVL_WAIT_ST_ADDR;
+      own_wait_id = s_fwdr_wait_pos;
+    end else if (ls3_fwd_req_reg && s_fwdr_hit) begin
+      own_ok  = 1'b1;
+      own_fwd = 1'b1;
+    end else if (!ls3_gnt_reg) begin
+      raw_wait = `LVL_WAIT_NONE;
+    end else if (ls3_hit_reg) begin
+      own_ok = 1'b1;
+    end else if (ls3_mq_reg) begin
+      case (ls3_mr_status_reg)
+        MR_ATTACH, MR_ALLOC: begin
+          if (ls3_fill_failed) begin
+            own_exc = 1'b1;
+          end else begin
+            raw_wait = `LVL_WAIT_MISS;
+            own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+          end
+        end
+        // The LQ gives the miss pipe the line of the part named in bit 0
+        MR_FULL: begin
+          raw_wait = `LVL_WAIT_MSHR_FULL;
+          own_wait_id = {{(WID_W - 1) {1'b0}}, ls3_part1_reg};
+        end
+        default: begin
+          raw_wait = `LVL_WAIT_WB;
+          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
+        end
+      endcase
+    end
+  end
+
+  // A wake that came while the load was in flight makes it replay at once.
+  // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
+  // the next free MSHR and a replay would only compete with it.
+  wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
+  wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
+  wire [XLEN-1:0] ls3_own_data = own_fwd ? s_fwdr_data : ls3_cache_data_reg;
+
+  // PAIR EXCHANGE
+  assign m_pr_valid = ls3_alive && ls3_pair_reg;
+  assign m_pr_data = ls3_own_data;
+  assign m_pr_ok = own_ok;
+  assign m_pr_exc = own_exc;
+  assign m_pr_tlb = own_tlb;
+  assign m_pr_wait = own_wait;
+  assign m_pr_wait_id = own_wait_id;
+  assign m_pr_cause = own_cause;
+  assign m_pr_tval = ls3_va_reg;
+
+  // LOAD OUTCOME
+  // Pipe 0 decides for a pair. Part 0 faults and TLB waits come first so
+  // that the lower address reports its exception.
+  wire ls3_merge = ls3_pair_reg && !IS_PIPE1;
+
+  reg out_done;
+  reg out_exc;
+  reg [EXC_W-1:0] out_cause;
+  reg [XLEN-1:0] out_tval;
+  reg [WAIT_W-1:0] out_wait;
+  reg [WID_W-1:0] out_wait_id;
+
+  always @(*) begin
+    out_done = 1'b0;
+    out_exc = 1'b0;
+    out_cause = own_cause;
+    out_tval = ls3_va_reg;
+    out_wait = own_wait;
+    out_wait_id = own_wait_id;
+    if (own_exc) begin
+      out_done = 1'b1;
+      out_exc  = 1'b1;
+    end else if (ls3_merge && !s_pr_valid) begin
+      out_wait    = `LVL_WAIT_NONE;
+      out_wait_id = {WID_W{1'b0}};
+    end else if (ls3_merge && !own_tlb && s_pr_exc) begin
+      out_done  = 1'b1;
+      out_exc   = 1'b1;
+      out_cause = s_pr_cause;
+      out_tval  = s_pr_tval;
+    end else if (ls3_merge && !own_tlb && s_pr_tlb) begin
+      out_wait    = s_pr_wait;
+      out_wait_id = s_pr_wait_id;
+    end else if (!own_ok) begin
+      out_done = 1'b0;
+    end else if (ls3_merge && !s_pr_ok) begin
+      out_wait    = s_pr_wait;
+      out_wait_id = s_pr_wait_id;
+    end else begin
+      out_done = 1'b1;
+    end
+    if (out_done) begin
+      out_wait    = `LVL_WAIT_DONE;
+      out_wait_id = {WID_W{1'b0}};
+    end
+  end
+
+  wire ls3_decides = ls3_alive && !ls3_part1_reg;
+  wire ls3_result = ls3_decides && out_done;
+
+  // LQ STATUS
+  // Part 1 of a pair reports only its forwarding source, and only when both
+  // parts perform.
+  assign m_lqu_valid = ls3_decides;
+  assign m_lqu_lq_id = ls3_lq_id_reg;
+  assign m_lqu_wait = out_wait;
+  assign m_lqu_wait_id = out_wait_id;
+  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok) : (own_fwd && out_done && !out_exc);
+  assign m_lqu_fwd_pos = s_fwdr_pos;
+  assign m_lqu_exc = out_exc;
+  assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;
+
+  // RESULT
+  assign m_res_valid = ls3_result;
+  assign m_res_tid = ls3_tid_reg;
+  assign m_res_rob = ls3_rob_reg;
+  assign m_res_data = s_mrg_data;
+  assign m_res_exc = out_exc;
+  assign m_res_cause = out_cause;
+  assign m_res_tval = out_tval;
+
+  // MERGE OF THE PARTS
+  assign m_mrg_offset = ls3_offset_reg;
+  assign m_mrg_size = ls3_size_reg;
+  assign m_mrg_unsigned = ls3_unsigned_reg;
+  assign m_mrg_lo = ls3_own_data;
+  assign m_mrg_hi = ls3_merge ? s_pr_data : {XLEN{1'b0}};
+
+  // LR RESERVATION
+  assign m_lr_valid = ls3_result && !out_exc && (ls3_op_reg == `LVL_OP_LR);
+  assign m_lr_tid = ls3_tid_reg;
+  assign m_lr_rob = ls3_rob_reg;
+  assign m_lr_line = ls3_line;
+
+  // REPLAY AT t+4
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rpl_valid <= 1'b0;
+      m_rpl_tid   <= {TID_W{1'b0}};
+      m_rpl_rob   <= {ROB_W{1'b0}};
+    end else begin
+      m_rpl_valid <= ls3_decides && !out_done;
+      m_rpl_tid   <= ls3_tid_reg;
+      m_rpl_rob   <= ls3_rob_reg;
+    end
+  end
+
+endmodule
