@@ -10,3 +10,8 @@ dv/chk/lvl_mdp_chk.sv
 dv/chk/lvl_miss_chk.sv
 dv/chk/lvl_sq_chk.sv
 dv/chk/lvl_st_pipe_chk.sv
+dv/chk/lvl_fwd_own_chk.sv
+dv/chk/lvl_drain_order_chk.sv
+dv/chk/lvl_lq_free_chk.sv
+dv/chk/lvl_mshr_unique_chk.sv
+dv/chk/lvl_write_unique_chk.sv

@@ -1,0 +1,79 @@
+// One outstanding L2 request per MSHR and per line.
+`include "lvl_defs.vh"
+
+module lvl_mshr_unique_chk #(
+    parameter MSHR_ENTRIES = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                    m_l2req_valid,
+    input logic [`LVL_L2REQ_W-1:0] m_l2req_op,
+    input logic [`LVL_L2_ID_W-1:0] m_l2req_id,
+    input logic [   `LVL_PA_W-1:0] m_l2req_addr,
+    input logic                    m_l2req_beat,
+    input logic                    s_l2rsp_valid,
+    input logic [`LVL_L2RSP_W-1:0] s_l2rsp_op,
+    input logic [`LVL_L2_ID_W-1:0] s_l2rsp_id,
+    input logic                    s_l2rsp_beat
+);
+
+  localparam LINE_W = `LVL_LINE_W;
+  localparam SLOTS = 2 * MSHR_ENTRIES;
+
+  // An MSHR ID is busy from its GET to the last GRANT beat, and the line from
+  // the GET to its GRANT_ACK, which follows the fill's tag write.
+  logic [MSHR_ENTRIES-1:0] id_busy_reg;
+  logic [SLOTS-1:0] line_busy_reg;
+  logic [LINE_W-1:0] line_reg[SLOTS];
+  logic first;
+  logic get;
+  logic gack;
+  logic last_beat;
+  logic [LINE_W-1:0] line;
+  logic id_clash;
+  logic line_clash;
+  int free_slot;
+  assign first = m_l2req_valid && !m_l2req_beat;
+  assign get = first && (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM);
+  assign gack = first && m_l2req_op == `LVL_L2REQ_GRANT_ACK;
+  assign last_beat = s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && s_l2rsp_beat;
+  assign line = m_l2req_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W];
+
+  always_comb begin
+    id_clash = m_l2req_id >= MSHR_ENTRIES || id_busy_reg[m_l2req_id];
+    line_clash = 1'b0;
+    free_slot = SLOTS;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (line_busy_reg[s] && line_reg[s] == line) line_clash = 1'b1;
+      if (!line_busy_reg[s]) free_slot = s;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      id_busy_reg   <= '0;
+      line_busy_reg <= '0;
+    end else begin
+      if (last_beat && s_l2rsp_id < MSHR_ENTRIES) id_busy_reg[s_l2rsp_id] <= 1'b0;
+      if (gack) begin
+        for (int s = 0; s < SLOTS; s++) if (line_busy_reg[s] && line_reg[s] == line) line_busy_reg[s] <= 1'b0;
+      end
+      if (get && m_l2req_id < MSHR_ENTRIES) id_busy_reg[m_l2req_id] <= 1'b1;
+      if (get && free_slot < SLOTS) begin
+        line_busy_reg[free_slot] <= 1'b1;
+        line_reg[free_slot] <= line;
+      end
+    end
+  end
+
+  a_mshr_id_unique :
+  assert property (@(posedge clk) disable iff (rst) get |-> !id_clash)
+  else $error("GET on MSHR %0d before the GRANT of its last request", m_l2req_id);
+  a_mshr_line_unique :
+  assert property (@(posedge clk) disable iff (rst) get |-> !line_clash && free_slot < SLOTS)
+  else $error("GET of line %h while a request for it awaits its GRANT_ACK", m_l2req_addr);
+
+endmodule
+
+bind lvl_miss lvl_mshr_unique_chk #(.MSHR_ENTRIES(MSHR_ENTRIES)) u_mshr_unique_chk (.*);
