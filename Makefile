@@ -12,7 +12,7 @@ PARAMS_default := -GTHREADS=4 -GLQ_ENTRIES=72 -GSQ_ENTRIES=48 -GMSHR_ENTRIES=16
 PARAMS_t1 := -GTHREADS=1
 PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 
-.PHONY: all lint test elab model synth mutants traces clean
+.PHONY: all lint test elab model synth mutants traces formal clean
 
 all: lint test elab
 
@@ -32,6 +32,10 @@ test:
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+# proofs at THREADS=2, SQ_ENTRIES=8 and LQ_ENTRIES=8, several at once
+formal:
+	python3 formal/run_formal.py --build $(BUILD)/formal -j $(JOBS)
 
 # units whose own tests pass; their rows of the mutation table run in CI
 MUTANT_UNITS := alloc,amo,core_if,csr,dtlb,lq,miss,sq

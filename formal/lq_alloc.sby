@@ -1,0 +1,35 @@
+[tasks]
+noloss
+bound
+
+[options]
+noloss: mode bmc
+noloss: depth 12
+bound: mode bmc
+bound: depth 40
+
+[engines]
+noloss: abc bmc3
+bound: abc bmc3
+
+[script]
+noloss: read_slang -I. -DNOLOSS --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v lvl_lq.v lvl_lq_age.v lvl_lq_entry.v lvl_lq_pick.v
+bound: read_slang -I. -DBOUND --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v
+prep -top lvl_lq_alloc_formal
+select -assert-none t:$dlatch t:$adlatch
+flatten
+memory_map
+opt -fast
+techmap
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../rtl/lvl_defs.vh
+../rtl/lvl_alloc.v
+../rtl/lvl_lq.v
+../rtl/lvl_lq_age.v
+../rtl/lvl_lq_entry.v
+../rtl/lvl_lq_pick.v
+lvl_lq_alloc_formal.sv

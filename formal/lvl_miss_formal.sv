@@ -1,0 +1,345 @@
+// Formal harness of miss handling with four MSHRs against a model of the L2.
+`include "lvl_defs.vh"
+
+module lvl_miss_formal (
+    input logic clk,
+
+    // requests from the pipes, the drain and the prefetcher
+    input logic [              1:0] mq_valid,
+    input logic [              5:0] mq_line,
+    input logic [              7:0] ldt_tag_bit,
+    input logic [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
+    input logic [2*`LVL_PLRU_W-1:0] ldt_plru,
+    input logic                     mw_valid,
+    input logic [              2:0] mw_line,
+    input logic [ `LVL_LQ_ID_W-1:0] mw_lq_id,
+    input logic                     own_valid,
+    input logic [              2:0] own_line,
+    input logic                     pf_valid,
+    input logic [              2:0] pf_line,
+    input logic [              5:0] lk_valid,
+    input logic [             17:0] lk_line,
+
+    // L1D arrays
+    input logic [              2:0] t3_gnt,
+    input logic [              7:0] t3r_tag_bit,
+    input logic [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
+    input logic [  `LVL_PLRU_W-1:0] t3r_plru,
+    input logic                     mrd_gnt,
+
+    // L2
+    input logic [              1:0] credit,
+    input logic                     grant_go,
+    input logic [              1:0] grant_id,
+    input logic                     grant_state,
+    input logic                     grant_error,
+    input logic                     put_ack_go,
+    input logic [              1:0] put_ack_id,
+    input logic                     probe_go,
+    input logic [              2:0] probe_line,
+    input logic                     probe_op
+);
+
+  localparam M = 4;  // MSHRs
+  localparam LINE_W = `LVL_LINE_W;
+  localparam CREDITS = 4;  // credits of each class the L2 hands out
+
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+
+  // model lines: one tag bit and two set bits
+  function automatic [LINE_W-1:0] line_of(input [2:0] x);
+    return {{(LINE_W - 7) {1'b0}}, x[2], 4'd0, x[1:0]};
+  endfunction
+
+  function automatic [`LVL_WAYS*`LVL_TAG_W-1:0] tags_of(input [7:0] bits);
+    for (int j = 0; j < `LVL_WAYS; j++) tags_of[j*`LVL_TAG_W+:`LVL_TAG_W] = `LVL_TAG_W'(bits[j]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // L2 MODEL
+  // ---------------------------------------------------------------------------
+  logic [M-1:0] get_out_reg;  // GET sent, last GRANT beat not yet given
+  logic [M*LINE_W-1:0] get_line_reg;
+  logic [2*M-1:0] line_busy_reg;  // GET sent, GRANT_ACK not yet sent
+  logic [2*M-1:0] line_granted_reg;  // its GRANT has arrived
+  logic [2*M*LINE_W-1:0] busy_line_reg;
+  logic [3*M-1:0] slot_of_reg;
+  logic get_ok;
+  int free_slot;
+  logic [M-1:0] granted_reg;  // both beats received, GRANT_ACK not yet sent
+  logic [3:0] put_out_reg;  // PUTM sent, PUT_ACK not yet given
+  logic beat1_reg;
+  logic [1:0] beat1_id_reg;
+  logic beat1_state_reg;
+  logic beat1_error_reg;
+  logic [3:0] held_reg[2];  // credits held by the LSU
+  logic [1:0] probe_credit_reg;
+
+  logic l2req_valid;
+  logic [`LVL_L2REQ_W-1:0] l2req_op;
+  logic [`LVL_L2_ID_W-1:0] l2req_id;
+  logic [`LVL_PA_W-1:0] l2req_addr;
+  logic l2req_beat;
+  logic prb_credit;
+
+  logic rsp_valid;
+  logic [`LVL_L2RSP_W-1:0] rsp_op;
+  logic [`LVL_L2_ID_W-1:0] rsp_id;
+  logic rsp_state;
+  logic rsp_beat;
+  logic rsp_error;
+  always_comb begin
+    rsp_valid = 1'b0;
+    rsp_op = `LVL_L2RSP_GRANT;
+    rsp_id = '0;
+    rsp_state = 1'b0;
+    rsp_beat = 1'b0;
+    rsp_error = 1'b0;
+    if (beat1_reg) begin
+      rsp_valid = 1'b1;
+      rsp_id = `LVL_L2_ID_W'(beat1_id_reg);
+      rsp_state = beat1_state_reg;
+      rsp_beat = 1'b1;
+      rsp_error = beat1_error_reg;
+    end else if (grant_go) begin
+      rsp_valid = 1'b1;
+      rsp_id = `LVL_L2_ID_W'(grant_id);
+      rsp_state = grant_state;
+      rsp_error = grant_error;
+    end else if (put_ack_go) begin
+      rsp_valid = 1'b1;
+      rsp_op = `LVL_L2RSP_PUT_ACK;
+      rsp_id = `LVL_L2_ID_W'(put_ack_id);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MISS HANDLING
+  // ---------------------------------------------------------------------------
+  logic [6*LINE_W-1:0] lk_line_full;
+  always_comb begin
+    for (int s = 0; s < 6; s++) lk_line_full[s*LINE_W+:LINE_W] = line_of(lk_line[s*3+:3]);
+  end
+
+  lvl_miss #(
+      .THREADS     (2),
+      .LQ_ENTRIES  (8),
+      .SQ_ENTRIES  (8),
+      .MSHR_ENTRIES(M)
+  ) u_miss (
+      .clk            (clk),
+      .rst            (init),
+      .s_mq_valid     (mq_valid),
+      .s_mq_line      ({line_of(mq_line[5:3]), line_of(mq_line[2:0])}),
+      .s_mq_set       ('0),
+      .s_mq_lq_id     ('0),
+      .s_mq_tid       ('0),
+      .m_mr_status    (),
+      .m_mr_id        (),
+      .s_ldt_tags     ({tags_of(ldt_tag_bit), tags_of(ldt_tag_bit)}),
+      .s_ldt_state    (ldt_state),
+      .s_ldt_plru     (ldt_plru),
+      .s_mw_valid     (mw_valid),
+      .s_mw_lq_id     (mw_lq_id),
+      .s_mw_line      (line_of(mw_line)),
+      .s_mw_set       ('0),
+      .m_mg_valid     (),
+      .m_mg_lq_id     (),
+      .m_mg_mshr_id   (),
+      .s_own_valid    (own_valid),
+      .s_own_line     (line_of(own_line)),
+      .s_own_set      ('0),
+      .s_own_tid      ('0),
+      .m_own_status   (),
+      .m_own_id       (),
+      .s_pf_valid     (pf_valid),
+      .s_pf_line      (line_of(pf_line)),
+      .s_ucw_valid    (1'b0),
+      .s_ucw_addr     ('0),
+      .s_ucw_size     ('0),
+      .s_ucw_mask     ('0),
+      .s_ucw_data     ('0),
+      .m_ucw_ready    (),
+      .m_ucw_rsp_valid(),
+      .m_ucw_rsp_error(),
+      .s_ucr_valid    (1'b0),
+      .s_ucr_addr     ('0),
+      .s_ucr_size     ('0),
+      .m_ucr_ready    (),
+      .m_ucr_rsp_valid(),
+      .m_ucr_rsp_data (),
+      .m_ucr_rsp_error(),
+      .s_lk_valid     (lk_valid),
+      .s_lk_line      (lk_line_full),
+      .s_lk_set       ('0),
+      .s_lk_way       ('0),
+      .m_l2req_valid  (l2req_valid),
+      .m_l2req_op     (l2req_op),
+      .m_l2req_id     (l2req_id),
+      .m_l2req_addr   (l2req_addr),
+      .m_l2req_size   (),
+      .m_l2req_mask   (),
+      .m_l2req_data   (),
+      .m_l2req_beat   (l2req_beat),
+      .m_l2req_last   (),
+      .s_l2req_credit (credit),
+      .s_l2rsp_valid  (rsp_valid),
+      .s_l2rsp_op     (rsp_op),
+      .s_l2rsp_id     (rsp_id),
+      .s_l2rsp_state  (rsp_state),
+      .s_l2rsp_data   ('0),
+      .s_l2rsp_beat   (rsp_beat),
+      .s_l2rsp_error  (rsp_error),
+      .s_l2prb_valid  (probe_go),
+      .s_l2prb_addr   ({line_of(probe_line), 6'd0}),
+      .s_l2prb_op     (probe_op),
+      .m_l2prb_credit (prb_credit),
+      .m_wk_valid     (),
+      .m_wk_kind      (),
+      .m_wk_id        (),
+      .m_wk_err       (),
+      .m_snp_valid    (),
+      .m_snp_line     (),
+      .m_snp_tid      (),
+      .m_snp_all      (),
+      .m_t3p_valid    (),
+      .m_t3p_set      (),
+      .m_t3m_valid    (),
+      .m_t3m_pf       (),
+      .m_t3m_set      (),
+      .s_t3_gnt       (t3_gnt),
+      .s_t3r_tags     (tags_of(t3r_tag_bit)),
+      .s_t3r_state    (t3r_state),
+      .s_t3r_plru     (t3r_plru),
+      .m_fbw_valid    (),
+      .m_fbw_part     (),
+      .m_fbw_set      (),
+      .m_fbw_way      (),
+      .m_fbw_data     (),
+      .m_fil_valid    (),
+      .m_fil_tag_we   (),
+      .m_fil_set      (),
+      .m_fil_way      (),
+      .m_fil_tag      (),
+      .m_fil_state    (),
+      .m_fil_next     (),
+      .m_mrd_valid    (),
+      .m_mrd_part     (),
+      .m_mrd_set      (),
+      .m_mrd_way      (),
+      .s_mrd_gnt      (mrd_gnt),
+      .s_mrr_data     ('0),
+      .m_vic_valid    (),
+      .m_vic_set      (),
+      .m_vic_way      (),
+      .m_psw_valid    (),
+      .m_psw_set      (),
+      .m_psw_way      (),
+      .m_psw_state    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // REQUEST DECODE
+  // ---------------------------------------------------------------------------
+  logic first_beat;
+  logic send_get;
+  logic send_gack;
+  logic send_putm;
+  logic [LINE_W-1:0] req_line;
+  logic [1:0] req_class;  // credits used this cycle
+  assign first_beat = l2req_valid && !l2req_beat;
+  assign send_get = first_beat && (l2req_op == `LVL_L2REQ_GETS || l2req_op == `LVL_L2REQ_GETM);
+  assign send_gack = first_beat && l2req_op == `LVL_L2REQ_GRANT_ACK;
+  assign send_putm = first_beat && l2req_op == `LVL_L2REQ_PUTM;
+  assign req_line = l2req_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W];
+  always_comb begin
+    req_class = 2'b00;
+    if (first_beat) begin
+      if (l2req_op == `LVL_L2REQ_PROBE_ACK || l2req_op == `LVL_L2REQ_PROBE_ACK_DATA
+          || l2req_op == `LVL_L2REQ_GRANT_ACK)
+        req_class[`LVL_L2_CLASS_ACK] = 1'b1;
+      else req_class[`LVL_L2_CLASS_REQ] = 1'b1;
+    end
+  end
+
+  // lines between their GRANT and the GRANT_ACK take no probe
+  logic probe_blocked;
+  always_comb begin
+    probe_blocked = 1'b0;
+    for (int s = 0; s < 2 * M; s++)
+      if (line_busy_reg[s] && (line_granted_reg[s] || (beat1_reg && slot_of_reg[beat1_id_reg*3+:3] == 3'(s)))
+          && busy_line_reg[s*LINE_W+:LINE_W] == line_of(probe_line))
+        probe_blocked = 1'b1;
+  end
+
+  always_comb begin
+    if (!init) begin
+      for (int c = 0; c < 2; c++) assume (!credit[c] || held_reg[c] < 4'(CREDITS));
+      assume (!grant_go || beat1_reg || (get_out_reg[grant_id] && !granted_reg[grant_id]));
+      assume (!put_ack_go || beat1_reg || grant_go || put_out_reg[put_ack_id]);
+      assume (!probe_go || (probe_credit_reg != 2'd0 && !probe_blocked));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      get_out_reg <= '0;
+      line_busy_reg <= '0;
+      granted_reg <= '0;
+      put_out_reg <= '0;
+      beat1_reg <= 1'b0;
+      held_reg[0] <= '0;
+      held_reg[1] <= '0;
+      probe_credit_reg <= 2'(`LVL_PROBE_CREDITS);
+    end else begin
+      for (int c = 0; c < 2; c++) held_reg[c] <= held_reg[c] + 4'(credit[c]) - 4'(req_class[c]);
+      probe_credit_reg <= probe_credit_reg - 2'(probe_go) + 2'(prb_credit);
+      if (send_gack) begin
+        granted_reg[l2req_id[1:0]] <= 1'b0;
+        for (int s = 0; s < 2 * M; s++)
+          if (line_busy_reg[s] && busy_line_reg[s*LINE_W+:LINE_W] == req_line) line_busy_reg[s] <= 1'b0;
+      end
+      if (beat1_reg) begin
+        get_out_reg[beat1_id_reg] <= 1'b0;
+        line_granted_reg[slot_of_reg[beat1_id_reg*3+:3]] <= 1'b1;
+      end
+      if (send_get) begin
+        get_out_reg[l2req_id[1:0]] <= 1'b1;
+        get_line_reg[l2req_id[1:0]*LINE_W+:LINE_W] <= req_line;
+        if (free_slot < 2 * M) begin
+          line_busy_reg[free_slot] <= 1'b1;
+          line_granted_reg[free_slot] <= 1'b0;
+          busy_line_reg[free_slot*LINE_W+:LINE_W] <= req_line;
+          slot_of_reg[l2req_id[1:0]*3+:3] <= 3'(free_slot);
+        end
+      end
+      if (send_putm) put_out_reg[l2req_id[1:0]] <= 1'b1;
+      beat1_reg <= !beat1_reg && grant_go;
+      if (grant_go && !beat1_reg) begin
+        beat1_id_reg <= grant_id;
+        beat1_state_reg <= grant_state;
+        beat1_error_reg <= grant_error;
+      end
+      if (beat1_reg) granted_reg[beat1_id_reg] <= 1'b1;
+      if (put_ack_go && !beat1_reg && !grant_go) put_out_reg[put_ack_id] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROPERTY
+  // ---------------------------------------------------------------------------
+  // A GET leaves only with an MSHR ID whose last request has its GRANT, and
+  // for a line that no request holds until its GRANT_ACK.
+  always_comb begin
+    get_ok = l2req_id < `LVL_L2_ID_W'(M) && !get_out_reg[l2req_id[1:0]];
+    free_slot = 2 * M;
+    for (int s = 2 * M - 1; s >= 0; s--) begin
+      if (line_busy_reg[s] && busy_line_reg[s*LINE_W+:LINE_W] == req_line) get_ok = 1'b0;
+      if (!line_busy_reg[s]) free_slot = s;
+    end
+    if (free_slot == 2 * M) get_ok = 1'b0;
+    if (!init && send_get) assert (get_ok);
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+[tasks]
+mshr
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_mshr.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv
+prep -top lvl_miss_formal
+select -assert-none t:$dlatch t:$adlatch
+flatten
+memory_map
+opt -fast
+techmap
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../rtl/lvl_defs.vh
+../rtl/lvl_miss.v
+../rtl/lvl_miss_chan.v
+../rtl/lvl_miss_event.v
+../rtl/lvl_miss_fill.v
+../rtl/lvl_miss_mshr.v
+../rtl/lvl_miss_probe.v
+../rtl/lvl_miss_victim.v
+../rtl/lvl_miss_wb.v
+lvl_ram_2p_free.sv
+lvl_miss_formal.sv

@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in parallel and fail unless every one passes."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+
+# (sby file, task or None)
+PROOFS = [
+    ("sq_fwd", None),
+    ("sq_drain", "order"),
+    ("sq_drain", "noloss"),
+    ("sq_drain", "unique"),
+    ("lq_alloc", "noloss"),
+    ("lq_alloc", "bound"),
+    ("miss", "mshr"),
+]
+
+
+def run(build, name, task):
+    job = name if task is None else f"{name}_{task}"
+    workdir = build / job
+    cmd = ["sby", "-f", "-d", str(workdir), str(HERE / f"{name}.sby")]
+    if task is not None:
+        cmd.append(task)
+    start = time.monotonic()
+    with open(build / f"{job}.log", "w") as log:
+        proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, check=False)
+    seconds = time.monotonic() - start
+    status_file = workdir / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    if proc.returncode != 0 and status == "PASS":
+        status = "ERROR"
+    return job, status, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--filter", default="")
+    args = parser.parse_args()
+
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    proofs = [p for p in PROOFS if args.filter in (p[0] if p[1] is None else f"{p[0]}_{p[1]}")]
+    if not proofs:
+        print("no proof matches the filter")
+        return 1
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, build, name, task) for name, task in proofs]
+        for future in concurrent.futures.as_completed(futures):
+            job, status, seconds = future.result()
+            print(f"{job:20s} {status:8s} {seconds:7.1f} s", flush=True)
+            if status != "PASS":
+                failed += 1
+    print(f"{len(proofs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

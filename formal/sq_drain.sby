@@ -1,0 +1,35 @@
+[tasks]
+order
+noloss
+unique
+
+[options]
+mode bmc
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_write.v
+chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
+hierarchy -top lvl_sq_drain
+order: read_slang -I. -DORDER --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+noloss: read_slang -I. -DNOLOSS --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+unique: read_slang -I. -DUNIQUE --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+prep -top lvl_sq_drain_formal
+delete t:$dlatch t:$adlatch
+flatten
+memory_map
+opt -fast
+techmap
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../rtl/lvl_defs.vh
+../rtl/lvl_sq_drain.v
+../rtl/lvl_sq_pick.v
+../rtl/lvl_sq_write.v
+lvl_sq_drain_formal.sv
