@@ -23,6 +23,11 @@ SQ_ENTRIES    48      16 to 64, divisible by THREADS
 MSHR_ENTRIES  16      4 to 16
 ============= ======= ==========================================
 
+The formal proofs build the units at THREADS = 2, SQ_ENTRIES = 8,
+LQ_ENTRIES = 8 and MSHR_ENTRIES = 4. These sizes lie below the ranges above
+and are for proofs only. The RTL builds at them, and the LQ guarantee then
+shrinks as given in LQ shares and the allocation bound.
+
 Memory model
 ------------
 

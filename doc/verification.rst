@@ -858,6 +858,170 @@ lifetime of an LQ entry seen so far, the age of entries still allocated
 included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
+Five checkers hold the formal properties below in every top-level test, on
+the full design and at every size the test builds:
+
+=========================== ================ =================================================================
+checker                     bound to         assertion
+=========================== ================ =================================================================
+``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: a forwarded load's bytes are those of a store
+                                             of its thread that was older than the load in LS0
+``lvl_drain_order_chk``     ``lvl_sq_drain`` a_store_order: each record is the next part of the oldest store
+                                             of its thread that owes one, with its address, mask and data;
+                                             a_free_valid and a_free_recorded: an entry leaves only while
+                                             allocated, and a store leaves without its record only with a
+                                             sticky store error
+``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
+                                             while allocated, and allocated only while free
+``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
+                                             whose last request has had its Grant, for a line that no
+                                             request holds until its GrantAck
+``lvl_write_unique_chk``    ``lvl_dcache``   a_write_unique: a drain write lands only in a way whose line
+                                             is held E or M
+=========================== ================ =================================================================
+
+The LQ allocation bound is held in simulation by a_lq_wait_bound above.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the ordering, ownership and no-loss properties at
+``THREADS`` = 2, ``SQ_ENTRIES`` = 8 (four per thread), ``LQ_ENTRIES`` = 8 and
+``MSHR_ENTRIES`` = 4. The top level does not fit the solvers at these sizes,
+because the L1D and DTLB arrays, the pipes and the queues together hold far
+more state than the properties need. Every proof therefore runs over the units
+involved, inside a harness in ``formal/`` that plays the neighbours. A
+harness keeps its own model of what the neighbours hold (the queue entries,
+the L1D state of one line, the L2), gives the unit only the inputs that the
+specification allows, and checks the unit's outputs with immediate
+assertions on auxiliary state.
+
+The harnesses are read by read_slang. ``lvl_sq_fwd``, ``lvl_sq_drain`` and
+its submodules are read by Yosys's own Verilog frontend instead, because
+read_slang in the Yosys release on our machines ties together the argument
+nets of functions that are called from several places (``lvl_sq`` then shows
+``ent_wrap_reg`` and ``s_fwdq_tail`` driven by the LS3 registers of the
+forwarding pipes), and it rejects ``lvl_sq_pick`` with a net driven twice.
+That frontend turns loop indices that are left unassigned on some paths of
+``lvl_sq_drain`` and ``lvl_sq_pick`` into latches that nothing reads, and the
+script deletes them. The miss harness replaces the writeback RAM by one whose
+read data is free, because no checked behaviour depends on line data.
+
+``make formal`` runs every proof, several at once, and prints one line per
+proof with its status and time, ending with ``N passed, N failed``. A
+counterexample, an undecided proof, a time-out or a tool error fails the
+target.
+
+=========================================== ====================== ============ ================== ======
+property                                    units                  engine       result             time
+=========================================== ====================== ============ ================== ======
+own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided          >480
+LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided at       >480
+                                            ``lvl_lq``                          depth 7 of 12
+LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
+no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided          >480
+=========================================== ====================== ============ ================== ======
+
+Every proof has a limit of 480 seconds, so the proofs running side by side
+finish within about eight minutes. The times are wall-clock seconds of single
+runs on the shared eight-core machine while it carried a load average near
+150, so they are far above what an idle machine needs (the forwarding proof
+took 81 seconds in an earlier run on a lighter load). The bounded
+proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
+(``miss_mshr``). None of them reached its depth in these runs, which were
+given up to 25 minutes each, and the LQ harness passed depth 7 only. ``make formal``
+therefore fails until these proofs finish within their limit.
+
+Properties
+~~~~~~~~~~
+
+- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). When a forwarding
+  pipe reports a hit, every byte of the load's mask holds the data of one
+  store that, when the load looked it up in LS0, was in the queue, belonged
+  to the load's thread and was older than the load's SQ position. The model
+  fills every byte of a store's data with its entry number and allocation
+  count, so data of another thread, of a younger store or of an earlier
+  occupant of the entry cannot pass. The queue entries come from a model of
+  the store queue in the harness.
+- Store order, drain frees and unique writes (``sq_drain``, over
+  ``lvl_sq_drain`` with ``lvl_sq_pick`` and ``lvl_sq_write``). Every
+  visibility record of a thread is the next committed store of that thread
+  in program order, with its address, mask and data, so no store gives a
+  second record and none is skipped. The drain frees only entries in the
+  queue and only after their record, and a recorded store leaves within two
+  cycles. For the unique writes, one line and one way are chosen freely. The
+  line lives only in that way, and the model's L1D may take its unique state
+  away whenever no drain group holds the line with its way. The drain never
+  writes the line while it is not held E or M.
+- LQ entries (``lq_alloc_noloss``, over ``lvl_alloc`` and ``lvl_lq``). The
+  allocator never hands out an entry that is in use or twice in one group,
+  the load queue frees exactly the entries that the core retires or
+  flushes, one cycle later, and the allocator's per-thread counts follow the
+  entries held, three cycles late for a free.
+- LQ allocation bound (``lq_alloc_bound``, over ``lvl_alloc``). Every entry is
+  freed within ``F`` = 4 cycles, counted as in the interface specification,
+  and caps are free values of at least ``G`` = 4. No active thread then sees
+  ``m_disp_ready`` low for more than ``2F + 8`` = 16 cycles in a row. Both
+  threads stay active, so every low ready is a wait for LQ entries.
+- MSHRs (``miss_mshr``, over ``lvl_miss`` with four MSHRs). A GetS or GetM
+  leaves only with an MSHR whose last request has had its Grant, and only for
+  a line that no request holds until its GrantAck, which follows the fill's
+  tag write. So no two MSHRs or fills hold one line. An MSHR may be reused
+  before the GrantAck of its previous line, as the interface specification
+  allows.
+
+Assumptions
+~~~~~~~~~~~
+
+Each harness constrains its inputs by these rules, each of which the
+interface specification or the architecture states:
+
+- Dispatch groups are contiguous from slot 0, never overflow the thread's
+  SQ partition (interface specification, Dispatch) and never meet a flush of
+  the same thread (Ordering where requests meet).
+- Two active threads hold the lower and upper half of the store queue, and
+  no repartition happens (architecture, Store queue).
+- A store's address and data arrive once each, after its dispatch. A STORE
+  commits after its address and data, in program order, up to four at once
+  (Commit and flush). A flush kills only uncommitted stores, from some
+  position to the tail, and the thread's next ROB IDs start at the flushed
+  one.
+- A load's SQ position lies between the oldest uncommitted store of its
+  thread and the tail, and stores younger than a load in the pipe do not
+  commit before it (Commit and flush, Memory model).
+- The bank arbiter grants only requested halves (architecture, Store queue).
+- A probe or an eviction does not touch a line that a drain group holds with
+  its way (architecture, Miss handling and the L2 protocol, and the protocol
+  note).
+- Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
+  bound), and the core retires or flushes every load within ``F`` cycles.
+- The L2 returns credits only up to four per class, sends each Grant as two
+  consecutive beats for an outstanding request, a PutAck only for a sent
+  PutM, and a probe only with a probe credit and never for a line between its
+  Grant and the GrantAck (L2 channels).
+
+What the harnesses leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The store-queue harnesses dispatch only loads and aligned STOREs of any
+  size. AMOs, SCs, FENCEs, MMIO stores, misaligned stores, address
+  exceptions and Grant errors are not exercised by them.
+- Addresses are drawn from a small set: in the drain harness, one tag bit,
+  two set bits and three word bits; in the forwarding harness, three
+  index bits and three line bits. Tags read from the L1D differ only in that
+  tag bit, and merge reads return zero. The checks look only at bytes that
+  stores write.
+- The LQ harness issues no load into a pipe, so the queue frees entries
+  only by commit and flush. The bound proof takes the queue's frees from its
+  model, one cycle after the commit or flush.
+- The miss harness sends no uncached access and returns zero data.
+- In the LQ harnesses an undefined value (a read past the end of an array)
+  is taken as zero, and in the others as a free value.
+- "Exactly once" is proved as "never twice and never skipped". That every
+  committed store is written in the end is left to the end-of-test checks of
+  the simulation.
+
 Mutation table
 --------------
 
@@ -906,11 +1070,11 @@ Not yet verified
 - Line and branch coverage has not been measured, and no cover point above is
   counted by a coverage tool. The coverage run will use Verilator, and the
   testbench has not yet been run in it.
-- No formal property is written. The three SymbiYosys properties of the
-  requirements (no load returns another thread's undrained data, each
-  thread's stores reach the L1D exactly once and in order, and LQ allocation
-  completes within a bound) are not proved, and no concurrent SVA copy of
-  them exists.
+- Of the formal proofs only own-thread forwarding is decided. The drain, LQ
+  and MSHR proofs ran out of their time limits on a heavily loaded machine
+  before reaching a result, so ``make formal`` fails on them (table above).
+  Their depths are set to what an idle eight-core machine should reach, which
+  has not been measured. No proof runs over the top level.
 - Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,
   rnd_atomic_t4, rnd_probe_t4, rnd_small_t2 (the reduced build) and
   rnd_park_t4, each on one seed, beside the litmus suite and the directed

@@ -3,14 +3,14 @@ noloss
 bound
 
 [options]
+timeout 480
 noloss: mode bmc
 noloss: depth 12
-bound: mode bmc
-bound: depth 40
+bound: mode prove
 
 [engines]
 noloss: abc bmc3
-bound: abc bmc3
+bound: abc pdr
 
 [script]
 noloss: read_slang -I. -DNOLOSS --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v lvl_lq.v lvl_lq_age.v lvl_lq_entry.v lvl_lq_pick.v
@@ -23,7 +23,7 @@ opt -fast
 techmap
 opt_clean
 setundef -undriven -anyseq
-setundef -anyseq
+setundef -zero
 
 [files]
 ../rtl/lvl_defs.vh

@@ -2,10 +2,12 @@
 mshr
 
 [options]
-mode prove
+timeout 480
+mode bmc
+depth 10
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_mshr.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv

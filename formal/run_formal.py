@@ -13,9 +13,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 # (sby file, task or None)
 PROOFS = [
     ("sq_fwd", None),
-    ("sq_drain", "order"),
-    ("sq_drain", "noloss"),
-    ("sq_drain", "unique"),
+    ("sq_drain", None),
     ("lq_alloc", "noloss"),
     ("lq_alloc", "bound"),
     ("miss", "mshr"),
@@ -30,7 +28,7 @@ def run(build, name, task):
         cmd.append(task)
     start = time.monotonic()
     with open(build / f"{job}.log", "w") as log:
-        proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, check=False)
+        proc = subprocess.run(cmd, cwd=HERE, stdout=log, stderr=subprocess.STDOUT, check=False)
     seconds = time.monotonic() - start
     status_file = workdir / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"

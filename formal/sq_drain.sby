@@ -1,9 +1,5 @@
-[tasks]
-order
-noloss
-unique
-
 [options]
+timeout 480
 mode bmc
 depth 14
 
@@ -14,9 +10,7 @@ abc bmc3
 read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_write.v
 chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
 hierarchy -top lvl_sq_drain
-order: read_slang -I. -DORDER --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
-noloss: read_slang -I. -DNOLOSS --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
-unique: read_slang -I. -DUNIQUE --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+read_slang -I. -DORDER -DNOLOSS -DUNIQUE --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 prep -top lvl_sq_drain_formal
 delete t:$dlatch t:$adlatch
 flatten

@@ -76,6 +76,7 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make lint` | lint of each shipped build |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutation table against its tests |
+| `make formal` | the formal proofs, ending with `N passed, N failed` |
 | `make model` | the protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build (outside CI) |
 
@@ -116,3 +117,11 @@ and their Spike traces, the litmus suite and the mutation table are described
 in `doc/verification.rst`. Spike traces are regenerated outside CI with
 `make traces SPIKE=<path to spike>`, and the protocol models run with
 `make model`.
+
+`make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
+LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units.
+Own-thread forwarding is proved without a bound. Store order, drain frees and
+unique writes are bounded at depth 14, LQ frees at depth 12 and MSHR
+uniqueness at depth 10, and the LQ allocation bound is to be proved without a
+bound. These four have not yet finished within their time limit, so the
+target fails; `doc/verification.rst` gives the table.
