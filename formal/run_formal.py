@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys proofs in parallel and fail unless every one passes."""
-
 import argparse
 import concurrent.futures
 import pathlib
@@ -38,7 +36,7 @@ def run(build, name, task):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Run the proofs in parallel; fail unless every one passes.")
     parser.add_argument("--build", required=True)
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--filter", default="")
