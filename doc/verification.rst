@@ -916,11 +916,13 @@ target.
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
 own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided          >480
-LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided at       >480
-                                            ``lvl_lq``                          depth 7 of 12
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, no      >480
+                                                                                depth reached
+LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
+                                            ``lvl_lq``                          to depth 7 of 12
 LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
-no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided          >480
+no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
+                                                                                to depth 5 of 10
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
@@ -930,7 +932,8 @@ runs on the shared eight-core machine while it carried a load average near
 took 81 seconds in an earlier run on a lighter load). The bounded
 proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
 (``miss_mshr``). None of them reached its depth in these runs, which were
-given up to 25 minutes each, and the LQ harness passed depth 7 only. ``make formal``
+given 15 to 40 minutes each. The drain harness spent its time in building
+the model and reached no depth at all. ``make formal``
 therefore fails until these proofs finish within their limit.
 
 Properties
