@@ -916,8 +916,7 @@ target.
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
 own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, no      >480
-                                                                                depth reached
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     failed at step 8   1,700
 LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
                                             ``lvl_lq``                          to depth 7 of 12
 LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
@@ -931,9 +930,13 @@ runs on the shared eight-core machine while it carried a load average near
 150, so they are far above what an idle machine needs (the forwarding proof
 took 81 seconds in an earlier run on a lighter load). The bounded
 proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
-(``miss_mshr``). None of them reached its depth in these runs, which were
-given 15 to 40 minutes each. The drain harness spent its time in building
-the model and reached no depth at all. ``make formal``
+(``miss_mshr``). The LQ and MSHR proofs did not reach their depths in runs
+of 15 and 30 minutes. The drain proof, given 40 minutes, stopped at step 8
+on the unique-write assertion. Replaying that trace in Yosys's simulator
+repeats the failure, but with the freely chosen line left undefined, and the
+replay on the SMT model broke off, so the trace has not been read and it is
+not yet known whether it shows a fault of the drain or a gap in the
+harness's model of the L1D. ``make formal``
 therefore fails until these proofs finish within their limit.
 
 Properties
@@ -1073,9 +1076,10 @@ Not yet verified
 - Line and branch coverage has not been measured, and no cover point above is
   counted by a coverage tool. The coverage run will use Verilator, and the
   testbench has not yet been run in it.
-- Of the formal proofs only own-thread forwarding is decided. The drain, LQ
-  and MSHR proofs ran out of their time limits on a heavily loaded machine
-  before reaching a result, so ``make formal`` fails on them (table above).
+- Of the formal proofs only own-thread forwarding is proved. The drain proof
+  has an unread counterexample, and the LQ and MSHR proofs ran out of their
+  time limits on a heavily loaded machine, so ``make formal`` fails on them
+  (table above).
   Their depths are set to what an idle eight-core machine should reach, which
   has not been measured. No proof runs over the top level.
 - Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,

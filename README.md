@@ -123,5 +123,6 @@ LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units.
 Own-thread forwarding is proved without a bound. Store order, drain frees and
 unique writes are bounded at depth 14, LQ frees at depth 12 and MSHR
 uniqueness at depth 10, and the LQ allocation bound is to be proved without a
-bound. These four have not yet finished within their time limit, so the
-target fails; `doc/verification.rst` gives the table.
+bound. The drain proof stops on an unread counterexample of the unique-write
+assertion and the other three have not finished within their time limit, so
+the target fails. `doc/verification.rst` gives the table.
