@@ -916,7 +916,7 @@ target.
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
 own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     failed at step 8   1,700
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     failed at step 8   1,640
 LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
                                             ``lvl_lq``                          to depth 7 of 12
 LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
