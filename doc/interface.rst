@@ -103,7 +103,9 @@ Every active thread is guaranteed ``G`` LQ entries, where ``G`` is 8, or
 ``THREADS`` = 2 and ``LQ_ENTRIES`` = 8). ``G`` must be at least 4, the size
 of a group. Every 1,024 cycles the interval controller sets each active
 thread's cap (the LQ_CAP register) to ``G`` plus a share of the entries above
-the guarantees. A thread is ready for a group as far as the LQ goes when all
+the guarantees. The caps sum to at most LQ_ENTRIES, and an inactive thread's
+cap is 0. A change of ``s_active`` reaches the caps in the fourth cycle after
+the change. A thread is ready for a group as far as the LQ goes when all
 of these hold:
 
 - its count plus 4 is at most its cap,

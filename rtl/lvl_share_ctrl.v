@@ -201,7 +201,7 @@ module lvl_share_ctrl #(
       end
 
       // classify
-      lookup_reg <= classify_reg && active_count != 3'd0;
+      lookup_reg <= classify_reg;
       if (classify_reg) begin
         bound_reg   <= bound;
         pressed_reg <= pressed;

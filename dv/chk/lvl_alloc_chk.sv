@@ -23,6 +23,7 @@ module lvl_alloc_chk #(
     input logic [                 THREADS-1:0] part_upd_reg,
     input logic [   THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
     input logic [   THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail,
+    input logic [               THREADS*8-1:0] s_share_cap,
     input logic [                 THREADS-1:0] lq_ready,
     input logic [             `LVL_DISP_W-1:0] pick_valid_next
 );
@@ -139,10 +140,37 @@ module lvl_alloc_chk #(
     end
   end
 
+  // CAPS
+  // A change of the active set reaches the caps in the fourth cycle after it.
+  localparam GUARANTEE = `LVL_LQ_GUARANTEE_OF(LQ_ENTRIES, THREADS);
+  localparam CAP_DELAY = 4;
+
+  logic [2:0] settled_reg;
+  logic settled;
+  logic [9:0] cap_total;
+
+  always_comb begin
+    cap_total = '0;
+    for (int t = 0; t < THREADS; t++) cap_total += s_share_cap[t*8+:8];
+    settled = settled_reg == CAP_DELAY && s_active == active_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || s_active != active_reg) settled_reg <= '0;
+    else if (settled_reg != CAP_DELAY) settled_reg <= settled_reg + 1;
+  end
+
+  a_caps_total :
+  assert property (cap_total <= LQ_ENTRIES);
+
   generate
     for (genvar h = 0; h < THREADS; h++) begin : g_lq_wait
       a_lq_wait_bound :
       assert property (lq_held[h] && !joined |-> hold_reg[h] < 2 * life + BOUND_PIPE);
+      a_cap_active :
+      assert property (settled && s_active[h] |-> s_share_cap[h*8+:8] >= GUARANTEE);
+      a_cap_inactive :
+      assert property (settled && !s_active[h] |-> s_share_cap[h*8+:8] == 0);
     end
   endgenerate
 
