@@ -200,7 +200,9 @@ Allocation and the interval controller
 A thread may take an LQ entry when its count is below its cap and the free
 entries exceed what the other active threads still need to reach their
 guaranteed eight. Caps never take entries back. The per-thread dispatch ready
-is a flop, so dispatch never stalls inside a group.
+is a flop, so dispatch never stalls inside a group. Builds with fewer than
+eight entries per thread (the reduced size of the formal proofs) guarantee
+an equal split instead.
 
 The interval controller follows the resource allocation table of the dynamic
 workload management thesis. Each thread's row holds its LQ occupancy summed
@@ -277,5 +279,5 @@ loads         1.7 per cycle                 two pipes, pipe 1 loses about one ba
 stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
 fills         0.35 per cycle, 40-cycle L2   an MSHR lives about 44 cycles and is reused through the miss pipe; the third tag copy sees at most two accesses per fill
 dirty victims no target                     GetS, two PutM beats and GrantAck per fill limit such fills to 0.25 per cycle
-LQ wait       2,048 cycles                  guaranteed eight entries and interval caps
+LQ wait       2,048 cycles                  guarantees reserved every cycle, bound of twice the longest LQ entry lifetime plus 8 cycles (interface specification)
 ============= ============================= ===================================================
