@@ -486,14 +486,31 @@ rnd_atomic_1                 15% AMOs, 15% LR and SC pairs, 8% fences, on 8 line
 rnd_park_1                   the thread parks every 600 to 1,500 cycles for 10 to 210 cycles, other cores at 0.5%
 rnd_small_1                  rnd_basic with LQ 32, SQ 16 and 4 MSHRs
 rnd_rinit_1                  rnd_basic with ``lvl_top`` started from random state
-rnd_t2_1, rnd_t4_1           rnd_basic at THREADS=2 (1,000 micro-ops per thread) and THREADS=4 (600)
-rnd_atomic_t2, _t4           rnd_atomic at THREADS=2 and 4, so siblings meet on the atomic lines
-rnd_probe_t4                 rnd_probe at THREADS=4
+rnd_t2_1                     rnd_basic at THREADS=2, 1,000 micro-ops per thread
+rnd_t4_1 to _4               rnd_basic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_atomic_t2                rnd_atomic at THREADS=2, so siblings meet on the atomic lines
+rnd_atomic_t4_1 to _4        rnd_atomic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_probe_t4_1 to _4         rnd_probe at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_shared_t4_1, _2          four threads on 4 hot lines and 12 lines of one set (so the set evicts), 10% AMOs, 10% LR and SC pairs, 4% fences, other cores at 2%, random flushes at 1%, 2,000 micro-ops per thread
+rnd_mmio2_1, _t2             both MMIO regions (4 KiB and 8 KiB) set and read back through the registers, 12% MMIO accesses, cacheable lines right behind each region, random flushes at 1%, at THREADS=1 and 2
 rnd_flush_mmio_1             random flushes with MMIO loads and atomics in flight
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
-rnd_park_t4                  rnd_park at THREADS=4, so the SQ is repartitioned
+rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 ============================ ====================================================================
+
+Reservations, predictor, misaligned atomics and parking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ====================================================================
+test                checks
+=================== ====================================================================
+dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
+dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
+dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses, and prints the longest time dispatch stays not ready once every partition is empty
+dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
+=================== ====================================================================
 
 Design review, reset and translation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -510,7 +527,7 @@ dir_dr9           1.7 loads and 0.8 stores per cycle when the 4-byte stores fall
 dir_dr10          0.35 fills per cycle with L1 hits mixed between the misses, over 10,000 cycles
 dir_dr11          every victim dirty: at least 256 of 512 victims written back, fills faster than 4/44 per cycle, rate printed
 dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
-dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
+dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID. In every test, no valid output is 1 during reset or in the first cycle after it, and no ready is 1 during reset
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 ================= ====================================================================
 
@@ -880,13 +897,19 @@ not run, and any survivor that is not waived, fails the run. A waived row
 that survives is reported with its reason.
 
 ``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, core interface, DTLB, load queue, store queue and
-miss handling, whose rows are all killed or waived. The status column records
-the last run. M13 is waived, because it changes the reset value of the replay
-record, which no consumer reads while its valid bit is 0. Rows M03, M04 and
-M06 (pipes), M19 (predictor), M20 (L1D), M28 (atomics) and M30 (registers)
-survived their tests and the other tests tried on them, so the rows of those
-units are not yet in CI and the survivors stand in the known issues. Rows M17
+the Makefile: allocation, atomics, core interface, registers, DTLB, load
+queue, store queue and miss handling, whose rows are all killed or waived.
+The status column records the last run. M13 is waived, because it changes the
+reset value of the replay record, which no consumer reads while its valid bit
+is 0. M28 (the started output set by reset) dies in every top-level test on
+the reset check of the valid outputs, and M30 (the MMIO0_MASK write decode)
+dies in rnd_mmio2_1 on the register read-back and on the uncached-access
+checks. Rows M03, M04 and M06 (pipes), M19 (predictor) and M20 (L1D) survived
+their tests and the other tests tried on them, so the rows of those units are
+not yet in CI and the survivors stand in the known issues. M19 also survives
+dir_mdp_reset, which checks the load-to-use time that the specification
+gives for loads of a store set trained right after reset. No port-level
+effect of it has been found, and no equivalence argument is recorded yet. Rows M17
 and M21 left the table because their lines are gone, and M31 and M32 were
 drawn in their place.
 
@@ -901,20 +924,22 @@ Not yet verified
   thread's stores reach the L1D exactly once and in order, and LQ allocation
   completes within a bound) are not proved, and no concurrent SVA copy of
   them exists.
-- Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,
-  rnd_atomic_t4, rnd_probe_t4, rnd_small_t2 (the reduced build) and
-  rnd_park_t4, each on one seed, beside the litmus suite and the directed
-  tests at THREADS=2 and 4.
+- Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
+  and rnd_small_t2 (the reduced build) each run one seed.
+- The specification states no bound on how long dispatch stays not ready
+  after a repartition once every partition is empty, so dir_park_ready_t4
+  cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
+  measured time.
 - No parameter sweep runs. The top level runs the THREADS=1 defaults, two
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached only by rnd_park_t4,
-  which fails a checker (known issue).
+  in their table. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
+  and the dir_park tests, which fail a checker (known issue).
 - The third target is not measured. No test runs the four-thread fairness
   case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
   a load-queue entry, and the interval controller's caps are not checked.
-- Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
-  ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
-  ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and
+- Of the registers, only ``ID``, the four MMIO region registers (read back in
+  rnd_mmio2), ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``,
+  ``LQ_CAP``, ``SHARE_THRESH``, ``MDP_INTERVAL``, the performance counters and
   unused addresses are not checked.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
