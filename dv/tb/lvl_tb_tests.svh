@@ -394,6 +394,11 @@ function automatic void target(string name, real value, real limit);
   if (value < limit) tb_error($sformatf("target %s: %0.3f below %0.3f", name, value, limit));
 endfunction
 
+function automatic void target_max(string name, real value, real limit);
+  $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value <= limit ? "PASS" : "FAIL");
+  if (value > limit) tb_error($sformatf("target %s: %0.3f above %0.3f", name, value, limit));
+endfunction
+
 task automatic enable_mmio();
   mmio_base[0] = MMIO_BASE;
   mmio_mask[0] = 64'hffff_ffff_ffff_f000;
@@ -780,6 +785,136 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
   finish_test();
 endtask
 
+// FAIRNESS
+// Threads 0 to 2 stream loads over their own L1-resident lines. Thread 3 follows a chain of
+// pointers through cold lines, one miss per load, or streams independent misses, or stays
+// idle while active.
+localparam int CHASE_LINES = 4096;
+localparam int CHASE_STEP = 65;  // odd, so the chain visits every line once
+localparam int HIT_LINES = 16;  // per hit thread
+
+typedef enum {
+  FAIR_IDLE,
+  FAIR_HIT,
+  FAIR_CHASE,
+  FAIR_MISS
+} fair_kind_t;
+
+fair_kind_t fair_kind[`LVL_MAX_THREADS];
+int fair_next_line[`LVL_MAX_THREADS] = '{default: 0};
+
+function automatic void build_chase();
+  for (int k = 0; k < CHASE_LINES; k++) begin
+    bit [63:0] next = COLD_BASE + 64 * ((k + CHASE_STEP) % CHASE_LINES);
+    for (int b = 0; b < 8; b++) model.preload(COLD_BASE + 64 * k + b, next[8*b+:8]);
+  end
+endfunction
+
+function automatic lvl_uop fair_uop(int tid);
+  lvl_uop u;
+  case (fair_kind[tid])
+    FAIR_HIT:
+    u = make_uop(tid, `LVL_OP_LOAD, 8,
+                 WARM_BASE + 64 * (HIT_LINES * tid + rnd(HIT_LINES)) + 8 * rnd(8));
+    FAIR_CHASE: begin
+      u = make_uop(tid, `LVL_OP_LOAD, 8, COLD_BASE);
+      u.chase = 1;
+    end
+    default: begin
+      // a quarter of the cold lines per thread, each seen again only after 2,048 others
+      u = make_uop(tid, `LVL_OP_LOAD, 8,
+                   COLD_BASE + 64 * (2048 * tid + fair_next_line[tid] % 2048));
+      fair_next_line[tid]++;
+    end
+  endcase
+  return u;
+endfunction
+
+task automatic fair_feed();
+  forever begin
+    for (int t = 0; t < threads_used; t++)
+    if (fair_kind[t] != FAIR_IDLE) while (stream[t].size() < 96) push(t, fair_uop(t));
+    @(posedge clk);
+  end
+endtask
+
+// Loads per cycle of each thread and the longest dispatch wait over one window.
+task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_THREADS],
+                           output longint wait_max, output longint fills);
+  longint loads0[`LVL_MAX_THREADS];
+  longint start;
+  longint grants0;
+  bit [63:0] caps;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3000);
+  for (int t = 0; t < threads_used; t++) begin
+    loads0[t] = stat_loads_committed[t];
+    stat_disp_wait_max[t] = 0;
+  end
+  start   = cycle;
+  grants0 = stat_grants;
+  wait_cycles(cycles);
+  fills = stat_grants - grants0;
+  csr_read_reg(8'h48, caps);
+  wait_max = 0;
+  for (int t = 0; t < threads_used; t++) begin
+    rate[t] = real'(stat_loads_committed[t] - loads0[t]) / real'(cycle - start);
+    if (stat_disp_wait_max[t] > wait_max) wait_max = stat_disp_wait_max[t];
+    tb_info($sformatf(
+            "%s thread %0d: %0.3f loads per cycle, LQ cap %0d, longest dispatch wait %0d cycles",
+            name,
+            t,
+            rate[t],
+            caps[8*t+:8],
+            stat_disp_wait_max[t]
+            ));
+  end
+  disable fork;
+  for (int t = 0; t < threads_used; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
+  wait_idle(20000, {name, " drain"});
+endtask
+
+task automatic test_fair(int cycles);
+  real idle_rate [`LVL_MAX_THREADS];
+  real chase_rate[`LVL_MAX_THREADS];
+  longint idle_wait, chase_wait;
+  longint fills;
+  longint chase_loads;
+  if (threads_used != 4) $fatal(1, "tgt_fair needs four threads");
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_IDLE;
+  fair_window("idle", cycles, idle_rate, idle_wait, fills);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fair_window("chase", cycles, chase_rate, chase_wait, fills);
+  chase_loads = longint'(chase_rate[3] * cycles + 0.5);
+  if (chase_loads < 100 || fills < chase_loads)
+    tb_error($sformatf(
+             "chase: %0d loads and %0d fills, expected a miss for every load", chase_loads, fills));
+  for (int t = 0; t < 3; t++)
+    target($sformatf("tgt_fair_t%0d", t), chase_rate[t] / idle_rate[t], 0.85);
+  target_max("tgt_fair_lq_wait", real'(chase_wait > idle_wait ? chase_wait : idle_wait), 2048);
+  finish_test();
+endtask
+
+task automatic test_fair_miss(int cycles);
+  real rate[`LVL_MAX_THREADS];
+  longint wait_max;
+  longint fills;
+  for (int t = 0; t < threads_used; t++) fair_kind[t] = FAIR_MISS;
+  fair_window("miss", cycles, rate, wait_max, fills);
+  tb_info($sformatf("miss: %0.3f fills per cycle", real'(fills) / cycles));
+  target_max("tgt_fair_miss_lq_wait", real'(wait_max), 2048);
+  finish_test();
+endtask
+
 // DR-11: every victim dirty. Stores make all 512 lines of the L1D dirty, then loads miss
 // on new lines of the same sets. The review's failing case gave 4/44 fills per cycle; the
 // fixed writeback buffer must do better, and every PutM must carry the line's data.
@@ -899,6 +1034,195 @@ task automatic test_sfence();
       wait_idle(5000, "accesses after the page became valid");
     end
   end
+  finish_test();
+endtask
+
+// DTLB OVERLAP
+// Superpages are filled over cached smaller pages of the same range and the
+// reverse, with the page tables changed but no SFENCE.VMA in between. Every
+// mapping of the range gives the same PA, so any translation the DTLB may
+// still hold yields the reference model's value.
+localparam bit [63:0] OVL_VA = 64'h20_4000_0000;  // 1 GiB aligned
+localparam bit [63:0] OVL_PA = 64'h2_8000_0000;
+localparam bit [63:0] OVL_2M = 64'h20_4060_0000;  // 2 MiB region inside
+localparam bit [63:0] OVL_2M_OTHER = 64'h20_40e0_0000;
+
+function automatic void ovl_map(bit [63:0] va, int level, bit global_page = 0);
+  bit [63:0] mask = (64'd1 << (12 + 9 * level)) - 1;
+  bit [7:0] flags = 8'hcf;
+  flags[PTE_G] = global_page;
+  pt_map(ctx_root[0], ctx_mode[0], va & ~mask, OVL_PA + ((va & ~mask) - OVL_VA), level, flags);
+endfunction
+
+// Accesses within 2 KiB of a page edge, so that base plus offset often
+// carries or borrows across it.
+function automatic void ovl_edge(bit [63:0] edge_va, int count);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = rnd(2) ? edge_va - 8 * (1 + rnd(256)) : edge_va + 8 * rnd(256);
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
+endfunction
+
+function automatic void ovl_access(bit [63:0] page, int count, int tid = 0);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = page + 8 * rnd(512);
+    push(tid, make_uop(tid, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
+endfunction
+
+task automatic test_tlb_overlap();
+  bit [63:0] page_a = OVL_2M + 5 * 4096;
+  bit [63:0] page_b = OVL_2M + 9 * 4096;
+  bit [63:0] page_d = OVL_2M + 17 * 4096;
+  bit [63:0] page_e = OVL_2M_OTHER + 2 * 4096;
+  bit [63:0] page_f = OVL_VA + 64'h0160_3000;
+  bit [`LVL_PPN_W-1:0] first_root = ctx_root[0];
+  longint walks;
+  cfg_walk_jitter = 0;
+
+  // Thread 1 shares the address space and keeps its own 4 KiB entries,
+  // which the fills of thread 0 must leave alone.
+  ctx_asid[1] = ctx_asid[0];
+  ctx_root[1] = ctx_root[0];
+  wait_cycles(2);
+
+  // 2 MiB over cached 4 KiB pages
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_access(page_a, 6);
+  ovl_access(page_a, 4, 1);
+  wait_idle(5000, "4 KiB page A");
+  ovl_access(page_b, 6);
+  wait_idle(5000, "4 KiB page B");
+  ovl_map(OVL_2M, 1);
+  ovl_access(page_d, 4);
+  wait_idle(5000, "2 MiB fill through page D");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+    ovl_access(page_a, 2, 1);
+  end
+  wait_idle(5000, "after the 2 MiB fill");
+
+  // neighbours of the cached 2 MiB page, reached with carries across its edges
+  // The 2 MiB page above it is checked with borrows into bit 21 as well.
+  ovl_map(OVL_2M - 4096, 0);
+  ovl_map(OVL_2M + (1 << 21), 1);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_2M, 6);
+    ovl_edge(OVL_2M + (1 << 21), 6);
+    ovl_edge(OVL_2M + (1 << 21) + 8 * 4096, 6);
+    ovl_access(page_a, 2);
+  end
+  wait_idle(5000, "edges of the 2 MiB page");
+
+  // 4 KiB over a cached 2 MiB page
+  // The 2 MiB walk is taken before the tables change, and the 4 KiB walk of
+  // page B starts while it is in flight, so the 4 KiB fill lands second.
+  sfence(0, 0, 1, 0);
+  cfg_walk_latency = 80;
+  ovl_map(OVL_2M, 1);
+  walks = stat_walks;
+  push(0, make_uop(0, `LVL_OP_LOAD, 8, page_a));
+  while (stat_walks == walks) @(posedge clk);
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_map(page_d, 0);
+  ovl_access(page_b, 2);
+  wait_idle(5000, "2 MiB and 4 KiB walks in flight");
+  cfg_walk_latency = 20;
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+  end
+  wait_idle(5000, "after the 4 KiB fill");
+
+  // 1 GiB over a cached 2 MiB page and a cached 4 KiB page
+  sfence(0, 0, 1, 0);
+  ovl_map(OVL_2M, 1);
+  ovl_map(page_e, 0);
+  ovl_access(page_a, 4);
+  ovl_access(page_e, 4);
+  wait_idle(5000, "2 MiB and 4 KiB pages before the 1 GiB fill");
+  ovl_map(OVL_VA, 2);
+  ovl_access(page_f, 4);
+  wait_idle(5000, "1 GiB fill through page F");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_e, 3);
+    ovl_access(page_f, 3);
+  end
+  wait_idle(5000, "after the 1 GiB fill");
+
+  // neighbours of the cached 1 GiB page
+  ovl_map(OVL_VA - 4096, 0);
+  ovl_map(OVL_VA + (1 << 30), 2);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_VA, 6);
+    ovl_edge(OVL_VA + (1 << 30), 6);
+    ovl_edge(OVL_VA + (1 << 30) + (1 << 21), 6);
+    ovl_access(page_f, 2);
+  end
+  wait_idle(5000, "edges of the 1 GiB page");
+
+  // A global 2 MiB page over a 4 KiB page of another ASID
+  // Software mapped the range differently in two address spaces. The global
+  // fill must remove the other ASID's entry, or both match once the thread
+  // returns to that ASID.
+  sfence(0, 0, 1, 1);
+  ovl_map(page_a, 0);
+  ovl_access(page_a, 4);
+  wait_idle(5000, "4 KiB page in the first ASID");
+  ctx_asid[0] = ctx_asid[0] + 16'h100;
+  ctx_root[0] = pt_new_table();
+  ovl_map(OVL_2M, 1, 1);
+  wait_cycles(2);
+  ovl_access(page_b, 4);
+  wait_idle(5000, "global 2 MiB page in the second ASID");
+  ctx_asid[0] = ctx_asid[0] - 16'h100;
+  ctx_root[0] = first_root;
+  wait_cycles(2);
+  for (int k = 0; k < 4; k++) ovl_access(page_a, 3);
+  wait_idle(5000, "first ASID again");
+  finish_test();
+endtask
+
+// SFENCE.VMA WITH A WALK IN FLIGHT
+// A page is remapped while the walk of its old PTE is in flight, and the
+// fence is given in each of the cycles up to the walk response. The walk
+// must fill nothing, so every later access uses the new page. The load is
+// left in flight, where the core would flush it, so it must translate again.
+localparam bit [63:0] SFW_VA = 64'h18_0000_0000;
+localparam bit [63:0] SFW_PA = 64'h3_0000_0000;
+
+task automatic test_sfence_walk();
+  int same_cycle = 0;
+  cfg_walk_jitter = 0;
+  cfg_walk_latency = 30;
+  fork
+    forever begin
+      @(posedge clk);
+      if (s_sfence_valid && s_walkres_valid) same_cycle++;
+    end
+  join_none
+  for (int round = 0; round < 24; round++) begin
+    bit [63:0] page = SFW_VA + 4096 * round;
+    bit [63:0] old_pa = SFW_PA + 8192 * round;
+    longint walks = stat_walks;
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa, 0, 8'hcf);
+    push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
+    while (stat_walks == walks) @(posedge clk);
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa + 4096, 0, 8'hcf);
+    wait_cycles(cfg_walk_latency - 8 + round % 8);
+    sfence(0, page, 0, 0);
+    for (int k = 0; k < 4; k++)
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
+    wait_idle(5000, "accesses after the fence");
+  end
+  tb_info($sformatf("fence in the cycle of a walk response in %0d rounds", same_cycle));
+  if (same_cycle == 0) tb_error("no fence met a walk response in its cycle");
   finish_test();
 endtask
 
@@ -1048,6 +1372,16 @@ initial begin
       wait_reset_done();
       test_sfence();
     end
+    "dir_tlb_overlap": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_tlb_overlap();
+    end
+    "dir_sfence_walk": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_sfence_walk();
+    end
     "dir_dr8": begin
       wait_reset_done();
       test_dr8();
@@ -1097,6 +1431,16 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
+    end
+    "tgt_fair": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair(20000);
+    end
+    "tgt_fair_miss": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair_miss(20000);
     end
     default: begin
       setup_random();
