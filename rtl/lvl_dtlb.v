@@ -248,8 +248,9 @@ module lvl_dtlb #(
 
   reg [TID_W-1:0] look_tid;
   reg [ASID_W-1:0] look_asid;
-  reg [PORTS*ENTRIES-1:0] look_match;  // valid entries that match, before this cycle's fill and fence
   reg [ENTRIES-1:0] keep_match;
+  reg [THREADS-1:0] thread_hit;
+  reg [THREADS*ENTRY_W-1:0] thread_entry;
   reg [PORTS-1:0] fill_hit;
   reg [PORTS-1:0] read_hit;
   reg [PORTS*ENTRY_W-1:0] read_entry;
@@ -270,22 +271,33 @@ module lvl_dtlb #(
   // edge that reads it.
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
-      look_tid  = s_tlbq_tid[port*TID_W+:TID_W] & TID_MASK;
+      look_tid = s_tlbq_tid[port*TID_W+:TID_W] & TID_MASK;
       look_asid = s_satp_asid[look_tid*ASID_W+:ASID_W];
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        look_match[port*ENTRIES+e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
-            && tid_reg[e*TID_W+:TID_W] == s_tlbq_tid[port*TID_W+:TID_W];
-      end
       fill_hit[port] = fill_valid && fill_asid_ok && fill_page_match[port]
           && fill_tid == s_tlbq_tid[port*TID_W+:TID_W];
-      keep_match = look_match[port*ENTRIES+:ENTRIES] & ~fence_kill & ~fill_write;
-      read_hit[port] = |keep_match;
 
-      // encoder
+      // encoder, one per thread
+      // The lookup's thread ID comes late from the LQ read, so the match of
+      // every thread is encoded ahead of it and the ID only selects a result.
+      for (t = 0; t < THREADS; t = t + 1) begin
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          keep_match[e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
+              && tid_reg[e*TID_W+:TID_W] == t[TID_W-1:0] && !fence_kill[e] && !fill_write[e];
+        end
+        thread_hit[t] = |keep_match;
+        thread_entry[t*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          if (keep_match[e]) begin
+            thread_entry[t*ENTRY_W+:ENTRY_W] = thread_entry[t*ENTRY_W+:ENTRY_W] | e[ENTRY_W-1:0];
+          end
+        end
+      end
+      read_hit[port] = 1'b0;
       read_entry[port*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (keep_match[e]) begin
-          read_entry[port*ENTRY_W+:ENTRY_W] = read_entry[port*ENTRY_W+:ENTRY_W] | e[ENTRY_W-1:0];
+      for (t = 0; t < THREADS; t = t + 1) begin
+        if (look_tid == t[TID_W-1:0]) begin
+          read_hit[port] = thread_hit[t];
+          read_entry[port*ENTRY_W+:ENTRY_W] = thread_entry[t*ENTRY_W+:ENTRY_W];
         end
       end
 
@@ -313,6 +325,8 @@ module lvl_dtlb #(
   // PAYLOAD MACROS
   wire [PORTS*ROW_W-1:0] row_data;
 
+  // A port reads on every lookup, so the read enable waits for no match. A
+  // row that is read on its write edge is never used.
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_payload
       lvl_ram_2p #(
@@ -325,7 +339,7 @@ module lvl_dtlb #(
           .wr_en  (fill_valid),
           .wr_addr(victim),
           .wr_data({{(ROW_W - PAYLOAD_W) {1'b0}}, fill_payload}),
-          .rd_en  (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p]),
+          .rd_en  (s_tlbq_valid[p]),
           .rd_addr(read_entry[p*ENTRY_W+:ENTRY_W]),
           .rd_data(row_data[p*ROW_W+:ROW_W])
       );

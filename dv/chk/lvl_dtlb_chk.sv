@@ -8,7 +8,9 @@ module lvl_dtlb_chk #(
     input logic rst,
 
     input logic [              2:0] s_tlbq_valid,
-    input logic [         3*48-1:0] look_match,
+    input logic [ 3*`LVL_TID_W-1:0] s_tlbq_tid,
+    input logic [         3*48-1:0] page_match,
+    input logic [           48-1:0] asid_ok,
     input logic [          3*6-1:0] read_entry,
     input logic [              2:0] read_hit,
     input logic [              2:0] fill_hit,
@@ -59,6 +61,20 @@ module lvl_dtlb_chk #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // LOOKUP MATCH
+  // Every valid entry of the lookup's thread that covers the address under
+  // the thread's current ASID, before this cycle's fill and fence.
+  logic [3*48-1:0] look_match;
+
+  always_comb begin
+    for (int port = 0; port < 3; port++) begin
+      for (int e = 0; e < 48; e++) begin
+        look_match[port*48+e] = valid_reg[e] && asid_ok[e] && page_match[port*48+e] &&
+            tid_reg[e*`LVL_TID_W+:`LVL_TID_W] == s_tlbq_tid[port*`LVL_TID_W+:`LVL_TID_W];
+      end
+    end
+  end
 
   // LOOKUP RESPONSE
   genvar p;
