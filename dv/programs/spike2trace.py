@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """usage: spike2trace.py PROGRAM.elf COMMITS.log OUT.trace
 
-One line per record, hex without 0x. The initial memory image comes first.
+One line per record, hex without 0x. A comment line naming the program and this
+script comes first, then the initial memory image.
   M <addr> <8-byte value>
   L <size> <unsigned> <vaddr> <value as the register receives it>
   S <size> <vaddr> <data>
@@ -10,6 +11,7 @@ One line per record, hex without 0x. The initial memory image comes first.
   SC <size> <vaddr> <data> <result>
   F
 """
+import os
 import re
 import struct
 import sys
@@ -199,7 +201,10 @@ def main():
     if not operations:
         fail(log_path + " holds no memory operation")
     check(operations, image, words)
+    program = os.path.splitext(os.path.basename(elf_path))[0] + ".c"
     with open(out_path, "w") as out:
+        out.write("# Generated from Spike's commit log of dv/programs/%s by dv/programs/spike2trace.py\n"
+                  % program)
         for word in sorted(words):
             out.write("M %x %016x\n" % (word, words[word]))
         for _, operation, _ in operations:
