@@ -21,3 +21,20 @@ endef
 define elab_chip
 $(ELAB_CMD) --top $(2) $(3) -f $(1)
 endef
+
+# TOOL CHECK
+# The simulator, synthesis, equivalence and layout tools are not packaged, so a
+# missing one stops the run here with its name.
+TOOLS_OPEN := verilator verilator_coverage slang yosys sby
+TOOLS_CLOSED := poppy gatesyn eqcheck
+
+saved_goal := $(.DEFAULT_GOAL)
+
+.PHONY: check-tools
+check-tools:
+	@missing=""; for tool in $(TOOLS_OPEN) $(TOOLS_CLOSED); do \
+	  command -v $$tool >/dev/null || missing="$$missing $$tool"; done; \
+	[ -z "$$missing" ] || { echo "missing tools:$$missing"; exit 1; }; \
+	test -x $(PNR_EXE) || { echo "missing tool: $(PNR_EXE)"; exit 1; }
+
+.DEFAULT_GOAL := $(saved_goal)
