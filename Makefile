@@ -12,17 +12,22 @@ PARAMS_default := -GTHREADS=4 -GLQ_ENTRIES=72 -GSQ_ENTRIES=48 -GMSHR_ENTRIES=16
 PARAMS_t1 := -GTHREADS=1
 PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 
+# corners of the parameter space, linted and elaborated beside the shipped builds
+CORNERS := small_t4 large_t2
+PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
+PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
+
 .PHONY: all lint test elab model synth mutants traces clean
 
 all: lint test elab
 
 lint:
-	@set -e; $(foreach b,$(BUILDS),echo "lint $(b)"; \
+	@set -e; $(foreach b,$(BUILDS) $(CORNERS),echo "lint $(b)"; \
 	  $(call lint_verilator,$(FILELIST),lvl_top,$(PARAMS_$(b))); \
 	  $(call lint_slang,$(FILELIST),lvl_top,$(PARAMS_$(b)));)
 
 elab:
-	@mkdir -p $(BUILD); set -e; $(foreach b,$(BUILDS),echo "elab $(b)"; \
+	@mkdir -p $(BUILD); set -e; $(foreach b,$(BUILDS) $(CORNERS),echo "elab $(b)"; \
 	  $(call elab_chip,$(FILELIST),lvl_top,$(PARAMS_$(b))) > $(BUILD)/elab_$(b).log 2>&1 \
 	  || { cat $(BUILD)/elab_$(b).log; exit 1; };)
 
