@@ -12,7 +12,7 @@ PARAMS_default := -GTHREADS=4 -GLQ_ENTRIES=72 -GSQ_ENTRIES=48 -GMSHR_ENTRIES=16
 PARAMS_t1 := -GTHREADS=1
 PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 
-.PHONY: all lint test elab model synth mutants traces clean
+.PHONY: all lint test elab model synth pnr mutants traces clean
 
 all: lint test elab
 
@@ -41,6 +41,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn -f pnr.mk BUILD=$(abspath $(BUILD))/pnr SYNTH_BUILD=$(abspath $(BUILD))/syn
 
 traces:
 	$(MAKE) -C dv/programs
