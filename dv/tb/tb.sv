@@ -154,12 +154,18 @@ module tb
   logic [2*`LVL_XLEN-1:0] m_vis_data;
 
   // DESIGN UNDER TEST
+  // A synthesized netlist has no parameters, so LVL_NETLIST leaves them off
+  // and the bench runs with its default build.
+`ifdef LVL_NETLIST
+  lvl_top u_dut (
+`else
   lvl_top #(
       .THREADS(THREADS),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_disp_valid(s_disp_valid),
