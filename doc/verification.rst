@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
 
@@ -58,6 +59,11 @@ the core's side of every core port:
   3 cycles, and now and then at an older micro-op that has not started.
 - It flushes the head after an exception and, in some tests, at random
   points or to park the thread. Flushed micro-ops are dispatched again.
+- A load marked as a chase load is issued only once the thread's previous
+  load has its result, which becomes the chase load's address.
+- It records the longest wait of each thread for dispatch, from the first
+  cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
+  which that group is dispatched.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -73,7 +79,10 @@ The core BFM checks, as each event arrives:
   the access under the thread's page tables, or is explained by an injected
   error,
 - ``m_started`` comes only for the oldest micro-op after its turn, never for
-  a STORE, FENCE or LR, and a started micro-op is never squashed or flushed,
+  a STORE, FENCE or LR, never with an unknown thread or for a thread that
+  runs nothing, and a started micro-op is never squashed or flushed,
+- every MMIO load commits after exactly one uncached read, every other load
+  after none, and no load is flushed after its uncached read,
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
@@ -111,7 +120,14 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions,
+- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
+  MMIO line,
+- each uncached read is the MMIO load of a thread that has the turn, with its
+  physical address and size, issued once and only after every older store
+  of that thread is visible,
+- each uncached write is the oldest store of its thread, with its byte
+  address, size, mask and data, and the thread writes nothing more until its
+  response,
 - the data of every PutM and ProbeAck, and the L2's own copy after a
   ProbeAck without data, against the reference model's memory,
 - every store-visibility record is 8-byte aligned and lies in a line the L2
@@ -159,7 +175,14 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
 - An SC may succeed only while its LR's reservation stands. A probe of the
   line, a write of the line by another agent, or a flush that kills the LR
   makes success an error, as the interface specification (section Ordering
-  where requests meet) states. An SC failure is always accepted.
+  where requests meet) states.
+- An SC may fail only when some event between its LR's dispatch and its
+  result may have cleared the reservation (same section): no reservation, an
+  SC outside the reserved line, a probe, another agent's write, a PUTM or
+  failed Grant of the line, a flush of an issued LR, or a miss of another
+  line of the same set. Because a miss can leave after the SC's result, a
+  failure that nothing explains yet is judged again at the end of the test
+  or at the next reset.
 
 The rule works on event order, not on cycles, and it does not decide which
 of several legal values a load returns. It is stricter than TSO in one
@@ -508,6 +531,8 @@ test             measures
 ================ ====================================================================
 tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
+tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
+tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
 
 Spike traces
@@ -827,7 +852,10 @@ Each unit has a checker module in ``dv/chk``, bound to the unit with
 ``bind`` and holding concurrent assertions on its handshakes, FIFOs and
 invariants. ``dv/chk/chk.f`` lists every checker, and the test runner
 compiles it into every top-level test, so a failed assertion fails the test.
-The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
+The allocation checker's a_lq_wait_bound holds every thread to the LQ
+allocation bound of the interface specification, using as ``F`` the longest
+lifetime of an LQ entry seen so far, the age of entries still allocated
+included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
 Mutation table
@@ -891,9 +919,9 @@ Not yet verified
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
   in their table. Store-queue repartitioning is reached only by rnd_park_t4,
   which fails a checker (known issue).
-- The third target is not measured. No test runs the four-thread fairness
-  case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
-  a load-queue entry, and the interval controller's caps are not checked.
+- The interval controller's caps are not checked against a model. The
+  fairness tests print LQ_CAP but require only the throughput ratios and the
+  LQ wait, and a_lq_wait_bound checks the allocation bound, not the shares.
 - Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
   ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
   ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and
