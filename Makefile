@@ -17,7 +17,7 @@ CORNERS := small_t4 large_t2
 PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
 
-.PHONY: all lint test elab model synth mutants traces clean
+.PHONY: all lint test elab model synth pnr mutants traces clean
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ mutants:
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn -f pnr.mk BUILD=$(abspath $(BUILD))/pnr SYNTH_BUILD=$(abspath $(BUILD))/syn
 
 traces:
 	$(MAKE) -C dv/programs
