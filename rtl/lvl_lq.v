@@ -35,8 +35,6 @@ module lvl_lq #(
     output [2*`LVL_SQ_POS_W-1:0] m_rd_sq_tail,
     output [                1:0] m_rd_pred_valid,
     output [2*`LVL_SQ_POS_W-1:0] m_rd_pred_pos,
-    output [   2*`LVL_PCH_W-1:0] m_rd_pch,
-    output [                1:0] m_rd_split,
     output [                1:0] m_rd_err,
 
     // REPLAY, PER PIPE
@@ -53,8 +51,6 @@ module lvl_lq #(
     output [2*`LVL_SQ_POS_W-1:0] m_rp_sq_tail,
     output [                1:0] m_rp_pred_valid,
     output [2*`LVL_SQ_POS_W-1:0] m_rp_pred_pos,
-    output [   2*`LVL_PCH_W-1:0] m_rp_pch,
-    output [                1:0] m_rp_split,
     output [                1:0] m_rp_err,
 
     // LS1 ADDRESS WRITE, PER PIPE
@@ -168,7 +164,7 @@ module lvl_lq #(
   localparam SET_W = `LVL_SET_W;
 
   // Entry record carried by the read and replay buses
-  localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + PCH_W + 1 + 1;
+  localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + 1;
 
   integer                i;
   integer                j;
@@ -310,7 +306,6 @@ module lvl_lq #(
       wire              pred_valid_flag;
       wire [ POS_W-1:0] pred_pos_field;
       wire [ PCH_W-1:0] pch;
-      wire              split;
       wire              err;
 
       lvl_lq_entry #(
@@ -394,7 +389,6 @@ module lvl_lq #(
           .m_pred_valid(pred_valid_flag),
           .m_pred_pos(pred_pos_field),
           .m_pch(pch),
-          .m_split(split),
           .m_err(err),
           .m_va(ent_va[e*XLEN+:XLEN]),
           .m_word(ent_word[e*WORD_W+:WORD_W]),
@@ -412,8 +406,6 @@ module lvl_lq #(
 
       assign ent_rec[e*REC_W+:REC_W] = {
         err,
-        split,
-        pch,
         pred_pos_field,
         pred_valid_flag,
         sq_tail,
@@ -739,8 +731,6 @@ module lvl_lq #(
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_pipe
       assign {m_rd_err[p],
-              m_rd_split[p],
-              m_rd_pch[p*PCH_W+:PCH_W],
               m_rd_pred_pos[p*POS_W+:POS_W],
               m_rd_pred_valid[p],
               m_rd_sq_tail[p*POS_W+:POS_W],
@@ -750,8 +740,6 @@ module lvl_lq #(
               m_rd_rob[p*ROB_W+:ROB_W],
               m_rd_tid[p*TID_W+:TID_W]} = rd_rec[p*REC_W+:REC_W];
       assign {m_rp_err[p],
-              m_rp_split[p],
-              m_rp_pch[p*PCH_W+:PCH_W],
               m_rp_pred_pos[p*POS_W+:POS_W],
               m_rp_pred_valid[p],
               m_rp_sq_tail[p*POS_W+:POS_W],

@@ -104,7 +104,6 @@ module lvl_lq_entry #(
     output                     m_pred_valid,
     output [`LVL_SQ_POS_W-1:0] m_pred_pos,
     output [   `LVL_PCH_W-1:0] m_pch,
-    output                     m_split,
     output                     m_err,
     output [    `LVL_XLEN-1:0] m_va,
     output [  `LVL_WORD_W-1:0] m_word,
@@ -498,7 +497,6 @@ module lvl_lq_entry #(
   assign m_pred_valid = pred_valid_reg;
   assign m_pred_pos = pred_pos_reg;
   assign m_pch = pch_reg;
-  assign m_split = split_reg;
   assign m_err = err_reg;
   assign m_va = va_reg;
   assign m_word = word0_reg;

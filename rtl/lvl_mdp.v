@@ -13,15 +13,11 @@ module lvl_mdp #(
     input wire [    `LVL_DISP_W*`LVL_OP_W-1:0] s_disp_op,
     input wire [   `LVL_DISP_W*`LVL_PCH_W-1:0] s_disp_pch,
     input wire [ `LVL_DISP_W*`LVL_LQ_ID_W-1:0] s_alloc_lq_id,
-    input wire [ `LVL_DISP_W*`LVL_SQ_ID_W-1:0] s_alloc_sq_id,
     input wire [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] s_alloc_sq_tail,
 
     // prediction, cycle d+1
     output wire [              `LVL_DISP_W-1:0] m_mdp_valid,
     output wire [ `LVL_DISP_W*`LVL_LQ_ID_W-1:0] m_mdp_lq_id,
-    output wire [ `LVL_DISP_W*`LVL_SQ_ID_W-1:0] m_mdp_sq_id,
-    output wire [              `LVL_DISP_W-1:0] m_mdp_ssid_valid,
-    output wire [  `LVL_DISP_W*`LVL_SSID_W-1:0] m_mdp_ssid,
     output reg  [              `LVL_DISP_W-1:0] m_mdp_pred_valid,
     output reg  [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] m_mdp_pred_pos,
 
@@ -44,7 +40,6 @@ module lvl_mdp #(
   localparam SSID_W = `LVL_SSID_W;
   localparam POS_W = `LVL_SQ_POS_W;
   localparam LQ_ID_W = `LVL_LQ_ID_W;
-  localparam SQ_ID_W = `LVL_SQ_ID_W;
   localparam SSIT_ENTRIES = 1 << PCH_W;
   localparam SETS = 1 << SSID_W;
   localparam LFST_ENTRIES = THREADS * SETS;
@@ -93,7 +88,6 @@ module lvl_mdp #(
   reg [TID_W-1:0] d1_tid_reg;
   reg [SLOTS*SSID_W-1:0] d1_ssid_reg;
   reg [SLOTS*LQ_ID_W-1:0] d1_lq_id_reg;
-  reg [SLOTS*SQ_ID_W-1:0] d1_sq_id_reg;
   reg [SLOTS*POS_W-1:0] d1_pos_reg;
 
   always @(posedge clk) begin
@@ -114,7 +108,6 @@ module lvl_mdp #(
     d1_tid_reg   <= s_disp_tid & THREAD_MASK;
     d1_ssid_reg  <= ssid_read;
     d1_lq_id_reg <= s_alloc_lq_id;
-    d1_sq_id_reg <= s_alloc_sq_id;
     d1_pos_reg   <= s_alloc_sq_tail;
   end
 
@@ -147,9 +140,6 @@ module lvl_mdp #(
 
   assign m_mdp_valid = d1_valid_reg;
   assign m_mdp_lq_id = d1_lq_id_reg;
-  assign m_mdp_sq_id = d1_sq_id_reg;
-  assign m_mdp_ssid_valid = d1_hit_reg;
-  assign m_mdp_ssid = d1_ssid_reg;
 
   // TRAINING
   // Both PCs end in one set: a new one when neither has a set of the

@@ -70,7 +70,6 @@ module lvl_st_pipe #(
     output wire [  `LVL_WORD_W-1:0] m_chk_word,
     output wire [  `LVL_MASK_W-1:0] m_chk_mask,
     output wire [   `LVL_PCH_W-1:0] m_chk_pch,
-    output wire                     m_chk_last,
 
     // OWNERSHIP PREFETCH
     output wire                   m_pf_valid,
@@ -456,7 +455,6 @@ module lvl_st_pipe #(
   assign m_chk_word = sa2_word_reg;
   assign m_chk_mask = sa2_mask_reg;
   assign m_chk_pch = sa2_pch_reg;
-  assign m_chk_last = sa2_last_reg;
 
   // OWNERSHIP PREFETCH
   // Consecutive stores to one line send one prefetch

@@ -190,7 +190,6 @@ module lvl_top #(
   wire [`LVL_TID_W-1:0] ares_tid;
   wire [`LVL_XLEN-1:0] ares_tval;
   wire ares_valid;
-  wire chk_last;
   wire [`LVL_MASK_W-1:0] chk_mask;
   wire [`LVL_PCH_W-1:0] chk_pch;
   wire [`LVL_SQ_POS_W-1:0] chk_sq_pos;
@@ -303,9 +302,6 @@ module lvl_top #(
   wire [`LVL_DISP_W*`LVL_LQ_ID_W-1:0] mdp_lq_id;
   wire [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] mdp_pred_pos;
   wire [`LVL_DISP_W-1:0] mdp_pred_valid;
-  wire [`LVL_DISP_W*`LVL_SQ_ID_W-1:0] mdp_sq_id;
-  wire [`LVL_DISP_W*`LVL_SSID_W-1:0] mdp_ssid;
-  wire [`LVL_DISP_W-1:0] mdp_ssid_valid;
   wire [`LVL_DISP_W-1:0] mdp_valid;
   wire [`LVL_LQ_ID_W-1:0] mg_lq_id;
   wire [`LVL_MSHR_ID_W-1:0] mg_mshr_id;
@@ -369,12 +365,10 @@ module lvl_top #(
   wire [2-1:0] rd_err;
   wire [2*`LVL_LQ_ID_W-1:0] rd_lq_id;
   wire [2*`LVL_OP_W-1:0] rd_op;
-  wire [2*`LVL_PCH_W-1:0] rd_pch;
   wire [2*`LVL_SQ_POS_W-1:0] rd_pred_pos;
   wire [2-1:0] rd_pred_valid;
   wire [2*`LVL_ROB_W-1:0] rd_rob;
   wire [2*`LVL_SIZE_W-1:0] rd_size;
-  wire [2-1:0] rd_split;
   wire [2*`LVL_SQ_POS_W-1:0] rd_sq_tail;
   wire [2*`LVL_TID_W-1:0] rd_tid;
   wire [2-1:0] rd_unsigned;
@@ -391,12 +385,10 @@ module lvl_top #(
   wire [2-1:0] rp_next;
   wire [2*`LVL_OP_W-1:0] rp_op;
   wire [2-1:0] rp_pair;
-  wire [2*`LVL_PCH_W-1:0] rp_pch;
   wire [2*`LVL_SQ_POS_W-1:0] rp_pred_pos;
   wire [2-1:0] rp_pred_valid;
   wire [2*`LVL_ROB_W-1:0] rp_rob;
   wire [2*`LVL_SIZE_W-1:0] rp_size;
-  wire [2-1:0] rp_split;
   wire [2*`LVL_SQ_POS_W-1:0] rp_sq_tail;
   wire [2*`LVL_TID_W-1:0] rp_tid;
   wire [2-1:0] rp_unsigned;
@@ -1074,7 +1066,6 @@ module lvl_top #(
       .m_chk_word(chk_word),
       .m_chk_mask(chk_mask),
       .m_chk_pch(chk_pch),
-      .m_chk_last(chk_last),
       .m_pf_valid(pf_valid),
       .m_pf_line(pf_line),
       .m_sdw_valid(sdw_valid),
@@ -1175,8 +1166,6 @@ module lvl_top #(
       .m_rd_sq_tail(rd_sq_tail),
       .m_rd_pred_valid(rd_pred_valid),
       .m_rd_pred_pos(rd_pred_pos),
-      .m_rd_pch(rd_pch),
-      .m_rd_split(rd_split),
       .m_rd_err(rd_err),
       .m_rp_next(rp_next),
       .m_rp_valid(rp_valid),
@@ -1191,8 +1180,6 @@ module lvl_top #(
       .m_rp_sq_tail(rp_sq_tail),
       .m_rp_pred_valid(rp_pred_valid),
       .m_rp_pred_pos(rp_pred_pos),
-      .m_rp_pch(rp_pch),
-      .m_rp_split(rp_split),
       .m_rp_err(rp_err),
       .s_lqw_valid(lqw_valid),
       .s_lqw_lq_id(lqw_lq_id),
@@ -1416,13 +1403,9 @@ module lvl_top #(
       .s_disp_op(disp_op),
       .s_disp_pch(disp_pch),
       .s_alloc_lq_id(alloc_lq_id),
-      .s_alloc_sq_id(alloc_sq_id),
       .s_alloc_sq_tail(alloc_sq_tail),
       .m_mdp_valid(mdp_valid),
       .m_mdp_lq_id(mdp_lq_id),
-      .m_mdp_sq_id(mdp_sq_id),
-      .m_mdp_ssid_valid(mdp_ssid_valid),
-      .m_mdp_ssid(mdp_ssid),
       .m_mdp_pred_valid(mdp_pred_valid),
       .m_mdp_pred_pos(mdp_pred_pos),
       .s_train_valid(train_valid),

@@ -25,7 +25,6 @@ module lvl_st_pipe_chk #(
     input logic                                 m_saw_mmio,
     input logic                                 m_saw_last,
     input logic                                 m_chk_valid,
-    input logic                                 m_chk_last,
     input logic                                 m_pf_valid,
     input logic                                 m_sdw_valid,
     input logic [             `LVL_SQ_ID_W-1:0] m_sdw_sq_id,
@@ -115,8 +114,7 @@ module lvl_st_pipe_chk #(
   assert property (m_saw_valid && m_saw_exc |-> m_saw_last);
 
   a_chk_clean :
-  assert property (m_chk_valid |-> m_saw_valid && !m_saw_exc && !m_saw_mmio &&
-                   m_chk_last == m_saw_last);
+  assert property (m_chk_valid |-> m_saw_valid && !m_saw_exc && !m_saw_mmio);
 
   a_addr_wake :
   assert property (m_wk_valid[1] == (m_saw_valid && m_saw_last));
@@ -157,7 +155,6 @@ bind lvl_st_pipe lvl_st_pipe_chk #(
     .m_saw_mmio        (m_saw_mmio),
     .m_saw_last        (m_saw_last),
     .m_chk_valid       (m_chk_valid),
-    .m_chk_last        (m_chk_last),
     .m_pf_valid        (m_pf_valid),
     .m_sdw_valid       (m_sdw_valid),
     .m_sdw_sq_id       (m_sdw_sq_id),

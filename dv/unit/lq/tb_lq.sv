@@ -52,8 +52,6 @@ module tb_lq;
   wire [       2*POS_W-1:0] rd_sq_tail;
   wire [               1:0] rd_pred_valid;
   wire [       2*POS_W-1:0] rd_pred_pos;
-  wire [       2*PCH_W-1:0] rd_pch;
-  wire [               1:0] rd_split;
   wire [               1:0] rd_err;
   wire [               1:0] rp_next;
   wire [               1:0] rp_valid;
@@ -68,8 +66,6 @@ module tb_lq;
   wire [       2*POS_W-1:0] rp_sq_tail;
   wire [               1:0] rp_pred_valid;
   wire [       2*POS_W-1:0] rp_pred_pos;
-  wire [       2*PCH_W-1:0] rp_pch;
-  wire [               1:0] rp_split;
   wire [               1:0] rp_err;
   reg  [               1:0] lqw_valid;
   reg  [     2*LQ_ID_W-1:0] lqw_lq_id;
@@ -170,8 +166,6 @@ module tb_lq;
       .m_rd_sq_tail(rd_sq_tail),
       .m_rd_pred_valid(rd_pred_valid),
       .m_rd_pred_pos(rd_pred_pos),
-      .m_rd_pch(rd_pch),
-      .m_rd_split(rd_split),
       .m_rd_err(rd_err),
       .m_rp_next(rp_next),
       .m_rp_valid(rp_valid),
@@ -186,8 +180,6 @@ module tb_lq;
       .m_rp_sq_tail(rp_sq_tail),
       .m_rp_pred_valid(rp_pred_valid),
       .m_rp_pred_pos(rp_pred_pos),
-      .m_rp_pch(rp_pch),
-      .m_rp_split(rp_split),
       .m_rp_err(rp_err),
       .s_lqw_valid(lqw_valid),
       .s_lqw_lq_id(lqw_lq_id),
@@ -422,16 +414,16 @@ module tb_lq;
       return rp_tid[p*TID_W+:TID_W] == r.tid && rp_rob[p*ROB_W+:ROB_W] == r.rob &&
           rp_op[p*OP_W+:OP_W] == r.op && rp_size[p*SIZE_W+:SIZE_W] == r.size &&
           rp_unsigned[p] == r.unsigned_flag && rp_sq_tail[p*POS_W+:POS_W] == r.sq_tail &&
-          rp_pred_valid[p] == r.pred_valid && rp_pch[p*PCH_W+:PCH_W] == r.pch &&
+          rp_pred_valid[p] == r.pred_valid &&
           (!r.pred_valid || rp_pred_pos[p*POS_W+:POS_W] == r.pred_pos) &&
-          rp_split[p] == r.split && rp_err[p] == r.err;
+          rp_err[p] == r.err;
     end
     return rd_tid[p*TID_W+:TID_W] == r.tid && rd_rob[p*ROB_W+:ROB_W] == r.rob &&
         rd_op[p*OP_W+:OP_W] == r.op && rd_size[p*SIZE_W+:SIZE_W] == r.size &&
         rd_unsigned[p] == r.unsigned_flag && rd_sq_tail[p*POS_W+:POS_W] == r.sq_tail &&
-        rd_pred_valid[p] == r.pred_valid && rd_pch[p*PCH_W+:PCH_W] == r.pch &&
+        rd_pred_valid[p] == r.pred_valid &&
         (!r.pred_valid || rd_pred_pos[p*POS_W+:POS_W] == r.pred_pos) &&
-        rd_split[p] == r.split && rd_err[p] == r.err;
+        rd_err[p] == r.err;
   endfunction
 
   // Registered outputs, checked before new inputs are driven
