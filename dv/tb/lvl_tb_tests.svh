@@ -561,6 +561,28 @@ task automatic test_dr1();
   finish_test();
 endtask
 
+// PAIR AGAINST A LATE STORE ADDRESS
+// A load that crosses an 8-byte boundary reads both words from the L1D as a
+// pair, and an older store to its second word executes its address after
+// it. The store-address check must find part 1 and squash the load. The
+// store moves through every SQ position, index 0 included, where part 1's
+// empty forwarding result carries the position of that store.
+task automatic test_pair_sta();
+  lvl_uop group[$];
+  warm_lines(WARM_BASE, 16);
+  for (int i = 0; i < 160; i++) begin
+    bit [63:0] va = WARM_BASE + 64 * rnd(16) + 8 * rnd(7);
+    lvl_uop st = make_uop(0, `LVL_OP_STORE, 8, va + 8);
+    lvl_uop ld = make_uop(0, `LVL_OP_LOAD, 8, va + 4);
+    group.delete();
+    group.push_back(fixed(st, -1, 8 + rnd(10), 0));
+    group.push_back(fixed(ld, 0, -1, -1));
+    push_group(group);
+    wait_idle(2000, "pair and late store address");
+  end
+  finish_test();
+endtask
+
 // DR-4: the store data arrives while the load reads the data-ready flag.
 task automatic test_dr4();
   lvl_uop group[$];
@@ -1240,6 +1262,10 @@ initial begin
       set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
       wait_reset_done();
       test_sfence_walk();
+    end
+    "dir_pair_sta": begin
+      wait_reset_done();
+      test_pair_sta();
     end
     "dir_dr8": begin
       wait_reset_done();
