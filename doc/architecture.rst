@@ -18,10 +18,10 @@ Units
 unit                             modules                                job
 ================================ ====================================== ===============================================
 allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
-address generation, pipes        lvl_ld_pipe (x2), lvl_st_pipe,         AGU, stage registers, resource replay, misaligned pairs
-                                 lvl_misalign
+address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, stage registers, resource replay, misaligned pairs
+                                 lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
-DTLB                             lvl_dtlb                               48-entry CAM, payload macros, three lookup ports, miss queue, walker port
+DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
@@ -146,7 +146,10 @@ A lookup works like this:
   lookup's thread ID arrives.
 - The 48-bit match is encoded into a 6-bit entry number at the end of LS0.
   It addresses the port's macro copy, and the hit bit is registered beside
-  it.
+  it. The lookup's thread ID comes late from the LQ read, so the match of
+  each thread is encoded on its own and the ID selects one of the results.
+  A port reads its copy on every lookup, so the read enable waits for no
+  match.
 - In LS1 the payload arrives about 0.22 ns after the clock. The VA is merged
   into the PPN by the page size, the permissions are checked, and the PA goes
   on to the L1D tag compare as before.

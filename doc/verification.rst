@@ -494,6 +494,9 @@ dir_dr11          every victim dirty: at least 256 of 512 victims written back, 
 dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
 dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
+dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
+dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
+dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
 ================= ====================================================================
 
 Targets
@@ -865,12 +868,18 @@ that survives is reported with its reason.
 the Makefile: allocation, core interface, DTLB, load queue, store queue and
 miss handling, whose rows are all killed or waived. The status column records
 the last run. M13 is waived, because it changes the reset value of the replay
-record, which no consumer reads while its valid bit is 0. Rows M03, M04 and
-M06 (pipes), M19 (predictor), M20 (L1D), M28 (atomics) and M30 (registers)
-survived their tests and the other tests tried on them, so the rows of those
-units are not yet in CI and the survivors stand in the known issues. Rows M17
-and M21 left the table because their lines are gone, and M31 and M32 were
-drawn in their place.
+record, which no consumer reads while its valid bit is 0. M06 is waived for
+the same reason, because it changes the reset value of the replay ROB
+output. M03 is killed by dir_pair_sta. Rows M04 (pipes), M19 (predictor), M20
+(L1D), M28 (atomics) and M30 (registers) survived their tests and the other
+tests tried on them, so the rows of those units are not yet in CI and the
+survivors stand in the known issues. M04 sets the ready flags of the store
+pipe's retry buffer at reset. A flag is read only with its valid bit and is
+written when its slot is filled, so we found no input sequence that tells
+the mutant apart. An equivalence check compares reset values and cannot
+prove it. Rows M17 and M21 left the table because their lines are gone, and
+M31 and M32 were drawn in their place. M09 left it when the DTLB match
+vector became an encoded entry number, and M33 was drawn in its place.
 
 Not yet verified
 ----------------
