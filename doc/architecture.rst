@@ -154,9 +154,9 @@ A lookup works like this:
   into the PPN by the page size, the permissions are checked, and the PA goes
   on to the L1D tag compare as before.
 
-A payload row is read only through a valid match, and LS1 masks the payload
-with the registered hit bit, so rows that were never written after reset
-never reach an output.
+LS1 uses the payload only when the registered hit bit is set and zeroes it
+otherwise, so a row that was read without a match, or that was never written
+after reset, never reaches an output.
 
 A walker response fills one entry at the end of its cycle. The victim is the
 lowest invalid entry, else a round-robin pointer. The walk's fault or
