@@ -15,15 +15,13 @@ module lvl_dcache (
     // LS1
     input  [           2*`LVL_TAG_W-1:0] s_dcq_tag,
     output [                        1:0] m_dcr_hit,
-    output [           2*`LVL_WAY_W-1:0] m_dcr_way,
-    output [          2*`LVL_MESI_W-1:0] m_dcr_state,
     output [                        1:0] m_dcr_rpl,
     output [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] m_ldt_tags,
     output [2*`LVL_WAYS*`LVL_MESI_W-1:0] m_ldt_state,
     output [          2*`LVL_PLRU_W-1:0] m_ldt_plru,
+    output [            2*`LVL_WAYS-1:0] m_ldt_skip,
     // LS2
     output [            2*`LVL_XLEN-1:0] m_dcr_data,
-    output                               m_tagwr_next,
 
     // THIRD TAG COPY
     input  [                      2:0] s_t3q_valid,
@@ -62,7 +60,6 @@ module lvl_dcache (
     input [ `LVL_WAY_W-1:0] s_fil_way,
     input [ `LVL_TAG_W-1:0] s_fil_tag,
     input [`LVL_MESI_W-1:0] s_fil_state,
-    input                   s_fil_next,
 
     // VICTIM AND PROBE READS
     input                    s_mrd_valid,
@@ -113,7 +110,7 @@ module lvl_dcache (
       .ld_bank      (s_dcq_bank),
       .ld_halves    (s_dcq_halves),
       .ld_word_va   (s_dcq_word_va),
-      .tag_busy     (tag_busy),
+      .tag_busy     (1'b0),
       .ld_gnt       (ld_gnt),
       .ld_bank_ok   (ld_bank_ok),
       .own_fill     (own_fill),
@@ -184,6 +181,53 @@ module lvl_dcache (
     mrr_part_reg <= mrd_part_reg;
   end
 
+  // LAST TAG WRITE
+  // A load granted in a tag write cycle reads every way but the written one.
+  reg                  wr_last_reg;
+  reg [`LVL_SET_W-1:0] wr_set_reg;
+  reg [`LVL_WAY_W-1:0] wr_way_reg;
+  reg [`LVL_TAG_W-1:0] wr_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_last_reg <= 1'b0;
+    end else begin
+      wr_last_reg <= tag_busy;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_busy) begin
+      wr_set_reg <= s_fil_set;
+      wr_way_reg <= s_fil_way;
+      wr_tag_reg <= s_fil_tag;
+    end
+  end
+
+  // PARTIAL TAGS
+  // A few bits of every tag are kept in flops, so that a load whose read
+  // skipped the written way can still rule that way out in most cases.
+  localparam PTAG_W = 4;
+
+  function [PTAG_W-1:0] tag_hash;
+    input [`LVL_TAG_W-1:0] tag;
+    integer b;
+    begin
+      tag_hash = {PTAG_W{1'b0}};
+      for (b = 0; b < `LVL_TAG_W; b = b + 1) begin
+        tag_hash[b%PTAG_W] = tag_hash[b%PTAG_W] ^ tag[b];
+      end
+    end
+  endfunction
+
+  reg [`LVL_WAYS*PTAG_W-1:0] ptag_reg[0:`LVL_SETS-1];
+
+  always @(posedge clk) begin
+    if (tag_busy) begin
+      ptag_reg[s_fil_set][s_fil_way*PTAG_W+:PTAG_W] <= tag_hash(s_fil_tag);
+    end
+  end
+
   // LOAD TAG COPIES
   wire [SET_TAGS_W-1:0] ld_tags[0:1];
 
@@ -192,7 +236,7 @@ module lvl_dcache (
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_ld_tags
       lvl_dcache_tags u_tags (
           .clk    (clk),
-          .rd_en  (s_dcq_valid[pipe] && !tag_busy),
+          .rd_en  (s_dcq_valid[pipe]),
           .rd_set (s_dcq_set[pipe*`LVL_SET_W+:`LVL_SET_W]),
           .wr_en  (tag_busy),
           .wr_set (s_fil_set),
@@ -254,6 +298,7 @@ module lvl_dcache (
   wire [3*SET_STATE_W-1:0] rd_state;
   wire [3*`LVL_PLRU_W-1:0] rd_plru;
   wire [1:0] ld_hit;
+  wire [1:0] ld_unknown;
   wire [`LVL_WAY_W-1:0] ld_way[0:1];
 
   lvl_dcache_state u_state (
@@ -292,7 +337,6 @@ module lvl_dcache (
       wire [`LVL_TAG_W-1:0] tag = s_dcq_tag[pipe*`LVL_TAG_W+:`LVL_TAG_W];
       reg [`LVL_WAYS-1:0] match;
       reg [`LVL_WAY_W-1:0] way;
-      reg [`LVL_MESI_W-1:0] way_state;
       integer w;
 
       // The install written in this cycle is compared as well, because
@@ -300,40 +344,63 @@ module lvl_dcache (
       wire install = tag_busy && (s_fil_state != `LVL_MESI_I) &&
                      (s_fil_set == ls1_set_reg[pipe]) && (s_fil_tag == tag);
 
+      // The way written while this load read its tags holds the written tag
+      // in the same set. In another set that way was not read, so a load that
+      // finds the line in no other way replays while the way is valid and its
+      // partial tag matches.
+      wire [`LVL_WAYS*PTAG_W-1:0] set_ptags = ptag_reg[ls1_set_reg[pipe]];
+      wire ptag_differs = (set_ptags[wr_way_reg*PTAG_W+:PTAG_W] != tag_hash(tag));
+      wire skipped = wr_last_reg && (wr_set_reg != ls1_set_reg[pipe]);
+      wire skipped_same = wr_last_reg && (wr_set_reg == ls1_set_reg[pipe]);
+      reg [SET_TAGS_W-1:0] read_tags;
+      reg unknown;
+
       always @* begin
         way = {`LVL_WAY_W{1'b0}};
-        way_state = `LVL_MESI_I;
+        read_tags = ld_tags[pipe];
+        unknown = 1'b0;
         for (w = 0; w < `LVL_WAYS; w = w + 1) begin
+          if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
+            read_tags[w*`LVL_TAG_W+:`LVL_TAG_W] = wr_tag_reg;
+          end
           if (install && (s_fil_way == w[`LVL_WAY_W-1:0])) begin
             match[w] = 1'b1;
             way = w[`LVL_WAY_W-1:0];
-            way_state = s_fil_state;
+          end else if (skipped && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
+            match[w] = 1'b0;
+            unknown  = (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) && !ptag_differs;
+          end else if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
+            match[w] = (wr_tag_reg == tag) && (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
+            if (match[w]) begin
+              way = w[`LVL_WAY_W-1:0];
+            end
           end else begin
             match[w] = (ld_tags[pipe][w*`LVL_TAG_W+:`LVL_TAG_W] == tag) &&
                        (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
             if (match[w]) begin
               way = w[`LVL_WAY_W-1:0];
-              way_state = state[w*`LVL_MESI_W+:`LVL_MESI_W];
             end
           end
         end
       end
 
       assign ld_hit[pipe] = |match;
+      assign ld_unknown[pipe] = unknown && !(|match);
       assign ld_way[pipe] = way;
-      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && (|match);
-      assign m_dcr_way[pipe*`LVL_WAY_W+:`LVL_WAY_W] = way;
-      assign m_dcr_state[pipe*`LVL_MESI_W+:`LVL_MESI_W] = way_state;
-      assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = ld_tags[pipe];
+      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && ((|match) || unknown);
+      assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = read_tags;
+      assign m_ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] = skipped ? ({{(`LVL_WAYS-1){1'b0}}, 1'b1} << wr_way_reg) :
+                                                               {`LVL_WAYS{1'b0}};
       assign m_ldt_state[pipe*SET_STATE_W+:SET_STATE_W] = state;
       assign m_ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W] = rd_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
     end
   endgenerate
 
-  // A hit replays when its bank was not granted, or when pipe 1 read a
-  // shared half with pipe 0's way and hit in another way.
-  assign m_dcr_rpl[0] = m_dcr_hit[0] && !ls1_bank_ok_reg[0];
-  assign m_dcr_rpl[1] = m_dcr_hit[1] && (!ls1_bank_ok_reg[1] ||
+  // A hit replays when its bank was not granted, when pipe 1 read a shared
+  // half with pipe 0's way and hit in another way, or when a skipped way may
+  // hold the line.
+  assign m_dcr_rpl[0] = m_dcr_hit[0] && (!ls1_bank_ok_reg[0] || ld_unknown[0]);
+  assign m_dcr_rpl[1] = m_dcr_hit[1] && (!ls1_bank_ok_reg[1] || ld_unknown[1] ||
                         ((|shared_ld1_reg) && ld_hit[0] && (ld_way[0] != ld_way[1])));
 
   // DATA ACCESS (cycle R+1)
@@ -386,6 +453,5 @@ module lvl_dcache (
   assign m_drr_data = bank_rdata;
   assign m_mrr_data = mrr_part_reg ? bank_rdata[PART_HALVES*32+:PART_HALVES*32] :
                                      bank_rdata[0+:PART_HALVES*32];
-  assign m_tagwr_next = s_fil_next;
 
 endmodule

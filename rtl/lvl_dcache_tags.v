@@ -14,7 +14,8 @@ module lvl_dcache_tags (
 
   localparam COPY_BITS = `LVL_WAYS * `LVL_SETS * `LVL_TAG_W;
 
-  // A fill writes only its own way, so no read of the set is needed first.
+  // A fill writes only its own way, so no read of the set is needed first,
+  // and the other ways can still be read in the write cycle.
   genvar way;
   generate
     for (way = 0; way < `LVL_WAYS; way = way + 1) begin : g_way
@@ -26,9 +27,9 @@ module lvl_dcache_tags (
           .ARRAY_BITS(COPY_BITS)
       ) u_ram (
           .clk  (clk),
-          .en   (way_write || (rd_en && !wr_en)),
+          .en   (way_write || rd_en),
           .we   (way_write),
-          .addr (wr_en ? wr_set : rd_set),
+          .addr (way_write ? wr_set : rd_set),
           .wdata(wr_tag),
           .rdata(rd_tags[way*`LVL_TAG_W+:`LVL_TAG_W])
       );

@@ -21,6 +21,7 @@ module lvl_miss #(
     input  [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] s_ldt_tags,
     input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] s_ldt_state,
     input  [          2*`LVL_PLRU_W-1:0] s_ldt_plru,
+    input  [            2*`LVL_WAYS-1:0] s_ldt_skip,
 
     // OLDEST LOAD WAITING FOR AN MSHR
     input                       s_mw_valid,
@@ -124,7 +125,6 @@ module lvl_miss #(
     output [ `LVL_WAY_W-1:0] m_fil_way,
     output [ `LVL_TAG_W-1:0] m_fil_tag,
     output [`LVL_MESI_W-1:0] m_fil_state,
-    output                   m_fil_next,
 
     // VICTIM AND PROBE READS
     output                   m_mrd_valid,
@@ -162,6 +162,7 @@ module lvl_miss #(
 
   // INTERNAL NETS
   wire [N-1:0] mshr_ready;
+  wire mshr_victim_rd;
   wire [N*`LVL_LINE_W-1:0] mshr_line;
   wire [N*`LVL_WAY_W-1:0] mshr_way;
   wire [N-1:0] mshr_getm;
@@ -254,6 +255,7 @@ module lvl_miss #(
       .ldt_tags       (s_ldt_tags),
       .ldt_state      (s_ldt_state),
       .ldt_plru       (s_ldt_plru),
+      .ldt_skip       (s_ldt_skip),
       .mr_status      (m_mr_status),
       .mr_id          (m_mr_id),
       .mw_valid       (s_mw_valid),
@@ -316,6 +318,7 @@ module lvl_miss #(
       .new_getm       (new_getm),
       .new_sent       (new_sent),
       .mshr_ready     (mshr_ready),
+      .mshr_victim_rd (mshr_victim_rd),
       .mshr_line      (mshr_line),
       .mshr_way       (mshr_way),
       .mshr_getm      (mshr_getm),
@@ -363,7 +366,6 @@ module lvl_miss #(
       .fil_way        (m_fil_way),
       .fil_tag        (m_fil_tag),
       .fil_state      (m_fil_state),
-      .fil_next       (m_fil_next),
       .fillw_valid    (fillw_valid),
       .fillw_id       (fillw_id),
       .fillw_err      (fillw_err),
@@ -486,6 +488,7 @@ module lvl_miss #(
       .s_l2rsp_data   (s_l2rsp_data[`LVL_XLEN-1:0]),
       .s_l2rsp_error  (s_l2rsp_error),
       .mshr_ready     (mshr_ready),
+      .mshr_victim_rd (mshr_victim_rd),
       .mshr_line      (mshr_line),
       .mshr_getm      (mshr_getm),
       .req_sent_valid (req_sent_valid),

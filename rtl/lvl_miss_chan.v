@@ -27,6 +27,7 @@ module lvl_miss_chan #(
 
     // MSHRS
     input  [            MSHR_ENTRIES-1:0] mshr_ready,
+    input                                 mshr_victim_rd,
     input  [MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
     input  [            MSHR_ENTRIES-1:0] mshr_getm,
     output                                req_sent_valid,
@@ -150,20 +151,22 @@ module lvl_miss_chan #(
   end
 
   // CHOICE
-  // Acknowledgements go first because the L2 has reserved room for them, and
-  // a PutM goes ahead of new requests to keep the writeback buffer moving.
+  // Acknowledgements go first because the L2 has reserved room for them.
+  // GetS and GetM go ahead of a PutM that has not started, so a miss never
+  // waits behind the writeback of its own victim. That includes a miss whose
+  // victim read has just ended, which is ready one cycle after its entry.
   wire free = !beat1_reg;
   wire ack_ok = (ack_credit_reg != {CREDIT_W{1'b0}});
   wire req_ok = (req_credit_reg != {CREDIT_W{1'b0}});
   wire pick_pack = free && ack_ok && ack_valid;
   wire pick_gack = free && ack_ok && !pick_pack && (|gack_pend_reg);
   wire req_free = free && !pick_pack && !pick_gack && req_ok;
-  wire pick_putm = req_free && putm_found;
-  wire pick_get = req_free && !pick_putm && (|mshr_ready);
+  wire pick_get = req_free && (|mshr_ready);
 
   // A request allocated by the miss pipe in this cycle may leave at once
   // when nothing older waits, which saves a cycle of every MSHR period.
-  wire pick_new = req_free && !pick_putm && !pick_get && new_valid;
+  wire pick_new = req_free && !pick_get && new_valid;
+  wire pick_putm = req_free && !pick_get && !pick_new && !mshr_victim_rd && putm_found;
   wire pick_ucr = req_free && !pick_putm && !pick_get && !pick_new && ucr_pend_reg;
   wire pick_ucw = req_free && !pick_putm && !pick_get && !pick_new && !pick_ucr && ucw_pend_reg;
   wire send_ack = pick_pack || pick_gack;
@@ -233,7 +236,7 @@ module lvl_miss_chan #(
         m_l2req_addr <= ucr_addr_reg;
       end else begin
         m_l2req_op   <= `LVL_L2REQ_UC_WR;
-        m_l2req_id   <= {`LVL_L2_ID_W{1'b0}};
+        m_l2req_id   <= {{(`LVL_L2_ID_W - 1) {1'b0}}, 1'b1};
         m_l2req_addr <= ucw_addr_reg;
       end
     end

@@ -48,7 +48,6 @@ module lvl_miss_fill #(
     output [ `LVL_WAY_W-1:0] fil_way,
     output [ `LVL_TAG_W-1:0] fil_tag,
     output [`LVL_MESI_W-1:0] fil_state,
-    output                   fil_next,
 
     // EVENTS
     output                      fillw_valid,
@@ -174,7 +173,6 @@ module lvl_miss_fill #(
   assign fil_way = f2_way_reg;
   assign fil_tag = f2_line_reg[LINE_W-1:SET_W];
   assign fil_state = f2_err_any_reg ? `LVL_MESI_I : f2_unique_reg ? `LVL_MESI_E : `LVL_MESI_S;
-  assign fil_next = f1_valid_reg && f1_last_reg && !f1_err_any_reg;
 
   // INSTALL PROTECTION
   // A freshly installed way is kept from victim choice for a few cycles, so

@@ -14,6 +14,7 @@ module lvl_miss_mshr #(
     input  [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] ldt_tags,
     input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
     input  [          2*`LVL_PLRU_W-1:0] ldt_plru,
+    input  [            2*`LVL_WAYS-1:0] ldt_skip,
     output [                        3:0] mr_status,
     output [       2*`LVL_MSHR_ID_W-1:0] mr_id,
 
@@ -96,6 +97,7 @@ module lvl_miss_mshr #(
 
     // ENTRY STATE
     output [            MSHR_ENTRIES-1:0] mshr_ready,
+    output                                mshr_victim_rd,
     output [MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
     output [ MSHR_ENTRIES*`LVL_WAY_W-1:0] mshr_way,
     output [            MSHR_ENTRIES-1:0] mshr_getm,
@@ -322,6 +324,10 @@ module lvl_miss_mshr #(
   wire side_any = |free_vec;
   wire block_loads = own_pend_reg && (own_grants_reg >= OWN_LOAD_GRANTS);
 
+  // While a load or writer waits for a freed MSHR, the pipes allocate none,
+  // so a younger miss can never take the entry that the oldest waiter needs.
+  wire pipe_hold = mw_valid || own_pend_reg;
+
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   wire side_own = own_valid;
   // A prefetch first looks up its line in the miss pipe and is dropped when
@@ -362,7 +368,7 @@ module lvl_miss_mshr #(
   wire [ID_W-1:0] attach_id0 = mshr_hit0[ID_W] ? mshr_hit0[ID_W-1:0] : fill_hit0[ID_W-1:0];
   wire wb0 = !attach0 && wb_hit0[`LVL_WB_ID_W];
   wire new0 = mq_valid[0] && !attach0 && !wb0;
-  wire alloc0 = new0 && free_any && !block_loads;
+  wire alloc0 = new0 && free_any && !pipe_hold;
   reg [1:0] status0;
   reg [ID_W-1:0] id0;
 
@@ -389,7 +395,7 @@ module lvl_miss_mshr #(
   wire [ID_W-1:0] attach_id1 = mshr_hit1[ID_W] ? mshr_hit1[ID_W-1:0] : fill_hit1[ID_W-1:0];
   wire wb1 = !same01 && !attach1 && wb_hit1[`LVL_WB_ID_W];
   wire new1 = mq_valid[1] && !same01 && !attach1 && !wb1;
-  wire alloc1 = new1 && (alloc0 ? free_two : free_any) && !block_loads;
+  wire alloc1 = new1 && (alloc0 ? free_two : free_any) && !pipe_hold;
   wire [ID_W-1:0] slot1 = alloc0 ? free_hi : free_lo;
   reg [1:0] status1;
   reg [ID_W-1:0] id1;
@@ -437,7 +443,9 @@ module lvl_miss_mshr #(
   wire [STATE_W-1:0] load_state = ldt_state[first_pipe*STATE_W+:STATE_W];
   wire [`LVL_PLRU_W-1:0] load_plru = ldt_plru[first_pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
 
-  wire [`LVL_WAYS-1:0] load_exclude = excluded(
+  // A way whose tag the load did not read is never its victim.
+  wire [`LVL_WAYS-1:0] load_skip = ldt_skip[first_pipe*`LVL_WAYS+:`LVL_WAYS];
+  wire [`LVL_WAYS-1:0] load_exclude = load_skip | excluded(
       load_set,
       valid_reg,
       phase_reg,
@@ -475,19 +483,25 @@ module lvl_miss_mshr #(
   wire load_takes = load_first && load_found && snq_room && (!load_dirty || wb_free_valid);
 
   // MISS PIPE, V0: tag read for the oldest waiting load or a pending entry
+  // Entries that still need a victim take the tag port in rotation. With a
+  // fixed order, reused low entries could keep a high one from ever finding
+  // a victim in a busy set.
   wire [N-1:0] v1_onehot = (v1_valid_reg && !v1_mw_reg) ? entry_bit(v1_id_reg) : {N{1'b0}};
   reg [N-1:0] pending_vec;
+  reg [N-1:0] pend_after_reg;  // entries after the one served last
   reg [ID_W-1:0] pending_id;
+  reg pending_late;
   integer p;
 
   always @* begin
     for (p = 0; p < N; p = p + 1) begin
       pending_vec[p] = valid_reg[p] && (phase_reg[p*2+:2] == PHASE_VICTIM);
     end
-    pending_vec = pending_vec & ~v1_onehot;
-    pending_id  = {ID_W{1'b0}};
+    pending_vec  = pending_vec & ~v1_onehot;
+    pending_late = |(pending_vec & pend_after_reg);
+    pending_id   = {ID_W{1'b0}};
     for (p = N - 1; p >= 0; p = p - 1) begin
-      if (pending_vec[p]) begin
+      if (pending_vec[p] && (pend_after_reg[p] || !pending_late)) begin
         pending_id = p[ID_W-1:0];
       end
     end
@@ -627,6 +641,7 @@ module lvl_miss_mshr #(
       phase_reg    <= {(N * 2) {1'b0}};
       v1_valid_reg <= 1'b0;
       v0_turn_reg  <= 1'b0;
+      pend_after_reg <= {N{1'b0}};
     end else begin
       for (e = 0; e < N; e = e + 1) begin
         if ((phase_reg[e*2+:2] == PHASE_WB) && !wb_reading[wbid_reg[e*`LVL_WB_ID_W+:`LVL_WB_ID_W]]) begin
@@ -655,6 +670,11 @@ module lvl_miss_mshr #(
       v1_valid_reg <= t3m_valid && t3m_gnt;
       if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
         v0_turn_reg <= !v0_turn_reg;
+      end
+      if (t3m_valid && t3m_gnt && v0_pending) begin
+        for (e = 0; e < N; e = e + 1) begin
+          pend_after_reg[e] <= (e > pending_id);
+        end
       end
     end
   end
@@ -772,6 +792,19 @@ module lvl_miss_mshr #(
     end
   endgenerate
 
+  reg victim_rd;
+  integer v;
+
+  always @* begin
+    victim_rd = 1'b0;
+    for (v = 0; v < N; v = v + 1) begin
+      if (valid_reg[v] && (phase_reg[v*2+:2] == PHASE_WB)) begin
+        victim_rd = 1'b1;
+      end
+    end
+  end
+
+  assign mshr_victim_rd = victim_rd;
   assign mshr_line = line_reg;
   assign mshr_way = way_reg;
   assign mshr_getm = getm_reg;

@@ -217,8 +217,6 @@ module lvl_top #(
   wire [2-1:0] dcr_gnt;
   wire [2-1:0] dcr_hit;
   wire [2-1:0] dcr_rpl;
-  wire [2*`LVL_MESI_W-1:0] dcr_state;
-  wire [2*`LVL_WAY_W-1:0] dcr_way;
   wire [`LVL_DISP_W*`LVL_AMO_W-1:0] disp_amo;
   wire [`LVL_DISP_W*`LVL_OP_W-1:0] disp_op;
   wire [`LVL_DISP_W*`LVL_PCH_W-1:0] disp_pch;
@@ -246,7 +244,7 @@ module lvl_top #(
   wire [`LVL_SET_W-1:0] fbw_set;
   wire fbw_valid;
   wire [`LVL_WAY_W-1:0] fbw_way;
-  wire fil_next;
+  wire [2*`LVL_WAYS-1:0] ldt_skip;
   wire [`LVL_SET_W-1:0] fil_set;
   wire [`LVL_MESI_W-1:0] fil_state;
   wire [`LVL_TAG_W-1:0] fil_tag;
@@ -462,7 +460,6 @@ module lvl_top #(
   wire [`LVL_PLRU_W-1:0] t3r_plru;
   wire [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state;
   wire [`LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags;
-  wire tagwr_next;
   wire [3*`LVL_XLEN-1:0] tlbq_base;
   wire [3-1:0] tlbq_kill;
   wire [3*`LVL_OFF_W-1:0] tlbq_offset;
@@ -601,7 +598,7 @@ module lvl_top #(
       .s_alloc_lq_id(alloc_lq_id),
       .s_alloc_sq_id(alloc_sq_id),
       .s_rp_next(rp_next),
-      .s_tagwr_next(tagwr_next),
+      .s_tagwr_next(1'b0),
       .m_ld_ready(m_ld_ready),
       .s_res_valid(res_valid),
       .s_res_tid(res_tid),
@@ -1445,14 +1442,12 @@ module lvl_top #(
       .m_dcr_gnt(dcr_gnt),
       .s_dcq_tag(dcq_tag),
       .m_dcr_hit(dcr_hit),
-      .m_dcr_way(dcr_way),
-      .m_dcr_state(dcr_state),
       .m_dcr_rpl(dcr_rpl),
       .m_ldt_tags(ldt_tags),
       .m_ldt_state(ldt_state),
       .m_ldt_plru(ldt_plru),
+      .m_ldt_skip(ldt_skip),
       .m_dcr_data(dcr_data),
-      .m_tagwr_next(tagwr_next),
       .s_t3q_valid(t3q_valid_all),
       .s_t3q_set(t3q_set_all),
       .s_t3m_pf(t3m_pf),
@@ -1485,7 +1480,6 @@ module lvl_top #(
       .s_fil_way(fil_way),
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
-      .s_fil_next(fil_next),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
@@ -1517,6 +1511,7 @@ module lvl_top #(
       .s_ldt_tags(ldt_tags),
       .s_ldt_state(ldt_state),
       .s_ldt_plru(ldt_plru),
+      .s_ldt_skip(ldt_skip),
       .s_mw_valid(mw_valid),
       .s_mw_lq_id(mw_lq_id),
       .s_mw_line(mw_line),
@@ -1600,7 +1595,6 @@ module lvl_top #(
       .m_fil_way(fil_way),
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
-      .m_fil_next(fil_next),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),

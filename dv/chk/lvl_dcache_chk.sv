@@ -17,7 +17,6 @@ module lvl_dcache_chk (
     input logic                   m_mrd_gnt,
     input logic                   s_fil_valid,
     input logic                   s_fil_tag_we,
-    input logic                   s_fil_next,
     input logic [ `LVL_SET_W-1:0] s_fil_set,
     input logic [ `LVL_WAY_W-1:0] s_fil_way,
     input logic                   s_vic_valid,
@@ -45,7 +44,7 @@ module lvl_dcache_chk (
   // KNOWN CONTROL
   a_known :
   assert property (!$isunknown(
-      {m_dcr_gnt, m_t3_gnt, m_drg_gnt, m_mrd_gnt, m_dcr_rpl, s_fil_valid, s_fil_next}
+      {m_dcr_gnt, m_t3_gnt, m_drg_gnt, m_mrd_gnt, m_dcr_rpl, s_fil_valid}
   ));
 
   // GRANTS GO ONLY TO REQUESTERS
@@ -72,14 +71,9 @@ module lvl_dcache_chk (
   assert property (s_fbw_valid |-> own_fill != '0);
 
   // TAG WRITE CYCLES
-  // The tag write is announced one cycle ahead, and no tag read is granted
-  // while it happens.
-  a_tag_write_announced :
-  assert property (s_fil_next |=> s_fil_valid && s_fil_tag_we);
-  a_tag_write_was_announced :
-  assert property (s_fil_valid && s_fil_tag_we |-> $past(s_fil_next));
+  // Load reads go on beside a tag write, but the third copy is not read.
   a_no_read_on_tag_write :
-  assert property (s_fil_valid && s_fil_tag_we |-> m_dcr_gnt == 2'b00 && m_t3_gnt == 3'b000);
+  assert property (s_fil_valid && s_fil_tag_we |-> m_t3_gnt == 3'b000);
 
   // A replay is reported only for a hit, so a miss is always requested
   a_rpl_on_hit :
@@ -125,7 +119,6 @@ bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
     .m_mrd_gnt      (m_mrd_gnt),
     .s_fil_valid    (s_fil_valid),
     .s_fil_tag_we   (s_fil_tag_we),
-    .s_fil_next     (s_fil_next),
     .s_fil_set      (s_fil_set),
     .s_fil_way      (s_fil_way),
     .s_vic_valid    (s_vic_valid),

@@ -58,6 +58,23 @@ module lvl_miss_chk #(
   logic [N-1:0] unacked;
   logic [N*LINE_W-1:0] unacked_line;
 
+  // L2 PROTOCOL VIOLATIONS
+  // A test that breaks the protocol on purpose (+expect_l2_violations) counts
+  // each flagged violation instead of failing, and checks the counts itself.
+  bit expect_l2_violations;
+  int l2_violations[string];
+
+  initial expect_l2_violations = $test$plusargs("expect_l2_violations");
+
+  function automatic void l2_violation(string name);
+    if (expect_l2_violations) begin
+      l2_violations[name]++;
+      $display("lvl_miss_chk: L2 protocol violation %s flagged as expected", name);
+    end else begin
+      $error("lvl_miss_chk: %s, the L2 broke the protocol", name);
+    end
+  endfunction
+
   wire req_first = m_l2req_valid && !m_l2req_beat;
   wire is_ack_class = (m_l2req_op == `LVL_L2REQ_PROBE_ACK) || (m_l2req_op == `LVL_L2REQ_PROBE_ACK_DATA) ||
                       (m_l2req_op == `LVL_L2REQ_GRANT_ACK);
@@ -123,24 +140,32 @@ module lvl_miss_chk #(
   // and a PutAck names a writeback entry whose PutM was sent.
   a_grant_id :
   assert property (rsp_grant && !s_l2rsp_beat |->
-                   s_l2rsp_id < N && mshr_valid[s_l2rsp_id] && mshr_phase[s_l2rsp_id*2+:2] == PHASE_SENT);
+                   s_l2rsp_id < N && mshr_valid[s_l2rsp_id] && mshr_phase[s_l2rsp_id*2+:2] == PHASE_SENT)
+  else l2_violation("a_grant_id");
   a_grant_beat0 :
-  assert property (rsp_grant && !s_l2rsp_beat |-> !grant_open);
+  assert property (rsp_grant && !s_l2rsp_beat |-> !grant_open)
+  else l2_violation("a_grant_beat0");
   a_grant_beat1 :
-  assert property (rsp_grant && s_l2rsp_beat |-> grant_open && s_l2rsp_id == grant_id);
+  assert property (rsp_grant && s_l2rsp_beat |-> grant_open && s_l2rsp_id == grant_id)
+  else l2_violation("a_grant_beat1");
   a_grant_not_interleaved :
-  assert property (grant_open && s_l2rsp_valid |-> rsp_grant);
+  assert property (grant_open && s_l2rsp_valid |-> rsp_grant)
+  else l2_violation("a_grant_not_interleaved");
   a_put_ack_id :
   assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_PUT_ACK |->
-                   s_l2rsp_id < `LVL_WB_ENTRIES && wb_state[s_l2rsp_id*2+:2] == WB_ADDR);
+                   s_l2rsp_id < `LVL_WB_ENTRIES && wb_state[s_l2rsp_id*2+:2] == WB_ADDR)
+  else l2_violation("a_put_ack_id");
   a_uc_read_rsp :
-  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_RD |-> ucr_wait);
+  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_RD |-> ucr_wait)
+  else l2_violation("a_uc_read_rsp");
   a_uc_write_rsp :
-  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_WR |-> ucw_wait);
+  assert property (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_UC_WR |-> ucw_wait)
+  else l2_violation("a_uc_write_rsp");
 
   // PROBE CHANNEL
   a_probe_credit :
-  assert property (probes_held >= 0 && probes_held <= `LVL_PROBE_CREDITS);
+  assert property (probes_held >= 0 && probes_held <= `LVL_PROBE_CREDITS)
+  else l2_violation("a_probe_credit");
 
   // The L2 sends no probe for a line between its Grant and the GrantAck.
   function automatic logic probe_hits_unacked(logic [LINE_W-1:0] line);
@@ -150,9 +175,8 @@ module lvl_miss_chk #(
   endfunction
 
   a_no_probe_before_grant_ack :
-  assert property (s_l2prb_valid |-> !probe_hits_unacked(
-      s_l2prb_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W]
-  ));
+  assert property (s_l2prb_valid |-> !probe_hits_unacked(s_l2prb_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W]))
+  else l2_violation("a_no_probe_before_grant_ack");
   a_grant_ack_once :
   assert property (fillw_valid |-> !gack_pend[fillw_id]);
 

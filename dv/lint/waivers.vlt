@@ -3,9 +3,6 @@
 // Unit outputs that the present top leaves unread. Synthesis removes their logic.
 // The store-address check sends one event per part, and every reader compares each part alone.
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'chk_last'*"
-// The load pipes need only hit and data from the L1D; way and state serve the checker and miss handling.
-lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'dcr_state'*"
-lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'dcr_way'*"
 // Miss handling matches locks by line, so the locked way is not needed.
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'lk_way_valid'*"
 // The predictor keeps store-set IDs in its own tables; the SQ does not store them.

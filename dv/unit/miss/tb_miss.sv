@@ -92,14 +92,12 @@ module tb_miss;
   logic [1:0] dcr_gnt;
   logic [2*`LVL_TAG_W-1:0] dcq_tag;
   logic [1:0] dcr_hit;
-  logic [2*`LVL_WAY_W-1:0] dcr_way;
-  logic [2*`LVL_MESI_W-1:0] dcr_state;
   logic [1:0] dcr_rpl;
   logic [2*`LVL_WAYS*`LVL_TAG_W-1:0] ldt_tags;
   logic [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state;
   logic [2*`LVL_PLRU_W-1:0] ldt_plru;
   logic [2*`LVL_XLEN-1:0] dcr_data;
-  logic tagwr_next;
+  logic [2*`LVL_WAYS-1:0] ldt_skip;
   logic [2:0] t3q_valid;
   logic [3*`LVL_SET_W-1:0] t3q_set;
   logic [2:0] t3_gnt;
@@ -129,7 +127,6 @@ module tb_miss;
   logic [`LVL_WAY_W-1:0] fil_way;
   logic [`LVL_TAG_W-1:0] fil_tag;
   logic [`LVL_MESI_W-1:0] fil_state;
-  logic fil_next;
   logic mrd_valid;
   logic mrd_part;
   logic [`LVL_SET_W-1:0] mrd_set;
@@ -226,14 +223,12 @@ module tb_miss;
       .m_dcr_gnt      (dcr_gnt),
       .s_dcq_tag      (dcq_tag),
       .m_dcr_hit      (dcr_hit),
-      .m_dcr_way      (dcr_way),
-      .m_dcr_state    (dcr_state),
       .m_dcr_rpl      (dcr_rpl),
       .m_ldt_tags     (ldt_tags),
       .m_ldt_state    (ldt_state),
       .m_ldt_plru     (ldt_plru),
       .m_dcr_data     (dcr_data),
-      .m_tagwr_next   (tagwr_next),
+      .m_ldt_skip     (ldt_skip),
       .s_t3q_valid    (t3q_valid),
       .s_t3q_set      (t3q_set),
       .s_t3m_pf       (t3m_pf),
@@ -266,7 +261,6 @@ module tb_miss;
       .s_fil_way      (fil_way),
       .s_fil_tag      (fil_tag),
       .s_fil_state    (fil_state),
-      .s_fil_next     (fil_next),
       .s_mrd_valid    (mrd_valid),
       .s_mrd_part     (mrd_part),
       .s_mrd_set      (mrd_set),
@@ -297,6 +291,7 @@ module tb_miss;
       .s_ldt_tags     (ldt_tags),
       .s_ldt_state    (ldt_state),
       .s_ldt_plru     (ldt_plru),
+      .s_ldt_skip     (ldt_skip),
       .s_mw_valid     (mw_valid),
       .s_mw_lq_id     (mw_lq_id),
       .s_mw_line      (mw_line),
@@ -380,7 +375,6 @@ module tb_miss;
       .m_fil_way      (fil_way),
       .m_fil_tag      (fil_tag),
       .m_fil_state    (fil_state),
-      .m_fil_next     (fil_next),
       .m_mrd_valid    (mrd_valid),
       .m_mrd_part     (mrd_part),
       .m_mrd_set      (mrd_set),
@@ -574,7 +568,7 @@ module tb_miss;
         // The snoop event of a probe's state change goes out before its
         // acknowledgement, so no load keeps a value the other core overwrites.
         if (snoop_owed[line]) fail($sformatf("ProbeAck for line %0d before its snoop event", line));
-        if (busy[line] != BUSY_PROBE_WRITE && busy[line] != BUSY_PROBE_READ)
+        if (busy[line] != BUSY_PROBE_WRITE && busy[line] != BUSY_PROBE_READ && !violation_mode)
           fail($sformatf("ProbeAck for line %0d without a probe", line));
         if (op == `LVL_L2REQ_PROBE_ACK_DATA) begin
           stat_probe_data++;
@@ -707,7 +701,13 @@ module tb_miss;
 
   // L2 outputs
   rsp_t cur_grant;
-  bit   grant_beat1;
+  bit grant_beat1;
+  bit bad_rsp_valid;
+  bit [`LVL_L2RSP_W-1:0] bad_rsp_op;
+  bit [`LVL_L2_ID_W-1:0] bad_rsp_id;
+  bit bad_rsp_beat;
+  bit bad_probe;
+  bit violation_mode = $test$plusargs("expect_l2_violations");
 
   always @(posedge clk) begin
     l2req_credit <= 2'b00;
@@ -807,6 +807,23 @@ module tb_miss;
 
       if (cfg_random && $urandom_range(999) < cfg_other_permille)
         other_core(pick_line(), $urandom_range(1));
+
+      // a message that breaks the protocol, driven over the model's own
+      if (bad_rsp_valid) begin
+        l2rsp_valid <= 1'b1;
+        l2rsp_op <= bad_rsp_op;
+        l2rsp_id <= bad_rsp_id;
+        l2rsp_beat <= bad_rsp_beat;
+        l2rsp_error <= 1'b0;
+        l2rsp_data <= '0;
+        bad_rsp_valid = 0;
+      end
+      if (bad_probe) begin
+        l2prb_valid <= 1'b1;
+        l2prb_addr <= {line_addr(0), 6'b0};
+        l2prb_op <= 1'b0;
+        bad_probe = 0;
+      end
     end
   end
 
@@ -895,11 +912,9 @@ module tb_miss;
 
   // LS0 choice, made before the clock edge
   int ls0_entry[2];
-  bit issue_en[2];
-  bit tagwr_last;
+  bit issue_en [2];
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) issue_en[p] <= ($urandom_range(99) < 90);
-    tagwr_last <= tagwr_next;
   end
 
   always_comb begin
@@ -912,7 +927,7 @@ module tb_miss;
     ls0_entry[1] = -1;
     if (!rst) begin
       // The picker knows the fill schedule a cycle ahead, as the load queue
-      // does, and keeps loads off a tag write and off the banks of a beat.
+      // does, and keeps loads off the banks of a beat.
       for (int p = 0; p < 2; p++) begin
         automatic int best = -1;
         for (int e = 0; e < NLQ; e++) begin
@@ -922,7 +937,6 @@ module tb_miss;
                 lq_line_q[e] != lq_line_q[ls0_entry[0]]))
             best = e;
         end
-        if (cfg_smart_pick && tagwr_last) best = -1;
         if (best >= 0 && issue_en[p]) begin
           ls0_entry[p] = best;
           dcq_valid[p] = 1'b1;
@@ -1332,13 +1346,14 @@ module tb_miss;
         ucw_valid <= 1'b0;
         ucw_wait = 1;
       end
-      if (ucr_rsp_valid) begin
+      // a response that the L2 sent against the protocol reaches the requester
+      if (ucr_rsp_valid && !violation_mode) begin
         if (!ucr_wait) fail("uncached read response without a request");
         if (!ucr_rsp_error && ucr_rsp_data !== ucr_expect) fail("uncached read data wrong");
         ucr_wait = 0;
         stat_uc++;
       end
-      if (ucw_rsp_valid) begin
+      if (ucw_rsp_valid && !violation_mode) begin
         if (!ucw_wait) fail("uncached write response without a request");
         ucw_wait = 0;
         stat_uc++;
@@ -1459,6 +1474,9 @@ module tb_miss;
   int cov_share_replay;  // pipe 1 shared pipe 0's read with another way
   int cov_bank_replay;  // a hit whose bank was not granted
   int cov_bank_miss;  // a miss found on a pass without its bank
+  int cov_fill_attach;  // a load attaches to a fill between its MSHR's release and its tag write
+  int cov_skip_replay;  // a load read beside a tag write and cannot rule out the written way
+  int cov_skip_hit;  // a load read beside a tag write and hits
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -1479,7 +1497,13 @@ module tb_miss;
       for (int p = 0; p < 2; p++)
       if (ls2_valid[p] && ls2_miss[p] && mr_status[p*2+:2] == 2'd3) cov_miss_on_wb++;
       if (u_miss.u_fill.drop_valid) cov_error_upgrade++;
-      if (dcr_rpl[1] && u_dcache.ls1_bank_ok_reg[1]) cov_share_replay++;
+      if (dcr_rpl[1] && u_dcache.ls1_bank_ok_reg[1] && !u_dcache.ld_unknown[1]) cov_share_replay++;
+      if (u_miss.u_mshr.mq_valid[0] && u_miss.u_mshr.attach0 && !u_miss.u_mshr.mshr_hit0[`LVL_MSHR_ID_W])
+        cov_fill_attach++;
+      for (int p = 0; p < 2; p++) begin
+        if (u_dcache.ls1_valid_reg[p] && u_dcache.ld_unknown[p]) cov_skip_replay++;
+        if (u_dcache.ls1_valid_reg[p] && u_dcache.wr_last_reg && u_dcache.ld_hit[p]) cov_skip_hit++;
+      end
       for (int p = 0; p < 2; p++) begin
         if (dcr_rpl[p] && !u_dcache.ls1_bank_ok_reg[p]) cov_bank_replay++;
         if (u_dcache.ls1_valid_reg[p] && !u_dcache.ls1_bank_ok_reg[p] && !dcr_hit[p])
@@ -1754,6 +1778,44 @@ module tb_miss;
     cfg_unique_pct = 50;
   endtask
 
+  // L2 PROTOCOL VIOLATIONS
+  // Each broken rule of the L2 must be flagged by the miss handling checker.
+  task automatic inject_rsp(bit [`LVL_L2RSP_W-1:0] op, int id, bit beat);
+    @(negedge clk);
+    bad_rsp_op = op;
+    bad_rsp_id = id;
+    bad_rsp_beat = beat;
+    bad_rsp_valid = 1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic expect_flag(string name);
+    if (!u_miss.u_lvl_miss_chk.l2_violations.exists(name))
+      fail($sformatf("L2 protocol violation %s was not flagged", name));
+    pulse_reset(3);
+    wait_cycles(4);
+  endtask
+
+  task automatic case_violations();
+    wait_cycles(20);
+    inject_rsp(`LVL_L2RSP_UC_RD, 0, 0);
+    expect_flag("a_uc_read_rsp");
+    inject_rsp(`LVL_L2RSP_UC_WR, 1, 0);
+    expect_flag("a_uc_write_rsp");
+    inject_rsp(`LVL_L2RSP_PUT_ACK, 1, 0);
+    expect_flag("a_put_ack_id");
+    inject_rsp(`LVL_L2RSP_GRANT, 3, 0);
+    expect_flag("a_grant_id");
+    inject_rsp(`LVL_L2RSP_GRANT, 3, 1);
+    expect_flag("a_grant_beat1");
+    for (int k = 0; k <= `LVL_PROBE_CREDITS; k++) begin
+      @(negedge clk);
+      bad_probe = 1;
+    end
+    repeat (6) @(posedge clk);
+    expect_flag("a_probe_credit");
+  endtask
+
   int random_cycles;
   initial begin
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 20000;
@@ -1772,6 +1834,12 @@ module tb_miss;
     cfg_random = 0;
     cfg_err_permille = 0;
     cfg_other_permille = 0;
+    if ($test$plusargs("expect_l2_violations")) begin
+      case_violations();
+      if (errors != 0) $fatal(1, "tb_miss: %0d errors", errors);
+      $display("tb_miss: PASS, every L2 protocol violation was flagged");
+      $finish;
+    end
     case_writeback_race(1);
     case_upgrade_probe(2 * NSETS + 2);
     case_locked_probe(3 * NSETS + 3);
@@ -1812,11 +1880,14 @@ module tb_miss;
              cov_share_replay);
     $display("tb_miss: %0d declined drain grants, %0d hits and %0d misses without their bank",
              stat_unused_grants, cov_bank_replay, cov_bank_miss);
+    $display("tb_miss: %0d attaches to a fill, beside a tag write %0d hits and %0d replays",
+             cov_fill_attach, cov_skip_hit, cov_skip_replay);
     if (stat_loads < 100 || stat_stores < 20 || stat_putm < 5 || stat_probes < 5)
       fail("too little traffic to mean anything");
     if (cov_probe_upgrade == 0 || cov_probe_wb_data == 0 || cov_probe_wb_sent == 0 || cov_probe_locked == 0 ||
         cov_miss_on_wb == 0 || cov_probe_dirty_shared == 0 || cov_error_upgrade == 0 ||
-        stat_unused_grants == 0 || cov_bank_replay == 0 || cov_bank_miss == 0)
+        stat_unused_grants == 0 || cov_bank_replay == 0 || cov_bank_miss == 0 || cov_fill_attach == 0 ||
+        cov_skip_hit == 0 || cov_skip_replay == 0)
       fail("a race of the specification was not reached");
     if (errors != 0) $fatal(1, "tb_miss: %0d errors", errors);
     $display("tb_miss: PASS");
