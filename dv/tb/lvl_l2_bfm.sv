@@ -194,7 +194,8 @@ module lvl_l2_bfm
     rsp.id = msg.id;
     rsp.grant = 0;
     rsp.addr = msg.addr;
-    rsp.err = chance(cfg_uc_err_per_mille);
+    rsp.err = chance(cfg_uc_err_per_mille) || l2_uc_error_next;
+    l2_uc_error_next = 0;
     rsp.due = cycle + cfg_l2_latency + rnd(cfg_l2_jitter + 1);
     if (rsp.err) uc_err_at[word] = cycle;
     if (msg.op == `LVL_L2REQ_UC_RD) begin
@@ -386,7 +387,7 @@ module lvl_l2_bfm
       lvl_l2_line state = lines[line];
       lvl_l2_msg msg;
       lvl_l2_rsp rsp;
-      if (state.busy != BUSY_NONE || ack_free() <= 0) continue;
+      if (state.busy != BUSY_NONE || ack_free() <= 0 || l2_line_hold.exists(line)) continue;
       msg = state.gets.pop_front();
       if (state.gets.size() == 0) begin
         waiting.delete(i);
@@ -411,7 +412,7 @@ module lvl_l2_bfm
     lvl_l2_line state = lines[rsp.line];
     bit unique_grant = rsp.op == `LVL_L2REQ_GETM || chance(10 * cfg_exclusive_pct);
     bit [511:0] data = mem_line(rsp.line);
-    rsp.err = chance(cfg_grant_err_per_mille);
+    rsp.err = chance(cfg_grant_err_per_mille) || l2_grant_error.exists(rsp.line);
     rsp.unique_grant = unique_grant;
     stat_grants++;
     if (rsp.err) begin
@@ -593,7 +594,7 @@ module lvl_l2_bfm
     credit_pulse = 0;
     if (!rst) begin
       for (int c = 0; c < 2; c++)
-      if (credit_due[c].size() > 0 && credit_due[c][0] <= cycle && !chance(
+      if (credit_due[c].size() > 0 && credit_due[c][0] <= cycle && !(c == REQ && l2_req_credit_hold) && !chance(
               10 * cfg_credit_hold_pct
           )) begin
         void'(credit_due[c].pop_front());

@@ -272,6 +272,10 @@ package lvl_tb_pkg;
   ext_req_t ext_reqs[$];  // directed accesses of other cores, in order
   int ext_done = 0;  // directed accesses completed
   int l2_line_latency[bit [`LVL_LINE_W-1:0]];  // latency of single lines, over cfg_l2_latency
+  bit l2_line_hold[bit [`LVL_LINE_W-1:0]];  // misses of these lines wait unserved
+  bit l2_req_credit_hold = 0;  // request-class credits are kept back
+  bit l2_grant_error[bit [`LVL_LINE_W-1:0]];  // Grants of these lines carry an error
+  bit l2_uc_error_next = 0;  // the next uncached response carries an error
   bit l2_idle = 0;
   bit l2_drained = 0;
   bit l2_credits_home = 0;  // no credit return pending or in flight

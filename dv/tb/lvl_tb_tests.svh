@@ -1077,6 +1077,15 @@ initial begin
       dir_run(test_name);
       finish_test();
     end
+    "lvl_dir_probe_meets_getm", "lvl_dir_probe_unsent_putm", "lvl_dir_probe_passes_putm",
+        "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
+        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
+      // one request credit, so that a GetM can hold back the PutM of its victim
+      if (test_name == "lvl_dir_probe_unsent_putm") cfg_req_credits = 1;
+      wait_reset_done();
+      miss_dir_run(test_name);
+      finish_test();
+    end
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();

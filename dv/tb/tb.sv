@@ -545,7 +545,7 @@ module tb
     if (!rst) begin
       for (int t = 0; t < T; t++) begin
         if (m_st_error[t]) begin
-          if (!st_error_seen[t] && cfg_grant_err_per_mille == 0 && cfg_uc_err_per_mille == 0)
+          if (!st_error_seen[t] && grant_err_at.size() == 0 && uc_err_at.size() == 0)
             tb_error($sformatf("thread %0d: sticky store error with no error injected", t));
           st_error_seen[t] = 1;
         end
@@ -565,6 +565,7 @@ module tb
 
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
+  `include "lvl_dir_miss.svh"
   `include "lvl_tb_tests.svh"
 
 endmodule
