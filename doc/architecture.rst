@@ -53,9 +53,14 @@ a 32-bit half is a read-modify-write in the drain.
 The tag array is three copies. Load pipe 0 and load pipe 1 each own one, and
 the third serves the drain, probe and miss pipes. Each copy is built from one
 64 x 44 array per way, so a fill writes the tag of its way in all three copies
-in one cycle without reading the set first. The load pipes lose their tag
-port in that cycle, and the core's issue ready falls for it two cycles ahead.
-Line state (MESI), PLRU bits, fill reservations and locks are flops.
+in one cycle without reading the set first. Loads keep reading the other
+ways in that cycle. A load of another set cannot see the written way's tag,
+so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
+replays only when it finds its line in no other way while the written way is
+valid and its hash matches, and it never takes that way as its victim.
+Without this, the tag writes of 0.35 fills per cycle closed both load pipes
+in a third of all cycles and held fills with hits mixed in to 0.31 per cycle.
+Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
@@ -68,9 +73,9 @@ in LS0. Fill writes are registered twice before they write, so they are known
 in time. The priority is fill write, probe and victim reads, a drain that has
 waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
 then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
-both read the same word of the same set and way. A load that loses its tag
-port replays. A load that loses only its bank still looks up its tags, so a
-miss is requested on that pass and only a hit replays.
+both read the same word of the same set and way. A load that loses only its
+bank still looks up its tags, so a miss is requested on that pass and only a
+hit replays.
 
 The drain gives each bank its own {way, set}, so stores of different lines
 can be written in one cycle when they fall in different banks. A store

@@ -68,7 +68,7 @@ First review
    * - DR-10
      - 16 MSHRs fell just short of 0.35 fills per cycle.
      - high
-     - A freed MSHR goes straight to the oldest waiting load through the miss pipe, and issue ready falls in tag-write cycles.
+     - A freed MSHR goes straight to the oldest waiting load through the miss pipe, and loads read the tags beside a fill's tag write.
      - dir_dr10, tgt_fill_bw
    * - DR-11
      - Dirty victims held fills far below 0.35 per cycle.

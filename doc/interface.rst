@@ -375,8 +375,8 @@ message        class  beats ID
 GETS           REQ    1     MSHR
 GETM           REQ    1     MSHR
 PUTM           REQ    2     writeback entry
-UC_RD          REQ    1     uncached
-UC_WR          REQ    1     uncached
+UC_RD          REQ    1     zero
+UC_WR          REQ    1     one
 PROBE_ACK      ACK    1     zero
 PROBE_ACK_DATA ACK    2     zero
 GRANT_ACK      ACK    1     MSHR
@@ -384,7 +384,8 @@ GRANT_ACK      ACK    1     MSHR
 
 A message uses one credit of its class when its first beat is sent. The LSU
 holds no credit after reset, and the L2 returns its initial credits by
-pulses. The beats of a two-beat message are sent in consecutive cycles,
+pulses. At most one uncached read and one uncached write are outstanding.
+The beats of a two-beat message are sent in consecutive cycles,
 beat 0 (bytes 0 to 31 of the line) first. An uncached write carries its data
 in the byte lanes of bits [63:0] named by ``m_l2req_mask``, at the 8-byte word
 of ``m_l2req_addr``. GETM is always answered with data, also for a line that

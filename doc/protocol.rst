@@ -215,9 +215,11 @@ stage and record a wait on it.
 
 A probe is looked up in P0 and applied in P1. From P0 to P1 the probe holds
 the line with a probe lock, which holds off D1, victim choice and the first
-PUTM beat of that line. The drain and AMO lock runs from D1 to the write
-stage, four cycles when the write stage finds its banks free, so a probe
-waits on a lock for at most four cycles plus that bank wait. No new
+PUTM beat of that line. The drain lock runs from D1 to the write stage,
+four cycles when the write stage finds its banks free. An AMO also reads the
+line and runs its ALU under the lock, which then lasts eight cycles. A probe
+therefore waits on a lock for at most four or eight cycles plus the bank
+wait. No new
 lock can be taken on the line while the probe waits, because the line is
 still locked and the probe then wins the tag port.
 
@@ -312,8 +314,8 @@ These points were open in the architecture, and we chose as follows.
   with GRANT_ACK at the last beat, because a probe cannot reach P0 before the
   tag write at the model's shortest L2 turnaround. We keep the later
   GRANT_ACK so that correctness does not rest on the L2's latency.
-- A probe waits on a drain or AMO lock for at most four cycles plus the
-  write stage's wait for its banks, and on a started PUTM until PUT_ACK
+- A probe waits on a drain lock for at most four cycles and on an AMO lock
+  for at most eight, plus the wait for the banks, and on a started PUTM until PUT_ACK
   (rule 5). The second wait is bounded only by the
   L2, which must therefore take a PUTM even while a probe for that line is
   outstanding and never hold a PUTM behind a request for a busy line.
@@ -523,6 +525,8 @@ What the models leave out
   four-cycle bound on a probe's wait for a lock therefore leaves out the
   write stage's wait for its banks, which the drain priority rule of the
   architecture bounds.
+- The pipeline model's lock lasts four cycles for drains and AMOs alike. The
+  AMO lock of the RTL lasts eight, which changes the bound but no rule.
 - The pipeline model has no store queue (a load never forwards, and a
   thread's own drain never meets its own load), no coalescing, no
   read-modify-write merge, no GRANT errors, no prefetch, and only one of the
