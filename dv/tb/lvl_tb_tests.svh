@@ -838,6 +838,8 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
   longint loads0[`LVL_MAX_THREADS];
   longint start;
   longint grants0;
+  longint blocked0;
+  longint replays0;
   bit [63:0] caps;
   fork
     fair_feed();
@@ -847,10 +849,19 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
     loads0[t] = stat_loads_committed[t];
     stat_disp_wait_max[t] = 0;
   end
-  start   = cycle;
+  start = cycle;
   grants0 = stat_grants;
+  blocked0 = stat_ld_blocked[0] + stat_ld_blocked[1];
+  replays0 = stat_replays;
   wait_cycles(cycles);
   fills = stat_grants - grants0;
+  tb_info($sformatf(
+          "%s: %0d fills, %0d offered loads held by a load pipe's ready, %0d replays",
+          name,
+          fills,
+          stat_ld_blocked[0] + stat_ld_blocked[1] - blocked0,
+          stat_replays - replays0
+          ));
   csr_read_reg(8'h48, caps);
   wait_max = 0;
   for (int t = 0; t < threads_used; t++) begin
