@@ -116,6 +116,30 @@ of these hold:
 Caps never take entries back. A thread above a lowered cap keeps its entries
 and allocates again once its own entries have drained below the cap.
 
+Over each interval the controller counts, for every active thread, the sum of
+its LQ entry count over the cycles (occupancy), the cycles in which one of its
+loads waits for a fill or for an MSHR (miss wait), and the cycles in which its
+``m_disp_ready`` is low (refused). The counts restart at every change of
+``s_active``. At the end of the interval each active thread is classified as
+one of:
+
+- miss-bound, when its miss wait exceeds SHARE_THRESH,
+- pressed, when it is not miss-bound, was refused in more than 128 cycles,
+  and its occupancy is at least 512 times its cap less 4 (on average within
+  four entries of the cap over half the interval),
+- plain, otherwise.
+
+With ``A`` active threads, ``B`` of them miss-bound and ``P`` pressed, the
+spare entries are ``S = LQ_ENTRIES - A*G``. When every active thread is
+miss-bound each gets ``G + S/A``. Otherwise a miss-bound thread gets
+``G + E`` with ``E = min(S/A, 4)``, and with ``U = (S - B*E) / (A - B + P)``
+a pressed thread gets ``G + 2U`` and a plain thread ``G + U``. Every division
+rounds down. The new caps appear in the fourth cycle after the end of the
+interval. After a change of ``s_active`` the threads that stay active keep
+their classes of the last interval, a joining thread is plain, and the caps
+are worked out again for the new set. After reset every active thread is
+plain.
+
 Let ``F`` be the longest time an LQ entry stays allocated, from the dispatch
 cycle to the cycle in which its entry is freed by commit or flush. The LSU
 assumes that ``F`` is finite, which means that the core commits or flushes

@@ -499,6 +499,7 @@ dir_dr11          every victim dirty: at least 256 of 512 victims written back, 
 dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
 dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
+dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
 
 Targets
@@ -901,12 +902,14 @@ Not yet verified
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
   in their table. Store-queue repartitioning is reached only by rnd_park_t4,
   which fails a checker (known issue).
-- The interval controller's caps are not checked against a model. The
-  fairness tests print LQ_CAP but require only the throughput ratios and the
-  LQ wait, and a_lq_wait_bound checks the allocation bound, not the shares.
+- The interval controller's caps are checked only by dir_share, in four
+  states whose classes the traffic makes plain, and by the cap floor and
+  total assertions. No model follows the occupancy, miss-wait and refusal
+  counts of random traffic, and the classes kept over a change of the active
+  set are not checked.
 - Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
-  ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
-  ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and
+  ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are used.
+  ``STATUS``, ``MDP_INTERVAL``, region 1, the performance counters and
   unused addresses are not checked.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but

@@ -920,6 +920,93 @@ task automatic test_fair_miss(int cycles);
   finish_test();
 endtask
 
+// INTERVAL CONTROLLER
+// Caps by the rule of the specification for threads of known classes.
+typedef enum {
+  CLASS_OFF,
+  CLASS_PLAIN,
+  CLASS_PRESSED,
+  CLASS_BOUND
+} share_class_t;
+
+function automatic void spec_caps(share_class_t classes[`LVL_MAX_THREADS],
+                                  output int caps[`LVL_MAX_THREADS]);
+  int guarantee = LQ_ENTRIES / T < 8 ? LQ_ENTRIES / T : 8;
+  int active = 0;
+  int bound = 0;
+  int pressed = 0;
+  int spare, extra, unit;
+  for (int t = 0; t < T; t++) begin
+    active += classes[t] != CLASS_OFF;
+    bound += classes[t] == CLASS_BOUND;
+    pressed += classes[t] == CLASS_PRESSED;
+  end
+  spare = LQ_ENTRIES - active * guarantee;
+  extra = spare / active < 4 ? spare / active : 4;
+  unit  = bound == active ? 0 : (spare - bound * extra) / (active - bound + pressed);
+  for (int t = 0; t < T; t++) begin
+    case (classes[t])
+      CLASS_OFF: caps[t] = 0;
+      CLASS_BOUND: caps[t] = guarantee + (bound == active ? spare / active : extra);
+      CLASS_PRESSED: caps[t] = guarantee + 2 * unit;
+      default: caps[t] = guarantee + unit;
+    endcase
+  end
+endfunction
+
+task automatic check_caps(string step, share_class_t classes[`LVL_MAX_THREADS]);
+  int caps[`LVL_MAX_THREADS];
+  bit [63:0] value;
+  spec_caps(classes, caps);
+  csr_read_reg(8'h48, value);
+  for (int t = 0; t < T; t++) begin
+    if (value[8*t+:8] != caps[t])
+      tb_error($sformatf("%s: thread %0d LQ cap %0d, expected %0d", step, t, value[8*t+:8], caps[t]
+               ));
+  end
+  tb_info($sformatf("%s: LQ_CAP %h", step, value));
+endtask
+
+// The hit threads keep their LQ share full, so they are pressed. The chase thread waits
+// on a miss in nearly every cycle, so it is miss-bound until SHARE_THRESH is raised past
+// the interval, and then it is pressed too, because it also sits at its cap.
+task automatic test_share();
+  bit [63:0] value;
+  if (T != 4) $fatal(1, "dir_share needs four threads");
+  check_caps("after reset", '{CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN});
+  csr_read_reg(8'h30, value);
+  if (value != 256) tb_error($sformatf("SHARE_THRESH reads %0d after reset, expected 256", value));
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("chase", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_BOUND});
+
+  csr_write_reg(8'h30, 64'd2047);
+  csr_read_reg(8'h30, value);
+  if (value != 2047) tb_error($sformatf("SHARE_THRESH reads %0d after writing 2047", value));
+  wait_cycles(2 * `LVL_SHARE_INTERVAL + 100);
+  check_caps("chase, high threshold",
+             '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED});
+
+  csr_write_reg(8'h30, 64'd256);
+  fair_kind[3] = FAIR_IDLE;
+  stream[3].delete();
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("thread 3 idle", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PLAIN});
+
+  disable fork;
+  for (int t = 0; t < T; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
+  finish_test();
+endtask
+
 // DR-11: every victim dirty. Stores make all 512 lines of the L1D dirty, then loads miss
 // on new lines of the same sets. The review's failing case gave 4/44 fills per cycle; the
 // fixed writeback buffer must do better, and every PutM must carry the line's data.
@@ -1237,6 +1324,11 @@ initial begin
       perf_setup();
       wait_reset_done();
       test_fair(20000);
+    end
+    "dir_share": begin
+      perf_setup();
+      wait_reset_done();
+      test_share();
     end
     "tgt_fair_miss": begin
       perf_setup();
