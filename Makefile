@@ -12,17 +12,22 @@ PARAMS_default := -GTHREADS=4 -GLQ_ENTRIES=72 -GSQ_ENTRIES=48 -GMSHR_ENTRIES=16
 PARAMS_t1 := -GTHREADS=1
 PARAMS_t2 := -GTHREADS=2 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 
-.PHONY: all lint test elab model synth mutants traces clean
+# corners of the parameter space, linted and elaborated beside the shipped builds
+CORNERS := small_t4 large_t2
+PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
+PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
+
+.PHONY: all lint test elab model synth pnr mutants traces clean
 
 all: lint test elab
 
 lint:
-	@set -e; $(foreach b,$(BUILDS),echo "lint $(b)"; \
+	@set -e; $(foreach b,$(BUILDS) $(CORNERS),echo "lint $(b)"; \
 	  $(call lint_verilator,$(FILELIST),lvl_top,$(PARAMS_$(b))); \
 	  $(call lint_slang,$(FILELIST),lvl_top,$(PARAMS_$(b)));)
 
 elab:
-	@mkdir -p $(BUILD); set -e; $(foreach b,$(BUILDS),echo "elab $(b)"; \
+	@mkdir -p $(BUILD); set -e; $(foreach b,$(BUILDS) $(CORNERS),echo "elab $(b)"; \
 	  $(call elab_chip,$(FILELIST),lvl_top,$(PARAMS_$(b))) > $(BUILD)/elab_$(b).log 2>&1 \
 	  || { cat $(BUILD)/elab_$(b).log; exit 1; };)
 
@@ -34,13 +39,16 @@ model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 # units whose own tests pass; their rows of the mutation table run in CI
-MUTANT_UNITS := alloc,core_if,dtlb,lq,miss,sq
+MUTANT_UNITS := alloc,amo,core_if,csr,dtlb,lq,miss,sq
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn -f pnr.mk BUILD=$(abspath $(BUILD))/pnr SYNTH_BUILD=$(abspath $(BUILD))/syn
 
 traces:
 	$(MAKE) -C dv/programs

@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
 
@@ -78,7 +79,10 @@ The core BFM checks, as each event arrives:
   the access under the thread's page tables, or is explained by an injected
   error,
 - ``m_started`` comes only for the oldest micro-op after its turn, never for
-  a STORE, FENCE or LR, and a started micro-op is never squashed or flushed,
+  a STORE, FENCE or LR, never with an unknown thread or for a thread that
+  runs nothing, and a started micro-op is never squashed or flushed,
+- every MMIO load commits after exactly one uncached read, every other load
+  after none, and no load is flushed after its uncached read,
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
@@ -116,7 +120,14 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions,
+- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
+  MMIO line,
+- each uncached read is the MMIO load of a thread that has the turn, with its
+  physical address and size, issued once and only after every older store
+  of that thread is visible,
+- each uncached write is the oldest store of its thread, with its byte
+  address, size, mask and data, and the thread writes nothing more until its
+  response,
 - the data of every PutM and ProbeAck, and the L2's own copy after a
   ProbeAck without data, against the reference model's memory,
 - every store-visibility record is 8-byte aligned and lies in a line the L2
@@ -164,7 +175,14 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
 - An SC may succeed only while its LR's reservation stands. A probe of the
   line, a write of the line by another agent, or a flush that kills the LR
   makes success an error, as the interface specification (section Ordering
-  where requests meet) states. An SC failure is always accepted.
+  where requests meet) states.
+- An SC may fail only when some event between its LR's dispatch and its
+  result may have cleared the reservation (same section): no reservation, an
+  SC outside the reserved line, a probe, another agent's write, a PUTM or
+  failed Grant of the line, a flush of an issued LR, or a miss of another
+  line of the same set. Because a miss can leave after the SC's result, a
+  failure that nothing explains yet is judged again at the end of the test
+  or at the next reset.
 
 The rule works on event order, not on cycles, and it does not decide which
 of several legal values a load returns. It is stricter than TSO in one
@@ -473,14 +491,31 @@ rnd_atomic_1                 15% AMOs, 15% LR and SC pairs, 8% fences, on 8 line
 rnd_park_1                   the thread parks every 600 to 1,500 cycles for 10 to 210 cycles, other cores at 0.5%
 rnd_small_1                  rnd_basic with LQ 32, SQ 16 and 4 MSHRs
 rnd_rinit_1                  rnd_basic with ``lvl_top`` started from random state
-rnd_t2_1, rnd_t4_1           rnd_basic at THREADS=2 (1,000 micro-ops per thread) and THREADS=4 (600)
-rnd_atomic_t2, _t4           rnd_atomic at THREADS=2 and 4, so siblings meet on the atomic lines
-rnd_probe_t4                 rnd_probe at THREADS=4
+rnd_t2_1                     rnd_basic at THREADS=2, 1,000 micro-ops per thread
+rnd_t4_1 to _4               rnd_basic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_atomic_t2                rnd_atomic at THREADS=2, so siblings meet on the atomic lines
+rnd_atomic_t4_1 to _4        rnd_atomic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_probe_t4_1 to _4         rnd_probe at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_shared_t4_1, _2          four threads on 4 hot lines and 12 lines of one set (so the set evicts), 10% AMOs, 10% LR and SC pairs, 4% fences, other cores at 2%, random flushes at 1%, 2,000 micro-ops per thread
+rnd_mmio2_1, _t2             both MMIO regions (4 KiB and 8 KiB) set and read back through the registers, 12% MMIO accesses, cacheable lines right behind each region, random flushes at 1%, at THREADS=1 and 2
 rnd_flush_mmio_1             random flushes with MMIO loads and atomics in flight
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
-rnd_park_t4                  rnd_park at THREADS=4, so the SQ is repartitioned
+rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 ============================ ====================================================================
+
+Reservations, predictor, misaligned atomics and parking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ====================================================================
+test                checks
+=================== ====================================================================
+dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
+dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
+dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses, and prints the longest time dispatch stays not ready once every partition is empty
+dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
+=================== ====================================================================
 
 Design review, reset and translation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,7 +532,7 @@ dir_dr9           1.7 loads and 0.8 stores per cycle when the 4-byte stores fall
 dir_dr10          0.35 fills per cycle with L1 hits mixed between the misses, over 10,000 cycles
 dir_dr11          every victim dirty: at least 256 of 512 victims written back, fills faster than 4/44 per cycle, rate printed
 dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
-dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
+dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID. In every test, no valid output is 1 during reset or in the first cycle after it, and no ready is 1 during reset
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
@@ -873,13 +908,19 @@ not run, and any survivor that is not waived, fails the run. A waived row
 that survives is reported with its reason.
 
 ``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, core interface, DTLB, load queue, store queue and
-miss handling, whose rows are all killed or waived. The status column records
-the last run. M13 is waived, because it changes the reset value of the replay
-record, which no consumer reads while its valid bit is 0. Rows M03, M04 and
-M06 (pipes), M19 (predictor), M20 (L1D), M28 (atomics) and M30 (registers)
-survived their tests and the other tests tried on them, so the rows of those
-units are not yet in CI and the survivors stand in the known issues. Rows M17
+the Makefile: allocation, atomics, core interface, registers, DTLB, load
+queue, store queue and miss handling, whose rows are all killed or waived.
+The status column records the last run. M13 is waived, because it changes the
+reset value of the replay record, which no consumer reads while its valid bit
+is 0. M28 (the started output set by reset) dies in every top-level test on
+the reset check of the valid outputs, and M30 (the MMIO0_MASK write decode)
+dies in rnd_mmio2_1 on the register read-back and on the uncached-access
+checks. Rows M03, M04 and M06 (pipes), M19 (predictor) and M20 (L1D) survived
+their tests and the other tests tried on them, so the rows of those units are
+not yet in CI and the survivors stand in the known issues. M19 also survives
+dir_mdp_reset, which checks the load-to-use time that the specification
+gives for loads of a store set trained right after reset. No port-level
+effect of it has been found, and no equivalence argument is recorded yet. Rows M17
 and M21 left the table because their lines are gone, and M31 and M32 were
 drawn in their place.
 
@@ -894,22 +935,24 @@ Not yet verified
   thread's stores reach the L1D exactly once and in order, and LQ allocation
   completes within a bound) are not proved, and no concurrent SVA copy of
   them exists.
-- Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,
-  rnd_atomic_t4, rnd_probe_t4, rnd_small_t2 (the reduced build) and
-  rnd_park_t4, each on one seed, beside the litmus suite and the directed
-  tests at THREADS=2 and 4.
+- Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
+  and rnd_small_t2 (the reduced build) each run one seed.
+- The specification states no bound on how long dispatch stays not ready
+  after a repartition once every partition is empty, so dir_park_ready_t4
+  cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
+  measured time.
 - No parameter sweep runs. The top level runs the THREADS=1 defaults, two
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached only by rnd_park_t4,
-  which fails a checker (known issue).
+  in their table. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
+  and the dir_park tests, which fail a checker (known issue).
 - The interval controller's caps are checked only by dir_share, in four
   states whose classes the traffic makes plain, and by the cap floor and
   total assertions. No model follows the occupancy, miss-wait and refusal
   counts of random traffic, and the classes kept over a change of the active
   set are not checked.
-- Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
-  ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are used.
-  ``STATUS``, ``MDP_INTERVAL``, region 1, the performance counters and
+- Of the registers, only ``ID``, the four MMIO region registers (read back in
+  rnd_mmio2), ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are
+  used. ``STATUS``, ``MDP_INTERVAL``, the performance counters and
   unused addresses are not checked.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but

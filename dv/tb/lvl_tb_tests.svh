@@ -4,6 +4,7 @@ localparam bit [63:0] WARM_BASE = 64'h8001_0000;  // 512 lines
 localparam bit [63:0] COLD_BASE = 64'h8010_0000;  // 8192 lines
 localparam bit [63:0] SET_BASE = 64'h8100_0000;  // 16 lines of one set
 localparam bit [63:0] MMIO_BASE = 64'h1000_0000;  // one 4 KiB region
+localparam bit [63:0] MMIO1_BASE = 64'h2000_0000;  // 8 KiB, in tests that use region 1
 localparam bit [63:0] VA_XOR = 64'h30_0000_1000;  // translated view: swap page pairs
 localparam bit [63:0] BIG2M_VA = 64'h50_0020_0000;
 localparam bit [63:0] BIG2M_PA = 64'h8040_0000;
@@ -36,6 +37,7 @@ int mix_mmio = 0;
 int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
 int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
+int mmio_regions_used = 1;  // region 1 is 8 KiB at MMIO1_BASE
 
 // ADDRESSES
 function automatic bit [63:0] va_of(bit [63:0] pa);
@@ -109,21 +111,22 @@ endfunction
 // MMIO access, sometimes one the specification refuses or splits.
 function automatic void gen_mmio(int tid);
   int nbytes = 1 << rnd(4);
-  bit [63:0] va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+  bit [63:0] region = mmio_regions_used > 1 && rnd(2) ? MMIO1_BASE + 4096 * rnd(2) : MMIO_BASE;
+  bit [63:0] va = region + rnd(512 / nbytes) * nbytes;
   int kind = rnd(100) < mix_mmio_odd ? 1 + rnd(3) : 0;
   case (kind)
     1: begin
       nbytes = 2 << rnd(3);
-      va = MMIO_BASE + 1 + rnd(500);
+      va = region + 1 + rnd(500);
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
     end
     2: begin
       nbytes = rnd(2) ? 8 : 4;
-      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, MMIO_BASE + rnd(512 / nbytes) * nbytes));
+      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, region + rnd(512 / nbytes) * nbytes));
     end
     3: begin
       nbytes = rnd(2) ? 8 : 4;
-      va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+      va = region + rnd(512 / nbytes) * nbytes;
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_SC : `LVL_OP_LR, nbytes, va));
     end
     default: push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
@@ -366,11 +369,12 @@ task automatic report();
             stat_exceptions[t]
             ));
   tb_info($sformatf(
-          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures",
+          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures (by first cause:%s)",
           model.loads_checked,
           model.stores_checked,
           model.atomics_checked,
-          stat_sc_fail
+          stat_sc_fail,
+          model.sc_summary()
           ));
   tb_info($sformatf(
           "L2: %0d grants, %0d visible stores, %0d probes, %0d external writes, %0d PutM, %0d uncached reads, %0d walks, %0d replays",
@@ -505,6 +509,8 @@ task automatic setup_random();
       cfg_allow_st_error = 1;
     end
     "rnd_park": cfg_ext_per_mille = 5;
+    "rnd_shared": setup_shared();
+    "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
       mix_lrsc  = 15;
@@ -1129,6 +1135,195 @@ task automatic test_sfence();
   finish_test();
 endtask
 
+// DTLB OVERLAP
+// Superpages are filled over cached smaller pages of the same range and the
+// reverse, with the page tables changed but no SFENCE.VMA in between. Every
+// mapping of the range gives the same PA, so any translation the DTLB may
+// still hold yields the reference model's value.
+localparam bit [63:0] OVL_VA = 64'h20_4000_0000;  // 1 GiB aligned
+localparam bit [63:0] OVL_PA = 64'h2_8000_0000;
+localparam bit [63:0] OVL_2M = 64'h20_4060_0000;  // 2 MiB region inside
+localparam bit [63:0] OVL_2M_OTHER = 64'h20_40e0_0000;
+
+function automatic void ovl_map(bit [63:0] va, int level, bit global_page = 0);
+  bit [63:0] mask = (64'd1 << (12 + 9 * level)) - 1;
+  bit [7:0] flags = 8'hcf;
+  flags[PTE_G] = global_page;
+  pt_map(ctx_root[0], ctx_mode[0], va & ~mask, OVL_PA + ((va & ~mask) - OVL_VA), level, flags);
+endfunction
+
+// Accesses within 2 KiB of a page edge, so that base plus offset often
+// carries or borrows across it.
+function automatic void ovl_edge(bit [63:0] edge_va, int count);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = rnd(2) ? edge_va - 8 * (1 + rnd(256)) : edge_va + 8 * rnd(256);
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
+endfunction
+
+function automatic void ovl_access(bit [63:0] page, int count, int tid = 0);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = page + 8 * rnd(512);
+    push(tid, make_uop(tid, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va));
+  end
+endfunction
+
+task automatic test_tlb_overlap();
+  bit [63:0] page_a = OVL_2M + 5 * 4096;
+  bit [63:0] page_b = OVL_2M + 9 * 4096;
+  bit [63:0] page_d = OVL_2M + 17 * 4096;
+  bit [63:0] page_e = OVL_2M_OTHER + 2 * 4096;
+  bit [63:0] page_f = OVL_VA + 64'h0160_3000;
+  bit [`LVL_PPN_W-1:0] first_root = ctx_root[0];
+  longint walks;
+  cfg_walk_jitter = 0;
+
+  // Thread 1 shares the address space and keeps its own 4 KiB entries,
+  // which the fills of thread 0 must leave alone.
+  ctx_asid[1] = ctx_asid[0];
+  ctx_root[1] = ctx_root[0];
+  wait_cycles(2);
+
+  // 2 MiB over cached 4 KiB pages
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_access(page_a, 6);
+  ovl_access(page_a, 4, 1);
+  wait_idle(5000, "4 KiB page A");
+  ovl_access(page_b, 6);
+  wait_idle(5000, "4 KiB page B");
+  ovl_map(OVL_2M, 1);
+  ovl_access(page_d, 4);
+  wait_idle(5000, "2 MiB fill through page D");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+    ovl_access(page_a, 2, 1);
+  end
+  wait_idle(5000, "after the 2 MiB fill");
+
+  // neighbours of the cached 2 MiB page, reached with carries across its edges
+  // The 2 MiB page above it is checked with borrows into bit 21 as well.
+  ovl_map(OVL_2M - 4096, 0);
+  ovl_map(OVL_2M + (1 << 21), 1);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_2M, 6);
+    ovl_edge(OVL_2M + (1 << 21), 6);
+    ovl_edge(OVL_2M + (1 << 21) + 8 * 4096, 6);
+    ovl_access(page_a, 2);
+  end
+  wait_idle(5000, "edges of the 2 MiB page");
+
+  // 4 KiB over a cached 2 MiB page
+  // The 2 MiB walk is taken before the tables change, and the 4 KiB walk of
+  // page B starts while it is in flight, so the 4 KiB fill lands second.
+  sfence(0, 0, 1, 0);
+  cfg_walk_latency = 80;
+  ovl_map(OVL_2M, 1);
+  walks = stat_walks;
+  push(0, make_uop(0, `LVL_OP_LOAD, 8, page_a));
+  while (stat_walks == walks) @(posedge clk);
+  ovl_map(page_a, 0);
+  ovl_map(page_b, 0);
+  ovl_map(page_d, 0);
+  ovl_access(page_b, 2);
+  wait_idle(5000, "2 MiB and 4 KiB walks in flight");
+  cfg_walk_latency = 20;
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_b, 3);
+    ovl_access(page_d, 3);
+  end
+  wait_idle(5000, "after the 4 KiB fill");
+
+  // 1 GiB over a cached 2 MiB page and a cached 4 KiB page
+  sfence(0, 0, 1, 0);
+  ovl_map(OVL_2M, 1);
+  ovl_map(page_e, 0);
+  ovl_access(page_a, 4);
+  ovl_access(page_e, 4);
+  wait_idle(5000, "2 MiB and 4 KiB pages before the 1 GiB fill");
+  ovl_map(OVL_VA, 2);
+  ovl_access(page_f, 4);
+  wait_idle(5000, "1 GiB fill through page F");
+  for (int k = 0; k < 4; k++) begin
+    ovl_access(page_a, 3);
+    ovl_access(page_e, 3);
+    ovl_access(page_f, 3);
+  end
+  wait_idle(5000, "after the 1 GiB fill");
+
+  // neighbours of the cached 1 GiB page
+  ovl_map(OVL_VA - 4096, 0);
+  ovl_map(OVL_VA + (1 << 30), 2);
+  for (int k = 0; k < 4; k++) begin
+    ovl_edge(OVL_VA, 6);
+    ovl_edge(OVL_VA + (1 << 30), 6);
+    ovl_edge(OVL_VA + (1 << 30) + (1 << 21), 6);
+    ovl_access(page_f, 2);
+  end
+  wait_idle(5000, "edges of the 1 GiB page");
+
+  // A global 2 MiB page over a 4 KiB page of another ASID
+  // Software mapped the range differently in two address spaces. The global
+  // fill must remove the other ASID's entry, or both match once the thread
+  // returns to that ASID.
+  sfence(0, 0, 1, 1);
+  ovl_map(page_a, 0);
+  ovl_access(page_a, 4);
+  wait_idle(5000, "4 KiB page in the first ASID");
+  ctx_asid[0] = ctx_asid[0] + 16'h100;
+  ctx_root[0] = pt_new_table();
+  ovl_map(OVL_2M, 1, 1);
+  wait_cycles(2);
+  ovl_access(page_b, 4);
+  wait_idle(5000, "global 2 MiB page in the second ASID");
+  ctx_asid[0] = ctx_asid[0] - 16'h100;
+  ctx_root[0] = first_root;
+  wait_cycles(2);
+  for (int k = 0; k < 4; k++) ovl_access(page_a, 3);
+  wait_idle(5000, "first ASID again");
+  finish_test();
+endtask
+
+// SFENCE.VMA WITH A WALK IN FLIGHT
+// A page is remapped while the walk of its old PTE is in flight, and the
+// fence is given in each of the cycles up to the walk response. The walk
+// must fill nothing, so every later access uses the new page. The load is
+// left in flight, where the core would flush it, so it must translate again.
+localparam bit [63:0] SFW_VA = 64'h18_0000_0000;
+localparam bit [63:0] SFW_PA = 64'h3_0000_0000;
+
+task automatic test_sfence_walk();
+  int same_cycle = 0;
+  cfg_walk_jitter = 0;
+  cfg_walk_latency = 30;
+  fork
+    forever begin
+      @(posedge clk);
+      if (s_sfence_valid && s_walkres_valid) same_cycle++;
+    end
+  join_none
+  for (int round = 0; round < 24; round++) begin
+    bit [63:0] page = SFW_VA + 4096 * round;
+    bit [63:0] old_pa = SFW_PA + 8192 * round;
+    longint walks = stat_walks;
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa, 0, 8'hcf);
+    push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
+    while (stat_walks == walks) @(posedge clk);
+    pt_map(ctx_root[0], ctx_mode[0], page, old_pa + 4096, 0, 8'hcf);
+    wait_cycles(cfg_walk_latency - 8 + round % 8);
+    sfence(0, page, 0, 0);
+    for (int k = 0; k < 4; k++)
+    push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
+    wait_idle(5000, "accesses after the fence");
+  end
+  tb_info($sformatf("fence in the cycle of a walk response in %0d rounds", same_cycle));
+  if (same_cycle == 0) tb_error("no fence met a walk response in its cycle");
+  finish_test();
+endtask
+
 // TRACE REPLAY
 function automatic int amo_code(string name);
   string names[9] = '{"swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"};
@@ -1275,6 +1470,16 @@ initial begin
       wait_reset_done();
       test_sfence();
     end
+    "dir_tlb_overlap": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_tlb_overlap();
+    end
+    "dir_sfence_walk": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      wait_reset_done();
+      test_sfence_walk();
+    end
     "dir_dr8": begin
       wait_reset_done();
       test_dr8();
@@ -1302,6 +1507,11 @@ initial begin
     "litmus": begin
       wait_reset_done();
       litmus_run();
+      finish_test();
+    end
+    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
+      wait_reset_done();
+      verif_run(test_name);
       finish_test();
     end
     "dir_sibling_drain", "dir_half_cover", "dir_flush_amo_lock", "dir_mdp_late", "dir_split_tlb_probe",
@@ -1340,6 +1550,7 @@ initial begin
       wait_reset_done();
       if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
         enable_mmio();
+      if (test_name == "rnd_mmio2") program_mmio_regions();
       run_random(count);
     end
   endcase
