@@ -125,8 +125,8 @@ one of:
 
 - miss-bound, when its miss wait exceeds SHARE_THRESH,
 - pressed, when it is not miss-bound, was refused in more than 128 cycles,
-  and its occupancy is at least 512 times its cap less 4 (on average within
-  four entries of the cap over half the interval),
+  and its occupancy is at least 512 times its cap less 4 (as much as sitting
+  four entries below the cap for half the interval),
 - plain, otherwise.
 
 With ``A`` active threads, ``B`` of them miss-bound and ``P`` pressed, the
