@@ -537,6 +537,7 @@ dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFEN
 dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
 dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
 dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
+dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
 
 Targets
@@ -952,12 +953,14 @@ Not yet verified
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
   in their table. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
   and the dir_park tests, which fail a checker (known issue).
-- The interval controller's caps are not checked against a model. The
-  fairness tests print LQ_CAP but require only the throughput ratios and the
-  LQ wait, and a_lq_wait_bound checks the allocation bound, not the shares.
+- The interval controller's caps are checked only by dir_share, in four
+  states whose classes the traffic makes plain, and by the cap floor and
+  total assertions. No model follows the occupancy, miss-wait and refusal
+  counts of random traffic, and the classes kept over a change of the active
+  set are not checked.
 - Of the registers, only ``ID``, the four MMIO region registers (read back in
-  rnd_mmio2), ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``,
-  ``LQ_CAP``, ``SHARE_THRESH``, ``MDP_INTERVAL``, the performance counters and
+  rnd_mmio2), ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are
+  used. ``STATUS``, ``MDP_INTERVAL``, the performance counters and
   unused addresses are not checked.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
