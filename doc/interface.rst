@@ -597,7 +597,7 @@ Ordering where requests meet
   lies in the reserved line, whatever its offset or size in that line.
 - An SC fails only when no reservation is valid at the SC or its address
   lies outside the reserved line. An SC of the thread clears the reservation,
-  also one that raises an exception. A line is evicted only for a miss of
+  and one that raises an exception may clear it. A line is evicted only for a miss of
   another line of its set, and that miss's GETS or GETM can leave after the
   SC's result. An SC therefore succeeds when an older LR of its thread, with
   no SC between them, set the reservation on the SC's line and, from that
