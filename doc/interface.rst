@@ -595,16 +595,16 @@ Ordering where requests meet
   kills the LR that set it (a flush ROB at or older than the LR's ROB). A flush
   of younger micro-ops only leaves the reservation in place. An SC succeeds only while the reservation is valid and its address
   lies in the reserved line, whatever its offset or size in that line.
-- An SC fails only when no reservation is valid at the SC or its address
-  lies outside the reserved line. An SC of the thread clears the reservation,
-  and one that raises an exception may clear it. A line is evicted only for a miss of
-  another line of its set, and that miss's GETS or GETM can leave after the
+- An SC fails only when no reservation is valid at the SC or its address lies
+  outside the reserved line. An SC of the thread clears the reservation, and
+  one that raises an exception may clear it. A line is evicted only for a miss
+  of another line of its set, and that miss's GETS or GETM can leave after the
   SC's result. An SC therefore succeeds when an older LR of its thread, with
-  no SC between them, set the reservation on the SC's line and, from that
-  LR's dispatch to the SC's result, the line saw no probe, no write by
-  another thread or agent, no PUTM and no failed GRANT, no flush killed an
-  issued LR of the thread, and no miss of another line of the set was
-  outstanding then or later.
+  no SC between them, set the reservation on the SC's line and, from that LR's
+  dispatch to the SC's result, the line saw no probe, no write by another
+  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
+  of the thread, and no miss of another line of the set was outstanding then
+  or later.
 - A committed store, an AMO or an SC that needs an MSHR while loads keep every
   MSHR busy takes one of the next five MSHRs that are freed.
 - Store-address port and load port in the same cycle, overlapping bytes of
