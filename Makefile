@@ -17,7 +17,7 @@ CORNERS := small_t4 large_t2
 PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
 
-.PHONY: all lint test elab model synth mutants traces clean
+.PHONY: all lint test elab coverage model synth mutants traces clean
 
 all: lint test elab
 
@@ -34,6 +34,9 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --list dv/tests/tests.list --build $(BUILD)/test -j $(JOBS)
+
+coverage:
+	python3 dv/cov/run_cov.py --list dv/tests/tests.list --build $(BUILD)/cov -j $(JOBS)
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model

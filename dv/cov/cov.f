@@ -1,0 +1,5 @@
++incdir+rtl
+dv/cov/lvl_top_cov.sv
+dv/cov/lvl_lq_cov.sv
+dv/cov/lvl_sq_cov.sv
+dv/cov/lvl_miss_cov.sv

@@ -1,0 +1,61 @@
+`include "lvl_defs.vh"
+
+module lvl_lq_cov (
+    input logic                      clk,
+    input logic                      rst,
+    input logic [               1:0] s_lqu_valid,
+    input logic [ 2*`LVL_WAIT_W-1:0] s_lqu_wait,
+    input logic                      m_mm_valid,
+    input logic                      s_mm_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // WAIT REASONS OF A LOAD
+  logic [15:0] waits;
+  always_comb begin
+    waits = '0;
+    for (int p = 0; p < 2; p++) if (s_lqu_valid[p]) waits[s_lqu_wait[p*`LVL_WAIT_W+:`LVL_WAIT_W]] = 1'b1;
+  end
+
+  c_wait_tlb: cover property (waits[`LVL_WAIT_TLB]);
+  c_wait_tlb_any: cover property (waits[`LVL_WAIT_TLB_ANY]);
+  c_wait_miss: cover property (waits[`LVL_WAIT_MISS]);
+  c_wait_mshr_full: cover property (waits[`LVL_WAIT_MSHR_FULL]);
+  c_wait_st_data: cover property (waits[`LVL_WAIT_ST_DATA]);
+  c_wait_st_drain: cover property (waits[`LVL_WAIT_ST_DRAIN]);
+  c_wait_st_addr: cover property (waits[`LVL_WAIT_ST_ADDR]);
+  c_wait_turn: cover property (waits[`LVL_WAIT_TURN]);
+  c_wait_wb: cover property (waits[`LVL_WAIT_WB]);
+  c_wait_lock: cover property (waits[`LVL_WAIT_LOCK]);
+  c_wait_pair: cover property (waits[`LVL_WAIT_PAIR]);
+  c_wait_done: cover property (waits[`LVL_WAIT_DONE]);
+
+  // MMIO LOAD
+  c_mmio_load: cover property (m_mm_valid && s_mm_ready);
+
+endmodule
+
+// Squash causes are told apart inside each entry.
+module lvl_lq_entry_cov (
+    input logic clk,
+    input logic rst,
+    input logic chk_hit,
+    input logic snoop_squash,
+    input logic m_cand
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // SQUASH CAUSES
+  c_squash_store_addr: cover property (m_cand && chk_hit);
+  c_squash_snoop: cover property (m_cand && snoop_squash);
+
+endmodule
+
+bind lvl_lq lvl_lq_cov u_lvl_lq_cov (.*);
+bind lvl_lq_entry lvl_lq_entry_cov u_lvl_lq_entry_cov (.*);

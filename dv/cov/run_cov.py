@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of rtl/ over the test list, in Verilator."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+COVER_FILES = {
+    "tb": ["dv/cov/cov.f"],
+    "tb_lq": ["dv/cov/lvl_lq_cov.sv"],
+    "tb_sq": ["dv/cov/lvl_sq_cov.sv"],
+    "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
+}
+
+# One compile of the top-level testbench takes minutes, so only the builds
+# below run under coverage. Tests of other sizes run only in the simulator.
+COVER_PARAMS = {
+    "tb": [("THREADS=1",), ("THREADS=2",), ("THREADS=4",)],
+    "tb_lq": [()],
+    "tb_sq": [()],
+    "tb_miss": [()],
+}
+
+VERILATOR_OPTIONS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
+    # The largest generated file holds the testbench tasks, which -Os compiles for a quarter of an hour
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
+]
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+COVER_PROPERTY = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b")
+
+
+def build_key(test):
+    return (test["top"], tuple(test["filelists"]), tuple(sorted(test["params"])))
+
+
+def build_name(key):
+    top, _, params = key
+    words = [top] + [p.replace("=", "").replace("_ENTRIES", "").lower() for p in params]
+    return "_".join(words)
+
+
+def compile_build(key, build, jobs):
+    top, filelists, params = key
+    folder = os.path.join(build, "obj", build_name(key))
+    log_path = os.path.join(build, "obj", build_name(key) + ".log")
+    cmd = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--top-module", top, "-Mdir", folder, "-Irtl"]
+    cmd += ["-G" + p for p in params]
+    for filelist in filelists:
+        cmd += ["-f", filelist]
+    cmd.append("dv/cov/coverage.vlt")
+    for extra in COVER_FILES[top]:
+        cmd += ["-f", extra] if extra.endswith(".f") else [extra]
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(cmd) + "\n")
+        log.flush()
+        code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    binary = os.path.join(folder, "V" + top)
+    if code != 0 or not os.path.exists(binary):
+        return None, f"compile failed (log {log_path})", time.time() - start
+    return binary, "", time.time() - start
+
+
+def run_one(test, binary, build, timeout):
+    name = test["name"]
+    log_path = os.path.join(build, "run", name + ".log")
+    data_path = os.path.join(build, "run", name + ".dat")
+    cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data_path}",
+           f"+seed={test['seed']}"]
+    for word in test["extra"]:
+        if word.startswith("--random-init"):
+            cmd.append("+verilator+rand+reset+2")
+        elif not word.startswith("--"):
+            cmd.append(word)
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(cmd) + "\n")
+        log.flush()
+        try:
+            code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False, f"timed out after {timeout} s", time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    errors = re.findall(r"^(?:\[\d+\] )?(%(?:Error|Fatal).*|ERROR.*|FATAL.*)$", text, re.M)
+    if code != 0 or errors:
+        return False, (errors[0] if errors else f"exit code {code}")[:200], time.time() - start
+    if test["top"] == run_tests.DEFAULT_TOP and "TEST PASSED" not in text:
+        return False, "no TEST PASSED line", time.time() - start
+    if not os.path.exists(data_path):
+        return False, "no coverage data written", time.time() - start
+    return True, "", time.time() - start
+
+
+def read_points(path):
+    """Coverage points of a Verilator data file as (fields, count)."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for text in handle:
+            match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_set(span, first):
+    lines = set()
+    for part in (span or str(first)).split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    """Excluded lines by file; every line of the file names its reason."""
+    excluded = {}
+    for number, words in run_tests.read_table(path):
+        if len(words) < 3:
+            sys.exit(f"{path}:{number}: need file, lines and a reason")
+        low, _, high = words[1].partition("-")
+        excluded.setdefault(words[0], set()).update(range(int(low), int(high or low) + 1))
+    return excluded
+
+
+def summarize(points, excluded):
+    lines_all, lines_hit = {}, {}
+    branches = {}
+    for fields, count in points:
+        path = fields.get("f", "")
+        if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
+            continue
+        first = int(fields.get("l", "0"))
+        if first in excluded.get(path, ()):
+            continue
+        if fields["t"] == "line":
+            span = line_set(fields.get("S"), first) - excluded.get(path, set())
+            lines_all.setdefault(path, set()).update(span)
+            if count:
+                lines_hit.setdefault(path, set()).update(span)
+        if fields["t"] == "branch" or fields.get("o") != "block":
+            key = (path, first, fields.get("n"), fields.get("o"))
+            branches[key] = branches.get(key, 0) + count
+    per_file = {}
+    for path, lines in lines_all.items():
+        hit = len(lines_hit.get(path, set()) & lines)
+        arms = [c for k, c in branches.items() if k[0] == path]
+        per_file[path] = (hit, len(lines), sum(1 for c in arms if c), len(arms))
+    return per_file
+
+
+def cover_points(points):
+    """Every cover property of dv/cov/ with its count summed over builds and instances."""
+    declared = {}
+    for name in sorted(os.listdir(os.path.join(ROOT, "dv", "cov"))):
+        if name.endswith(".sv"):
+            with open(os.path.join(ROOT, "dv", "cov", name)) as handle:
+                for number, text in enumerate(handle, 1):
+                    match = COVER_PROPERTY.match(text)
+                    if match:
+                        declared[("dv/cov/" + name, number)] = match.group(1)
+    counts = {key: 0 for key in declared}
+    for fields, count in points:
+        key = (fields.get("f", ""), int(fields.get("l", "0")))
+        if fields.get("t") == "user" and key in counts:
+            counts[key] += count
+    return declared, counts
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
+    parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "cov", "exclusions.txt"))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "cov"))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    args = parser.parse_args()
+    build = os.path.abspath(args.build)
+    for folder in ("obj", "run"):
+        os.makedirs(os.path.join(build, folder), exist_ok=True)
+    for old in os.listdir(os.path.join(build, "run")):
+        os.remove(os.path.join(build, "run", old))
+
+    known = run_tests.read_known(args.known)
+    tests, skipped = [], []
+    for test in run_tests.read_tests(args.list):
+        if not re.search(args.filter, test["name"]):
+            continue
+        allowed = COVER_PARAMS.get(test["top"], [])
+        if tuple(sorted(test["params"])) in allowed:
+            tests.append(test)
+        else:
+            skipped.append(test["name"])
+    print(f"not run under coverage (no RTL, or a size without a coverage build): {' '.join(skipped) or 'none'}")
+    if not tests:
+        print("no test selected")
+        return 1
+
+    started = time.time()
+    keys = sorted({build_key(t) for t in tests})
+    binaries, failed = {}, 0
+    # a compile runs make with a few jobs, so a few compiles share the machine
+    parallel = max(1, min(len(keys), args.jobs // 2))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        futures = {pool.submit(compile_build, k, build, max(2, args.jobs // parallel)): k for k in keys}
+        for future in concurrent.futures.as_completed(futures):
+            binary, reason, seconds = future.result()
+            binaries[futures[future]] = binary
+            print(f"{'BUILD' if binary else 'FAIL '} {build_name(futures[future])} {seconds:.0f}s {reason}",
+                  flush=True)
+    compiled = time.time()
+
+    passed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for test in tests:
+            binary = binaries[build_key(test)]
+            if binary:
+                futures[pool.submit(run_one, test, binary, build, args.timeout)] = test
+            else:
+                failed += 1
+                print(f"FAIL  {test['name']}: its build did not compile")
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            ok, reason, seconds = future.result()
+            if ok:
+                passed += 1
+                print(f"PASS  {test['name']} {seconds:.0f}s", flush=True)
+            elif test["name"] in known:
+                known_failed += 1
+                print(f"KNOWN {test['name']} {seconds:.0f}s: {known[test['name']]} [{reason}]", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {test['name']} {seconds:.0f}s: {reason} "
+                      f"(log {os.path.join(build, 'run', test['name'] + '.log')})", flush=True)
+
+    data = sorted(os.path.join(build, "run", f) for f in os.listdir(os.path.join(build, "run"))
+                  if f.endswith(".dat"))
+    merged = os.path.join(build, "merged.dat")
+    if not data or subprocess.call(["verilator_coverage", "--write", merged] + data, cwd=ROOT) != 0:
+        print("no coverage data to merge")
+        print(f"{passed} passed, {failed + 1} failed")
+        return 1
+    annotate = os.path.join(build, "annotated")
+    subprocess.call(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged], cwd=ROOT,
+                    stdout=subprocess.DEVNULL)
+
+    points = read_points(merged)
+    per_file = summarize(points, read_exclusions(args.exclusions))
+    report = os.path.join(build, "coverage.txt")
+    with open(report, "w") as out:
+        out.write(f"{'file':32} {'lines':>13} {'branches':>13}\n")
+        for path in sorted(per_file):
+            lh, lt, bh, bt = per_file[path]
+            out.write(f"{path:32} {lh:6}/{lt:<6} {bh:6}/{bt:<6}\n")
+    line_hit = sum(v[0] for v in per_file.values())
+    line_total = sum(v[1] for v in per_file.values())
+    branch_hit = sum(v[2] for v in per_file.values())
+    branch_total = sum(v[3] for v in per_file.values())
+    line_pct = 100.0 * line_hit / max(1, line_total)
+    branch_pct = 100.0 * branch_hit / max(1, branch_total)
+
+    declared, counts = cover_points(points)
+    missed = [f"{declared[k]} ({k[0]}:{k[1]})" for k in sorted(declared) if counts[k] == 0]
+    with open(report, "a") as out:
+        out.write("\ncover point                           count\n")
+        for key in sorted(declared):
+            out.write(f"{declared[key]:36} {counts[key]:>8}\n")
+
+    print(f"{len(tests)} tests and {len(keys)} builds in {time.time() - started:.0f} s "
+          f"({compiled - started:.0f} s compiling) on {args.jobs} jobs; report {report}")
+    print(f"TARGET line coverage of rtl/ {line_pct:.1f}% ({line_hit}/{line_total}), target {LINE_TARGET}% "
+          f"{'PASS' if line_pct >= LINE_TARGET else 'FAIL'}")
+    print(f"TARGET branch coverage of rtl/ {branch_pct:.1f}% ({branch_hit}/{branch_total}), target {BRANCH_TARGET}% "
+          f"{'PASS' if branch_pct >= BRANCH_TARGET else 'FAIL'}")
+    print(f"TARGET cover points hit {len(declared) - len(missed)}/{len(declared)} "
+          f"{'PASS' if not missed and declared else 'FAIL'}")
+    for name in missed:
+        print(f"  never hit: {name}")
+    print(f"{known_failed} known failures")
+    goals = [line_pct >= LINE_TARGET, branch_pct >= BRANCH_TARGET, not missed and bool(declared)]
+    print(f"{passed + sum(goals)} passed, {failed + goals.count(False)} failed")
+    return 1 if failed or not all(goals) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
