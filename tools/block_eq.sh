@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
-# Prove one routed block netlist equal to its RTL reference.
 # usage: tools/block_eq.sh FOLDER REFERENCE NETLIST STAGES TOP LIBERTY...
-# Writes FOLDER/result.txt with one word: equivalent, different, undecided
-# or failed. Only equivalent passes.
 set -uo pipefail
 folder=$1
 reference=$2
@@ -42,6 +39,7 @@ JOB
 cd "$folder"
 eqcheck --config job.yaml > eq.log 2>&1
 status=$?
+# Only exit 0 is a proof. A difference, no answer or a refused input fails.
 case $status in
   0) result=equivalent ;;
   1) result=different ;;

@@ -1,6 +1,3 @@
-# Tool commands of the layout, equivalence and netlist simulation steps.
-# The layout runs the stock OpenROAD flow on the config of syn/config.mk.
-
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD)
 
 # BLOCK SYNTHESIS
