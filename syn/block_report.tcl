@@ -1,5 +1,3 @@
-# Figures of one routed block, read by block_summary.py.
-
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]

@@ -1,6 +1,4 @@
-# Layout of one block of the LSU with OpenROAD-flow-scripts on ASAP7.
-# BLOCK names a unit of the top level and SIZE a shipped build.
-
+# a unit of the top level
 BLOCK ?= csr
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT_DIR := $(abspath $(SYN_DIR)/..)
@@ -45,8 +43,8 @@ LQ_ENTRIES_t2 := 32
 SQ_ENTRIES_t2 := 16
 MSHR_ENTRIES_t2 := 4
 
-# The load and store queues are laid out at the reduced build, because
-# at the default build they hold 222,000 and 144,000 cells.
+# The load and store queues are laid out at the reduced build, because at
+# the default build they hold 222,000 and 144,000 cells (make synth).
 SIZE_lq := t2
 SIZE_sq := t2
 SIZE ?= $(or $(SIZE_$(BLOCK)),default)

@@ -1,6 +1,3 @@
-# Layout of the LSU block by block, with the equivalence check of each
-# routed netlist and the checks of the full synthesized netlist.
-
 SYN_DIR := $(abspath .)
 ROOT_DIR := $(abspath ..)
 BUILD ?= $(ROOT_DIR)/build/pnr
