@@ -250,6 +250,9 @@ module lvl_dtlb #(
   reg [ASID_W-1:0] look_asid;
   reg [ENTRIES-1:0] keep_match;
   reg [THREADS-1:0] thread_hit;
+  reg [THREADS-1:0] thread_fenced;
+  reg [PORTS-1:0] read_fenced;
+  reg [PORTS-1:0] read_evicted;
   reg [THREADS*ENTRY_W-1:0] thread_entry;
   reg [PORTS-1:0] fill_hit;
   reg [PORTS-1:0] read_hit;
@@ -265,10 +268,11 @@ module lvl_dtlb #(
   integer t;
 
   // A fence or fill at the end of this cycle changes the entries that LS1
-  // would read. Fenced entries and the old content of the victim row drop
-  // out of the match. A lookup that hits the new entry takes the fill
-  // payload from a register in LS1, because the macro row is written on the
-  // edge that reads it.
+  // would read. They stay out of the encoder, because the walker response
+  // and the fence arrive late, and turn the registered hit off instead: a
+  // fenced entry, and the old content of the victim row, which is read on
+  // its write edge. A lookup that hits the new entry takes the fill payload
+  // from a register in LS1.
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
       look_tid = s_tlbq_tid[port*TID_W+:TID_W] & TID_MASK;
@@ -282,9 +286,10 @@ module lvl_dtlb #(
       for (t = 0; t < THREADS; t = t + 1) begin
         for (e = 0; e < ENTRIES; e = e + 1) begin
           keep_match[e] = valid_reg[e] && asid_ok[e] && page_match[port*ENTRIES+e]
-              && tid_reg[e*TID_W+:TID_W] == t[TID_W-1:0] && !fence_kill[e] && !fill_write[e];
+              && tid_reg[e*TID_W+:TID_W] == t[TID_W-1:0];
         end
         thread_hit[t] = |keep_match;
+        thread_fenced[t] = |(keep_match & fence_kill);
         thread_entry[t*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
         for (e = 0; e < ENTRIES; e = e + 1) begin
           if (keep_match[e]) begin
@@ -293,13 +298,16 @@ module lvl_dtlb #(
         end
       end
       read_hit[port] = 1'b0;
+      read_fenced[port] = 1'b0;
       read_entry[port*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
       for (t = 0; t < THREADS; t = t + 1) begin
         if (look_tid == t[TID_W-1:0]) begin
           read_hit[port] = thread_hit[t];
+          read_fenced[port] = thread_fenced[t];
           read_entry[port*ENTRY_W+:ENTRY_W] = thread_entry[t*ENTRY_W+:ENTRY_W];
         end
       end
+      read_evicted[port] = fill_valid && read_entry[port*ENTRY_W+:ENTRY_W] == victim;
 
       // thread context, taken in LS0 so that LS1 decodes no thread
       look_mode[port*MODE_W+:MODE_W] = s_satp_mode[look_tid*MODE_W+:MODE_W];
@@ -355,7 +363,7 @@ module lvl_dtlb #(
       hit_reg <= {PORTS{1'b0}};
       bypass_reg <= {PORTS{1'b0}};
     end else begin
-      hit_reg <= s_tlbq_valid & (read_hit | fill_hit);
+      hit_reg <= s_tlbq_valid & ((read_hit & ~read_fenced & ~read_evicted) | fill_hit);
       bypass_reg <= s_tlbq_valid & fill_hit;
     end
   end

@@ -91,10 +91,12 @@ module lvl_dtlb_chk #(
       a_one_match :
       assert property (s_tlbq_valid[p] |-> $onehot0(look_match[p*48+:48]));
       a_read_valid :
-      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
-      // A read of the row that a fill writes on the same edge is undefined.
+      assert property (s_tlbq_valid[p] && read_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
+      // A read of the row that a fill writes on the same edge is undefined,
+      // so such a read must never be used.
       a_no_collision :
-      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] && fill_valid |-> read_entry[p*6+:6] != victim);
+      assert property (s_tlbq_valid[p] && fill_valid && read_entry[p*6+:6] == victim && !fill_hit[p]
+                       |=> !hit_reg[p]);
       a_hit_registered :
       assert property (hit_reg[p] |-> ls1_valid_reg[p]);
       a_bypass_is_hit :
