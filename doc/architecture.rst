@@ -181,21 +181,22 @@ no lookup matches two entries.
 Races
 ~~~~~
 
-- A fill and a lookup in LS0 in the same cycle. The lookup compares the
-  victim row with the new tag, not the old one. If the lookup hits the new
-  entry, its match is that entry alone, because every other entry that could
-  match overlaps the new page and is invalidated by the fill. The macro would
-  then be read at the row that is written on the same edge, and what an SRAM
-  returns then is undefined. We register the fill payload instead and select
-  it in LS1 for that port. An entry that the fill invalidates but that does
-  not cover the new page can still serve the lookup in that cycle, because
-  its row is not written.
+- A fill and a lookup in LS0 in the same cycle. The lookup is also compared
+  with the new tag. If it hits the new entry, it takes the fill payload from
+  a register in LS1, because the macro row is written on the edge that reads
+  it and what an SRAM returns then is undefined. Any other entry that it
+  matches overlaps the new page and is invalidated by the fill. If it hits
+  only the old content of the victim row, its registered hit is turned off
+  and the access misses. The walker response arrives late in the cycle, so
+  neither case reaches the encoder and the macro address. An entry that the
+  fill invalidates but that does not cover the new page can still serve the
+  lookup in that cycle, because its row is not written.
 - A fill while a lookup is in LS1. The lookup's read was taken on the edge
   before, so the write does not disturb it.
 - SFENCE.VMA. It removes the matching entries at the end of its cycle: those
   of its thread, of its ASID unless rs2 is x0 (global entries only with
   rs2 = x0), of its page unless rs1 is x0, and every fault entry of the
-  thread. A lookup in LS0 in that cycle drops those entries from its match.
+  thread. A lookup in LS0 in that cycle that hits such an entry misses.
   The fence also cancels every walk of its thread in flight, a response in
   the fence cycle included, so no translation read before the fence is
   filled after it. The response of a cancelled walk still frees its ID and

@@ -137,8 +137,8 @@ match was reviewed in the same way. The rows below are its findings.
    * - T-1
      - A fill picked as victim the entry that a lookup in LS0 matched, and the lookup read that payload row on the edge that wrote it, which the macro leaves undefined.
      - high
-     - The victim row drops out of the lookup's match, and a lookup that hits the new entry takes the fill payload from a register in LS1. No port reads a row on its write edge, and the macro model returns X if one does. A two-cycle fill was not needed.
-     - rnd_sv39_1, rnd_sv48_1, rnd_err_1 (they fail without the register), a_no_collision
+     - A lookup that hits only the old content of the victim row has its registered hit turned off and misses, and one that hits the new entry takes the fill payload from a register in LS1. No port uses a row read on its write edge, and the macro model returns X for such a read. A two-cycle fill was not needed.
+     - rnd_err_1 (it fails without the register or with the evicted hit left on), a_no_collision
    * - T-2
      - A global 2 MiB page filled over a non-global 4 KiB entry of another ASID of the thread left both valid, and both matched when the thread returned to that ASID.
      - high
