@@ -137,6 +137,118 @@ task automatic lvl_dir_probe_meets_getm();
   dir_require(reached > 0, "probe to I while GetM A is outstanding and A is S");
 endtask
 
+// Load A in S, then evict it silently with loads of other lines of its set,
+// so the L2 still records the L1D as a sharer.
+task automatic proto_drop_shared(bit [63:0] a);
+  lvl_uop first;
+  proto_load(0, a, first);
+  dir_quiet(0);
+  for (int k = 1; k <= 16; k++) push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64'(k) * SET_STRIDE));
+  dir_quiet(0);
+endtask
+
+// PROBE MEETS GETS
+// A was S and is gone. A load of A sends GetS A, which the L2 holds, and
+// another core writes A. The probe finds the line in I with the GetS
+// outstanding, is answered without data, and the Grant brings the new value.
+task automatic lvl_dir_probe_meets_gets();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = PROTO_BASE + 64'h08_0000 + 64'(round) * 64'h40;
+    longint start;
+    lvl_uop load;
+
+    proto_drop_shared(a);
+    l2_line_hold[line_of(a)] = 1;
+    start = cycle;
+    proto_load(0, a, load);
+    proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+    proto_ext_write(a, 64'hB100_0000 + round);
+    if (proto_seen(`LVL_L2REQ_PROBE_ACK, a) > start && !load.res_valid) reached++;
+    l2_line_hold.delete(line_of(a));
+    dir_quiet(0);
+    if (dir_value(0, load, "load of A") != 64'hB100_0000 + round)
+      tb_error($sformatf("probe_meets_gets round %0d: load returned %h, not the value written after the probe",
+                         round, dir_value(0, load, "load of A")));
+  end
+  dir_require(reached > 0, "probe to I while GetS A is outstanding");
+endtask
+
+// GETM FROM A DROPPED SHARER
+// A was S and is gone, and the L2 still records the L1D as a sharer. A store
+// to A sends GetM, whose Grant must carry the whole line.
+task automatic lvl_dir_getm_without_data();
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = PROTO_BASE + 64'h09_0000 + 64'(round) * 64'h40;
+    bit [63:0] other = proto_word(a + 32);
+    longint start;
+    lvl_uop reload, reload_other;
+
+    proto_drop_shared(a);
+    start = cycle;
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, a, 64'hB200_0000 + round));
+    dir_quiet(0);
+    if (proto_seen(`LVL_L2REQ_GETM, a) <= start)
+      tb_error($sformatf("getm_without_data round %0d: no GetM for the store", round));
+    proto_load(0, a, reload);
+    proto_load(0, a + 32, reload_other);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload") != 64'hB200_0000 + round)
+      tb_error($sformatf("getm_without_data round %0d: store lost", round));
+    if (dir_value(0, reload_other, "reload of the rest") != other)
+      tb_error($sformatf("getm_without_data round %0d: the rest of the line reads %h, the L2 held %h", round,
+                         dir_value(0, reload_other, "reload of the rest"), other));
+  end
+endtask
+
+// MISS ON A LINE IN THE WRITEBACK BUFFER
+// A is M. Loads of other lines of its set evict it, and PutAck is late. A
+// load of A must send no GetS before PutAck and must return the stored value.
+task automatic lvl_dir_miss_on_writeback();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  cfg_put_ack_delay = 300;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = PROTO_BASE + 64'h0A_0000 + 64'(round) * 64'h40;
+    longint start, putm_at, gets_at, put_ack, asked;
+    int filler = 1;
+    lvl_uop reload;
+
+    dir_init(0, a, 64'hB300_0000 + round);
+    start = cycle;
+    while (proto_seen(`LVL_L2REQ_PUTM, a) <= start && filler < 40) begin
+      push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64'(filler) * SET_STRIDE));
+      filler++;
+      for (int k = 0; k < 120 && proto_seen(`LVL_L2REQ_PUTM, a) <= start; k++) @(posedge clk);
+    end
+    putm_at = proto_seen(`LVL_L2REQ_PUTM, a);
+    if (putm_at <= start) begin
+      tb_error($sformatf("miss_on_writeback round %0d: A was never written back", round));
+      continue;
+    end
+    asked = cycle;
+    proto_load(0, a, reload);
+    dir_quiet(0);
+    gets_at = proto_seen(`LVL_L2REQ_GETS, a);
+    put_ack = -1;
+    foreach (proto_put_ack_at[id]) if (proto_put_ack_at[id] > putm_at) put_ack = proto_put_ack_at[id];
+    if (gets_at > putm_at && put_ack > 0) begin
+      if (gets_at < put_ack)
+        tb_error($sformatf("miss_on_writeback round %0d: GetS A at %0d before PutAck A at %0d", round,
+                           gets_at, put_ack));
+      else if (asked < put_ack) reached++;
+    end
+    if (dir_value(0, reload, "reload of A") != 64'hB300_0000 + round)
+      tb_error($sformatf("miss_on_writeback round %0d: reload returned %h", round,
+                         dir_value(0, reload, "reload of A")));
+  end
+  dir_require(reached > 0, "load of A while A waits in the writeback buffer");
+endtask
+
 // PROBE ON A WRITEBACK ENTRY BEFORE ITS PUTM
 // Eight dirty lines fill a set. The L2 keeps request credits back, so the
 // L1D holds one. A store to a ninth line of the set spends it on GetM, and its
@@ -187,6 +299,67 @@ task automatic lvl_dir_probe_unsent_putm();
                          dir_value(0, reload[k], "reload")));
   end
   dir_require(reached > 0, "probe of a writeback entry whose PutM has not started");
+endtask
+
+// PROBE FREES A WRITEBACK ENTRY
+// As above, a victim waits in the writeback buffer with its PutM not started.
+// A load of the victim waits on the entry. Another core reads the line, and
+// the probe takes the entry's data. Freeing the entry must wake the load,
+// which misses and returns the stored value.
+task automatic lvl_dir_probe_frees_writeback();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  for (int round = 0; round < 2; round++) begin
+    bit [63:0] base = PROTO_BASE + 64'h24_0000 + 64'(round) * 64'h40;
+    bit [63:0] b = base + 8 * SET_STRIDE;
+    longint putm0, start;
+    int victim = -1;
+    int done0;
+    lvl_uop probe_load[8];
+    ext_req_t request;
+
+    for (int k = 0; k < 8; k++)
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, base + 64'(k) * SET_STRIDE, 64'hC100_0000 + 16 * round + k));
+    dir_quiet(0);
+    while (!l2_credits_home) @(posedge clk);
+    repeat (4) @(posedge clk);
+    l2_req_credit_hold = 1;
+    putm0 = stat_putm;
+    start = cycle;
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, b, 64'hC200_0000 + round));
+    proto_wait_req(`LVL_L2REQ_GETM, b, start, "GetM B");
+    dir_quiet(0);
+
+    // the line whose load does not hit is the one in the writeback buffer
+    for (int k = 0; k < 8 && victim < 0; k++) begin
+      proto_load(0, base + 64'(k) * SET_STRIDE, probe_load[k]);
+      repeat (40) @(posedge clk);
+      if (!probe_load[k].res_valid) victim = k;
+    end
+    if (victim < 0) begin
+      tb_error($sformatf("probe_frees_writeback round %0d: every line of the set still hits", round));
+      l2_req_credit_hold = 0;
+      dir_quiet(0);
+      continue;
+    end
+    request.line = line_of(base + 64'(victim) * SET_STRIDE);
+    request.read = 1;
+    request.mask = 0;
+    request.data = 0;
+    done0 = ext_done;
+    ext_reqs.push_back(request);
+    for (int k = 0; k < 2000 && ext_done == done0; k++) @(posedge clk);
+    if (ext_done == done0) tb_error($sformatf("probe_frees_writeback round %0d: read not served", round));
+    if (!probe_load[victim].res_valid && stat_putm == putm0) reached++;
+    l2_req_credit_hold = 0;
+    dir_quiet(0);
+    if (proto_seen(`LVL_L2REQ_PUTM, base + 64'(victim) * SET_STRIDE) > start)
+      tb_error($sformatf("probe_frees_writeback round %0d: a PutM was sent for the probed entry", round));
+    if (dir_value(0, probe_load[victim], "load of the victim") != 64'hC100_0000 + 16 * round + victim)
+      tb_error($sformatf("probe_frees_writeback round %0d: load of the victim returned %h", round,
+                         dir_value(0, probe_load[victim], "load of the victim")));
+  end
+  dir_require(reached > 0, "load waiting on a writeback entry that a probe takes");
 endtask
 
 // PROBE PASSES A PUTM
@@ -639,6 +812,10 @@ task automatic miss_dir_run(string name);
     "dir_dr2": dir_dr2();
     "dir_dr5": dir_dr5();
     "lvl_dir_probe_meets_getm": lvl_dir_probe_meets_getm();
+    "lvl_dir_probe_meets_gets": lvl_dir_probe_meets_gets();
+    "lvl_dir_probe_frees_writeback": lvl_dir_probe_frees_writeback();
+    "lvl_dir_getm_without_data": lvl_dir_getm_without_data();
+    "lvl_dir_miss_on_writeback": lvl_dir_miss_on_writeback();
     "lvl_dir_probe_unsent_putm": lvl_dir_probe_unsent_putm();
     "lvl_dir_probe_passes_putm": lvl_dir_probe_passes_putm();
     "lvl_dir_probe_on_lock": lvl_dir_probe_on_lock();
