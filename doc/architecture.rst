@@ -59,7 +59,8 @@ so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
 replays only when it finds its line in no other way while the written way is
 valid and its hash matches, and it never takes that way as its victim.
 Without this, the tag writes of 0.35 fills per cycle closed both load pipes
-in a third of all cycles and held fills with hits mixed in to 0.31 per cycle.
+in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
+cycle with hits mixed in.
 Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
@@ -246,7 +247,7 @@ leftover writeback address and lose a new store.
 A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
 victim, with no pass through a load pipe. An ownership request of the drain
-or an AMO that waits takes the next freed MSHR after at most four load
+or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
 Writeback entries free their data once their PutM beats are sent and keep

@@ -29,12 +29,12 @@ First review
      - Two threads store to the two halves of one word. A sibling drain read the word before the first drain wrote it and wrote the stale half back.
      - high
      - The line is locked from D1 to the last write against probes, drains of any thread, AMOs, SCs and victim selection.
-     - dir_half_cover, rnd_atomic_t2, rnd_atomic_t4
+     - dir_dr2, dir_half_cover
    * - DR-3
      - The MSHR freed a cycle before the tag write. A load in between allocated a second MSHR for the line, which could end in two ways.
      - high
      - The fill pipeline answers the line CAM until its tag write is readable.
-     - dir_dr10, tgt_fill_bw, miss unit test
+     - unit_miss_1, unit_miss_4
    * - DR-4
      - A load recorded "store data not ready" in the cycle the data arrived and slept for ever.
      - high
@@ -44,12 +44,12 @@ First review
      - A sibling's AMO write was no snoop event, so an early load kept an old value, and an SC succeeded after a sibling AMO.
      - high
      - Every L1D write by another thread is a snoop event and clears other threads' reservations on the line.
-     - rnd_atomic_t2, rnd_atomic_t4
+     - dir_dr5
    * - DR-6
      - A flush after an AMO had started repeated the AMO, or an MMIO read.
      - high
      - AMOs, SCs and MMIO reads start only at their non-speculative turn, and a started one is never flushed.
-     - rnd_flush_mmio_1, rnd_atomic_1
+     - rnd_flush_mmio_1
    * - DR-7
      - A split load kept one address, so a store to its second page went unchecked.
      - high
@@ -106,7 +106,7 @@ Second review
    * - R2-4
      - A committed store waiting for an MSHR starved while other threads kept every MSHR busy with load misses.
      - medium
-     - A waiting ownership request takes one of the next five freed MSHRs.
+     - A waiting ownership request takes one of the next three freed MSHRs.
      - dir_mshr_starve, miss unit test
    * - R2-5
      - A fill used the one-port third tag copy three times, which capped fills at one in three cycles.

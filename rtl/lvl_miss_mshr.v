@@ -119,7 +119,7 @@ module lvl_miss_mshr #(
   localparam WAY_W = `LVL_WAY_W;
   localparam TAGS_W = `LVL_WAYS * `LVL_TAG_W;
   localparam STATE_W = `LVL_WAYS * `LVL_MESI_W;
-  localparam OWN_LOAD_GRANTS = 4;
+  localparam OWN_LOAD_GRANTS = 2;
 
   localparam [1:0] PHASE_VICTIM = 2'd0;  // victim not chosen yet
   localparam [1:0] PHASE_WB = 2'd1;  // dirty victim being read
@@ -714,7 +714,7 @@ module lvl_miss_mshr #(
   end
 
   // PENDING OWNERSHIP REQUEST AND PREFETCH
-  // An ownership request that finds no MSHR is kept, and after at most four
+  // An ownership request that finds no MSHR is kept, and after at most two
   // more load grants the loads are held off until it has one.
   wire own_full = side_own && !attachs && !wbs && !allocs;
   wire pend_done = side_pend && (attachs || wbs || allocs);
