@@ -93,6 +93,13 @@ module lvl_amo_chk #(
   )])
   else $error("successful SC leaves the reservation");
 
+  // RESET
+  // No valid is driven during reset, so the started report stays low in the
+  // cycle after rst was sampled high.
+  a_started_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) $past(rst) |-> !m_started_valid)
+  else $error("started reported during reset");
+
   c_mmio :
   cover property (s_ucr_rsp_valid);
   c_full :
