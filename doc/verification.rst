@@ -484,7 +484,9 @@ Design review, reset and translation
 test              checks
 ================= ====================================================================
 dir_dr1           200 pairs of a store and a younger load to the same bytes, the load issued from 2 cycles before to 2 cycles after the store address
+dir_dr2           24 rounds of two threads storing two bytes each into one 32-bit half of an M line, so both drains read and merge it. Both bytes land, and in some round the two stores are visible within 8 cycles
 dir_dr4           200 pairs whose load issues 4 cycles after dispatch and store data 3 to 10 cycles after, so the data often arrives as the load reads the data-ready flag
+dir_dr5           thread 0 holds an LR reservation on A and a younger load of A executed behind a held miss, thread 1 runs an AMO on A. The younger load is squashed and commits the AMO's value, and the SC fails
 dir_dr7           a load at page offset 4092 split into page Q, first with an older store to Q whose address comes late, then with writes by another core to Q and to an older missing load's line
 dir_dr7_sv39      dir_dr7 under Sv39 translation
 dir_dr8           100 hits and 100 fully forwarded loads return at t+4 on their own port, and all 200 are checked
@@ -542,6 +544,34 @@ dir_mshr_starve       4       threads 1 to 3 keep every MSHR busy with misses, a
 dir_sta_ls0           1       a load issued 0 to 3 cycles after an older store's address returns the store's data
 ===================== ======= ====================================================================
 
+Protocol races, replacement and miss-path errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are named after the cases of the protocol note. The L2 model can
+hold the misses of a line unserved, keep request credits back, and fail the
+Grants of a line or the next uncached read, and the tests use that to place
+a probe or an error at the moment they need. Each test fails unless its case
+was reached.
+
+================================= ======= ====================================================================
+test                              threads checks
+================================= ======= ====================================================================
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
+lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
+lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
+lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
+lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
+lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
+dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
+dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
+dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
+dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
+================================= ======= ====================================================================
+
 Unit tests
 ~~~~~~~~~~
 
@@ -559,6 +589,7 @@ unit_sq_t2       THREADS 2, SQ 64                             20,000 cycles, see
 unit_miss_1      16 MSHRs                                     20,000 cycles, seed 1
 unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
+unit_miss_viol   16 MSHRs                                     the L2 sends an uncached read and write response, a PutAck and Grant beats that nothing asked for, and one probe past its credits. The miss checker must flag each
 ================ ============================================ ====================================================================
 
 Cover points
@@ -623,20 +654,20 @@ the tests that reach the failing case as the files stand.
      - dir_dr1, unit_lq_1
      - values only. The same-cycle issue is not confirmed
    * - DR-2
-     - dir_half_cover (second part)
-     - values only. That the two drains overlap is not confirmed. dir_dr9 and rnd_atomic_1, which the Design review names, run one thread and cannot reach a sibling drain
+     - dir_dr2, dir_half_cover (second part)
+     - reach check in dir_dr2 (the two read-modify-writes of one half are visible within 8 cycles). 4-byte stores to the two halves of a word, as in dir_half_cover, need no read
    * - DR-3
-     - tgt_fill_bw, dir_dr10, unit_miss_1
-     - values only. A second GetS for the line fails the L2 BFM's checks. The unit's fill-window case puts loads in every cycle around a fill
+     - unit_miss_1, unit_miss_4
+     - reach check. The unit fails unless loads attach to a fill between its MSHR's release and its tag write. A second GetS for the line fails its L2 model's checks
    * - DR-4
      - dir_dr4, unit_lq_1
      - values only, with the watchdog for a lost wake. Directed case in the unit
    * - DR-5
-     - none at the top level
-     - not reached at the top level. rnd_atomic_1 runs one thread, so no sibling AMO or SC occurs. The SQ unit testbench models the loss of other threads' reservations
+     - dir_dr5
+     - reach check (the sibling AMO squashes the younger load), and the SC after it fails
    * - DR-6
-     - rnd_flush_1, _2
-     - values only. The core BFM fails on any flush or squash of a started micro-op. rnd_flush has no MMIO, and rnd_atomic_1 and rnd_mmio_1 flush only to answer exceptions and squash requests
+     - rnd_flush_mmio_1
+     - values only. It flushes at random among AMOs, SCs and MMIO loads. The core BFM fails on any flush or squash of a started micro-op, and the L2 BFM counts one uncached read per started MMIO load
    * - DR-7
      - dir_dr7, dir_dr7_sv39, unit_lq_1
      - values only at the top level, directed case in the unit
@@ -647,7 +678,7 @@ the tests that reach the failing case as the files stand.
      - dir_dr9, tgt_ld_st_bw
      - rate
    * - DR-10
-     - dir_dr10, tgt_fill_bw, unit_miss_1
+     - dir_dr10, tgt_fill_bw
      - rate
    * - DR-11
      - dir_dr11

@@ -93,7 +93,7 @@ names are those of `dv/tests/tests.list`.
 | stores per cycle, same run | 0.8 | 0.924 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
 | loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
-| line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
+| line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
 | cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
