@@ -362,6 +362,41 @@ task automatic lvl_dir_probe_frees_writeback();
   dir_require(reached > 0, "load waiting on a writeback entry that a probe takes");
 endtask
 
+// PROBE RIGHT AFTER GRANTACK
+// Thread 1 stores to a line it does not hold, and the L2 probes the line to I
+// in the first cycle after it takes the GrantAck. The probe must find the
+// installed line, and neither the store nor the other core's write is lost.
+task automatic lvl_dir_probe_passes_grant();
+  int reached = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit [63:0] a = PROTO_BASE + 64'h0C_0000 + 64'(round) * 64'h40;
+    longint start, gack_at;
+    lvl_uop reload, reload8;
+
+    start = cycle;
+    push(1, dir_uop(1, `LVL_OP_STORE, 8, a, 64'hD100_0000 + round));
+    proto_wait_req(`LVL_L2REQ_GRANT_ACK, a, start, "GrantAck of A");
+    gack_at = cycle;
+    repeat (round % 4) @(posedge clk);
+    proto_ext_write(a + 8, 64'hD200_0000 + round);
+    if (proto_probed(a) > gack_at && proto_probed(a) <= gack_at + 1) reached++;
+    dir_quiet_all();
+    if (proto_seen(`LVL_L2REQ_PROBE_ACK, a) <= gack_at && proto_seen(`LVL_L2REQ_PROBE_ACK_DATA, a) <= gack_at)
+      tb_error($sformatf("probe_passes_grant round %0d: the probe was not answered", round));
+    proto_load(1, a, reload);
+    proto_load(1, a + 8, reload8);
+    dir_quiet(1);
+    if (dir_value(1, reload, "reload of A") != 64'hD100_0000 + round)
+      tb_error($sformatf("probe_passes_grant round %0d: store lost, A reads %h", round,
+                         dir_value(1, reload, "reload of A")));
+    if (dir_value(1, reload8, "reload of A+8") != 64'hD200_0000 + round)
+      tb_error($sformatf("probe_passes_grant round %0d: other core's write lost", round));
+  end
+  dir_require(reached > 0, "probe in the first cycle after the GrantAck");
+endtask
+
 // PROBE PASSES A PUTM
 // A is M. Loads of other lines of its set evict it, and the L2 probes A in the
 // cycle after the first PutM beat, holding PutAck back. The probe must wait for
@@ -813,6 +848,7 @@ task automatic miss_dir_run(string name);
     "dir_dr5": dir_dr5();
     "lvl_dir_probe_meets_getm": lvl_dir_probe_meets_getm();
     "lvl_dir_probe_meets_gets": lvl_dir_probe_meets_gets();
+    "lvl_dir_probe_passes_grant": lvl_dir_probe_passes_grant();
     "lvl_dir_probe_frees_writeback": lvl_dir_probe_frees_writeback();
     "lvl_dir_getm_without_data": lvl_dir_getm_without_data();
     "lvl_dir_miss_on_writeback": lvl_dir_miss_on_writeback();
