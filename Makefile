@@ -34,7 +34,7 @@ model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 # units whose own tests pass; their rows of the mutation table run in CI
-MUTANT_UNITS := alloc,core_if,dtlb,lq,miss,sq
+MUTANT_UNITS := alloc,core_if,dtlb,lq,miss,sq,dcache,amo
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
