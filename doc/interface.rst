@@ -95,6 +95,86 @@ The ROB IDs of the micro-ops of one thread that are in flight at once span
 less than half the ROB ID space, so the LSU orders them by modular
 difference.
 
+LQ shares and the allocation bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every active thread is guaranteed ``G`` LQ entries, where ``G`` is 8, or
+``LQ_ENTRIES / THREADS`` rounded down when that is smaller (4 at
+``THREADS`` = 2 and ``LQ_ENTRIES`` = 8). ``G`` must be at least 4, the size
+of a group. Every 1,024 cycles the interval controller sets each active
+thread's cap (the LQ_CAP register) to ``G`` plus a share of the entries above
+the guarantees. The caps sum to at most LQ_ENTRIES, and an inactive thread's
+cap is 0. A change of ``s_active`` reaches the caps in the fourth cycle after
+the change. A thread is ready for a group as far as the LQ goes when all
+of these hold:
+
+- its count plus 4 is at most its cap,
+- the free entries, less the entries that other active threads still lack to
+  reach ``G``, are at least 4,
+- each of the four allocation banks (IDs equal modulo 4) has a free entry.
+
+Caps never take entries back. A thread above a lowered cap keeps its entries
+and allocates again once its own entries have drained below the cap.
+
+Over each interval the controller counts, for every active thread, the sum of
+its LQ entry count over the cycles (occupancy), the cycles in which one of its
+loads waits for a fill or for an MSHR (miss wait), and the cycles in which its
+``m_disp_ready`` is low (refused). The counts restart at every change of
+``s_active``. At the end of the interval each active thread is classified as
+one of:
+
+- miss-bound, when its miss wait exceeds SHARE_THRESH,
+- pressed, when it is not miss-bound, was refused in more than 128 cycles,
+  and its occupancy is at least 512 times its cap less 4 (as much as sitting
+  four entries below the cap for half the interval),
+- plain, otherwise.
+
+With ``A`` active threads, ``B`` of them miss-bound and ``P`` pressed, the
+spare entries are ``S = LQ_ENTRIES - A*G``. When every active thread is
+miss-bound each gets ``G + S/A``. Otherwise a miss-bound thread gets
+``G + E`` with ``E = min(S/A, 4)``, and with ``U = (S - B*E) / (A - B + P)``
+a pressed thread gets ``G + 2U`` and a plain thread ``G + U``. Every division
+rounds down. The new caps appear in the fourth cycle after the end of the
+interval. After a change of ``s_active`` the threads that stay active keep
+their classes of the last interval, a joining thread is plain, and the caps
+are worked out again for the new set. After reset every active thread is
+plain.
+
+Let ``F`` be the longest time an LQ entry stays allocated, from the dispatch
+cycle to the cycle in which its entry is freed by commit or flush. The LSU
+assumes that ``F`` is finite, which means that the core commits or flushes
+every load and the L2 answers every request. An active thread that is held
+for lack of LQ entries is ready for them again within ``2F + 8`` cycles.
+Counting starts at the later of the first held cycle and the last cycle in
+which a thread joined ``s_active``. The bound holds for the following
+reasons:
+
+- The guarantees are reserved in every cycle. No thread takes an entry above
+  its own ``G`` when that would leave fewer free entries than the other active
+  threads lack. Once no thread has joined for ``F`` cycles, a thread with at
+  most ``G - 4`` entries is held neither by the pool nor by its cap, which is
+  at least ``G``.
+- A thread with more than ``G - 4`` entries is held by its cap only until its
+  own entries drain, and those are freed within ``F``.
+- Every entry allocated before the hold is freed within ``F``. A bank that
+  entries allocated later have filled stops dispatch for every thread, so it
+  drains within a second ``F``. The 8 cycles cover the two cycles in which a
+  free reaches the counts, the registered ready and the four cycles in which
+  a joining thread gets its first cap.
+- The interval, ``THREADS`` and ``LQ_ENTRIES`` enter only through ``G``. A cap
+  change at the end of an interval never moves a cap below ``G`` and never
+  revokes an entry.
+- A thread that joins ``s_active`` holds no entry, but its guarantee can be
+  taken by other threads until their entries above ``G`` drain, so the count
+  starts again at a join.
+
+The wait for an LQ entry that the fairness tests report is counted at the
+core. It runs from the first cycle in which a thread has a group to dispatch
+and ``m_disp_ready`` is low to the cycle in which that thread's next group is
+dispatched, so it includes the cycles lost to other threads at the shared
+dispatch port. Those tests dispatch no store, so the LQ is the only reason
+for a low ready.
+
 Load issue
 ~~~~~~~~~~
 
@@ -292,10 +372,14 @@ m_st_error           T                out   sticky store error
 ==================== ================ ===== ===========================================
 
 The context of a thread changes only when the thread has no micro-op in
-flight, and SFENCE.VMA is issued by the core with the thread's older memory
-micro-ops completed. An SFENCE.VMA removes the matching translations in the
-cycle after it is given, and a walk in flight for that thread at that time
-fills no entry.
+flight. The core gives SFENCE.VMA at its commit, once the thread's older
+memory micro-ops have completed and its older stores have drained, and
+flushes the thread's younger micro-ops with it, because an access that
+translated before the fence keeps its translation. An SFENCE.VMA removes the
+matching translations in the cycle after it is given. A walk of that thread
+that is in flight then, or whose response arrives in that cycle, fills no
+entry, and the loads that wait for it are woken and translate again. A walk
+must observe every store written to the L1D before its request.
 
 A thread leaves ``s_active`` only after the core has flushed all its
 micro-ops. Its committed stores still drain. It joins ``s_active`` with no
@@ -318,6 +402,12 @@ fault. Such a response leaves a faulting entry for the page in the DTLB, and
 every access of the thread to that page takes the same exception, without a
 new walk, until an SFENCE.VMA removes the entry or the entry is replaced. The
 LSU never sets A or D.
+
+When the page tables change without an SFENCE.VMA, an access may use the old
+or the new translation of its page. A fill removes every translation of its
+thread whose page overlaps the filled page and whose ASID is the fill's, or
+where either page is global. After a walk has filled a page, no access of the
+thread to that page uses such an older translation.
 
 Walker port
 -----------
@@ -532,6 +622,16 @@ Ordering where requests meet
   kills the LR that set it (a flush ROB at or older than the LR's ROB). A flush
   of younger micro-ops only leaves the reservation in place. An SC succeeds only while the reservation is valid and its address
   lies in the reserved line, whatever its offset or size in that line.
+- An SC fails only when no reservation is valid at the SC or its address lies
+  outside the reserved line. An SC of the thread clears the reservation, and
+  one that raises an exception may clear it. A line is evicted only for a miss
+  of another line of its set, and that miss's GETS or GETM can leave after the
+  SC's result. An SC therefore succeeds when an older LR of its thread, with
+  no SC between them, set the reservation on the SC's line and, from that LR's
+  dispatch to the SC's result, the line saw no probe, no write by another
+  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
+  of the thread, and no miss of another line of the set was outstanding then
+  or later.
 - A committed store, an AMO or an SC that needs an MSHR while loads keep every
   MSHR busy takes one of the next five MSHRs that are freed.
 - Store-address port and load port in the same cycle, overlapping bytes of

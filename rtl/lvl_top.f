@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ram/fakeram7_256x32.v
 rtl/ram/fakeram_64x22.v
+rtl/ram/fakeregfile_64x64.v
 rtl/lvl_alloc.v
 rtl/lvl_amo.v
 rtl/lvl_amo_alu.v
@@ -15,6 +16,7 @@ rtl/lvl_dtlb.v
 rtl/lvl_dtlb_match.v
 rtl/lvl_dtlb_mq.v
 rtl/lvl_ld_pipe.v
+rtl/lvl_ld_pipe_ls3.v
 rtl/lvl_lq.v
 rtl/lvl_lq_age.v
 rtl/lvl_lq_entry.v
