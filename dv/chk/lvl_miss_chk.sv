@@ -36,7 +36,10 @@ module lvl_miss_chk #(
     input logic [               MSHR_ENTRIES-1:0] gack_pend,
     input logic                                   ucr_wait,
     input logic                                   ucw_wait,
-    input logic [                            2:0] snq_count
+    input logic [                            2:0] snq_count,
+    input logic                                   load_takes,
+    input logic [                  `LVL_WAYS-1:0] load_skip,
+    input logic [                 `LVL_WAY_W-1:0] load_way
 );
 
   localparam int N = MSHR_ENTRIES;
@@ -209,6 +212,11 @@ module lvl_miss_chk #(
   a_wb_lines_alone :
   assert property (wb_lines_alone());
 
+  // A load whose tag read skipped a way never evicts that way, because its
+  // tag, and so the evicted line, is unknown.
+  a_victim_not_skipped :
+  assert property (load_takes |-> !load_skip[load_way]);
+
   // SNOOP QUEUE
   a_snoop_queue_bound :
   assert property (snq_count <= 3'd6);
@@ -251,5 +259,8 @@ bind lvl_miss lvl_miss_chk #(
     .gack_pend      (u_chan.gack_pend_reg),
     .ucr_wait       (u_chan.ucr_wait_reg),
     .ucw_wait       (u_chan.ucw_wait_reg),
-    .snq_count      (u_event.snq_count_reg)
+    .snq_count      (u_event.snq_count_reg),
+    .load_takes     (u_mshr.load_takes),
+    .load_skip      (u_mshr.load_skip),
+    .load_way       (u_mshr.load_way)
 );
