@@ -219,7 +219,8 @@ module lvl_miss_mshr #(
   // fill not yet installed, just installed, locked by the drain, or held by
   // the probe pipe.
   // Locks are matched on the line against the tags read, because the lock
-  // list can name a line before its way is known.
+  // list can name a line before its way is known. Only valid ways are
+  // matched, because the tag of a way never filled since reset is unknown.
   function [`LVL_WAYS-1:0] excluded;
     input [SET_W-1:0] set;
     input [N-1:0] valid;
@@ -230,6 +231,7 @@ module lvl_miss_mshr #(
     input [2*LINE_W-1:0] flines;
     input [2*WAY_W-1:0] fways;
     input [TAGS_W-1:0] tags;
+    input [STATE_W-1:0] states;
     input [LOCKS-1:0] lvalid;
     input [LOCKS*LINE_W-1:0] llines;
     input [7:0] rvalid;
@@ -255,7 +257,8 @@ module lvl_miss_mshr #(
       end
       for (i = 0; i < LOCKS; i = i + 1) begin
         for (w = 0; w < `LVL_WAYS; w = w + 1) begin
-          if (lvalid[i] && (llines[i*LINE_W+:LINE_W] == {tags[w*`LVL_TAG_W+:`LVL_TAG_W], set})) begin
+          if (lvalid[i] && (states[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) &&
+              (llines[i*LINE_W+:LINE_W] == {tags[w*`LVL_TAG_W+:`LVL_TAG_W], set})) begin
             excluded[w] = 1'b1;
           end
         end
@@ -455,6 +458,7 @@ module lvl_miss_mshr #(
       fcam_line,
       fcam_way,
       load_tags,
+      load_state,
       lk_valid,
       lk_line,
       prot_valid,
@@ -550,6 +554,7 @@ module lvl_miss_mshr #(
       fcam_line,
       fcam_way,
       t3r_tags,
+      t3r_state,
       lk_valid,
       lk_line,
       prot_valid,
