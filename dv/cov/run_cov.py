@@ -53,10 +53,23 @@ def build_name(key):
     return "_".join(words)
 
 
+def newest_source():
+    newest = 0.0
+    for folder in ("rtl", "dv"):
+        for path, _, names in os.walk(os.path.join(ROOT, folder)):
+            for name in names:
+                if name.endswith((".v", ".vh", ".sv", ".svh", ".f", ".vlt")):
+                    newest = max(newest, os.path.getmtime(os.path.join(path, name)))
+    return newest
+
+
 def compile_build(key, build, jobs):
     top, filelists, params = key
     folder = os.path.join(build, "obj", build_name(key))
     log_path = os.path.join(build, "obj", build_name(key) + ".log")
+    binary = os.path.join(folder, "V" + top)
+    if os.path.exists(binary) and os.path.getmtime(binary) > newest_source():
+        return binary, "(kept, newer than every source)", 0.0
     cmd = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--top-module", top, "-Mdir", folder, "-Irtl"]
     cmd += ["-G" + p for p in params]
     for filelist in filelists:
@@ -69,7 +82,6 @@ def compile_build(key, build, jobs):
         log.write(" ".join(cmd) + "\n")
         log.flush()
         code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    binary = os.path.join(folder, "V" + top)
     if code != 0 or not os.path.exists(binary):
         return None, f"compile failed (log {log_path})", time.time() - start
     return binary, "", time.time() - start
@@ -191,6 +203,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--builds", default="", help="regular expression on build names")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     for folder in ("obj", "run"):
@@ -204,7 +217,7 @@ def main():
         if not re.search(args.filter, test["name"]):
             continue
         allowed = COVER_PARAMS.get(test["top"], [])
-        if tuple(sorted(test["params"])) in allowed:
+        if tuple(sorted(test["params"])) in allowed and re.search(args.builds, build_name(build_key(test))):
             tests.append(test)
         else:
             skipped.append(test["name"])
