@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -34,8 +35,8 @@ VERILATOR_OPTIONS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
-    # The largest generated file holds the testbench tasks, which -Os compiles for a quarter of an hour
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
+    # The compile takes far longer than the runs, so it is not optimized
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
 ]
 
 LINE_TARGET = 90.0
@@ -239,6 +240,7 @@ def main():
             print(f"{'BUILD' if binary else 'FAIL '} {build_name(futures[future])} {seconds:.0f}s {reason}",
                   flush=True)
     compiled = time.time()
+    compile_cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
 
     passed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -297,8 +299,11 @@ def main():
         for key in sorted(declared):
             out.write(f"{declared[key]:36} {counts[key]:>8}\n")
 
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(tests)} tests and {len(keys)} builds in {time.time() - started:.0f} s "
           f"({compiled - started:.0f} s compiling) on {args.jobs} jobs; report {report}")
+    print(f"processor seconds: {compile_cpu.ru_utime + compile_cpu.ru_stime:.0f} compiling, "
+          f"{usage.ru_utime + usage.ru_stime - compile_cpu.ru_utime - compile_cpu.ru_stime:.0f} running")
     print(f"TARGET line coverage of rtl/ {line_pct:.1f}% ({line_hit}/{line_total}), target {LINE_TARGET}% "
           f"{'PASS' if line_pct >= LINE_TARGET else 'FAIL'}")
     print(f"TARGET branch coverage of rtl/ {branch_pct:.1f}% ({branch_hit}/{branch_total}), target {BRANCH_TARGET}% "
