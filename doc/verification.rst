@@ -22,8 +22,8 @@ Top-level testbench
 -------------------
 
 The testbench is module-based SystemVerilog with tasks and classes for the
-model data. It contains no UVM. It must also compile in Verilator, which will
-measure coverage, and that compile is not part of CI.
+model data. It contains no UVM. It also compiles in Verilator, which measures
+coverage (see Coverage below).
 
 =============================== ==================================================================
 file                            contents
@@ -607,6 +607,31 @@ unit_miss_4      4 MSHRs                                      20,000 cycles, see
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
 ================ ============================================ ====================================================================
 
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+Nine points of the parameter space run random traffic with every checker and
+the reference model. They take in the corners of the ranges and odd sizes, at
+which the SQ partitions, the LQ and the MSHR pool are not powers of two.
+
+===================== ======= ==== ==== ===== ============================
+test                  THREADS LQ   SQ   MSHRs stimulus
+===================== ======= ==== ==== ===== ============================
+swp_t1_lq33_sq16_m5   1       33   16   5     rnd_basic, seed 1
+swp_t1_lq96_sq64_m16  1       96   64   16    rnd_basic, seed 2
+swp_t2_lq32_sq24_m5   2       32   24   5     rnd_basic, 1,000 ops, seed 3
+swp_t2_lq96_sq64_m16  2       96   64   16    rnd_basic, 1,000 ops, seed 4
+swp_t2_lq60_sq40_m8   2       60   40   8     rnd_atomic, 1,000 ops, seed 5
+swp_t4_lq32_sq16_m4   4       32   16   4     rnd_basic, 600 ops, seed 6
+swp_t4_lq95_sq60_m13  4       95   60   13    rnd_basic, 600 ops, seed 7
+swp_t4_lq48_sq32_m6   4       48   32   6     rnd_probe, 600 ops, seed 8
+swp_t4_lq33_sq20_m5   4       33   20   5     rnd_atomic, 600 ops, seed 9
+===================== ======= ==== ==== ===== ============================
+
+``make lint`` and ``make elab`` also take two corner builds beside the shipped
+ones: THREADS=4 with LQ 32, SQ 16 and 4 MSHRs, and THREADS=2 with LQ 96, SQ 64
+and 16 MSHRs (``CORNERS`` in the Makefile).
+
 Cover points
 ------------
 
@@ -932,12 +957,71 @@ table because their lines are gone, and M31 and M32 were drawn in their
 place. M09 left it when the DTLB match vector became an encoded entry number,
 and M33 was drawn in its place.
 
+Coverage
+--------
+
+``make coverage`` runs ``dv/cov/run_cov.py``. It compiles the RTL in
+Verilator with line and user coverage, once for each top and parameter set,
+and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
+with the plusargs of each line. The data files of the runs are merged with
+``verilator_coverage``, and the script counts the lines and branches of
+``rtl/`` in the merged file. A line is covered when a block that spans it has
+run, and a branch is an arm of an ``if`` or ``case``. The targets are 90% of
+lines and 90% of branches over the whole RTL. A test must pass under
+Verilator as it does in the simulator, and a failure fails the run unless the
+test is a known issue. The testbench, checkers and unit testbenches are not
+instrumented (``dv/cov/coverage.vlt``).
+
+Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
+with its reason. The file holds no line today.
+
+Only some builds run under coverage, because one compile of the top-level
+testbench takes several minutes of processor time:
+
+- the top-level tests at THREADS=1, 2 and 4 with the default queue sizes,
+- the unit tests at their default sizes (unit_lq_1, unit_lq_rinit,
+  unit_sq_1, unit_miss_1, unit_miss_rinit).
+
+The reduced builds, the other unit sizes and the parameter sweep run only in
+the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
+A random-start test randomizes every register of the build in Verilator
+(``+verilator+rand+reset+2``), not only the named module.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules of ``dv/cov/`` that are bound to the units, and they count in every
+build that holds the unit. The script reads every ``c_`` label from the
+sources and fails the run when one has a count of zero over all builds.
+Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
+``binsof``, so no covergroup is used.
+
+=========================== ======================================================== ===========================
+group                       cover points                                             read from
+=========================== ======================================================== ===========================
+load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
+squash causes               store-address check, snoop                               each LQ entry
+forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
+                            split store), behind a fence, behind a predicted store   forwarding unit
+probes                      an MSHR in each of its four phases, a pending            miss unit
+                            GrantAck, a writeback entry in READ, DATA and ADDR
+L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
+                            without credit
+L2 messages                 each request and response, a response error, probes      top-level ports
+                            to I and to S, the L2 out of probe credits
+atomics                     each AMO function, SC success and failure, LR            top-level ports
+exceptions                  load and store page faults, access faults and            top-level ports
+                            misaligned atomics
+page crossing               a load and a store issued across a 4 KiB boundary        top-level ports
+DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
+SQ partition layouts        one, two and four partitions                             allocation unit
+MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
+=========================== ======================================================== ===========================
+
 Not yet verified
 ----------------
 
-- Line and branch coverage has not been measured, and no cover point above is
-  counted by a coverage tool. The coverage run will use Verilator, and the
-  testbench has not yet been run in it.
 - No formal property is written. The three SymbiYosys properties of the
   requirements (no load returns another thread's undrained data, each
   thread's stores reach the L1D exactly once and in order, and LQ allocation
@@ -949,9 +1033,8 @@ Not yet verified
   after a repartition once every partition is empty, so dir_park_ready_t4
   cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
   measured time.
-- No parameter sweep runs. The top level runs the THREADS=1 defaults, two
-  reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
+- The parameter sweep runs one random test at each of nine points, on one
+  seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
   and the dir_park tests, which fail a checker (known issue).
 - The interval controller's caps are checked only by dir_share, in four
   states whose classes the traffic makes plain, and by the cap floor and

@@ -73,14 +73,16 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | command | what it does |
 |---|---|
 | `make test` | the self-checking unit and top-level tests, ending with `N passed, N failed` |
-| `make lint` | lint of each shipped build |
+| `make lint` | lint of each shipped build and of two corner builds |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutation table against its tests |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the test list, in Verilator |
 | `make model` | the protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build (outside CI) |
 
-CI runs `bash .ci/run`, which calls `make lint elab mutants test`. The tools
-that run each step are named in `tools/README.rst`.
+CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
+then calls `make lint elab formal mutants coverage test`. The tools that run
+each step are named in `tools/README.rst`.
 
 ## Results
 
