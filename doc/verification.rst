@@ -965,8 +965,10 @@ Verilator with line and user coverage, once for each top and parameter set,
 and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
 with the plusargs of each line. The data files of the runs are merged with
 ``verilator_coverage``, and the script counts the lines and branches of
-``rtl/`` in the merged file. A line is covered when a block that spans it has
-run, and a branch is an arm of an ``if`` or ``case``. The targets are 90% of
+``rtl/`` in the merged file. A line is covered when every block and branch
+arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
+a branch is an arm of an ``if``, a ``case`` or a conditional operator.
+Continuous assignments carry no line of their own in Verilator. The targets are 90% of
 lines and 90% of branches over the whole RTL. A test must pass under
 Verilator as it does in the simulator, and a failure fails the run unless the
 test is a known issue. The testbench, checkers and unit testbenches are not

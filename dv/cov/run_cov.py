@@ -152,28 +152,31 @@ def read_exclusions(path):
 
 
 def summarize(points, excluded):
-    lines_all, lines_hit = {}, {}
+    """Per file: lines hit and total, branches hit and total. A line is hit when every
+    block or branch arm that spans it has run, as verilator_coverage annotates it."""
+    lines = {}
     branches = {}
     for fields, count in points:
         path = fields.get("f", "")
         if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
         first = int(fields.get("l", "0"))
-        if first in excluded.get(path, ()):
+        skip = excluded.get(path, set())
+        if first in skip:
             continue
-        if fields["t"] == "line":
-            span = line_set(fields.get("S"), first) - excluded.get(path, set())
-            lines_all.setdefault(path, set()).update(span)
-            if count:
-                lines_hit.setdefault(path, set()).update(span)
-        if fields["t"] == "branch" or fields.get("o") != "block":
+        for line in line_set(fields.get("S"), first) - skip:
+            key = (path, line)
+            lines[key] = lines.get(key, True) and count > 0
+        if fields["t"] == "branch":
             key = (path, first, fields.get("n"), fields.get("o"))
             branches[key] = branches.get(key, 0) + count
     per_file = {}
-    for path, lines in lines_all.items():
-        hit = len(lines_hit.get(path, set()) & lines)
-        arms = [c for k, c in branches.items() if k[0] == path]
-        per_file[path] = (hit, len(lines), sum(1 for c in arms if c), len(arms))
+    for (path, _), hit in lines.items():
+        lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
+        per_file[path] = (lh + hit, lt + 1, bh, bt)
+    for (path, *_), count in branches.items():
+        lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
+        per_file[path] = (lh, lt, bh + (count > 0), bt + 1)
     return per_file
 
 
