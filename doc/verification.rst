@@ -1024,6 +1024,11 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
+- No run of ``make coverage`` has finished, so the line, branch and
+  cover-point figures are not measured, and the time of the run on eight
+  cores is not known. A run of the miss-handling testbench build alone
+  merged, counted and reported as described above.
+
 - No formal property is written. The three SymbiYosys properties of the
   requirements (no load returns another thread's undrained data, each
   thread's stores reach the L1D exactly once and in order, and LQ allocation

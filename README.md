@@ -100,6 +100,7 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.878, 0.958 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 187 cycles | `make test` (tgt_fair_miss) |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
 | cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
