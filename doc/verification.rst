@@ -968,8 +968,8 @@ with the plusargs of each line. The data files of the runs are merged with
 ``rtl/`` in the merged file. A line is covered when every block and branch
 arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
 a branch is an arm of an ``if``, a ``case`` or a conditional operator.
-Continuous assignments carry no line of their own in Verilator. The targets are 90% of
-lines and 90% of branches over the whole RTL. A test must pass under
+Continuous assignments carry no line of their own in Verilator. The targets
+are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator as it does in the simulator, and a failure fails the run unless the
 test is a known issue. The testbench, checkers and unit testbenches are not
 instrumented (``dv/cov/coverage.vlt``).
@@ -977,12 +977,13 @@ instrumented (``dv/cov/coverage.vlt``).
 Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
 with its reason. The file holds no line today.
 
-Only some builds run under coverage, because one compile of the top-level
-testbench takes several minutes of processor time:
+Only some builds run under coverage, because each compile of the top-level
+testbench is long. Verilator places the test tasks in one generated function
+of about 110,000 lines of C++, which is why the builds are compiled without
+optimization. The builds are:
 
-- the top-level tests at THREADS=1, 2 and 4 with the default queue sizes,
-- the unit tests at their default sizes (unit_lq_1, unit_lq_rinit,
-  unit_sq_1, unit_miss_1, unit_miss_rinit).
+- the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
+- each unit testbench at its default sizes.
 
 The reduced builds, the other unit sizes and the parameter sweep run only in
 the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
