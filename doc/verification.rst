@@ -929,5 +929,6 @@ Not yet verified
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
-- No make target simulates the synthesized netlist or starts it from X yet.
-  Both belong to the release flow.
+- The synthesized netlist is simulated only by ``make pnr``, outside CI. Its
+  reset check from X passes, and its one top-level test (rnd_basic) fails
+  from X (known issue).
