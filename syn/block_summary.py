@@ -15,7 +15,7 @@ LINE_FORMS = [
     (re.compile(r"unrouted (\d+)$"), lambda m: {"unrouted": int(m[1])}),
     (re.compile(r"drc (\d+)$"), lambda m: {"drc": int(m[1])}),
 ]
-EQ_RESULTS = ("equivalent", "different", "undecided", "failed")
+EQ_RESULTS = ("equivalent", "equivalent-x", "different", "undecided", "failed")
 
 
 def read_figures(path):
@@ -63,7 +63,7 @@ def main(folders):
             continue
         slacks = [figures[f"{check} {corner}"] for corner in CORNERS for check in ("setup", "hold")]
         passed = (min(slacks) >= 0 and figures["drc"] == 0 and figures["unrouted"] == 0
-                  and equivalence == "equivalent")
+                  and equivalence.startswith("equivalent"))
         failed += not passed
         row = [figures["block"], figures["size"], str(figures["cells"]), f"{figures['area']:.1f}"]
         row += [f"{slack:.1f}" for slack in slacks]
