@@ -50,7 +50,8 @@ def main(folders):
     header = ["block", "size", "cells", "area um2"]
     header += [f"{check} {corner} ps" for corner in CORNERS for check in ("setup", "hold")]
     header += ["drc", "unrouted", "equivalence", "result"]
-    print("  ".join(header))
+    rows = [header]
+    notes = []
     failed = 0
     for folder in folders:
         name = os.path.basename(os.path.normpath(folder))
@@ -58,7 +59,7 @@ def main(folders):
             figures = read_figures(os.path.join(folder, "figures.txt"))
             equivalence = read_equivalence(os.path.join(folder, "eq", "result.txt"))
         except (OSError, ValueError) as error:
-            print(f"{name}  missing or unreadable report: {error}")
+            notes.append(f"{name}: missing or unreadable report: {error}")
             failed += 1
             continue
         slacks = [figures[f"{check} {corner}"] for corner in CORNERS for check in ("setup", "hold")]
@@ -69,7 +70,12 @@ def main(folders):
         row += [f"{slack:.1f}" for slack in slacks]
         row += [str(figures["drc"]), str(figures["unrouted"]), equivalence]
         row.append("pass" if passed else "FAIL")
-        print("  ".join(row))
+        rows.append(row)
+    widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    for note in notes:
+        print(note)
     print(f"{len(folders) - failed} of {len(folders)} blocks pass")
     return 1 if failed else 0
 
