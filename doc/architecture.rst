@@ -18,10 +18,10 @@ Units
 unit                             modules                                job
 ================================ ====================================== ===============================================
 allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
-address generation, pipes        lvl_ld_pipe (x2), lvl_st_pipe,         AGU, stage registers, resource replay, misaligned pairs
-                                 lvl_misalign
+address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, stage registers, resource replay, misaligned pairs
+                                 lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
-DTLB                             lvl_dtlb                               48-entry CAM, payload macros, three lookup ports, miss queue, walker port
+DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
@@ -53,9 +53,14 @@ a 32-bit half is a read-modify-write in the drain.
 The tag array is three copies. Load pipe 0 and load pipe 1 each own one, and
 the third serves the drain, probe and miss pipes. Each copy is built from one
 64 x 44 array per way, so a fill writes the tag of its way in all three copies
-in one cycle without reading the set first. The load pipes lose their tag
-port in that cycle, and the core's issue ready falls for it two cycles ahead.
-Line state (MESI), PLRU bits, fill reservations and locks are flops.
+in one cycle without reading the set first. Loads keep reading the other
+ways in that cycle. A load of another set cannot see the written way's tag,
+so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
+replays only when it finds its line in no other way while the written way is
+valid and its hash matches, and it never takes that way as its victim.
+Without this, the tag writes of 0.35 fills per cycle closed both load pipes
+in a third of all cycles and held fills with hits mixed in to 0.31 per cycle.
+Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
@@ -68,9 +73,9 @@ in LS0. Fill writes are registered twice before they write, so they are known
 in time. The priority is fill write, probe and victim reads, a drain that has
 waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
 then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
-both read the same word of the same set and way. A load that loses its tag
-port replays. A load that loses only its bank still looks up its tags, so a
-miss is requested on that pass and only a hit replays.
+both read the same word of the same set and way. A load that loses only its
+bank still looks up its tags, so a miss is requested on that pass and only a
+hit replays.
 
 The drain gives each bank its own {way, set}, so stores of different lines
 can be written in one cycle when they fall in different banks. A store
@@ -146,14 +151,17 @@ A lookup works like this:
   lookup's thread ID arrives.
 - The 48-bit match is encoded into a 6-bit entry number at the end of LS0.
   It addresses the port's macro copy, and the hit bit is registered beside
-  it.
+  it. The lookup's thread ID comes late from the LQ read, so the match of
+  each thread is encoded on its own and the ID selects one of the results.
+  A port reads its copy on every lookup, so the read enable waits for no
+  match.
 - In LS1 the payload arrives about 0.22 ns after the clock. The VA is merged
   into the PPN by the page size, the permissions are checked, and the PA goes
   on to the L1D tag compare as before.
 
-A payload row is read only through a valid match, and LS1 masks the payload
-with the registered hit bit, so rows that were never written after reset
-never reach an output.
+LS1 uses the payload only when the registered hit bit is set and zeroes it
+otherwise, so a row that was read without a match, or that was never written
+after reset, never reaches an output.
 
 A walker response fills one entry at the end of its cycle. The victim is the
 lowest invalid entry, else a round-robin pointer. The walk's fault or
@@ -294,7 +302,9 @@ Allocation and the interval controller
 A thread may take an LQ entry when its count is below its cap and the free
 entries exceed what the other active threads still need to reach their
 guaranteed eight. Caps never take entries back. The per-thread dispatch ready
-is a flop, so dispatch never stalls inside a group.
+is a flop, so dispatch never stalls inside a group. Builds with fewer than
+eight entries per thread (the reduced size of the formal proofs) guarantee
+an equal split instead.
 
 The interval controller follows the resource allocation table of the dynamic
 workload management thesis. Each thread's row holds its LQ occupancy summed
@@ -371,5 +381,5 @@ loads         1.7 per cycle                 two pipes, pipe 1 loses about one ba
 stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
 fills         0.35 per cycle, 40-cycle L2   an MSHR lives about 44 cycles and is reused through the miss pipe; the third tag copy sees at most two accesses per fill
 dirty victims no target                     GetS, two PutM beats and GrantAck per fill limit such fills to 0.25 per cycle
-LQ wait       2,048 cycles                  guaranteed eight entries and interval caps
+LQ wait       2,048 cycles                  guarantees reserved every cycle, bound of twice the longest LQ entry lifetime plus 8 cycles (interface specification)
 ============= ============================= ===================================================
