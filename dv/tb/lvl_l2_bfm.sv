@@ -192,6 +192,9 @@ module lvl_l2_bfm
     bit [`LVL_PA_W-1:0] word = {msg.addr[`LVL_PA_W-1:3], 3'b0};
     if (uc_busy.exists(msg.id))
       tb_error($sformatf("L2: uncached ID %0d reused before its response", msg.id));
+    if (msg.id != (msg.op == `LVL_L2REQ_UC_WR ? 1 : 0))
+      tb_error($sformatf("L2: uncached %s with ID %0d", msg.op == `LVL_L2REQ_UC_WR ? "write" : "read",
+                         msg.id));
     if (!is_mmio(msg.addr))
       tb_error($sformatf("L2: uncached access to %h outside the MMIO regions", msg.addr));
     uc_busy[msg.id] = 1;

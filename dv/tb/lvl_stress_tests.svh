@@ -195,6 +195,9 @@ endtask
 // waiting on misses. The thread that parks has committed stores still draining too.
 int park_wait_max = 0;
 int park_bound = 0;
+lvl_uop park_amo;
+lvl_uop park_loads[$];
+int park_reached[4] = '{default: 0};  // own stores draining, sibling stores draining, AMO pending, loads missing
 
 task automatic park_monitor();
   int waiting[`LVL_MAX_THREADS] = '{default: 0};
@@ -219,11 +222,16 @@ task automatic park_load(int step, int t, bit lock);
     l2_line_latency[(base + 64 * k) >> 6] = 120 + rnd(200);
     push(t, dir_uop(t, `LVL_OP_STORE, 8, base + 64 * k + 8 * rnd(8), rnd64()));
   end
-  for (int k = 0; k < 4; k++) push(t, dir_uop(t, `LVL_OP_LOAD, 8, base + 64 * (16 + k)));
+  for (int k = 0; k < 4; k++) begin
+    l2_line_latency[(base + 64 * (16 + k)) >> 6] = 200 + rnd(200);
+    park_loads.push_back(dir_uop(t, `LVL_OP_LOAD, 8, base + 64 * (16 + k)));
+    push(t, park_loads[park_loads.size()-1]);
+  end
   if (lock) begin
     bit [63:0] amo_line = PARK_BASE + 64'(step) * 64'h1_0000 + 64'h8000;
     l2_line_latency[amo_line >> 6] = 150 + rnd(150);
-    push(t, dir_amo(t, `LVL_AMO_ADD, 8, amo_line, 1));
+    park_amo = dir_amo(t, `LVL_AMO_ADD, 8, amo_line, 1);
+    push(t, park_amo);
     push(t, dir_uop(t, `LVL_OP_LOAD, 8, base + 64 * 20));
   end
 endtask
@@ -231,6 +239,8 @@ endtask
 task automatic park_step(int step, int victim, bit park);
   int waited = 0;
   int locker = -1;
+  park_amo = null;
+  park_loads.delete();
   for (int t = 0; t < T; t++) if (t != victim && thread_on[t] && !parked[t] && locker < 0) locker = t;
   for (int t = 0; t < T; t++) if (thread_on[t] && !parked[t]) park_load(step, t, t == locker);
   // a sibling store to the AMO's line waits behind its lock
@@ -241,6 +251,16 @@ task automatic park_step(int step, int victim, bit park);
   end
   wait_cycles(60 + rnd(120));
   park_req[victim] = park;
+  if (park && !model.fifo_empty(victim)) park_reached[0]++;
+  for (int t = 0; t < T; t++) if (t != victim && !parked[t] && !model.fifo_empty(t)) begin
+    park_reached[1]++;
+    break;
+  end
+  if (park_amo != null && !park_amo.res_valid) park_reached[2]++;
+  foreach (park_loads[i]) if (park_loads[i].disp_cycle > 0 && !park_loads[i].res_valid) begin
+    park_reached[3]++;
+    break;
+  end
   if (park) begin
     while (!parked[victim]) begin
       @(posedge clk);
@@ -280,6 +300,14 @@ task automatic dir_park();
   tb_info($sformatf("MEASURE %s %0d cycles of dispatch not ready with every partition empty",
                     test_name, park_wait_max));
   dir_require(step == 4 * (T - 1), $sformatf("%0d changes of the active set", step));
+  dir_require(park_reached[0] > 0, $sformatf("park with own committed stores draining (%0d steps)",
+                                             park_reached[0]));
+  dir_require(park_reached[1] > 0, $sformatf("change with other threads' stores draining (%0d steps)",
+                                             park_reached[1]));
+  dir_require(park_reached[2] > 0, $sformatf("change while an AMO waits on its line (%0d steps)",
+                                             park_reached[2]));
+  dir_require(park_reached[3] > 0, $sformatf("change while loads wait on misses (%0d steps)",
+                                             park_reached[3]));
 endtask
 
 // SELECTOR
