@@ -116,7 +116,8 @@ The L2 BFM checks the request channel:
 
 - credits, beat numbering and the last-beat flag of every message,
 - no GetS or GetM for a line that has one outstanding or awaits its PutAck,
-  and no reuse of an MSHR ID, writeback ID or uncached ID in flight,
+  and no reuse of an MSHR ID, writeback ID or uncached ID in flight, with
+  ID 0 on every uncached read and ID 1 on every uncached write,
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
@@ -513,7 +514,7 @@ test                checks
 dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
-dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses, and prints the longest time dispatch stays not ready once every partition is empty
+dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
 =================== ====================================================================
 
