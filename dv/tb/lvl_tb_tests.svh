@@ -1143,12 +1143,14 @@ task automatic test_sfence();
     new_pa = COLD_BASE + 4096 * rnd(128);
     if (kind == 3) pt_unmap(ctx_root[0], ctx_mode[0], page);
     else pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+    wait_stores(5000);
     sfence(0, page, kind == 1, kind == 2);
     for (int k = 0; k < 4; k++)
     push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
     wait_idle(5000, "accesses after the fence");
     if (kind == 3) begin
       pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+      wait_stores(5000);
       sfence(0, page, 0, 0);
       for (int k = 0; k < 4; k++) push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
       wait_idle(5000, "accesses after the page became valid");
