@@ -1,4 +1,4 @@
-// Store queue drain: group pick, tag lookup, merge reads, ordered writes and line locks.
+// Store queue drain: per-thread pointers and waits, group pick, uncached writes and entry frees.
 `include "lvl_defs.vh"
 
 module lvl_sq_drain #(
@@ -41,25 +41,25 @@ module lvl_sq_drain #(
     input wire [  SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
 
     // queue updates
-    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_head,
-    output reg [           SQ_ENTRIES-1:0] m_free,
-    output reg [           SQ_ENTRIES-1:0] m_start,
-    output reg [              THREADS-1:0] m_ahead_set,
-    output reg                             m_res_valid,
-    output reg [           `LVL_TID_W-1:0] m_res_tid,
-    output reg [           `LVL_ROB_W-1:0] m_res_rob,
-    output reg [            `LVL_XLEN-1:0] m_res_data,
-    output reg                             m_res_exc,
+    output reg  [THREADS*`LVL_SQ_POS_W-1:0] m_head,
+    output reg  [           SQ_ENTRIES-1:0] m_free,
+    output reg  [           SQ_ENTRIES-1:0] m_start,
+    output reg  [              THREADS-1:0] m_ahead_set,
+    output wire                             m_res_valid,
+    output wire [           `LVL_TID_W-1:0] m_res_tid,
+    output wire [           `LVL_ROB_W-1:0] m_res_rob,
+    output wire [            `LVL_XLEN-1:0] m_res_data,
+    output wire                             m_res_exc,
 
     // third tag copy
-    output reg                              m_t3q_valid,
-    output reg  [           `LVL_SET_W-1:0] m_t3q_set,
+    output wire                             m_t3q_valid,
+    output wire [           `LVL_SET_W-1:0] m_t3q_set,
     input  wire                             s_t3_gnt,
     input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
 
     // bank requests
-    output reg  [          `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [          `LVL_HALVES-1:0] m_drb_rd_halves,
     output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
     output wire                             m_drb_urgent,
     input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
@@ -77,10 +77,10 @@ module lvl_sq_drain #(
     output wire [`LVL_WAY_W-1:0] m_dsw_way,
 
     // ownership request
-    output reg                       m_own_valid,
-    output reg  [   `LVL_LINE_W-1:0] m_own_line,
-    output reg  [    `LVL_SET_W-1:0] m_own_set,
-    output reg  [    `LVL_TID_W-1:0] m_own_tid,
+    output wire                      m_own_valid,
+    output wire [   `LVL_LINE_W-1:0] m_own_line,
+    output wire [    `LVL_SET_W-1:0] m_own_set,
+    output wire [    `LVL_TID_W-1:0] m_own_tid,
     input  wire [               1:0] s_own_status,
     input  wire [`LVL_MSHR_ID_W-1:0] s_own_id,
 
@@ -91,11 +91,11 @@ module lvl_sq_drain #(
     input wire                      s_wk_err,
 
     // lock list
-    output reg [            6-1:0] m_lk_valid,
-    output reg [6*`LVL_LINE_W-1:0] m_lk_line,
-    output reg [ 6*`LVL_SET_W-1:0] m_lk_set,
-    output reg [ 6*`LVL_WAY_W-1:0] m_lk_way,
-    output reg [            6-1:0] m_lk_way_valid,
+    output wire [            6-1:0] m_lk_valid,
+    output wire [6*`LVL_LINE_W-1:0] m_lk_line,
+    output wire [ 6*`LVL_SET_W-1:0] m_lk_set,
+    output wire [ 6*`LVL_WAY_W-1:0] m_lk_way,
+    output wire [            6-1:0] m_lk_way_valid,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -115,12 +115,12 @@ module lvl_sq_drain #(
     input  wire                   s_ucw_rsp_error,
 
     // atomics unit
-    output reg  [ `LVL_AMO_W-1:0] m_alu_func,
-    output reg  [`LVL_SIZE_W-1:0] m_alu_size,
-    output reg  [  `LVL_XLEN-1:0] m_alu_old,
-    output reg  [  `LVL_XLEN-1:0] m_alu_opnd,
+    output wire [ `LVL_AMO_W-1:0] m_alu_func,
+    output wire [`LVL_SIZE_W-1:0] m_alu_size,
+    output wire [  `LVL_XLEN-1:0] m_alu_old,
+    output wire [  `LVL_XLEN-1:0] m_alu_opnd,
     input  wire [  `LVL_XLEN-1:0] s_alu_new,
-    output reg                    m_scq_valid,
+    output wire                   m_scq_valid,
     output wire [ `LVL_TID_W-1:0] m_scq_tid,
     output wire [`LVL_LINE_W-1:0] m_scq_line,
     output wire [ `LVL_ROB_W-1:0] m_scq_rob,
@@ -147,29 +147,10 @@ module lvl_sq_drain #(
     thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
   endfunction
   localparam POS_W = `LVL_SQ_POS_W;
-  localparam SLOTS = 6;  // one lock per group in flight
   localparam UNITS = 4;  // word writes per group
   localparam LINE_W = `LVL_LINE_W;
   localparam XLEN = `LVL_XLEN;
-  localparam HALVES = `LVL_HALVES;
   localparam [THREADS-1:0] RR_FIRST = 1;
-
-  // Slot states
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_LOOK = 4'd1;  // D1, third tag copy
-  localparam [3:0] S_TAG = 4'd2;  // D2, hit and state
-  localparam [3:0] S_RDREQ = 4'd3;  // merge read request
-  localparam [3:0] S_RD1 = 4'd4;  // read address
-  localparam [3:0] S_RD2 = 4'd5;  // read data, merge
-  localparam [3:0] S_CALC = 4'd6;  // AMO ALU
-  localparam [3:0] S_WRITE = 4'd7;  // write requests in program order
-  localparam [3:0] S_LAST = 4'd8;  // last write in its access cycle
-  localparam [3:0] S_FAIL = 4'd9;  // result without a write
-
-  // Group kinds
-  localparam [1:0] K_STORE = 2'd0;
-  localparam [1:0] K_AMO = 2'd1;
-  localparam [1:0] K_SC = 2'd2;
 
   // Thread drain waits
   localparam [2:0] W_NONE = 3'd0;
@@ -205,29 +186,6 @@ module lvl_sq_drain #(
     end
   endfunction
 
-  function [1:0] halves_of;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      halves_of = {|mask[7:4], |mask[3:0]};
-    end
-  endfunction
-
-  function [XLEN-1:0] byte_mask;
-    input [`LVL_MASK_W-1:0] mask;
-    integer b;
-    begin
-      for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
-    end
-  endfunction
-
-  function [HALVES-1:0] unit_halves;
-    input [2:0] bank;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      unit_halves = {{(HALVES - 2) {1'b0}}, halves_of(mask)} << {bank, 1'b0};
-    end
-  endfunction
-
   function [2:0] first_byte;
     input [`LVL_MASK_W-1:0] mask;
     integer b;
@@ -237,7 +195,6 @@ module lvl_sq_drain #(
     end
   endfunction
 
-  integer                              s;
   integer                              j;
   integer                              u;
   integer                              t;
@@ -265,47 +222,6 @@ module lvl_sq_drain #(
   end
 
   // ---------------------------------------------------------------------------
-  // SLOT STATE
-  // ---------------------------------------------------------------------------
-  reg [3:0] sl_state_reg[0:SLOTS-1];
-  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOTS-1];
-  reg [1:0] sl_kind_reg[0:SLOTS-1];
-  reg [LINE_W-1:0] sl_line_reg[0:SLOTS-1];
-  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOTS-1];
-  reg [2:0] sl_count_reg[0:SLOTS-1];
-  reg [2:0] sl_wptr_reg[0:SLOTS-1];
-  reg sl_pair_reg[0:SLOTS-1];  // split store in one line: both parts in one cycle
-  reg sl_fresh_reg[0:SLOTS-1];
-  reg sl_drop_reg[0:SLOTS-1];
-  reg [UNITS*3-1:0] sl_bank_reg[0:SLOTS-1];
-  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOTS-1];
-  reg [UNITS*`LVL_MASK_W-1:0] sl_cmask_reg[0:SLOTS-1];
-  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOTS-1];
-  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOTS-1];
-  reg [UNITS-1:0] sl_last_reg[0:SLOTS-1];
-  reg [HALVES-1:0] sl_rdneed_reg[0:SLOTS-1];
-  reg [POS_W-1:0] sl_start_reg[0:SLOTS-1];
-  reg sl_start_part_reg[0:SLOTS-1];
-  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOTS-1];
-  reg [`LVL_AMO_W-1:0] sl_func_reg[0:SLOTS-1];
-  reg [`LVL_SIZE_W-1:0] sl_size_reg[0:SLOTS-1];
-  reg [2:0] sl_offset_reg[0:SLOTS-1];
-  reg [XLEN-1:0] sl_old_reg[0:SLOTS-1];  // AMO old word, then the result
-  reg [SLOTS*SLOTS-1:0] older_reg;  // [i*SLOTS+j]: slot i holds an older group of its thread than slot j
-
-  reg [SLOTS-1:0] sl_busy;
-  reg [SLOTS-1:0] sl_locked;
-  reg [THREADS-1:0] thread_busy;
-  always @(*) begin
-    thread_busy = {THREADS{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      sl_busy[s]   = sl_state_reg[s] != S_IDLE;
-      sl_locked[s] = (sl_state_reg[s] != S_IDLE) && (sl_state_reg[s] != S_LOOK);
-      if (sl_busy[s]) thread_busy[thread(sl_tid_reg[s])] = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // UNCACHED WRITE
   // ---------------------------------------------------------------------------
   reg [1:0] uc_state_reg;
@@ -329,20 +245,11 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   // D0 PICK
   // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] cancel_slot;
-  reg [THREADS-1:0] cancel_thread;
-  reg slot_free_any;
-  reg [2:0] free_slot;
+  wire [THREADS-1:0] cancel_thread;
+  wire slot_free_any;
+  wire [THREADS-1:0] thread_busy;
   reg [THREADS-1:0] thread_waiting;
   always @(*) begin
-    slot_free_any = 1'b0;
-    free_slot = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (!sl_busy[s]) begin
-        slot_free_any = 1'b1;
-        free_slot = s[2:0];
-      end
-    end
     for (t = 0; t < THREADS; t = t + 1) thread_waiting[t] = wait_reg[t*3+:3] != W_NONE;
   end
 
@@ -438,356 +345,96 @@ module lvl_sq_drain #(
   assign m_sqst_rob   = s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
 
   // ---------------------------------------------------------------------------
-  // FRESH SLOT FILL
+  // GROUPS IN FLIGHT
   // ---------------------------------------------------------------------------
-  // The slot allocated last cycle reads its store data and works out the merge masks.
-  reg fill_valid;
-  reg [2:0] fill_slot;
-  reg [UNITS*XLEN-1:0] fill_data;
-  reg [UNITS*`LVL_MASK_W-1:0] fill_cmask;
-  reg [HALVES-1:0] fill_rdneed;
-  reg [XLEN-1:0] unit_data;
-  reg [XLEN-1:0] cum;
-  reg [`LVL_MASK_W-1:0] cmask;
-  always @(*) begin
-    fill_valid = 1'b0;
-    fill_slot  = 3'd0;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (sl_busy[s] && sl_fresh_reg[s]) begin
-        fill_valid = 1'b1;
-        fill_slot  = s[2:0];
-      end
-    end
-    fill_data   = {UNITS * XLEN{1'b0}};
-    fill_cmask  = {UNITS * `LVL_MASK_W{1'b0}};
-    fill_rdneed = {HALVES{1'b0}};
-    for (u = 0; u < UNITS; u = u + 1) begin
-      cum   = {XLEN{1'b0}};
-      cmask = {`LVL_MASK_W{1'b0}};
-      for (j = 0; j <= u; j = j + 1) begin
-        unit_data = s_ent_data[sl_idx_reg[fill_slot][j*ID_W+:ID_W]*XLEN+:XLEN];
-        if (j < sl_count_reg[fill_slot] && sl_bank_reg[fill_slot][j*3+:3] == sl_bank_reg[fill_slot][u*3+:3]) begin
-          cum = (cum & ~byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W])) |
-              (unit_data & byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W]));
-          cmask = cmask | sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W];
-        end
-      end
-      fill_data[u*XLEN+:XLEN] = cum;
-      fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
-      if (u < sl_count_reg[fill_slot]) begin
-        if (sl_kind_reg[fill_slot] == K_AMO)
-          fill_rdneed = fill_rdneed | unit_halves(sl_bank_reg[fill_slot][u*3+:3], cmask);
-        else if (sl_kind_reg[fill_slot] == K_STORE)
-          fill_rdneed = fill_rdneed | unit_halves(
-            sl_bank_reg[fill_slot][u*3+:3],
-            {{4{cmask[7:4] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+4+:4] != 4'h0}},
-                                                    {4{cmask[3:0] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+:4] != 4'h0}}}
-          );
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // D1 TAG LOOKUP
-  // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] look_ok;
-  reg look_valid;
-  reg [2:0] look_slot;
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      look_ok[s] = sl_state_reg[s] == S_LOOK;
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        // Lookups run in order per thread, so a thread's locked groups are always its oldest.
-        if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
-          look_ok[s] = 1'b0;
-        // A younger group of the same thread that reads nothing may share the line, because
-        // its writes follow the older group's in program order anyway.
-        if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
-            !(sl_tid_reg[j] == sl_tid_reg[s] && !sl_fresh_reg[s] && sl_kind_reg[s] == K_STORE &&
-              sl_rdneed_reg[s] == {HALVES{1'b0}}))
-          look_ok[s] = 1'b0;
-      end
-    end
-    look_valid = |look_ok;
-    look_slot  = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) if (look_ok[s]) look_slot = s[2:0];
-    m_t3q_valid = look_valid;
-    m_t3q_set   = sl_line_reg[look_slot][`LVL_SET_W-1:0];
-  end
-
-  // ---------------------------------------------------------------------------
-  // D2 HIT CHECK
-  // ---------------------------------------------------------------------------
-  reg tag_valid;
-  reg [2:0] tag_slot;
-  reg tag_unique;
-  reg [`LVL_WAY_W-1:0] tag_way;
-  reg [`LVL_MESI_W-1:0] way_state;
-  reg tag_sc_fail;
-  reg tag_miss;
-  always @(*) begin
-    tag_valid = 1'b0;
-    tag_slot  = 3'd0;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (sl_state_reg[s] == S_TAG) begin
-        tag_valid = 1'b1;
-        tag_slot  = s[2:0];
-      end
-    end
-  end
-
-  always @(*) begin
-    tag_unique = 1'b0;
-    tag_way = {`LVL_WAY_W{1'b0}};
-    for (j = 0; j < `LVL_WAYS; j = j + 1) begin
-      way_state = s_t3r_state[j*`LVL_MESI_W+:`LVL_MESI_W];
-      if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == sl_line_reg[tag_slot][LINE_W-1:`LVL_SET_W] &&
-          (way_state == `LVL_MESI_E || way_state == `LVL_MESI_M)) begin
-        tag_unique = 1'b1;
-        tag_way = j[`LVL_WAY_W-1:0];
-      end
-    end
-    tag_sc_fail = tag_valid && sl_kind_reg[tag_slot] == K_SC && !s_sc_ok;
-    tag_miss = tag_valid && !tag_sc_fail && !tag_unique;
-
-    m_scq_valid = tag_valid && sl_kind_reg[tag_slot] == K_SC && (tag_sc_fail || tag_unique);
-
-    m_own_valid = tag_miss;
-    m_own_line = sl_line_reg[tag_slot];
-    m_own_set = sl_line_reg[tag_slot][`LVL_SET_W-1:0];
-    m_own_tid = sl_tid_reg[tag_slot];
-
-    // A miss cancels the group and every younger group of its thread, none of which has written.
-    cancel_slot = {SLOTS{1'b0}};
-    cancel_thread = {THREADS{1'b0}};
-    if (tag_miss) begin
-      cancel_thread[thread(sl_tid_reg[tag_slot])] = 1'b1;
-      for (s = 0; s < SLOTS; s = s + 1)
-      if (sl_busy[s] && sl_tid_reg[s] == sl_tid_reg[tag_slot] && (s[2:0] == tag_slot || older_reg[tag_slot*SLOTS+s]))
-        cancel_slot[s] = 1'b1;
-    end
-  end
-
-  // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
-  assign m_scq_tid  = sl_tid_reg[tag_slot];
-  assign m_scq_line = sl_line_reg[tag_slot];
-  assign m_scq_rob  = sl_rob_reg[tag_slot];
-
-  // ---------------------------------------------------------------------------
-  // LOCK LIST
-  // ---------------------------------------------------------------------------
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      m_lk_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_FAIL);
-      m_lk_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
-      m_lk_set[s*`LVL_SET_W+:`LVL_SET_W] = sl_line_reg[s][`LVL_SET_W-1:0];
-      // The lock takes the hit way in the lookup result cycle, to keep victim selection off it.
-      m_lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] = (sl_state_reg[s] == S_TAG) ? tag_way : sl_way_reg[s];
-      m_lk_way_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_LOOK) && (sl_state_reg[s] != S_FAIL);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // MERGE READ
-  // ---------------------------------------------------------------------------
-  reg rd_valid;
-  reg [2:0] rd_slot;
-  reg rd_granted;
-  reg [2:0] rd1_slot;
-  reg [2:0] rd2_slot;
-  always @(*) begin
-    rd_valid = 1'b0;
-    rd_slot  = 3'd0;
-    rd1_slot = 3'd0;
-    rd2_slot = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_state_reg[s] == S_RDREQ) begin
-        rd_valid = 1'b1;
-        rd_slot  = s[2:0];
-      end
-      if (sl_state_reg[s] == S_RD1) begin
-        rd1_slot = s[2:0];
-      end
-      if (sl_state_reg[s] == S_RD2) begin
-        rd2_slot = s[2:0];
-      end
-    end
-    // Reads and writes share one access address, so a read waits for a cycle without a write.
-    m_drb_rd_halves = (rd_valid && m_drb_wr_halves == {HALVES{1'b0}}) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
-    rd_granted = rd_valid && (m_drb_wr_halves == {HALVES{1'b0}}) &&
-                 ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
-  end
-
-  // Merge of the old word under the group's bytes
-  reg [UNITS*XLEN-1:0] merged;
-  reg [XLEN-1:0] old_word;
-  always @(*) begin
-    for (u = 0; u < UNITS; u = u + 1) begin
-      old_word = s_drr_data[sl_bank_reg[rd2_slot][u*3+:3]*XLEN+:XLEN];
-      merged[u*XLEN+:XLEN] =
-          (old_word & ~byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W])) |
-          (sl_data_reg[rd2_slot][u*XLEN+:XLEN] &
-           byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W]));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // AMO COMPUTE
-  // ---------------------------------------------------------------------------
-  reg [2:0] calc_slot;
-  reg [XLEN-1:0] calc_old;
-  reg [XLEN-1:0] calc_result;
-  reg [XLEN-1:0] calc_new_lanes;
-  always @(*) begin
-    calc_slot = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_state_reg[s] == S_CALC) begin
-        calc_slot = s[2:0];
-      end
-    end
-    calc_old   = sl_old_reg[calc_slot] >> {sl_offset_reg[calc_slot], 3'b000};
-    m_alu_func = sl_func_reg[calc_slot];
-    m_alu_size = sl_size_reg[calc_slot];
-    m_alu_old  = calc_old;
-    m_alu_opnd = sl_data_reg[calc_slot][XLEN-1:0] >> {sl_offset_reg[calc_slot], 3'b000};
-    if (sl_size_reg[calc_slot] == `LVL_SIZE_D) calc_result = calc_old;
-    else calc_result = {{32{calc_old[31]}}, calc_old[31:0]};
-    calc_new_lanes = s_alu_new << {sl_offset_reg[calc_slot], 3'b000};
-  end
-
-  // ---------------------------------------------------------------------------
-  // WRITE STAGE
-  // ---------------------------------------------------------------------------
-  reg [SLOTS*4-1:0] fl_state;
-  reg [SLOTS*`LVL_TID_W-1:0] fl_tid;
-  reg [SLOTS*2-1:0] fl_kind;
-  reg [SLOTS*LINE_W-1:0] fl_line;
-  reg [SLOTS*`LVL_WAY_W-1:0] fl_way;
-  reg [SLOTS*3-1:0] fl_count;
-  reg [SLOTS*3-1:0] fl_wptr;
-  reg [SLOTS-1:0] fl_pair;
-  reg [SLOTS-1:0] fl_drop;
-  reg [SLOTS*UNITS*3-1:0] fl_bank;
-  reg [SLOTS*UNITS*`LVL_MASK_W-1:0] fl_mask;
-  reg [SLOTS*UNITS*XLEN-1:0] fl_data;
-  reg [SLOTS*UNITS*ID_W-1:0] fl_idx;
-  reg [SLOTS*UNITS-1:0] fl_last;
-  reg [SLOTS*`LVL_ROB_W-1:0] fl_rob;
-  reg [SLOTS*XLEN-1:0] fl_old;
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      fl_state[s*4+:4] = sl_state_reg[s];
-      fl_tid[s*`LVL_TID_W+:`LVL_TID_W] = sl_tid_reg[s];
-      fl_kind[s*2+:2] = sl_kind_reg[s];
-      fl_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
-      fl_way[s*`LVL_WAY_W+:`LVL_WAY_W] = sl_way_reg[s];
-      fl_count[s*3+:3] = sl_count_reg[s];
-      fl_wptr[s*3+:3] = sl_wptr_reg[s];
-      fl_pair[s] = sl_pair_reg[s];
-      fl_drop[s] = sl_drop_reg[s];
-      fl_bank[s*UNITS*3+:UNITS*3] = sl_bank_reg[s];
-      fl_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_mask_reg[s];
-      fl_data[s*UNITS*XLEN+:UNITS*XLEN] = sl_data_reg[s];
-      fl_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
-      fl_last[s*UNITS+:UNITS] = sl_last_reg[s];
-      fl_rob[s*`LVL_ROB_W+:`LVL_ROB_W] = sl_rob_reg[s];
-      fl_old[s*XLEN+:XLEN] = sl_old_reg[s];
-    end
-  end
-
-  wire [2:0] wa_slot;
-  wire wa_go;
-  wire wa_two;
-  wire wa_done;
-  wire wa_fail;
-  wire [2:0] wb_slot;
-  wire wb_go;
-  wire wb_done;
+  wire [`LVL_SQ_POS_W-1:0] cancel_start;
+  wire cancel_start_part;
   wire [1:0] wf_valid;
   wire [2*ID_W-1:0] wf_idx;
   wire [2*`LVL_TID_W-1:0] wf_tid;
-  wire wr_res_valid;
-  wire [`LVL_TID_W-1:0] wr_res_tid;
-  wire [`LVL_ROB_W-1:0] wr_res_rob;
-  wire [XLEN-1:0] wr_res_data;
-  wire wr_res_exc;
-  wire rd_denied = (m_drb_rd_halves != {HALVES{1'b0}}) && !rd_granted;
 
-  lvl_sq_write #(
-      .THREADS(THREADS),
-      .SLOTS  (SLOTS),
-      .UNITS  (UNITS)
-  ) u_write (
-      .clk            (clk),
-      .rst            (rst),
-      .s_state        (fl_state),
-      .s_busy         (sl_busy),
-      .s_tid          (fl_tid),
-      .s_kind         (fl_kind),
-      .s_line         (fl_line),
-      .s_way          (fl_way),
-      .s_count        (fl_count),
-      .s_wptr         (fl_wptr),
-      .s_pair         (fl_pair),
-      .s_drop         (fl_drop),
-      .s_bank         (fl_bank),
-      .s_mask         (fl_mask),
-      .s_data         (fl_data),
-      .s_idx          (fl_idx),
-      .s_last         (fl_last),
-      .s_rob          (fl_rob),
-      .s_old          (fl_old),
-      .s_older        (older_reg),
-      .s_part_free    (s_part_free),
-      .s_rd_denied    (rd_denied),
-      .m_a_slot       (wa_slot),
-      .m_a_go         (wa_go),
-      .m_a_two        (wa_two),
-      .m_a_done       (wa_done),
-      .m_a_fail       (wa_fail),
-      .m_b_slot       (wb_slot),
-      .m_b_go         (wb_go),
-      .m_b_done       (wb_done),
-      .m_drb_wr_halves(m_drb_wr_halves),
-      .m_drb_urgent   (m_drb_urgent),
-      .s_drg_gnt      (s_drg_gnt),
-      .m_drb_wdata    (m_drb_wdata),
-      .m_drb_wr_use   (m_drb_wr_use),
-      .m_drb_bank_set (m_drb_bank_set),
-      .m_drb_bank_way (m_drb_bank_way),
-      .m_vis_valid    (m_vis_valid),
-      .m_vis_tid      (m_vis_tid),
-      .m_vis_addr     (m_vis_addr),
-      .m_vis_mask     (m_vis_mask),
-      .m_vis_data     (m_vis_data),
-      .m_free_valid   (wf_valid),
-      .m_free_idx     (wf_idx),
-      .m_free_tid     (wf_tid),
-      .m_res_valid    (wr_res_valid),
-      .m_res_tid      (wr_res_tid),
-      .m_res_rob      (wr_res_rob),
-      .m_res_data     (wr_res_data),
-      .m_res_exc      (wr_res_exc)
+  lvl_sq_group #(
+      .THREADS   (THREADS),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_group (
+      .clk                (clk),
+      .rst                (rst),
+      .s_new_valid        (d0_slot),
+      .s_new_fail         (d0_amo_drop),
+      .s_new_tid          (pick),
+      .s_new_kind         (g_kind),
+      .s_new_line         (g_line),
+      .s_new_count        (g_count),
+      .s_new_pair         (g_pair),
+      .s_new_bank         (g_bank),
+      .s_new_mask         (g_mask),
+      .s_new_idx          (g_idx_all),
+      .s_new_last         (g_last),
+      .s_new_start        (g_dp),
+      .s_new_start_part   (g_dpart),
+      .s_new_rob          (s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W]),
+      .s_new_func         (s_ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
+      .s_new_size         (s_ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
+      .s_new_offset       (s_ent_offset[g_e0*3+:3]),
+      .m_slot_free        (slot_free_any),
+      .m_busy             (thread_busy),
+      .m_cancel           (cancel_thread),
+      .m_cancel_start     (cancel_start),
+      .m_cancel_start_part(cancel_start_part),
+      .s_ent_data         (s_ent_data),
+      .s_part_free        (s_part_free),
+      .m_t3q_valid        (m_t3q_valid),
+      .m_t3q_set          (m_t3q_set),
+      .s_t3_gnt           (s_t3_gnt),
+      .s_t3r_tags         (s_t3r_tags),
+      .s_t3r_state        (s_t3r_state),
+      .m_drb_rd_halves    (m_drb_rd_halves),
+      .m_drb_wr_halves    (m_drb_wr_halves),
+      .m_drb_urgent       (m_drb_urgent),
+      .s_drg_gnt          (s_drg_gnt),
+      .m_drb_set          (m_drb_set),
+      .m_drb_way          (m_drb_way),
+      .m_drb_wdata        (m_drb_wdata),
+      .m_drb_wr_use       (m_drb_wr_use),
+      .m_drb_bank_set     (m_drb_bank_set),
+      .m_drb_bank_way     (m_drb_bank_way),
+      .s_drr_data         (s_drr_data),
+      .m_dsw_valid        (m_dsw_valid),
+      .m_dsw_set          (m_dsw_set),
+      .m_dsw_way          (m_dsw_way),
+      .m_own_valid        (m_own_valid),
+      .m_own_line         (m_own_line),
+      .m_own_set          (m_own_set),
+      .m_own_tid          (m_own_tid),
+      .m_lk_valid         (m_lk_valid),
+      .m_lk_line          (m_lk_line),
+      .m_lk_set           (m_lk_set),
+      .m_lk_way           (m_lk_way),
+      .m_lk_way_valid     (m_lk_way_valid),
+      .m_vis_valid        (m_vis_valid),
+      .m_vis_tid          (m_vis_tid),
+      .m_vis_addr         (m_vis_addr),
+      .m_vis_mask         (m_vis_mask),
+      .m_vis_data         (m_vis_data),
+      .m_alu_func         (m_alu_func),
+      .m_alu_size         (m_alu_size),
+      .m_alu_old          (m_alu_old),
+      .m_alu_opnd         (m_alu_opnd),
+      .s_alu_new          (s_alu_new),
+      .m_scq_valid        (m_scq_valid),
+      .m_scq_tid          (m_scq_tid),
+      .m_scq_line         (m_scq_line),
+      .m_scq_rob          (m_scq_rob),
+      .s_sc_ok            (s_sc_ok),
+      .m_free_valid       (wf_valid),
+      .m_free_idx         (wf_idx),
+      .m_free_tid         (wf_tid),
+      .m_res_valid        (m_res_valid),
+      .m_res_tid          (m_res_tid),
+      .m_res_rob          (m_res_rob),
+      .m_res_data         (m_res_data),
+      .m_res_exc          (m_res_exc)
   );
-
-  // Merge read address
-  assign m_drb_set = sl_line_reg[rd1_slot][`LVL_SET_W-1:0];
-  assign m_drb_way = sl_way_reg[rd1_slot];
-
-  // Line state E to M in the cycle after a successful lookup, because the write that follows is
-  // certain and two lines can be written in one cycle.
-  reg dsw_valid_reg;
-  reg [`LVL_SET_W-1:0] dsw_set_reg;
-  reg [`LVL_WAY_W-1:0] dsw_way_reg;
-  always @(posedge clk) begin
-    if (rst) dsw_valid_reg <= 1'b0;
-    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !sl_drop_reg[tag_slot];
-    dsw_set_reg <= sl_line_reg[tag_slot][`LVL_SET_W-1:0];
-    dsw_way_reg <= tag_way;
-  end
-  assign m_dsw_valid = dsw_valid_reg;
-  assign m_dsw_set   = dsw_set_reg;
-  assign m_dsw_way   = dsw_way_reg;
 
   // ---------------------------------------------------------------------------
   // QUEUE OUTPUTS
@@ -807,7 +454,7 @@ module lvl_sq_drain #(
             free_count[wf_tid[j*`LVL_TID_W+:`LVL_TID_W]*3+:3] + 3'd1;
       end
     end
-    if (wr_res_valid) m_ahead_set[thread(wr_res_tid)] = 1'b1;
+    if (m_res_valid) m_ahead_set[thread(m_res_tid)] = 1'b1;
 
     // Entries leaving at D0 without a write
     if (d0_fence) begin
@@ -826,12 +473,6 @@ module lvl_sq_drain #(
       m_free[entry(uc_idx_reg)]   = 1'b1;
       free_count[uc_tid_reg*3+:3] = free_count[uc_tid_reg*3+:3] + 3'd1;
     end
-
-    m_res_valid = wr_res_valid;
-    m_res_tid   = wr_res_tid;
-    m_res_rob   = wr_res_rob;
-    m_res_data  = wr_res_data;
-    m_res_exc   = wr_res_exc;
   end
 
   // ---------------------------------------------------------------------------
@@ -880,7 +521,7 @@ module lvl_sq_drain #(
       last_wk_valid_reg <= 1'b0;
       m_st_err_set <= {THREADS{1'b0}};
     end else begin
-      own_pending_reg <= tag_miss;
+      own_pending_reg <= m_own_valid;
       last_wk_valid_reg <= s_wk_valid;
       m_st_err_set <= {THREADS{1'b0}};
       if (uc_state_reg == UC_RSP && s_ucw_rsp_valid && s_ucw_rsp_error)
@@ -929,8 +570,8 @@ module lvl_sq_drain #(
 
         if (cancel_thread[t]) begin
           wait_reg[t*3+:3] <= W_STATUS;
-          dptr_reg[t*POS_W+:POS_W] <= sl_start_reg[tag_slot];
-          dpart_reg[t] <= sl_start_part_reg[tag_slot];
+          dptr_reg[t*POS_W+:POS_W] <= cancel_start;
+          dpart_reg[t] <= cancel_start_part;
         end
 
         if (s_part_reset[t]) begin
@@ -993,92 +634,6 @@ module lvl_sq_drain #(
         end
         default: uc_state_reg <= UC_IDLE;
       endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // SLOT UPDATE
-  // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (rst) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        sl_state_reg[s] <= S_IDLE;
-        sl_fresh_reg[s] <= 1'b0;
-      end
-      older_reg <= {SLOTS * SLOTS{1'b0}};
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (sl_fresh_reg[s]) sl_fresh_reg[s] <= 1'b0;
-        case (sl_state_reg[s])
-          S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) sl_state_reg[s] <= S_TAG;
-          S_TAG: begin
-            sl_way_reg[s] <= tag_way;
-            if (sl_kind_reg[s] == K_SC && !s_sc_ok) sl_state_reg[s] <= S_FAIL;
-            else if (!tag_unique) sl_state_reg[s] <= S_IDLE;
-            else if (sl_rdneed_reg[s] != {HALVES{1'b0}}) sl_state_reg[s] <= S_RDREQ;
-            else sl_state_reg[s] <= S_WRITE;
-          end
-          S_RDREQ: if (rd_granted && rd_slot == s[2:0]) sl_state_reg[s] <= S_RD1;
-          S_RD1:   sl_state_reg[s] <= S_RD2;
-          S_RD2: begin
-            sl_data_reg[s]  <= merged;
-            sl_old_reg[s]   <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
-            sl_state_reg[s] <= (sl_kind_reg[s] == K_AMO) ? S_CALC : S_WRITE;
-          end
-          S_CALC: begin
-            sl_data_reg[s][XLEN-1:0] <= calc_new_lanes;
-            sl_old_reg[s] <= calc_result;
-            sl_state_reg[s] <= S_WRITE;
-          end
-          S_WRITE:
-          if (wa_slot == s[2:0] && wa_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-            if (wa_done) sl_state_reg[s] <= S_LAST;
-          end else if (wb_slot == s[2:0] && wb_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + 3'd1;
-            if (wb_done) sl_state_reg[s] <= S_LAST;
-          end
-          S_LAST:  sl_state_reg[s] <= S_IDLE;
-          S_FAIL:  if (wa_fail && wa_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
-          default: ;
-        endcase
-
-        // Fresh slot fill
-        if (fill_valid && fill_slot == s[2:0]) begin
-          sl_data_reg[s]   <= fill_data;
-          sl_cmask_reg[s]  <= fill_cmask;
-          sl_rdneed_reg[s] <= fill_rdneed;
-        end
-
-        if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;
-      end
-
-      // D0 slot allocation
-      if (d0_slot && !cancel_thread[thread(pick)]) begin
-        sl_state_reg[free_slot] <= d0_amo_drop ? S_FAIL : S_LOOK;
-        sl_fresh_reg[free_slot] <= !d0_amo_drop;
-        sl_tid_reg[free_slot] <= pick;
-        sl_kind_reg[free_slot] <= g_kind;
-        sl_line_reg[free_slot] <= g_line;
-        sl_count_reg[free_slot] <= g_count;
-        sl_wptr_reg[free_slot] <= 3'd0;
-        sl_pair_reg[free_slot] <= g_pair;
-        sl_drop_reg[free_slot] <= d0_amo_drop;
-        sl_bank_reg[free_slot] <= g_bank;
-        sl_mask_reg[free_slot] <= g_mask;
-        sl_idx_reg[free_slot] <= g_idx_all;
-        sl_last_reg[free_slot] <= g_last;
-        sl_start_reg[free_slot] <= g_dp;
-        sl_start_part_reg[free_slot] <= g_dpart;
-        sl_rob_reg[free_slot] <= s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
-        sl_func_reg[free_slot] <= s_ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W];
-        sl_size_reg[free_slot] <= s_ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W];
-        sl_offset_reg[free_slot] <= s_ent_offset[g_e0*3+:3];
-        for (s = 0; s < SLOTS; s = s + 1) begin
-          older_reg[s*SLOTS+{29'd0, free_slot}] <= sl_busy[s] && !cancel_slot[s] && (s[2:0] != free_slot);
-          older_reg[{29'd0, free_slot}*SLOTS+s] <= 1'b0;
-        end
-      end
     end
   end
 

@@ -35,6 +35,7 @@ rtl/lvl_share_ctrl.v
 rtl/lvl_sq.v
 rtl/lvl_sq_drain.v
 rtl/lvl_sq_fwd.v
+rtl/lvl_sq_group.v
 rtl/lvl_sq_pick.v
 rtl/lvl_sq_write.v
 rtl/lvl_st_pipe.v

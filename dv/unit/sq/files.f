@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lvl_sq.v
 rtl/lvl_sq_fwd.v
+rtl/lvl_sq_group.v
 rtl/lvl_sq_drain.v
 rtl/lvl_sq_write.v
 rtl/lvl_sq_pick.v

@@ -982,7 +982,7 @@ module tb_sq;
       if (perf) begin
         occ_sum += occupancy(0);
         for (int e = 0; e < N; e++) if (ent[e].valid && ent[e].committed) committed_sum++;
-        for (int sl = 0; sl < 6; sl++) slot_hist[dut.u_drain.sl_state_reg[sl]]++;
+        for (int sl = 0; sl < 6; sl++) slot_hist[dut.u_drain.u_group.sl_state_reg[sl]]++;
       end
       if (cycle == stop_at / 2) begin
         perf_start_vis   = n_vis;

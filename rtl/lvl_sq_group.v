@@ -1,0 +1,661 @@
+// Store queue drain groups: tag lookup, merge reads, AMO compute, ordered writes and line locks.
+`include "lvl_defs.vh"
+
+module lvl_sq_group #(
+    parameter THREADS    = 4,
+    parameter SQ_ENTRIES = 48
+) (
+    input wire clk,
+    input wire rst,
+
+    // new group from D0
+    input wire                      s_new_valid,
+    input wire                      s_new_fail,
+    input wire [    `LVL_TID_W-1:0] s_new_tid,
+    input wire [               1:0] s_new_kind,
+    input wire [   `LVL_LINE_W-1:0] s_new_line,
+    input wire [               2:0] s_new_count,
+    input wire                      s_new_pair,
+    input wire [           4*3-1:0] s_new_bank,
+    input wire [ 4*`LVL_MASK_W-1:0] s_new_mask,
+    input wire [4*`LVL_SQ_ID_W-1:0] s_new_idx,
+    input wire [             4-1:0] s_new_last,
+    input wire [ `LVL_SQ_POS_W-1:0] s_new_start,
+    input wire                      s_new_start_part,
+    input wire [    `LVL_ROB_W-1:0] s_new_rob,
+    input wire [    `LVL_AMO_W-1:0] s_new_func,
+    input wire [   `LVL_SIZE_W-1:0] s_new_size,
+    input wire [               2:0] s_new_offset,
+
+    // slot state seen by D0
+    output reg                      m_slot_free,
+    output reg  [      THREADS-1:0] m_busy,
+    output reg  [      THREADS-1:0] m_cancel,
+    output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
+    output wire                     m_cancel_start_part,
+
+    // entry data and partitions
+    input wire [SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
+    input wire [           THREADS*7-1:0] s_part_free,
+
+    // third tag copy
+    output reg                              m_t3q_valid,
+    output reg  [           `LVL_SET_W-1:0] m_t3q_set,
+    input  wire                             s_t3_gnt,
+    input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
+    input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
+
+    // bank requests
+    output reg  [          `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                             m_drb_urgent,
+    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [           `LVL_SET_W-1:0] m_drb_set,
+    output wire [           `LVL_WAY_W-1:0] m_drb_way,
+    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
+
+    // line state write
+    output wire                  m_dsw_valid,
+    output wire [`LVL_SET_W-1:0] m_dsw_set,
+    output wire [`LVL_WAY_W-1:0] m_dsw_way,
+
+    // ownership request
+    output reg                   m_own_valid,
+    output reg [`LVL_LINE_W-1:0] m_own_line,
+    output reg [ `LVL_SET_W-1:0] m_own_set,
+    output reg [ `LVL_TID_W-1:0] m_own_tid,
+
+    // lock list
+    output reg [            6-1:0] m_lk_valid,
+    output reg [6*`LVL_LINE_W-1:0] m_lk_line,
+    output reg [ 6*`LVL_SET_W-1:0] m_lk_set,
+    output reg [ 6*`LVL_WAY_W-1:0] m_lk_way,
+    output reg [            6-1:0] m_lk_way_valid,
+
+    // visibility
+    output wire [            2-1:0] m_vis_valid,
+    output wire [ 2*`LVL_TID_W-1:0] m_vis_tid,
+    output wire [  2*`LVL_PA_W-1:0] m_vis_addr,
+    output wire [2*`LVL_MASK_W-1:0] m_vis_mask,
+    output wire [  2*`LVL_XLEN-1:0] m_vis_data,
+
+    // atomics unit
+    output reg  [ `LVL_AMO_W-1:0] m_alu_func,
+    output reg  [`LVL_SIZE_W-1:0] m_alu_size,
+    output reg  [  `LVL_XLEN-1:0] m_alu_old,
+    output reg  [  `LVL_XLEN-1:0] m_alu_opnd,
+    input  wire [  `LVL_XLEN-1:0] s_alu_new,
+    output reg                    m_scq_valid,
+    output wire [ `LVL_TID_W-1:0] m_scq_tid,
+    output wire [`LVL_LINE_W-1:0] m_scq_line,
+    output wire [ `LVL_ROB_W-1:0] m_scq_rob,
+    input  wire                   s_sc_ok,
+
+    // entries written and results
+    output wire [             2-1:0] m_free_valid,
+    output wire [2*`LVL_SQ_ID_W-1:0] m_free_idx,
+    output wire [  2*`LVL_TID_W-1:0] m_free_tid,
+    output wire                      m_res_valid,
+    output wire [    `LVL_TID_W-1:0] m_res_tid,
+    output wire [    `LVL_ROB_W-1:0] m_res_rob,
+    output wire [     `LVL_XLEN-1:0] m_res_data,
+    output wire                      m_res_exc
+);
+
+  localparam ID_W = `LVL_SQ_ID_W;
+  localparam POS_W = `LVL_SQ_POS_W;
+  localparam SLOTS = 6;  // one lock per group in flight
+  localparam UNITS = 4;  // word writes per group
+  localparam LINE_W = `LVL_LINE_W;
+  localparam XLEN = `LVL_XLEN;
+  localparam HALVES = `LVL_HALVES;
+
+  // Slot states
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_LOOK = 4'd1;  // D1, third tag copy
+  localparam [3:0] S_TAG = 4'd2;  // D2, hit and state
+  localparam [3:0] S_RDREQ = 4'd3;  // merge read request
+  localparam [3:0] S_RD1 = 4'd4;  // read address
+  localparam [3:0] S_RD2 = 4'd5;  // read data, merge
+  localparam [3:0] S_CALC = 4'd6;  // AMO ALU
+  localparam [3:0] S_WRITE = 4'd7;  // write requests in program order
+  localparam [3:0] S_LAST = 4'd8;  // last write in its access cycle
+  localparam [3:0] S_FAIL = 4'd9;  // result without a write
+
+  // Group kinds
+  localparam [1:0] K_STORE = 2'd0;
+  localparam [1:0] K_AMO = 2'd1;
+  localparam [1:0] K_SC = 2'd2;
+
+  // Thread numbers widened to integers, so that every thread count indexes its vectors without
+  // truncation.
+  function integer thread;
+    input [`LVL_TID_W-1:0] index;
+    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function [1:0] halves_of;
+    input [`LVL_MASK_W-1:0] mask;
+    begin
+      halves_of = {|mask[7:4], |mask[3:0]};
+    end
+  endfunction
+
+  function [XLEN-1:0] byte_mask;
+    input [`LVL_MASK_W-1:0] mask;
+    integer b;
+    begin
+      for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
+    end
+  endfunction
+
+  function [HALVES-1:0] unit_halves;
+    input [2:0] bank;
+    input [`LVL_MASK_W-1:0] mask;
+    begin
+      unit_halves = {{(HALVES - 2) {1'b0}}, halves_of(mask)} << {bank, 1'b0};
+    end
+  endfunction
+
+  integer s;
+  integer j;
+  integer u;
+
+  // ---------------------------------------------------------------------------
+  // SLOT STATE
+  // ---------------------------------------------------------------------------
+  reg [3:0] sl_state_reg[0:SLOTS-1];
+  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOTS-1];
+  reg [1:0] sl_kind_reg[0:SLOTS-1];
+  reg [LINE_W-1:0] sl_line_reg[0:SLOTS-1];
+  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOTS-1];
+  reg [2:0] sl_count_reg[0:SLOTS-1];
+  reg [2:0] sl_wptr_reg[0:SLOTS-1];
+  reg sl_pair_reg[0:SLOTS-1];  // split store in one line: both parts in one cycle
+  reg sl_fresh_reg[0:SLOTS-1];
+  reg sl_drop_reg[0:SLOTS-1];
+  reg [UNITS*3-1:0] sl_bank_reg[0:SLOTS-1];
+  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOTS-1];
+  reg [UNITS*`LVL_MASK_W-1:0] sl_cmask_reg[0:SLOTS-1];
+  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOTS-1];
+  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOTS-1];
+  reg [UNITS-1:0] sl_last_reg[0:SLOTS-1];
+  reg [HALVES-1:0] sl_rdneed_reg[0:SLOTS-1];
+  reg [POS_W-1:0] sl_start_reg[0:SLOTS-1];
+  reg sl_start_part_reg[0:SLOTS-1];
+  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOTS-1];
+  reg [`LVL_AMO_W-1:0] sl_func_reg[0:SLOTS-1];
+  reg [`LVL_SIZE_W-1:0] sl_size_reg[0:SLOTS-1];
+  reg [2:0] sl_offset_reg[0:SLOTS-1];
+  reg [XLEN-1:0] sl_old_reg[0:SLOTS-1];  // AMO old word, then the result
+  reg [SLOTS*SLOTS-1:0] older_reg;  // [i*SLOTS+j]: slot i holds an older group of its thread than slot j
+
+  reg [SLOTS-1:0] sl_busy;
+  reg [SLOTS-1:0] sl_locked;
+  always @(*) begin
+    m_busy = {THREADS{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      sl_busy[s]   = sl_state_reg[s] != S_IDLE;
+      sl_locked[s] = (sl_state_reg[s] != S_IDLE) && (sl_state_reg[s] != S_LOOK);
+      if (sl_busy[s]) m_busy[thread(sl_tid_reg[s])] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FREE SLOT
+  // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] cancel_slot;
+  reg [2:0] free_slot;
+  always @(*) begin
+    m_slot_free = 1'b0;
+    free_slot   = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (!sl_busy[s]) begin
+        m_slot_free = 1'b1;
+        free_slot   = s[2:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FRESH SLOT FILL
+  // ---------------------------------------------------------------------------
+  // The slot allocated last cycle reads its store data and works out the merge masks.
+  reg fill_valid;
+  reg [2:0] fill_slot;
+  reg [UNITS*XLEN-1:0] fill_data;
+  reg [UNITS*`LVL_MASK_W-1:0] fill_cmask;
+  reg [HALVES-1:0] fill_rdneed;
+  reg [XLEN-1:0] unit_data;
+  reg [XLEN-1:0] cum;
+  reg [`LVL_MASK_W-1:0] cmask;
+  always @(*) begin
+    fill_valid = 1'b0;
+    fill_slot  = 3'd0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (sl_busy[s] && sl_fresh_reg[s]) begin
+        fill_valid = 1'b1;
+        fill_slot  = s[2:0];
+      end
+    end
+    fill_data   = {UNITS * XLEN{1'b0}};
+    fill_cmask  = {UNITS * `LVL_MASK_W{1'b0}};
+    fill_rdneed = {HALVES{1'b0}};
+    for (u = 0; u < UNITS; u = u + 1) begin
+      cum   = {XLEN{1'b0}};
+      cmask = {`LVL_MASK_W{1'b0}};
+      for (j = 0; j <= u; j = j + 1) begin
+        unit_data = s_ent_data[sl_idx_reg[fill_slot][j*ID_W+:ID_W]*XLEN+:XLEN];
+        if (j < sl_count_reg[fill_slot] && sl_bank_reg[fill_slot][j*3+:3] == sl_bank_reg[fill_slot][u*3+:3]) begin
+          cum = (cum & ~byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W])) |
+              (unit_data & byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W]));
+          cmask = cmask | sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W];
+        end
+      end
+      fill_data[u*XLEN+:XLEN] = cum;
+      fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
+      if (u < sl_count_reg[fill_slot]) begin
+        if (sl_kind_reg[fill_slot] == K_AMO)
+          fill_rdneed = fill_rdneed | unit_halves(sl_bank_reg[fill_slot][u*3+:3], cmask);
+        else if (sl_kind_reg[fill_slot] == K_STORE)
+          fill_rdneed = fill_rdneed | unit_halves(
+            sl_bank_reg[fill_slot][u*3+:3],
+            {{4{cmask[7:4] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+4+:4] != 4'h0}},
+                                                    {4{cmask[3:0] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+:4] != 4'h0}}}
+          );
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // D1 TAG LOOKUP
+  // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] look_ok;
+  reg look_valid;
+  reg [2:0] look_slot;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      look_ok[s] = sl_state_reg[s] == S_LOOK;
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        // Lookups run in order per thread, so a thread's locked groups are always its oldest.
+        if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
+          look_ok[s] = 1'b0;
+        // A younger group of the same thread that reads nothing may share the line, because
+        // its writes follow the older group's in program order anyway.
+        if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
+            !(sl_tid_reg[j] == sl_tid_reg[s] && !sl_fresh_reg[s] && sl_kind_reg[s] == K_STORE &&
+              sl_rdneed_reg[s] == {HALVES{1'b0}}))
+          look_ok[s] = 1'b0;
+      end
+    end
+    look_valid = |look_ok;
+    look_slot  = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) if (look_ok[s]) look_slot = s[2:0];
+    m_t3q_valid = look_valid;
+    m_t3q_set   = sl_line_reg[look_slot][`LVL_SET_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // D2 HIT CHECK
+  // ---------------------------------------------------------------------------
+  reg tag_valid;
+  reg [2:0] tag_slot;
+  reg tag_unique;
+  reg [`LVL_WAY_W-1:0] tag_way;
+  reg [`LVL_MESI_W-1:0] way_state;
+  reg tag_sc_fail;
+  reg tag_miss;
+  always @(*) begin
+    tag_valid = 1'b0;
+    tag_slot  = 3'd0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (sl_state_reg[s] == S_TAG) begin
+        tag_valid = 1'b1;
+        tag_slot  = s[2:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    tag_unique = 1'b0;
+    tag_way = {`LVL_WAY_W{1'b0}};
+    for (j = 0; j < `LVL_WAYS; j = j + 1) begin
+      way_state = s_t3r_state[j*`LVL_MESI_W+:`LVL_MESI_W];
+      if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == sl_line_reg[tag_slot][LINE_W-1:`LVL_SET_W] &&
+          (way_state == `LVL_MESI_E || way_state == `LVL_MESI_M)) begin
+        tag_unique = 1'b1;
+        tag_way = j[`LVL_WAY_W-1:0];
+      end
+    end
+    tag_sc_fail = tag_valid && sl_kind_reg[tag_slot] == K_SC && !s_sc_ok;
+    tag_miss = tag_valid && !tag_sc_fail && !tag_unique;
+
+    m_scq_valid = tag_valid && sl_kind_reg[tag_slot] == K_SC && (tag_sc_fail || tag_unique);
+
+    m_own_valid = tag_miss;
+    m_own_line = sl_line_reg[tag_slot];
+    m_own_set = sl_line_reg[tag_slot][`LVL_SET_W-1:0];
+    m_own_tid = sl_tid_reg[tag_slot];
+
+    // A miss cancels the group and every younger group of its thread, none of which has written.
+    cancel_slot = {SLOTS{1'b0}};
+    m_cancel = {THREADS{1'b0}};
+    if (tag_miss) begin
+      m_cancel[thread(sl_tid_reg[tag_slot])] = 1'b1;
+      for (s = 0; s < SLOTS; s = s + 1)
+      if (sl_busy[s] && sl_tid_reg[s] == sl_tid_reg[tag_slot] && (s[2:0] == tag_slot || older_reg[tag_slot*SLOTS+s]))
+        cancel_slot[s] = 1'b1;
+    end
+  end
+
+  // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
+  assign m_scq_tid  = sl_tid_reg[tag_slot];
+  assign m_scq_line = sl_line_reg[tag_slot];
+  assign m_scq_rob  = sl_rob_reg[tag_slot];
+
+  // ---------------------------------------------------------------------------
+  // LOCK LIST
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      m_lk_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_FAIL);
+      m_lk_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
+      m_lk_set[s*`LVL_SET_W+:`LVL_SET_W] = sl_line_reg[s][`LVL_SET_W-1:0];
+      // The lock takes the hit way in the lookup result cycle, to keep victim selection off it.
+      m_lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] = (sl_state_reg[s] == S_TAG) ? tag_way : sl_way_reg[s];
+      m_lk_way_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_LOOK) && (sl_state_reg[s] != S_FAIL);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MERGE READ
+  // ---------------------------------------------------------------------------
+  reg rd_valid;
+  reg [2:0] rd_slot;
+  reg rd_granted;
+  reg [2:0] rd1_slot;
+  reg [2:0] rd2_slot;
+  always @(*) begin
+    rd_valid = 1'b0;
+    rd_slot  = 3'd0;
+    rd1_slot = 3'd0;
+    rd2_slot = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (sl_state_reg[s] == S_RDREQ) begin
+        rd_valid = 1'b1;
+        rd_slot  = s[2:0];
+      end
+      if (sl_state_reg[s] == S_RD1) begin
+        rd1_slot = s[2:0];
+      end
+      if (sl_state_reg[s] == S_RD2) begin
+        rd2_slot = s[2:0];
+      end
+    end
+    // Reads and writes share one access address, so a read waits for a cycle without a write.
+    m_drb_rd_halves = (rd_valid && m_drb_wr_halves == {HALVES{1'b0}}) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
+    rd_granted = rd_valid && (m_drb_wr_halves == {HALVES{1'b0}}) &&
+                 ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
+  end
+
+  // Merge of the old word under the group's bytes
+  reg [UNITS*XLEN-1:0] merged;
+  reg [XLEN-1:0] old_word;
+  always @(*) begin
+    for (u = 0; u < UNITS; u = u + 1) begin
+      old_word = s_drr_data[sl_bank_reg[rd2_slot][u*3+:3]*XLEN+:XLEN];
+      merged[u*XLEN+:XLEN] =
+          (old_word & ~byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W])) |
+          (sl_data_reg[rd2_slot][u*XLEN+:XLEN] &
+           byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AMO COMPUTE
+  // ---------------------------------------------------------------------------
+  reg [2:0] calc_slot;
+  reg [XLEN-1:0] calc_old;
+  reg [XLEN-1:0] calc_result;
+  reg [XLEN-1:0] calc_new_lanes;
+  always @(*) begin
+    calc_slot = 3'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (sl_state_reg[s] == S_CALC) begin
+        calc_slot = s[2:0];
+      end
+    end
+    calc_old   = sl_old_reg[calc_slot] >> {sl_offset_reg[calc_slot], 3'b000};
+    m_alu_func = sl_func_reg[calc_slot];
+    m_alu_size = sl_size_reg[calc_slot];
+    m_alu_old  = calc_old;
+    m_alu_opnd = sl_data_reg[calc_slot][XLEN-1:0] >> {sl_offset_reg[calc_slot], 3'b000};
+    if (sl_size_reg[calc_slot] == `LVL_SIZE_D) calc_result = calc_old;
+    else calc_result = {{32{calc_old[31]}}, calc_old[31:0]};
+    calc_new_lanes = s_alu_new << {sl_offset_reg[calc_slot], 3'b000};
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE STAGE
+  // ---------------------------------------------------------------------------
+  reg [SLOTS*4-1:0] fl_state;
+  reg [SLOTS*`LVL_TID_W-1:0] fl_tid;
+  reg [SLOTS*2-1:0] fl_kind;
+  reg [SLOTS*LINE_W-1:0] fl_line;
+  reg [SLOTS*`LVL_WAY_W-1:0] fl_way;
+  reg [SLOTS*3-1:0] fl_count;
+  reg [SLOTS*3-1:0] fl_wptr;
+  reg [SLOTS-1:0] fl_pair;
+  reg [SLOTS-1:0] fl_drop;
+  reg [SLOTS*UNITS*3-1:0] fl_bank;
+  reg [SLOTS*UNITS*`LVL_MASK_W-1:0] fl_mask;
+  reg [SLOTS*UNITS*XLEN-1:0] fl_data;
+  reg [SLOTS*UNITS*ID_W-1:0] fl_idx;
+  reg [SLOTS*UNITS-1:0] fl_last;
+  reg [SLOTS*`LVL_ROB_W-1:0] fl_rob;
+  reg [SLOTS*XLEN-1:0] fl_old;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      fl_state[s*4+:4] = sl_state_reg[s];
+      fl_tid[s*`LVL_TID_W+:`LVL_TID_W] = sl_tid_reg[s];
+      fl_kind[s*2+:2] = sl_kind_reg[s];
+      fl_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
+      fl_way[s*`LVL_WAY_W+:`LVL_WAY_W] = sl_way_reg[s];
+      fl_count[s*3+:3] = sl_count_reg[s];
+      fl_wptr[s*3+:3] = sl_wptr_reg[s];
+      fl_pair[s] = sl_pair_reg[s];
+      fl_drop[s] = sl_drop_reg[s];
+      fl_bank[s*UNITS*3+:UNITS*3] = sl_bank_reg[s];
+      fl_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_mask_reg[s];
+      fl_data[s*UNITS*XLEN+:UNITS*XLEN] = sl_data_reg[s];
+      fl_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
+      fl_last[s*UNITS+:UNITS] = sl_last_reg[s];
+      fl_rob[s*`LVL_ROB_W+:`LVL_ROB_W] = sl_rob_reg[s];
+      fl_old[s*XLEN+:XLEN] = sl_old_reg[s];
+    end
+  end
+
+  wire [2:0] wa_slot;
+  wire wa_go;
+  wire wa_two;
+  wire wa_done;
+  wire wa_fail;
+  wire [2:0] wb_slot;
+  wire wb_go;
+  wire wb_done;
+  wire rd_denied = (m_drb_rd_halves != {HALVES{1'b0}}) && !rd_granted;
+
+  lvl_sq_write #(
+      .THREADS(THREADS),
+      .SLOTS  (SLOTS),
+      .UNITS  (UNITS)
+  ) u_write (
+      .clk            (clk),
+      .rst            (rst),
+      .s_state        (fl_state),
+      .s_busy         (sl_busy),
+      .s_tid          (fl_tid),
+      .s_kind         (fl_kind),
+      .s_line         (fl_line),
+      .s_way          (fl_way),
+      .s_count        (fl_count),
+      .s_wptr         (fl_wptr),
+      .s_pair         (fl_pair),
+      .s_drop         (fl_drop),
+      .s_bank         (fl_bank),
+      .s_mask         (fl_mask),
+      .s_data         (fl_data),
+      .s_idx          (fl_idx),
+      .s_last         (fl_last),
+      .s_rob          (fl_rob),
+      .s_old          (fl_old),
+      .s_older        (older_reg),
+      .s_part_free    (s_part_free),
+      .s_rd_denied    (rd_denied),
+      .m_a_slot       (wa_slot),
+      .m_a_go         (wa_go),
+      .m_a_two        (wa_two),
+      .m_a_done       (wa_done),
+      .m_a_fail       (wa_fail),
+      .m_b_slot       (wb_slot),
+      .m_b_go         (wb_go),
+      .m_b_done       (wb_done),
+      .m_drb_wr_halves(m_drb_wr_halves),
+      .m_drb_urgent   (m_drb_urgent),
+      .s_drg_gnt      (s_drg_gnt),
+      .m_drb_wdata    (m_drb_wdata),
+      .m_drb_wr_use   (m_drb_wr_use),
+      .m_drb_bank_set (m_drb_bank_set),
+      .m_drb_bank_way (m_drb_bank_way),
+      .m_vis_valid    (m_vis_valid),
+      .m_vis_tid      (m_vis_tid),
+      .m_vis_addr     (m_vis_addr),
+      .m_vis_mask     (m_vis_mask),
+      .m_vis_data     (m_vis_data),
+      .m_free_valid   (m_free_valid),
+      .m_free_idx     (m_free_idx),
+      .m_free_tid     (m_free_tid),
+      .m_res_valid    (m_res_valid),
+      .m_res_tid      (m_res_tid),
+      .m_res_rob      (m_res_rob),
+      .m_res_data     (m_res_data),
+      .m_res_exc      (m_res_exc)
+  );
+
+  // Merge read address
+  assign m_drb_set = sl_line_reg[rd1_slot][`LVL_SET_W-1:0];
+  assign m_drb_way = sl_way_reg[rd1_slot];
+
+  // Line state E to M in the cycle after a successful lookup, because the write that follows is
+  // certain and two lines can be written in one cycle.
+  reg dsw_valid_reg;
+  reg [`LVL_SET_W-1:0] dsw_set_reg;
+  reg [`LVL_WAY_W-1:0] dsw_way_reg;
+  always @(posedge clk) begin
+    if (rst) dsw_valid_reg <= 1'b0;
+    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !sl_drop_reg[tag_slot];
+    dsw_set_reg <= sl_line_reg[tag_slot][`LVL_SET_W-1:0];
+    dsw_way_reg <= tag_way;
+  end
+  assign m_dsw_valid         = dsw_valid_reg;
+  assign m_dsw_set           = dsw_set_reg;
+  assign m_dsw_way           = dsw_way_reg;
+
+  // Restart point of a cancelled thread
+  assign m_cancel_start      = sl_start_reg[tag_slot];
+  assign m_cancel_start_part = sl_start_part_reg[tag_slot];
+
+  // ---------------------------------------------------------------------------
+  // SLOT UPDATE
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        sl_state_reg[s] <= S_IDLE;
+        sl_fresh_reg[s] <= 1'b0;
+      end
+      older_reg <= {SLOTS * SLOTS{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (sl_fresh_reg[s]) sl_fresh_reg[s] <= 1'b0;
+        case (sl_state_reg[s])
+          S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) sl_state_reg[s] <= S_TAG;
+          S_TAG: begin
+            sl_way_reg[s] <= tag_way;
+            if (sl_kind_reg[s] == K_SC && !s_sc_ok) sl_state_reg[s] <= S_FAIL;
+            else if (!tag_unique) sl_state_reg[s] <= S_IDLE;
+            else if (sl_rdneed_reg[s] != {HALVES{1'b0}}) sl_state_reg[s] <= S_RDREQ;
+            else sl_state_reg[s] <= S_WRITE;
+          end
+          S_RDREQ: if (rd_granted && rd_slot == s[2:0]) sl_state_reg[s] <= S_RD1;
+          S_RD1:   sl_state_reg[s] <= S_RD2;
+          S_RD2: begin
+            sl_data_reg[s]  <= merged;
+            sl_old_reg[s]   <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
+            sl_state_reg[s] <= (sl_kind_reg[s] == K_AMO) ? S_CALC : S_WRITE;
+          end
+          S_CALC: begin
+            sl_data_reg[s][XLEN-1:0] <= calc_new_lanes;
+            sl_old_reg[s] <= calc_result;
+            sl_state_reg[s] <= S_WRITE;
+          end
+          S_WRITE:
+          if (wa_slot == s[2:0] && wa_go) begin
+            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+            if (wa_done) sl_state_reg[s] <= S_LAST;
+          end else if (wb_slot == s[2:0] && wb_go) begin
+            sl_wptr_reg[s] <= sl_wptr_reg[s] + 3'd1;
+            if (wb_done) sl_state_reg[s] <= S_LAST;
+          end
+          S_LAST:  sl_state_reg[s] <= S_IDLE;
+          S_FAIL:  if (wa_fail && wa_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
+          default: ;
+        endcase
+
+        // Fresh slot fill
+        if (fill_valid && fill_slot == s[2:0]) begin
+          sl_data_reg[s]   <= fill_data;
+          sl_cmask_reg[s]  <= fill_cmask;
+          sl_rdneed_reg[s] <= fill_rdneed;
+        end
+
+        if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;
+      end
+
+      // Slot allocation from D0
+      if (s_new_valid && !m_cancel[thread(s_new_tid)]) begin
+        sl_state_reg[free_slot] <= s_new_fail ? S_FAIL : S_LOOK;
+        sl_fresh_reg[free_slot] <= !s_new_fail;
+        sl_tid_reg[free_slot] <= s_new_tid;
+        sl_kind_reg[free_slot] <= s_new_kind;
+        sl_line_reg[free_slot] <= s_new_line;
+        sl_count_reg[free_slot] <= s_new_count;
+        sl_wptr_reg[free_slot] <= 3'd0;
+        sl_pair_reg[free_slot] <= s_new_pair;
+        sl_drop_reg[free_slot] <= s_new_fail;
+        sl_bank_reg[free_slot] <= s_new_bank;
+        sl_mask_reg[free_slot] <= s_new_mask;
+        sl_idx_reg[free_slot] <= s_new_idx;
+        sl_last_reg[free_slot] <= s_new_last;
+        sl_start_reg[free_slot] <= s_new_start;
+        sl_start_part_reg[free_slot] <= s_new_start_part;
+        sl_rob_reg[free_slot] <= s_new_rob;
+        sl_func_reg[free_slot] <= s_new_func;
+        sl_size_reg[free_slot] <= s_new_size;
+        sl_offset_reg[free_slot] <= s_new_offset;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          older_reg[s*SLOTS+{29'd0, free_slot}] <= sl_busy[s] && !cancel_slot[s] && (s[2:0] != free_slot);
+          older_reg[{29'd0, free_slot}*SLOTS+s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
