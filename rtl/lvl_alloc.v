@@ -17,6 +17,7 @@ module lvl_alloc #(
     // SQ pointers
     input wire [THREADS*`LVL_SQ_POS_W-1:0] s_sq_head,
     input wire [THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail,
+    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_sq_tail_raw,
 
     // LQ entries freed by commit or flush
     input wire [LQ_ENTRIES-1:0] s_lq_free_mask,
@@ -36,6 +37,7 @@ module lvl_alloc #(
     // SQ partitions
     output wire [ THREADS*`LVL_SQ_ID_W-1:0] m_alloc_sq_part_base,
     output wire [THREADS*`LVL_SQ_POS_W-1:0] m_alloc_sq_part_size,
+    output wire [THREADS*`LVL_SQ_POS_W-1:0] m_alloc_sq_part_end,
     output wire [              THREADS-1:0] m_alloc_sq_part_upd,
     output wire [                      2:0] m_alloc_sq_parts
 );
@@ -251,21 +253,50 @@ module lvl_alloc #(
   // slots before it take, wrapping at the end of the partition. Every
   // thread's positions for ranks 0 to 3 are worked out ahead of the
   // dispatch, which only selects them.
+  //
+  // The queue's tail flops restart at the partition base in the first cycle
+  // after reset and after a new range, so the positions are worked out from
+  // both and the restart only selects.
+  function [POS_W-1:0] rank_step;
+    input [POS_W-1:0] pos;
+    input [2:0] step;
+    input [POS_W-1:0] part_end;
+    input [POS_W-1:0] size;
+    reg [POS_W-1:0] advanced;
+    reg wrap;
+    begin
+      advanced = {1'b0, pos[SQ_ID_W-1:0]} + {{(POS_W - 3) {1'b0}}, step};
+      wrap = advanced >= part_end;
+      if (wrap) advanced = advanced - size;
+      rank_step = {pos[POS_W-1] ^ wrap, advanced[SQ_ID_W-1:0]};
+    end
+  endfunction
+
+  reg init_reg;
   reg [THREADS*SLOTS*POS_W-1:0] rank_pos;
   reg [TID_W-1:0] disp_thread;
-  reg [POS_W-1:0] thread_tail;
-  reg [POS_W-1:0] advanced;
-  reg wrap;
+  reg [POS_W-1:0] from_tail;
+  reg [POS_W-1:0] from_base;
   integer r;
 
   always @(*) begin
     for (t = 0; t < THREADS; t = t + 1) begin
-      thread_tail = s_sq_tail[t*POS_W+:POS_W];
       for (r = 0; r < SLOTS; r = r + 1) begin
-        advanced = {1'b0, thread_tail[SQ_ID_W-1:0]} + r[POS_W-1:0];
-        wrap = advanced >= part_end_reg[t*POS_W+:POS_W];
-        if (wrap) advanced = advanced - part_size_reg[t*POS_W+:POS_W];
-        rank_pos[(t*SLOTS+r)*POS_W+:POS_W] = {thread_tail[POS_W-1] ^ wrap, advanced[SQ_ID_W-1:0]};
+        from_tail = rank_step(
+          s_sq_tail_raw[t*POS_W+:POS_W],
+          r[2:0],
+          part_end_reg[t*POS_W+:POS_W],
+          part_size_reg[t*POS_W+:POS_W]
+        );
+        from_base = rank_step(
+          {
+            1'b0, part_base_reg[t*SQ_ID_W+:SQ_ID_W]
+          },
+          r[2:0],
+          part_end_reg[t*POS_W+:POS_W],
+          part_size_reg[t*POS_W+:POS_W]
+        );
+        rank_pos[(t*SLOTS+r)*POS_W+:POS_W] = (init_reg || part_upd_reg[t]) ? from_base : from_tail;
       end
     end
 
@@ -350,6 +381,7 @@ module lvl_alloc #(
   assign m_alloc_refused = refused_reg;
   assign m_alloc_sq_part_base = part_base_reg;
   assign m_alloc_sq_part_size = part_size_reg;
+  assign m_alloc_sq_part_end = part_end_reg;
   assign m_alloc_sq_part_upd = part_upd_reg;
   assign m_alloc_sq_parts = parts_reg;
 
@@ -360,6 +392,11 @@ module lvl_alloc #(
     for (t = 0; t < THREADS; t = t + 1) begin
       end_want[t*POS_W+:POS_W] = {1'b0, base_want[t*SQ_ID_W+:SQ_ID_W]} + size_want[t*POS_W+:POS_W];
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) init_reg <= 1'b1;
+    else init_reg <= 1'b0;
   end
 
   always @(posedge clk) begin

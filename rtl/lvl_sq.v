@@ -22,12 +22,13 @@ module lvl_sq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [    THREADS*`LVL_SQ_ID_W-1:0] s_alloc_sq_part_base,
     input wire [   THREADS*`LVL_SQ_POS_W-1:0] s_alloc_sq_part_size,
+    input wire [   THREADS*`LVL_SQ_POS_W-1:0] s_alloc_sq_part_end,
     input wire [                 THREADS-1:0] s_alloc_sq_part_upd,
 
     // pointers
     output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
     output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
-    output reg [            THREADS*7-1:0] m_sq_free,
+    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail_raw, // tail flops, ahead of a restart
 
     // entry read port for the store-address pipe
     input  wire [ `LVL_SQ_ID_W-1:0] s_sqe_sq_id,
@@ -136,7 +137,6 @@ module lvl_sq #(
     output wire [6*`LVL_LINE_W-1:0] m_lk_line,
     output wire [ 6*`LVL_SET_W-1:0] m_lk_set,
     output wire [ 6*`LVL_WAY_W-1:0] m_lk_way,
-    output wire [            6-1:0] m_lk_way_valid,
 
     // store visibility, snoop slots 1 and 2
     output wire [            2-1:0] m_vis_valid,
@@ -478,11 +478,20 @@ module lvl_sq #(
   always @(*) begin
     m_sq_head = head;
     m_sq_tail = tail_cur;
+    m_sq_tail_raw = tail_reg;
   end
 
+  // Free entries per thread, for the urgent drain. A restarted partition is empty.
+  reg [THREADS*7-1:0] free_reg;
+  reg [THREADS*7-1:0] sq_free;
   always @(posedge clk) begin
-    if (rst) m_sq_free <= {THREADS * 7{1'b0}};
-    else m_sq_free <= free_next;
+    if (rst) free_reg <= {THREADS * 7{1'b0}};
+    else free_reg <= free_next;
+  end
+
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1)
+    sq_free[t*7+:7] = part_reset[t] ? part_size[t*7+:7] : free_reg[t*7+:7];
   end
 
   // ---------------------------------------------------------------------------
@@ -736,7 +745,8 @@ module lvl_sq #(
       .s_part_base     (part_base),
       .s_part_size     (part_size),
       .s_part_reset    (part_reset),
-      .s_part_free     (m_sq_free),
+      .s_part_end      (s_alloc_sq_part_end),
+      .s_part_free     (sq_free),
       .s_turn_valid    (s_turn_valid),
       .s_turn_rob      (s_turn_rob),
       .s_flush_valid   (s_flush_valid),
@@ -803,7 +813,6 @@ module lvl_sq #(
       .m_lk_line       (m_lk_line),
       .m_lk_set        (m_lk_set),
       .m_lk_way        (m_lk_way),
-      .m_lk_way_valid  (m_lk_way_valid),
       .m_vis_valid     (m_vis_valid),
       .m_vis_tid       (m_vis_tid),
       .m_vis_addr      (m_vis_addr),

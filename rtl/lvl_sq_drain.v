@@ -9,14 +9,15 @@ module lvl_sq_drain #(
     input wire rst,
 
     // partitions and turn
-    input wire [THREADS*`LVL_SQ_ID_W-1:0] s_part_base,
-    input wire [           THREADS*7-1:0] s_part_size,
-    input wire [             THREADS-1:0] s_part_reset,
-    input wire [           THREADS*7-1:0] s_part_free,
-    input wire [             THREADS-1:0] s_turn_valid,
-    input wire [  THREADS*`LVL_ROB_W-1:0] s_turn_rob,
-    input wire                            s_flush_valid,
-    input wire [          `LVL_TID_W-1:0] s_flush_tid,
+    input wire [ THREADS*`LVL_SQ_ID_W-1:0] s_part_base,
+    input wire [            THREADS*7-1:0] s_part_size,
+    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_part_end,
+    input wire [              THREADS-1:0] s_part_reset,
+    input wire [            THREADS*7-1:0] s_part_free,
+    input wire [              THREADS-1:0] s_turn_valid,
+    input wire [   THREADS*`LVL_ROB_W-1:0] s_turn_rob,
+    input wire                             s_flush_valid,
+    input wire [           `LVL_TID_W-1:0] s_flush_tid,
 
     // entry state
     input wire [            SQ_ENTRIES-1:0] s_ent_valid,
@@ -95,7 +96,6 @@ module lvl_sq_drain #(
     output wire [6*`LVL_LINE_W-1:0] m_lk_line,
     output wire [ 6*`LVL_SET_W-1:0] m_lk_set,
     output wire [ 6*`LVL_WAY_W-1:0] m_lk_way,
-    output wire [            6-1:0] m_lk_way_valid,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -146,6 +146,11 @@ module lvl_sq_drain #(
     input [`LVL_TID_W-1:0] index;
     thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
   endfunction
+
+  function integer amount;
+    input [2:0] value;
+    amount = {29'd0, value};
+  endfunction
   localparam POS_W = `LVL_SQ_POS_W;
   localparam UNITS = 4;  // word writes per group
   localparam LINE_W = `LVL_LINE_W;
@@ -172,17 +177,17 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  function [POS_W-1:0] pos_add;
+  // Position k entries on, from registered partition bounds
+  function [POS_W-1:0] pos_step;
     input [POS_W-1:0] pos;
     input [2:0] count;
-    input [ID_W-1:0] base;
-    input [6:0] size;
-    reg [7:0] offset;
+    input [POS_W-1:0] part_end;
+    input [ID_W-1:0] size;
+    reg [POS_W-1:0] sum;
     begin
-      offset = {2'b00, pos[ID_W-1:0]} - {2'b00, base} + {5'd0, count};
-      if (offset >= {1'b0, size})
-        pos_add = {~pos[ID_W], pos[ID_W-1:0] + {3'd0, count} - size[ID_W-1:0]};
-      else pos_add = {pos[ID_W], pos[ID_W-1:0] + {3'd0, count}};
+      sum = {1'b0, pos[ID_W-1:0]} + {{(POS_W - 3) {1'b0}}, count};
+      if (sum >= part_end) pos_step = {~pos[ID_W], sum[ID_W-1:0] - size};
+      else pos_step = {pos[ID_W], sum[ID_W-1:0]};
     end
   endfunction
 
@@ -211,13 +216,27 @@ module lvl_sq_drain #(
   reg     [               THREADS-1:0] drop_reg;  // ownership failed: drop the next group
   reg     [               THREADS-1:0] rr_reg;
   reg     [         THREADS*POS_W-1:0] head_cur;
-  reg     [         THREADS*POS_W-1:0] dptr_cur;
-  reg     [               THREADS-1:0] dpart_cur;
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1)
+    head_cur[t*POS_W+:POS_W] = s_part_reset[t] ? {1'b0, s_part_base[t*ID_W+:ID_W]} : head_reg[t*POS_W+:POS_W];
+  end
+
+  // Positions ahead of the head and of the drain pointer are worked out from the registers, so
+  // the pick and the free count only select them. A step of zero keeps the wrap bit, also in the
+  // empty partition of a parked thread.
+  reg     [THREADS*8*POS_W-1:0] head_ahead;
+  reg     [THREADS*5*POS_W-1:0] dptr_ahead;
+  integer                       k;
   always @(*) begin
     for (t = 0; t < THREADS; t = t + 1) begin
-      head_cur[t*POS_W+:POS_W] = s_part_reset[t] ? {1'b0, s_part_base[t*ID_W+:ID_W]} : head_reg[t*POS_W+:POS_W];
-      dptr_cur[t*POS_W+:POS_W] = s_part_reset[t] ? {1'b0, s_part_base[t*ID_W+:ID_W]} : dptr_reg[t*POS_W+:POS_W];
-      dpart_cur[t] = dpart_reg[t] && !s_part_reset[t];
+      head_ahead[t*8*POS_W+:POS_W] = head_reg[t*POS_W+:POS_W];
+      for (k = 1; k < 8; k = k + 1)
+      head_ahead[(t*8+k)*POS_W+:POS_W] = pos_step(
+          head_reg[t*POS_W+:POS_W], k[2:0], s_part_end[t*POS_W+:POS_W], s_part_size[t*7+:ID_W]);
+      dptr_ahead[t*5*POS_W+:POS_W] = dptr_reg[t*POS_W+:POS_W];
+      for (k = 1; k < 5; k = k + 1)
+      dptr_ahead[(t*5+k)*POS_W+:POS_W] = pos_step(
+          dptr_reg[t*POS_W+:POS_W], k[2:0], s_part_end[t*POS_W+:POS_W], s_part_size[t*7+:ID_W]);
     end
   end
 
@@ -274,8 +293,6 @@ module lvl_sq_drain #(
   wire [UNITS*`LVL_MASK_W-1:0] g_mask;
   wire [UNITS*ID_W-1:0] g_idx_all;
   wire [UNITS-1:0] g_last;
-  wire [ID_W-1:0] g_base = s_part_base[pick*ID_W+:ID_W];
-  wire [6:0] g_size = s_part_size[pick*7+:7];
 
   lvl_sq_pick #(
       .THREADS   (THREADS),
@@ -296,16 +313,15 @@ module lvl_sq_drain #(
       .s_ent_word1     (s_ent_word1),
       .s_ent_mask0     (s_ent_mask0),
       .s_ent_mask1     (s_ent_mask1),
-      .s_part_base     (s_part_base),
-      .s_part_size     (s_part_size),
       .s_part_reset    (s_part_reset),
       .s_turn_valid    (s_turn_valid),
       .s_turn_rob      (s_turn_rob),
       .s_flush_valid   (s_flush_valid),
       .s_flush_tid     (s_flush_tid),
-      .s_dptr          (dptr_cur),
-      .s_dpart         (dpart_cur),
-      .s_head          (head_cur),
+      .s_dptr          (dptr_reg),
+      .s_dptr_ahead    (dptr_ahead),
+      .s_dpart         (dpart_reg),
+      .s_head          (head_reg),
       .s_waiting       (thread_waiting),
       .s_drop          (drop_reg),
       .s_busy          (thread_busy),
@@ -410,7 +426,6 @@ module lvl_sq_drain #(
       .m_lk_line          (m_lk_line),
       .m_lk_set           (m_lk_set),
       .m_lk_way           (m_lk_way),
-      .m_lk_way_valid     (m_lk_way_valid),
       .m_vis_valid        (m_vis_valid),
       .m_vis_tid          (m_vis_tid),
       .m_vis_addr         (m_vis_addr),
@@ -531,12 +546,8 @@ module lvl_sq_drain #(
         rr_reg <= (thread(pick) == THREADS - 1) ? RR_FIRST : (RR_FIRST << (thread(pick) + 1));
 
       for (t = 0; t < THREADS; t = t + 1) begin
-        head_reg[t*POS_W+:POS_W] <= pos_add(
-            head_cur[t*POS_W+:POS_W],
-            free_count[t*3+:3],
-            s_part_base[t*ID_W+:ID_W],
-            s_part_size[t*7+:7]
-        );
+        if (s_part_reset[t]) head_reg[t*POS_W+:POS_W] <= {1'b0, s_part_base[t*ID_W+:ID_W]};
+        else head_reg[t*POS_W+:POS_W] <= head_ahead[(t*8+amount(free_count[t*3+:3]))*POS_W+:POS_W];
 
         // Drain waits
         case (wait_reg[t*3+:3])
@@ -575,7 +586,7 @@ module lvl_sq_drain #(
         end
 
         if (s_part_reset[t]) begin
-          dptr_reg[t*POS_W+:POS_W] <= dptr_cur[t*POS_W+:POS_W];
+          dptr_reg[t*POS_W+:POS_W] <= {1'b0, s_part_base[t*ID_W+:ID_W]};
           dpart_reg[t] <= 1'b0;
           wait_reg[t*3+:3] <= W_NONE;
           drop_reg[t] <= 1'b0;
@@ -584,7 +595,7 @@ module lvl_sq_drain #(
 
       // D0 pointer advance
       if (d0_group || d0_drop || d0_fence || d0_amo || d0_amo_drop) begin
-        dptr_reg[pick*POS_W+:POS_W] <= pos_add(g_dp, g_entries, g_base, g_size);
+        dptr_reg[pick*POS_W+:POS_W] <= dptr_ahead[(thread(pick)*5+amount(g_entries))*POS_W+:POS_W];
         dpart_reg[thread(pick)] <= g_next_part;
       end
       if (d0_drop && !s_ent_err[entry(g_e0)]) begin
@@ -596,12 +607,7 @@ module lvl_sq_drain #(
         m_st_err_set[thread(pick)] <= 1'b1;
       end
       if (uc_done)
-        dptr_reg[uc_tid_reg*POS_W+:POS_W] <= pos_add(
-            dptr_cur[uc_tid_reg*POS_W+:POS_W],
-            3'd1,
-            s_part_base[uc_tid_reg*ID_W+:ID_W],
-            s_part_size[uc_tid_reg*7+:7]
-        );
+        dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_ahead[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
     end
     own_tid_reg <= m_own_tid;
     last_wk_kind_reg <= s_wk_kind;

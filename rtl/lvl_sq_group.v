@@ -74,7 +74,6 @@ module lvl_sq_group #(
     output reg [6*`LVL_LINE_W-1:0] m_lk_line,
     output reg [ 6*`LVL_SET_W-1:0] m_lk_set,
     output reg [ 6*`LVL_WAY_W-1:0] m_lk_way,
-    output reg [            6-1:0] m_lk_way_valid,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -370,7 +369,6 @@ module lvl_sq_group #(
       m_lk_set[s*`LVL_SET_W+:`LVL_SET_W] = sl_line_reg[s][`LVL_SET_W-1:0];
       // The lock takes the hit way in the lookup result cycle, to keep victim selection off it.
       m_lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] = (sl_state_reg[s] == S_TAG) ? tag_way : sl_way_reg[s];
-      m_lk_way_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_LOOK) && (sl_state_reg[s] != S_FAIL);
     end
   end
 

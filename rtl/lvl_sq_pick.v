@@ -23,24 +23,23 @@ module lvl_sq_pick #(
     input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask1,
 
     // thread state
-    input wire [ THREADS*`LVL_SQ_ID_W-1:0] s_part_base,
-    input wire [            THREADS*7-1:0] s_part_size,
-    input wire [              THREADS-1:0] s_part_reset,
-    input wire [              THREADS-1:0] s_turn_valid,
-    input wire [   THREADS*`LVL_ROB_W-1:0] s_turn_rob,
-    input wire                             s_flush_valid,
-    input wire [           `LVL_TID_W-1:0] s_flush_tid,
-    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_dptr,
-    input wire [              THREADS-1:0] s_dpart,
-    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_head,
-    input wire [              THREADS-1:0] s_waiting,
-    input wire [              THREADS-1:0] s_drop,
-    input wire [              THREADS-1:0] s_busy,
-    input wire [              THREADS-1:0] s_cancel,
-    input wire [              THREADS-1:0] s_rr,
-    input wire                             s_uc_busy,
-    input wire [           `LVL_TID_W-1:0] s_uc_tid,
-    input wire                             s_slot_free,
+    input wire [                THREADS-1:0] s_part_reset,
+    input wire [                THREADS-1:0] s_turn_valid,
+    input wire [     THREADS*`LVL_ROB_W-1:0] s_turn_rob,
+    input wire                               s_flush_valid,
+    input wire [             `LVL_TID_W-1:0] s_flush_tid,
+    input wire [  THREADS*`LVL_SQ_POS_W-1:0] s_dptr,
+    input wire [THREADS*5*`LVL_SQ_POS_W-1:0] s_dptr_ahead,
+    input wire [                THREADS-1:0] s_dpart,
+    input wire [  THREADS*`LVL_SQ_POS_W-1:0] s_head,
+    input wire [                THREADS-1:0] s_waiting,
+    input wire [                THREADS-1:0] s_drop,
+    input wire [                THREADS-1:0] s_busy,
+    input wire [                THREADS-1:0] s_cancel,
+    input wire [                THREADS-1:0] s_rr,
+    input wire                               s_uc_busy,
+    input wire [             `LVL_TID_W-1:0] s_uc_tid,
+    input wire                               s_slot_free,
 
     // pick
     output reg                   m_pick_valid,
@@ -89,20 +88,6 @@ module lvl_sq_pick #(
   function integer thread;
     input [`LVL_TID_W-1:0] index;
     thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
-
-  function [POS_W-1:0] pos_add;
-    input [POS_W-1:0] pos;
-    input [2:0] count;
-    input [ID_W-1:0] base;
-    input [6:0] size;
-    reg [7:0] offset;
-    begin
-      offset = {2'b00, pos[ID_W-1:0]} - {2'b00, base} + {5'd0, count};
-      if (offset >= {1'b0, size})
-        pos_add = {~pos[ID_W], pos[ID_W-1:0] + {3'd0, count} - size[ID_W-1:0]};
-      else pos_add = {pos[ID_W], pos[ID_W-1:0] + {3'd0, count}};
-    end
   endfunction
 
   integer t;
@@ -166,8 +151,6 @@ module lvl_sq_pick #(
   // ---------------------------------------------------------------------------
   reg [POS_W-1:0] g_dp;
   reg g_dpart;
-  reg [ID_W-1:0] g_base;
-  reg [6:0] g_size;
   reg [POS_W-1:0] g_pos;
   reg [ID_W-1:0] g_idx;
   reg [ID_W-1:0] g_e0;
@@ -189,8 +172,6 @@ module lvl_sq_pick #(
   always @(*) begin
     g_dp = s_dptr[m_pick*POS_W+:POS_W];
     g_dpart = s_dpart[thread(m_pick)];
-    g_base = s_part_base[m_pick*ID_W+:ID_W];
-    g_size = s_part_size[m_pick*7+:7];
     g_e0 = g_dp[ID_W-1:0];
     g_op = s_ent_op[g_e0*`LVL_OP_W+:`LVL_OP_W];
     g_kind = (g_op == `LVL_OP_AMO) ? K_AMO : (g_op == `LVL_OP_SC) ? K_SC : K_STORE;
@@ -230,7 +211,7 @@ module lvl_sq_pick #(
     end else if (!s_ent_split[entry(g_e0)]) begin
       // Coalesce following committed stores to the same line.
       for (u = 1; u < UNITS; u = u + 1) begin
-        g_pos = pos_add(g_dp, u[2:0], g_base, g_size);
+        g_pos = s_dptr_ahead[(m_pick*5+u)*POS_W+:POS_W];
         g_idx = g_pos[ID_W-1:0];
         g_ok = s_ent_valid[entry(g_idx)] && (s_ent_wrap[entry(g_idx)] == g_pos[ID_W]);
         g_ok = g_ok && (s_ent_op[g_idx*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE);

@@ -167,6 +167,7 @@ module lvl_top #(
   wire [THREADS*`LVL_SQ_ID_W-1:0] alloc_sq_part_base;
   wire [THREADS*`LVL_SQ_POS_W-1:0] alloc_sq_part_size;
   wire [THREADS-1:0] alloc_sq_part_upd;
+  wire [THREADS*`LVL_SQ_POS_W-1:0] alloc_sq_part_end;
   wire [3-1:0] alloc_sq_parts;
   wire [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] alloc_sq_tail;
   wire [`LVL_AMO_W-1:0] alu_func;
@@ -279,7 +280,6 @@ module lvl_top #(
   wire [6*`LVL_SET_W-1:0] lk_set;
   wire [6-1:0] lk_valid;
   wire [6*`LVL_WAY_W-1:0] lk_way;
-  wire [6-1:0] lk_way_valid;
   wire [LQ_ENTRIES-1:0] lq_free_mask;
   wire [THREADS-1:0] lq_miss_wait;
   wire [2-1:0] lqu_exc;
@@ -424,9 +424,9 @@ module lvl_top #(
   wire [`LVL_SQ_ID_W-1:0] sdw_sq_id;
   wire sdw_valid;
   wire [THREADS*8-1:0] share_cap;
-  wire [THREADS*7-1:0] sq_free;
   wire [THREADS*`LVL_SQ_POS_W-1:0] sq_head;
   wire [THREADS*`LVL_SQ_POS_W-1:0] sq_tail;
+  wire [THREADS*`LVL_SQ_POS_W-1:0] sq_tail_raw;
   wire [`LVL_OP_W-1:0] sqe_op;
   wire [`LVL_PCH_W-1:0] sqe_pch;
   wire [`LVL_SQ_POS_W-1:0] sqe_pos;
@@ -690,6 +690,7 @@ module lvl_top #(
       .s_disp_op(disp_op),
       .s_sq_head(sq_head),
       .s_sq_tail(sq_tail),
+      .s_sq_tail_raw(sq_tail_raw),
       .s_lq_free_mask(lq_free_mask),
       .s_share_cap(share_cap),
       .s_active(s_active),
@@ -701,6 +702,7 @@ module lvl_top #(
       .m_alloc_refused(alloc_refused),
       .m_alloc_sq_part_base(alloc_sq_part_base),
       .m_alloc_sq_part_size(alloc_sq_part_size),
+      .m_alloc_sq_part_end(alloc_sq_part_end),
       .m_alloc_sq_part_upd(alloc_sq_part_upd),
       .m_alloc_sq_parts(alloc_sq_parts)
   );
@@ -1282,10 +1284,11 @@ module lvl_top #(
       .s_alloc_sq_id(alloc_sq_id),
       .s_alloc_sq_part_base(alloc_sq_part_base),
       .s_alloc_sq_part_size(alloc_sq_part_size),
+      .s_alloc_sq_part_end(alloc_sq_part_end),
       .s_alloc_sq_part_upd(alloc_sq_part_upd),
       .m_sq_head(sq_head),
       .m_sq_tail(sq_tail),
-      .m_sq_free(sq_free),
+      .m_sq_tail_raw(sq_tail_raw),
       .s_sqe_sq_id(sqe_sq_id),
       .m_sqe_tid(sqe_tid),
       .m_sqe_pos(sqe_pos),
@@ -1368,7 +1371,6 @@ module lvl_top #(
       .m_lk_line(lk_line),
       .m_lk_set(lk_set),
       .m_lk_way(lk_way),
-      .m_lk_way_valid(lk_way_valid),
       .m_vis_valid(vis_valid),
       .m_vis_tid(vis_tid),
       .m_vis_addr(vis_addr),

@@ -22,7 +22,7 @@ module lvl_sq_chk #(
     input logic [           SQ_ENTRIES-1:0] flush_kill,
     input logic [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
     input logic [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
-    input logic [            THREADS*7-1:0] m_sq_free,
+    input logic [            THREADS*7-1:0] sq_free,
     input logic [            THREADS*7-1:0] part_size,
     input logic [              THREADS-1:0] part_reset,
 
@@ -32,7 +32,7 @@ module lvl_sq_chk #(
     input logic [2-1:0] m_fwdr_pred_wait,
 
     input logic [            6-1:0] m_lk_valid,
-    input logic [            6-1:0] m_lk_way_valid,
+    input logic [            6-1:0] lk_locked,
     input logic [6*`LVL_LINE_W-1:0] m_lk_line,
     input logic [            2-1:0] m_vis_valid,
     input logic [  2*`LVL_PA_W-1:0] m_vis_addr,
@@ -104,7 +104,7 @@ module lvl_sq_chk #(
     end
     for (genvar t = 0; t < THREADS; t++) begin : g_thread
       a_free :
-      assert property (m_sq_free[t*7+:7] <= part_size[t*7+:7])
+      assert property (sq_free[t*7+:7] <= part_size[t*7+:7])
       else $error("free count of thread %0d above its partition", t);
     end
   endgenerate
@@ -121,6 +121,9 @@ module lvl_sq_chk #(
   endgenerate
 
   // LOCKS AND WRITES
+  // A lock names its way once the lookup has found the line.
+  wire [5:0] m_lk_way_valid = lk_locked & m_lk_valid;
+
   // Lock state is passed in so that the property sees sampled values.
   function automatic bit vis_locked(input logic [`LVL_LINE_W-1:0] line, input logic [5:0] way_valid,
                                     input logic [6*`LVL_LINE_W-1:0] lines);
@@ -128,10 +131,6 @@ module lvl_sq_chk #(
     for (int i = 0; i < 6; i++)
     if (way_valid[i] && lines[i*`LVL_LINE_W+:`LVL_LINE_W] == line) vis_locked = 1;
   endfunction
-
-  a_way_after_lock :
-  assert property ((m_lk_way_valid & ~m_lk_valid) == 0)
-  else $error("lock way without a lock");
 
   a_vis_order :
   assert property (m_vis_valid[1] |-> m_vis_valid[0])
@@ -205,4 +204,7 @@ endmodule
 bind lvl_sq lvl_sq_chk #(
     .THREADS   (THREADS),
     .SQ_ENTRIES(SQ_ENTRIES)
-) u_lvl_sq_chk (.*);
+) u_lvl_sq_chk (
+    .lk_locked(u_drain.u_group.sl_locked),
+    .*
+);

@@ -6,8 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'chk_last'*"
 // The load pipes need only hit and data from the L1D; way and state serve the checker and miss handling.
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'dcr_state'*"
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'dcr_way'*"
-// Miss handling matches locks by line, so the locked way is not needed.
-lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'lk_way_valid'*"
 // The predictor keeps store-set IDs in its own tables; the SQ does not store them.
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'mdp_sq_id'*"
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'mdp_ssid'*"
@@ -17,5 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'rd_pch'*"
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'rp_pch'*"
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'rd_split'*"
 lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'rp_split'*"
-// Allocation works from the SQ head and tail pointers.
-lint_off -rule UNUSEDSIGNAL -file "*lvl_top.v" -match "*'sq_free'*"

@@ -33,8 +33,9 @@ module tb_sq;
   reg [4*ID_W-1:0] alloc_sq_id;
   reg [T*ID_W-1:0] part_base;
   reg [T*POS_W-1:0] part_size;
+  reg [T*POS_W-1:0] part_end;
   wire [T*POS_W-1:0] sq_head, sq_tail;
-  wire [T*7-1:0] sq_free;
+  wire [T*POS_W-1:0] sq_tail_raw;
   reg [ID_W-1:0] sqe_id = '0;
   wire [1:0] sqe_tid;
   wire [POS_W-1:0] sqe_pos;
@@ -104,7 +105,7 @@ module tb_sq;
   reg [11:0] wk_kind;
   reg [27:0] wk_id;
   reg [3:0] wk_err;
-  wire [5:0] lk_valid, lk_way_valid;
+  wire [5:0] lk_valid;
   wire [6*50-1:0] lk_line;
   wire [6*6-1:0] lk_set;
   wire [6*3-1:0] lk_way;
@@ -155,10 +156,11 @@ module tb_sq;
       .s_alloc_sq_id       (alloc_sq_id),
       .s_alloc_sq_part_base(part_base),
       .s_alloc_sq_part_size(part_size),
+      .s_alloc_sq_part_end (part_end),
       .s_alloc_sq_part_upd ({T{1'b0}}),
       .m_sq_head           (sq_head),
       .m_sq_tail           (sq_tail),
-      .m_sq_free           (sq_free),
+      .m_sq_tail_raw       (sq_tail_raw),
       .s_sqe_sq_id         (sqe_id),
       .m_sqe_tid           (sqe_tid),
       .m_sqe_pos           (sqe_pos),
@@ -241,7 +243,6 @@ module tb_sq;
       .m_lk_line           (lk_line),
       .m_lk_set            (lk_set),
       .m_lk_way            (lk_way),
-      .m_lk_way_valid      (lk_way_valid),
       .m_vis_valid         (vis_valid),
       .m_vis_tid           (vis_tid),
       .m_vis_addr          (vis_addr),
@@ -880,6 +881,7 @@ module tb_sq;
     for (int t = 0; t < T; t++) begin
       part_base[t*ID_W+:ID_W] = ID_W'(base_of(t));
       part_size[t*POS_W+:POS_W] = POS_W'(PART);
+      part_end[t*POS_W+:POS_W] = POS_W'(base_of(t) + PART);
       rob_next[t] = $urandom_range(0, 255);
     end
     for (int i = 0; i < LINES; i++)
