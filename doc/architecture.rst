@@ -125,16 +125,19 @@ entry in one cycle and wakes the loads waiting for that data.
 After commit each thread drains in program order from the head of its
 partition, one thread per cycle, round robin. The drain coalesces the head
 store with the following committed stores of the thread to the same line.
-D0 picks and merges, D1 looks up the third tag copy, D2 reads the halves that
-need a merge, D3 merges, and the write stage writes the group's stores in
-program order, up to two banks a cycle, whenever the banks are granted.
+D0 picks and merges, D1 looks up the third tag copy, D2 checks the hit and
+asks for the halves that need a merge, D3 reads them and merges, and the write
+stage writes the group's stores in program order, up to two banks a cycle,
+whenever the banks are granted.
 Several groups are in flight, and visibility keeps program order per thread.
 A line that is not held E or M makes the drain ask for ownership, and the
 thread restarts at D0 once the fill arrives.
 
 From D1 until the group's last write the line is locked. The lock holds off
 probes, other drains of the line by any thread, AMOs and SCs to the line, and
-victim selection.
+victim selection. A younger store group of the same thread may still take the
+line when it reads no half that an older group writes, because its writes
+follow in program order.
 
 Load queue
 ----------
@@ -188,8 +191,13 @@ SC that has not drained, holds every younger load of its thread.
 
 The drain runs two writers, so two groups of different lines can write
 different banks in one cycle. Each bank gets its own {way, set}, and the L1D
-writes only the halves that a writer uses. The line goes to M in the cycle
-after the tag lookup that finds it E or M.
+writes only the halves that a writer uses. A merge read has its own {way, set}
+as well, so it goes in the same cycle as the writes of other groups, in halves
+that they do not use. Only an older group of the same thread that writes none
+of the halves read may hold the line of a group that reads, so no older write
+to those halves is still pending. The line goes to M in the cycle
+after the tag lookup that finds it E or M. A group slot takes the next group
+in the access cycle of its last write.
 
 Repartitioning happens only when every thread whose range changes has an
 empty partition. Those threads stop allocating stores until then.

@@ -870,7 +870,8 @@ M06 (pipes), M19 (predictor), M20 (L1D), M28 (atomics) and M30 (registers)
 survived their tests and the other tests tried on them, so the rows of those
 units are not yet in CI and the survivors stand in the known issues. Rows M17
 and M21 left the table because their lines are gone, and M31 and M32 were
-drawn in their place.
+drawn in their place. Row M15 left it when the drain's merge read stopped
+waiting for a cycle without writes, and M33 was drawn in its place.
 
 Not yet verified
 ----------------

@@ -187,6 +187,7 @@ module lvl_sq_group #(
   reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOTS-1];
   reg [UNITS-1:0] sl_last_reg[0:SLOTS-1];
   reg [HALVES-1:0] sl_rdneed_reg[0:SLOTS-1];
+  reg [HALVES-1:0] sl_wrhalves_reg[0:SLOTS-1];
   reg [POS_W-1:0] sl_start_reg[0:SLOTS-1];
   reg sl_start_part_reg[0:SLOTS-1];
   reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOTS-1];
@@ -210,13 +211,15 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // FREE SLOT
   // ---------------------------------------------------------------------------
+  // A slot in its last access cycle takes the next group, because the write, the visibility
+  // record and the frees of that cycle run from the write stage's own registers.
   reg [SLOTS-1:0] cancel_slot;
   reg [2:0] free_slot;
   always @(*) begin
     m_slot_free = 1'b0;
     free_slot   = 3'd0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (!sl_busy[s]) begin
+      if (!sl_busy[s] || sl_state_reg[s] == S_LAST) begin
         m_slot_free = 1'b1;
         free_slot   = s[2:0];
       end
@@ -232,6 +235,7 @@ module lvl_sq_group #(
   reg [UNITS*XLEN-1:0] fill_data;
   reg [UNITS*`LVL_MASK_W-1:0] fill_cmask;
   reg [HALVES-1:0] fill_rdneed;
+  reg [HALVES-1:0] fill_wrhalves;
   reg [XLEN-1:0] unit_data;
   reg [XLEN-1:0] cum;
   reg [`LVL_MASK_W-1:0] cmask;
@@ -244,9 +248,10 @@ module lvl_sq_group #(
         fill_slot  = s[2:0];
       end
     end
-    fill_data   = {UNITS * XLEN{1'b0}};
-    fill_cmask  = {UNITS * `LVL_MASK_W{1'b0}};
+    fill_data = {UNITS * XLEN{1'b0}};
+    fill_cmask = {UNITS * `LVL_MASK_W{1'b0}};
     fill_rdneed = {HALVES{1'b0}};
+    fill_wrhalves = {HALVES{1'b0}};
     for (u = 0; u < UNITS; u = u + 1) begin
       cum   = {XLEN{1'b0}};
       cmask = {`LVL_MASK_W{1'b0}};
@@ -261,6 +266,8 @@ module lvl_sq_group #(
       fill_data[u*XLEN+:XLEN] = cum;
       fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
       if (u < sl_count_reg[fill_slot]) begin
+        fill_wrhalves = fill_wrhalves | unit_halves(
+            sl_bank_reg[fill_slot][u*3+:3], sl_mask_reg[fill_slot][u*`LVL_MASK_W+:`LVL_MASK_W]);
         if (sl_kind_reg[fill_slot] == K_AMO)
           fill_rdneed = fill_rdneed | unit_halves(sl_bank_reg[fill_slot][u*3+:3], cmask);
         else if (sl_kind_reg[fill_slot] == K_STORE)
@@ -279,18 +286,22 @@ module lvl_sq_group #(
   reg [SLOTS-1:0] look_ok;
   reg look_valid;
   reg [2:0] look_slot;
+  reg [HALVES-1:0] look_rdneed;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      look_ok[s] = sl_state_reg[s] == S_LOOK;
+      look_ok[s]  = sl_state_reg[s] == S_LOOK;
+      look_rdneed = sl_fresh_reg[s] ? fill_rdneed : sl_rdneed_reg[s];
       for (j = 0; j < SLOTS; j = j + 1) begin
         // Lookups run in order per thread, so a thread's locked groups are always its oldest.
         if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
           look_ok[s] = 1'b0;
-        // A younger group of the same thread that reads nothing may share the line, because
-        // its writes follow the older group's in program order anyway.
+        // A younger store group of the same thread may share the line when it reads no half
+        // that an older store group writes, because its writes follow the older group's in
+        // program order anyway.
         if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
-            !(sl_tid_reg[j] == sl_tid_reg[s] && !sl_fresh_reg[s] && sl_kind_reg[s] == K_STORE &&
-              sl_rdneed_reg[s] == {HALVES{1'b0}}))
+            !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE &&
+              (look_rdneed == {HALVES{1'b0}} ||
+               (sl_kind_reg[j] == K_STORE && (look_rdneed & sl_wrhalves_reg[j]) == {HALVES{1'b0}}))))
           look_ok[s] = 1'b0;
       end
     end
@@ -377,6 +388,7 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   reg rd_valid;
   reg [2:0] rd_slot;
+  reg rd_clear;
   reg rd_granted;
   reg [2:0] rd1_slot;
   reg [2:0] rd2_slot;
@@ -397,10 +409,18 @@ module lvl_sq_group #(
         rd2_slot = s[2:0];
       end
     end
-    // Reads and writes share one access address, so a read waits for a cycle without a write.
-    m_drb_rd_halves = (rd_valid && m_drb_wr_halves == {HALVES{1'b0}}) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
-    rd_granted = rd_valid && (m_drb_wr_halves == {HALVES{1'b0}}) &&
-                 ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
+
+    // The group in its hit check asks for its read at once and drops it if the line misses.
+    if (!rd_valid && tag_valid && sl_rdneed_reg[tag_slot] != {HALVES{1'b0}}) begin
+      rd_valid = 1'b1;
+      rd_slot  = tag_slot;
+    end
+
+    // A merge read goes beside the writes of other groups in halves they do not use. No older
+    // group that holds its line writes the halves it reads, so none of their writes is pending.
+    rd_clear = (sl_rdneed_reg[rd_slot] & m_drb_wr_halves) == {HALVES{1'b0}};
+    m_drb_rd_halves = (rd_valid && rd_clear) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
+    rd_granted = rd_valid && rd_clear && ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
   end
 
   // Merge of the old word under the group's bytes
@@ -472,7 +492,8 @@ module lvl_sq_group #(
       fl_drop[s] = sl_drop_reg[s];
       fl_bank[s*UNITS*3+:UNITS*3] = sl_bank_reg[s];
       fl_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_mask_reg[s];
-      fl_data[s*UNITS*XLEN+:UNITS*XLEN] = sl_data_reg[s];
+      // A store group writes straight from its merge in the cycle of its read data.
+      fl_data[s*UNITS*XLEN+:UNITS*XLEN] = (sl_state_reg[s] == S_RD2) ? merged : sl_data_reg[s];
       fl_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
       fl_last[s*UNITS+:UNITS] = sl_last_reg[s];
       fl_rob[s*`LVL_ROB_W+:`LVL_ROB_W] = sl_rob_reg[s];
@@ -589,15 +610,23 @@ module lvl_sq_group #(
             sl_way_reg[s] <= tag_way;
             if (sl_kind_reg[s] == K_SC && !s_sc_ok) sl_state_reg[s] <= S_FAIL;
             else if (!tag_unique) sl_state_reg[s] <= S_IDLE;
-            else if (sl_rdneed_reg[s] != {HALVES{1'b0}}) sl_state_reg[s] <= S_RDREQ;
+            else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
+              sl_state_reg[s] <= (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
             else sl_state_reg[s] <= S_WRITE;
           end
           S_RDREQ: if (rd_granted && rd_slot == s[2:0]) sl_state_reg[s] <= S_RD1;
           S_RD1:   sl_state_reg[s] <= S_RD2;
           S_RD2: begin
-            sl_data_reg[s]  <= merged;
-            sl_old_reg[s]   <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
-            sl_state_reg[s] <= (sl_kind_reg[s] == K_AMO) ? S_CALC : S_WRITE;
+            sl_data_reg[s] <= merged;
+            sl_old_reg[s]  <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
+            if (sl_kind_reg[s] == K_AMO) sl_state_reg[s] <= S_CALC;
+            else if (wa_slot == s[2:0] && wa_go) begin
+              sl_wptr_reg[s]  <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+              sl_state_reg[s] <= wa_done ? S_LAST : S_WRITE;
+            end else if (wb_slot == s[2:0] && wb_go) begin
+              sl_wptr_reg[s]  <= sl_wptr_reg[s] + 3'd1;
+              sl_state_reg[s] <= wb_done ? S_LAST : S_WRITE;
+            end else sl_state_reg[s] <= S_WRITE;
           end
           S_CALC: begin
             sl_data_reg[s][XLEN-1:0] <= calc_new_lanes;
@@ -619,9 +648,10 @@ module lvl_sq_group #(
 
         // Fresh slot fill
         if (fill_valid && fill_slot == s[2:0]) begin
-          sl_data_reg[s]   <= fill_data;
-          sl_cmask_reg[s]  <= fill_cmask;
+          sl_data_reg[s] <= fill_data;
+          sl_cmask_reg[s] <= fill_cmask;
           sl_rdneed_reg[s] <= fill_rdneed;
+          sl_wrhalves_reg[s] <= fill_wrhalves;
         end
 
         if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;

@@ -75,6 +75,7 @@ module lvl_sq_write #(
   localparam URGENT_WAIT = 16;
 
   // Slot states and group kinds of the drain
+  localparam [3:0] S_RD2 = 4'd5;
   localparam [3:0] S_WRITE = 4'd7;
   localparam [3:0] S_LAST = 4'd8;
   localparam [3:0] S_FAIL = 4'd9;
@@ -169,7 +170,8 @@ module lvl_sq_write #(
   reg wrb_go;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      wr_ok[s] = (sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL);
+      wr_ok[s] = (sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
+                 (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE);
       // A slot in its last access cycle has finished writing and no longer holds the next one back.
       for (j = 0; j < SLOTS; j = j + 1)
       if (j != s && sl_busy[j] && sl_state_reg[j] != S_LAST && sl_tid_reg[j] == sl_tid_reg[s] &&
@@ -194,7 +196,8 @@ module lvl_sq_write #(
 
     // Second writer
     for (s = 0; s < SLOTS; s = s + 1) begin
-      wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && (s[2:0] != wr_slot) && sl_state_reg[s] == S_WRITE &&
+      wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && (s[2:0] != wr_slot) &&
+                  (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
                   sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
                   (sl_bank_reg[s][sl_wptr_reg[s][1:0]*3+:3] !=
                    sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]);

@@ -166,9 +166,9 @@ module lvl_sq_chk #(
   assert property (m_vis_valid[0] |-> m_drb_wr_use != 0)
   else $error("visibility record without a bank write");
 
-  a_read_alone :
-  assert property (m_drb_rd_halves != 0 |-> m_drb_wr_halves == 0)
-  else $error("merge read requested beside a write");
+  a_read_apart :
+  assert property ((m_drb_rd_halves & m_drb_wr_halves) == 0)
+  else $error("merge read requested in a half that a write uses");
 
   // HANDSHAKES
   a_ucw_hold :
