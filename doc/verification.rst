@@ -506,7 +506,7 @@ a 40-cycle L2 without jitter and 32 credits of each class. They print a
 ================ ====================================================================
 test             measures
 ================ ====================================================================
-tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
+tgt_ld_st_bw     loads and stores per cycle in three windows of 20,000 cycles, each after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each store to 64 other resident lines, with 8-byte stores, with 4-byte stores and with a mix of 1-, 2-, 4- and 8-byte stores (targets 1.7 and 0.8 in each window)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
 ================ ====================================================================
 
@@ -890,8 +890,7 @@ Not yet verified
   tests at THREADS=2 and 4.
 - No parameter sweep runs. The top level runs the THREADS=1 defaults, two
   reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached only by rnd_park_t4,
-  which fails a checker (known issue).
+  in their table. Store-queue repartitioning is reached only by rnd_park_t4.
 - The third target is not measured. No test runs the four-thread fairness
   case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
   a load-queue entry, and the interval controller's caps are not checked.

@@ -665,6 +665,7 @@ endfunction
 
 // Load and store rates over a window of L1-resident traffic. Loads and stores use
 // separate lines when disjoint is set; otherwise stores are random words among the loads.
+// A store size of 0 mixes 1-, 2-, 4- and 8-byte stores.
 task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cycles);
   longint loads0, stores0, start;
   longint blocked0[7];
@@ -677,15 +678,16 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
       forever begin
         while (stream[0].size() < 96) begin
           int kind = made % 3;
+          int bytes = store_bytes != 0 ? store_bytes : 1 << rnd(4);
           if (kind == 2)
             push(0, make_uop(
                  0,
                  `LVL_OP_STORE,
-                 store_bytes,
+                 bytes,
                  store_base + 64 * rnd(
                      64
-                 ) + store_bytes * rnd(
-                     64 / store_bytes)
+                 ) + bytes * rnd(
+                     64 / bytes)
                  ));
           else push(0, make_uop(0, `LVL_OP_LOAD, 8, load_base + 64 * rnd(64) + 8 * rnd(8)));
           made++;
@@ -723,7 +725,6 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
   target({name, "_stores"}, real'(stat_stores_committed[0] - stores0) / real'(cycle - start), 0.8);
   disable fork;
   stream[0].delete();
-  finish_test();
 endtask
 
 // Fill rate with independent load misses to lines never seen before; hits mixes in
@@ -1050,6 +1051,7 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_ld_st("dir_dr9", 0, 4, 20000);
+      finish_test();
     end
     "dir_dr10": begin
       perf_setup();
@@ -1080,7 +1082,10 @@ initial begin
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
-      measure_ld_st("tgt_ld_st_bw", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_8b", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_4b", 1, 4, 20000);
+      measure_ld_st("tgt_ld_st_bw_mix", 1, 0, 20000);
+      finish_test();
     end
     "tgt_fill_bw": begin
       perf_setup();

@@ -89,10 +89,11 @@ names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| loads per cycle, one thread, L1-resident, 20,000 cycles | 1.7 | 1.849 | `make test` (tgt_ld_st_bw) |
-| stores per cycle, same run | 0.8 | 0.924 | `make test` (tgt_ld_st_bw) |
+| loads and stores per cycle, one thread, L1-resident, 20,000 cycles, 8-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with 4-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with a mix of 1-, 2-, 4- and 8-byte stores | 1.7 and 0.8 | 1.711 and 0.855 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
-| loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
+| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.531 and 0.766 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
