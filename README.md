@@ -96,17 +96,16 @@ names are those of `dv/tests/tests.list`.
 | loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.531 and 0.766 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
-| cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -15 ps | `make synth` |
+| cells, flip-flops, area | | 560,600 cells, 69,557 flip-flops, 76,639 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
 
 The third target of the requirements (fairness with four threads) is not yet
-measured. The design does not yet meet 2.5 ns. The failing paths end at the
-two drain pointer registers of the store queue, reached from the allocation
-unit's partition update through the drain pick and the pointer wrap
-arithmetic. Outside the store queue the tightest stage is LS1, from the
-registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
-in `dv/tests/known_issues.txt`.
+measured. The design misses 2.5 ns by 15 ps on one path of LS1, from the
+registered DTLB match through the MSHR allocation. Every path that ends in the
+store queue or the allocation unit has 31 ps or more. The verification note
+lists what is run and what is not, and known failures are in
+`dv/tests/known_issues.txt`.
 
 ## Verification
 
