@@ -553,7 +553,7 @@ a 40-cycle L2 without jitter and 32 credits of each class. They print a
 ================ ====================================================================
 test             measures
 ================ ====================================================================
-tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
+tgt_ld_st_bw     loads and stores per cycle in three windows of 20,000 cycles, each after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each store to 64 other resident lines, with 8-byte stores, with 4-byte stores and with a mix of 1-, 2-, 4- and 8-byte stores (targets 1.7 and 0.8 in each window)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
 tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
@@ -990,7 +990,7 @@ that the specification gives for loads of a store set trained right after
 reset. No port-level effect of it has been found. Rows M17 and M21 left the
 table because their lines are gone, and M31 and M32 were drawn in their
 place. M09 left it when the DTLB match vector became an encoded entry number,
-and M33 was drawn in its place. M32 left it when the L1D's replay of a load
+and M33 was drawn in its place. Row M15 left it when the drain's merge read stopped waiting for a cycle without writes, and M35 was drawn in its place. M32 left it when the L1D's replay of a load
 that cannot rule out a skipped way changed its line, and M34 was drawn in its
 place.
 
@@ -1037,28 +1037,7 @@ sources and fails the run when one has a count of zero over all builds.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
 
-=========================== ======================================================== ===========================
-group                       cover points                                             read from
-=========================== ======================================================== ===========================
-load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
-squash causes               store-address check, snoop                               each LQ entry
-forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
-                            split store), behind a fence, behind a predicted store   forwarding unit
-probes                      an MSHR in each of its four phases, a pending            miss unit
-                            GrantAck, a writeback entry in READ, DATA and ADDR
-L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
-                            without credit
-L2 messages                 each request and response, a response error, probes      top-level ports
-                            to I and to S, the L2 out of probe credits
-atomics                     each AMO function, SC success and failure, LR            top-level ports
-exceptions                  load and store page faults, access faults and            top-level ports
-                            misaligned atomics
-page crossing               a load and a store issued across a 4 KiB boundary        top-level ports
-DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
-SQ partition layouts        one, two and four partitions                             allocation unit
-MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
-=========================== ======================================================== ===========================
-
+=========================== ======================================================== ====================
 Not yet verified
 ----------------
 

@@ -91,26 +91,26 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| loads per cycle, one thread, L1-resident, 20,000 cycles | 1.7 | 1.849 | `make test` (tgt_ld_st_bw) |
-| stores per cycle, same run | 0.8 | 0.924 | `make test` (tgt_ld_st_bw) |
+| loads and stores per cycle, one thread, L1-resident, 20,000 cycles, 8-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with 4-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with a mix of 1-, 2-, 4- and 8-byte stores | 1.7 and 0.8 | 1.711 and 0.855 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
-| loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
+| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.531 and 0.766 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.878, 0.958 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 187 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
-| cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -15 ps | `make synth` |
+| cells, flip-flops, area | | 560,600 cells, 69,557 flip-flops, 76,639 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
 
-The design does not yet meet 2.5 ns. The failing paths end at the two drain
-pointer registers of the store queue, reached from the allocation
-unit's partition update through the drain pick and the pointer wrap
-arithmetic. Outside the store queue the tightest stage is LS1, from the
-registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
-in `dv/tests/known_issues.txt`.
+The design misses 2.5 ns by 15 ps on one path of LS1, from the
+registered DTLB match through the MSHR allocation. Every path that ends in the
+store queue or the allocation unit has 31 ps or more. The verification note
+lists what is run and what is not, and known failures are in
+`dv/tests/known_issues.txt`.
 
 ## Verification
 
