@@ -53,9 +53,15 @@ a 32-bit half is a read-modify-write in the drain.
 The tag array is three copies. Load pipe 0 and load pipe 1 each own one, and
 the third serves the drain, probe and miss pipes. Each copy is built from one
 64 x 44 array per way, so a fill writes the tag of its way in all three copies
-in one cycle without reading the set first. The load pipes lose their tag
-port in that cycle, and the core's issue ready falls for it two cycles ahead.
-Line state (MESI), PLRU bits, fill reservations and locks are flops.
+in one cycle without reading the set first. Loads keep reading the other
+ways in that cycle. A load of another set cannot see the written way's tag,
+so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
+replays only when it finds its line in no other way while the written way is
+valid and its hash matches, and it never takes that way as its victim.
+Without this, the tag writes of 0.35 fills per cycle closed both load pipes
+in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
+cycle with hits mixed in.
+Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
@@ -68,9 +74,9 @@ in LS0. Fill writes are registered twice before they write, so they are known
 in time. The priority is fill write, probe and victim reads, a drain that has
 waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
 then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
-both read the same word of the same set and way. A load that loses its tag
-port replays. A load that loses only its bank still looks up its tags, so a
-miss is requested on that pass and only a hit replays.
+both read the same word of the same set and way. A load that loses only its
+bank still looks up its tags, so a miss is requested on that pass and only a
+hit replays.
 
 The drain gives each bank its own {way, set}, so stores of different lines
 can be written in one cycle when they fall in different banks. A store
@@ -298,7 +304,9 @@ Allocation and the interval controller
 A thread may take an LQ entry when its count is below its cap and the free
 entries exceed what the other active threads still need to reach their
 guaranteed eight. Caps never take entries back. The per-thread dispatch ready
-is a flop, so dispatch never stalls inside a group.
+is a flop, so dispatch never stalls inside a group. Builds with fewer than
+eight entries per thread (the reduced size of the formal proofs) guarantee
+an equal split instead.
 
 The interval controller follows the resource allocation table of the dynamic
 workload management thesis. Each thread's row holds its LQ occupancy summed
@@ -339,7 +347,7 @@ leftover writeback address and lose a new store.
 A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
 victim, with no pass through a load pipe. An ownership request of the drain
-or an AMO that waits takes the next freed MSHR after at most four load
+or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
 Writeback entries free their data once their PutM beats are sent and keep
@@ -375,5 +383,5 @@ loads         1.7 per cycle                 two pipes, pipe 1 loses about one ba
 stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
 fills         0.35 per cycle, 40-cycle L2   an MSHR lives about 44 cycles and is reused through the miss pipe; the third tag copy sees at most two accesses per fill
 dirty victims no target                     GetS, two PutM beats and GrantAck per fill limit such fills to 0.25 per cycle
-LQ wait       2,048 cycles                  guaranteed eight entries and interval caps
+LQ wait       2,048 cycles                  guarantees reserved every cycle, bound of twice the longest LQ entry lifetime plus 8 cycles (interface specification)
 ============= ============================= ===================================================

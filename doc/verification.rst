@@ -22,8 +22,8 @@ Top-level testbench
 -------------------
 
 The testbench is module-based SystemVerilog with tasks and classes for the
-model data. It contains no UVM. It must also compile in Verilator, which will
-measure coverage, and that compile is not part of CI.
+model data. It contains no UVM. It also compiles in Verilator, which measures
+coverage (see Coverage below).
 
 =============================== ==================================================================
 file                            contents
@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
 
@@ -58,6 +59,11 @@ the core's side of every core port:
   3 cycles, and now and then at an older micro-op that has not started.
 - It flushes the head after an exception and, in some tests, at random
   points or to park the thread. Flushed micro-ops are dispatched again.
+- A load marked as a chase load is issued only once the thread's previous
+  load has its result, which becomes the chase load's address.
+- It records the longest wait of each thread for dispatch, from the first
+  cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
+  which that group is dispatched.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -73,7 +79,10 @@ The core BFM checks, as each event arrives:
   the access under the thread's page tables, or is explained by an injected
   error,
 - ``m_started`` comes only for the oldest micro-op after its turn, never for
-  a STORE, FENCE or LR, and a started micro-op is never squashed or flushed,
+  a STORE, FENCE or LR, never with an unknown thread or for a thread that
+  runs nothing, and a started micro-op is never squashed or flushed,
+- every MMIO load commits after exactly one uncached read, every other load
+  after none, and no load is flushed after its uncached read,
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
@@ -111,7 +120,14 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions,
+- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
+  MMIO line,
+- each uncached read is the MMIO load of a thread that has the turn, with its
+  physical address and size, issued once and only after every older store
+  of that thread is visible,
+- each uncached write is the oldest store of its thread, with its byte
+  address, size, mask and data, and the thread writes nothing more until its
+  response,
 - the data of every PutM and ProbeAck, and the L2's own copy after a
   ProbeAck without data, against the reference model's memory,
 - every store-visibility record is 8-byte aligned and lies in a line the L2
@@ -159,7 +175,14 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
 - An SC may succeed only while its LR's reservation stands. A probe of the
   line, a write of the line by another agent, or a flush that kills the LR
   makes success an error, as the interface specification (section Ordering
-  where requests meet) states. An SC failure is always accepted.
+  where requests meet) states.
+- An SC may fail only when some event between its LR's dispatch and its
+  result may have cleared the reservation (same section): no reservation, an
+  SC outside the reserved line, a probe, another agent's write, a PUTM or
+  failed Grant of the line, a flush of an issued LR, or a miss of another
+  line of the same set. Because a miss can leave after the SC's result, a
+  failure that nothing explains yet is judged again at the end of the test
+  or at the next reset.
 
 The rule works on event order, not on cycles, and it does not decide which
 of several legal values a load returns. It is stricter than TSO in one
@@ -468,14 +491,31 @@ rnd_atomic_1                 15% AMOs, 15% LR and SC pairs, 8% fences, on 8 line
 rnd_park_1                   the thread parks every 600 to 1,500 cycles for 10 to 210 cycles, other cores at 0.5%
 rnd_small_1                  rnd_basic with LQ 32, SQ 16 and 4 MSHRs
 rnd_rinit_1                  rnd_basic with ``lvl_top`` started from random state
-rnd_t2_1, rnd_t4_1           rnd_basic at THREADS=2 (1,000 micro-ops per thread) and THREADS=4 (600)
-rnd_atomic_t2, _t4           rnd_atomic at THREADS=2 and 4, so siblings meet on the atomic lines
-rnd_probe_t4                 rnd_probe at THREADS=4
+rnd_t2_1                     rnd_basic at THREADS=2, 1,000 micro-ops per thread
+rnd_t4_1 to _4               rnd_basic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_atomic_t2                rnd_atomic at THREADS=2, so siblings meet on the atomic lines
+rnd_atomic_t4_1 to _4        rnd_atomic at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_probe_t4_1 to _4         rnd_probe at THREADS=4, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_shared_t4_1, _2          four threads on 4 hot lines and 12 lines of one set (so the set evicts), 10% AMOs, 10% LR and SC pairs, 4% fences, other cores at 2%, random flushes at 1%, 2,000 micro-ops per thread
+rnd_mmio2_1, _t2             both MMIO regions (4 KiB and 8 KiB) set and read back through the registers, 12% MMIO accesses, cacheable lines right behind each region, random flushes at 1%, at THREADS=1 and 2
 rnd_flush_mmio_1             random flushes with MMIO loads and atomics in flight
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
-rnd_park_t4                  rnd_park at THREADS=4, so the SQ is repartitioned
+rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 ============================ ====================================================================
+
+Reservations, predictor, misaligned atomics and parking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ====================================================================
+test                checks
+=================== ====================================================================
+dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
+dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
+dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses, and prints the longest time dispatch stays not ready once every partition is empty
+dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
+=================== ====================================================================
 
 Design review, reset and translation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -484,7 +524,9 @@ Design review, reset and translation
 test              checks
 ================= ====================================================================
 dir_dr1           200 pairs of a store and a younger load to the same bytes, the load issued from 2 cycles before to 2 cycles after the store address
+dir_dr2           24 rounds of two threads storing two bytes each into one 32-bit half of an M line, so both drains read and merge it. Both bytes land, and in some round the two stores are visible within 8 cycles
 dir_dr4           200 pairs whose load issues 4 cycles after dispatch and store data 3 to 10 cycles after, so the data often arrives as the load reads the data-ready flag
+dir_dr5           thread 0 holds an LR reservation on A and a younger load of A executed behind a held miss, thread 1 runs an AMO on A. The younger load is squashed and commits the AMO's value, and the SC fails
 dir_dr7           a load at page offset 4092 split into page Q, first with an older store to Q whose address comes late, then with writes by another core to Q and to an older missing load's line
 dir_dr7_sv39      dir_dr7 under Sv39 translation
 dir_dr8           100 hits and 100 fully forwarded loads return at t+4 on their own port, and all 200 are checked
@@ -492,11 +534,12 @@ dir_dr9           1.7 loads and 0.8 stores per cycle when the 4-byte stores fall
 dir_dr10          0.35 fills per cycle with L1 hits mixed between the misses, over 10,000 cycles
 dir_dr11          every victim dirty: at least 256 of 512 victims written back, fills faster than 4/44 per cycle, rate printed
 dir_reset_mid     reset 1,500 to 2,000 cycles into random traffic with other cores active, then traffic again
-dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID
+dir_reset_first   three resets, two after traffic: every ready is 1 in the first cycle after reset, and a register read presented during reset is taken then and returns the ID. In every test, no valid output is 1 during reset or in the first cycle after it, and no ready is 1 during reset
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
 dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
 dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
+dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
 
 Targets
@@ -511,6 +554,8 @@ test             measures
 ================ ====================================================================
 tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
+tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
+tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
 
 Spike traces
@@ -545,6 +590,35 @@ dir_mshr_starve       4       threads 1 to 3 keep every MSHR busy with misses, a
 dir_sta_ls0           1       a load issued 0 to 3 cycles after an older store's address returns the store's data
 ===================== ======= ====================================================================
 
+Protocol races, replacement and miss-path errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are named after the cases of the protocol note. The L2 model can
+hold the misses of a line unserved, keep request credits back, and fail the
+Grants of a line or the next uncached read, and the tests use that to place
+a probe or an error at the moment they need. Each test fails unless its case
+was reached.
+
+================================= ======= ====================================================================
+test                              threads checks
+================================= ======= ====================================================================
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
+lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
+lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
+lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land
+lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
+lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
+lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
+dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
+dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
+dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
+dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
+================================= ======= ====================================================================
+
 Unit tests
 ~~~~~~~~~~
 
@@ -562,7 +636,33 @@ unit_sq_t2       THREADS 2, SQ 64                             20,000 cycles, see
 unit_miss_1      16 MSHRs                                     20,000 cycles, seed 1
 unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
+unit_miss_viol   16 MSHRs                                     the L2 sends an uncached read and write response, a PutAck and Grant beats that nothing asked for, and one probe past its credits. The miss checker must flag each
 ================ ============================================ ====================================================================
+
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+Nine points of the parameter space run random traffic with every checker and
+the reference model. They take in the corners of the ranges and odd sizes, at
+which the SQ partitions, the LQ and the MSHR pool are not powers of two.
+
+===================== ======= ==== ==== ===== ============================
+test                  THREADS LQ   SQ   MSHRs stimulus
+===================== ======= ==== ==== ===== ============================
+swp_t1_lq33_sq16_m5   1       33   16   5     rnd_basic, seed 1
+swp_t1_lq96_sq64_m16  1       96   64   16    rnd_basic, seed 2
+swp_t2_lq32_sq24_m5   2       32   24   5     rnd_basic, 1,000 ops, seed 3
+swp_t2_lq96_sq64_m16  2       96   64   16    rnd_basic, 1,000 ops, seed 4
+swp_t2_lq60_sq40_m8   2       60   40   8     rnd_atomic, 1,000 ops, seed 5
+swp_t4_lq32_sq16_m4   4       32   16   4     rnd_basic, 600 ops, seed 6
+swp_t4_lq95_sq60_m13  4       95   60   13    rnd_basic, 600 ops, seed 7
+swp_t4_lq48_sq32_m6   4       48   32   6     rnd_probe, 600 ops, seed 8
+swp_t4_lq33_sq20_m5   4       33   20   5     rnd_atomic, 600 ops, seed 9
+===================== ======= ==== ==== ===== ============================
+
+``make lint`` and ``make elab`` also take two corner builds beside the shipped
+ones: THREADS=4 with LQ 32, SQ 16 and 4 MSHRs, and THREADS=2 with LQ 96, SQ 64
+and 16 MSHRs (``CORNERS`` in the Makefile).
 
 Cover points
 ------------
@@ -626,20 +726,20 @@ the tests that reach the failing case as the files stand.
      - dir_dr1, unit_lq_1
      - values only. The same-cycle issue is not confirmed
    * - DR-2
-     - dir_half_cover (second part)
-     - values only. That the two drains overlap is not confirmed. dir_dr9 and rnd_atomic_1, which the Design review names, run one thread and cannot reach a sibling drain
+     - dir_dr2, dir_half_cover (second part)
+     - reach check in dir_dr2 (the two read-modify-writes of one half are visible within 8 cycles). 4-byte stores to the two halves of a word, as in dir_half_cover, need no read
    * - DR-3
-     - tgt_fill_bw, dir_dr10, unit_miss_1
-     - values only. A second GetS for the line fails the L2 BFM's checks. The unit's fill-window case puts loads in every cycle around a fill
+     - unit_miss_1, unit_miss_4
+     - reach check. The unit fails unless loads attach to a fill between its MSHR's release and its tag write. A second GetS for the line fails its L2 model's checks
    * - DR-4
      - dir_dr4, unit_lq_1
      - values only, with the watchdog for a lost wake. Directed case in the unit
    * - DR-5
-     - none at the top level
-     - not reached at the top level. rnd_atomic_1 runs one thread, so no sibling AMO or SC occurs. The SQ unit testbench models the loss of other threads' reservations
+     - dir_dr5
+     - reach check (the sibling AMO squashes the younger load), and the SC after it fails
    * - DR-6
-     - rnd_flush_1, _2
-     - values only. The core BFM fails on any flush or squash of a started micro-op. rnd_flush has no MMIO, and rnd_atomic_1 and rnd_mmio_1 flush only to answer exceptions and squash requests
+     - rnd_flush_mmio_1
+     - values only. It flushes at random among AMOs, SCs and MMIO loads. The core BFM fails on any flush or squash of a started micro-op, and the L2 BFM counts one uncached read per started MMIO load
    * - DR-7
      - dir_dr7, dir_dr7_sv39, unit_lq_1
      - values only at the top level, directed case in the unit
@@ -650,7 +750,7 @@ the tests that reach the failing case as the files stand.
      - dir_dr9, tgt_ld_st_bw
      - rate
    * - DR-10
-     - dir_dr10, tgt_fill_bw, unit_miss_1
+     - dir_dr10, tgt_fill_bw
      - rate
    * - DR-11
      - dir_dr11
@@ -830,7 +930,10 @@ Each unit has a checker module in ``dv/chk``, bound to the unit with
 ``bind`` and holding concurrent assertions on its handshakes, FIFOs and
 invariants. ``dv/chk/chk.f`` lists every checker, and the test runner
 compiles it into every top-level test, so a failed assertion fails the test.
-The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
+The allocation checker's a_lq_wait_bound holds every thread to the LQ
+allocation bound of the interface specification, using as ``F`` the longest
+lifetime of an LQ entry seen so far, the age of entries still allocated
+included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
 Mutation table
@@ -865,50 +968,130 @@ not run, and any survivor that is not waived, fails the run. A waived row
 that survives is reported with its reason.
 
 ``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, core interface, DTLB, load queue, store queue and
-miss handling, whose rows are all killed or waived. The status column records
-the last run. M13 is waived, because it changes the reset value of the replay
-record, which no consumer reads while its valid bit is 0. M06 is waived for
-the same reason, because it changes the reset value of the replay ROB
-output. M03 is killed by dir_pair_sta. Rows M04 (pipes), M19 (predictor), M20
-(L1D), M28 (atomics) and M30 (registers) survived their tests and the other
-tests tried on them, so the rows of those units are not yet in CI and the
-survivors stand in the known issues. M04 sets the ready flags of the store
-pipe's retry buffer at reset. A flag is read only with its valid bit and is
-written when its slot is filled, so we found no input sequence that tells
-the mutant apart. An equivalence check compares reset values and cannot
-prove it. Rows M17 and M21 left the table because their lines are gone, and
-M31 and M32 were drawn in their place. M09 left it when the DTLB match
-vector became an encoded entry number, and M33 was drawn in its place.
+the Makefile: allocation, atomics, core interface, registers, L1D, DTLB,
+load queue, store queue and miss handling, whose rows are all killed or waived.
+The status column records the last run. M13 is waived, because it changes the
+reset value of the replay record, which no consumer reads while its valid bit
+is 0. M06 is waived for the same reason, because it changes the reset value
+of the replay ROB output. M03 is killed by dir_pair_sta. M28 (the started
+output set by reset) dies in every top-level test on the reset check of the
+valid outputs, and M30 (the MMIO0_MASK write decode) dies in rnd_mmio2_1 on
+the register read-back and on the uncached-access checks. M20 (the PLRU
+touch of one set by one port) leaves the PLRU bits unchanged, and dir_plru
+kills it because the line used last becomes the next victim. Rows M04 (pipes)
+and M19 (predictor) survived their tests and the other tests tried on them,
+so the rows of those units are not yet in CI and the survivors stand in the
+known issues. M04 sets the ready flags of the store pipe's retry
+buffer at reset. A flag is read only with its valid bit and is written when
+its slot is filled, so we found no input sequence that tells the mutant
+apart. M19 also survives dir_mdp_reset, which checks the load-to-use time
+that the specification gives for loads of a store set trained right after
+reset. No port-level effect of it has been found. Rows M17 and M21 left the
+table because their lines are gone, and M31 and M32 were drawn in their
+place. M09 left it when the DTLB match vector became an encoded entry number,
+and M33 was drawn in its place. M32 left it when the L1D's replay of a load
+that cannot rule out a skipped way changed its line, and M34 was drawn in its
+place.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/cov/run_cov.py``. It compiles the RTL in
+Verilator with line and user coverage, once for each top and parameter set,
+and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
+with the plusargs of each line. The data files of the runs are merged with
+``verilator_coverage``, and the script counts the lines and branches of
+``rtl/`` in the merged file. A line is covered when every block and branch
+arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
+a branch is an arm of an ``if``, a ``case`` or a conditional operator.
+Continuous assignments carry no line of their own in Verilator. The targets
+are 90% of lines and 90% of branches over the whole RTL. A test must pass under
+Verilator as it does in the simulator, and a failure fails the run unless the
+test is a known issue. The testbench, checkers and unit testbenches are not
+instrumented (``dv/cov/coverage.vlt``).
+
+Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
+with its reason. The file holds no line today.
+
+Only some builds run under coverage, because each compile of the top-level
+testbench is long. Verilator places the test tasks in one generated function
+of about 110,000 lines of C++, which is why the builds are compiled without
+optimization. The builds are:
+
+- the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
+- each unit testbench at its default sizes.
+
+The reduced builds, the other unit sizes and the parameter sweep run only in
+the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
+A random-start test randomizes every register of the build in Verilator
+(``+verilator+rand+reset+2``), not only the named module.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules of ``dv/cov/`` that are bound to the units, and they count in every
+build that holds the unit. The script reads every ``c_`` label from the
+sources and fails the run when one has a count of zero over all builds.
+Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
+``binsof``, so no covergroup is used.
+
+=========================== ======================================================== ===========================
+group                       cover points                                             read from
+=========================== ======================================================== ===========================
+load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
+squash causes               store-address check, snoop                               each LQ entry
+forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
+                            split store), behind a fence, behind a predicted store   forwarding unit
+probes                      an MSHR in each of its four phases, a pending            miss unit
+                            GrantAck, a writeback entry in READ, DATA and ADDR
+L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
+                            without credit
+L2 messages                 each request and response, a response error, probes      top-level ports
+                            to I and to S, the L2 out of probe credits
+atomics                     each AMO function, SC success and failure, LR            top-level ports
+exceptions                  load and store page faults, access faults and            top-level ports
+                            misaligned atomics
+page crossing               a load and a store issued across a 4 KiB boundary        top-level ports
+DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
+SQ partition layouts        one, two and four partitions                             allocation unit
+MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
+=========================== ======================================================== ===========================
 
 Not yet verified
 ----------------
 
-- Line and branch coverage has not been measured, and no cover point above is
-  counted by a coverage tool. The coverage run will use Verilator, and the
-  testbench has not yet been run in it.
+- No run of ``make coverage`` has finished, so the line, branch and
+  cover-point figures are not measured, and the time of the run on eight
+  cores is not known. A run of the miss-handling testbench build alone
+  merged, counted and reported as described above.
+
 - No formal property is written. The three SymbiYosys properties of the
   requirements (no load returns another thread's undrained data, each
   thread's stores reach the L1D exactly once and in order, and LQ allocation
   completes within a bound) are not proved, and no concurrent SVA copy of
   them exists.
-- Multi-thread random traffic is short: rnd_t2_1, rnd_t4_1, rnd_atomic_t2,
-  rnd_atomic_t4, rnd_probe_t4, rnd_small_t2 (the reduced build) and
-  rnd_park_t4, each on one seed, beside the litmus suite and the directed
-  tests at THREADS=2 and 4.
-- No parameter sweep runs. The top level runs the THREADS=1 defaults, two
-  reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached only by rnd_park_t4,
-  which fails a checker (known issue).
-- The third target is not measured. No test runs the four-thread fairness
-  case (85% of the hit threads' load throughput) or the 2,048-cycle bound on
-  a load-queue entry, and the interval controller's caps are not checked.
-- Of the registers, only ``ID``, ``MMIO0_BASE``, ``MMIO0_MASK``,
-  ``ST_ERROR`` and ``LQ_COUNT`` are used. ``STATUS``, ``LQ_CAP``,
-  ``SHARE_THRESH``, ``MDP_INTERVAL``, region 1, the performance counters and
+- Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
+  and rnd_small_t2 (the reduced build) each run one seed.
+- The specification states no bound on how long dispatch stays not ready
+  after a repartition once every partition is empty, so dir_park_ready_t4
+  cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
+  measured time.
+- The parameter sweep runs one random test at each of nine points, on one
+  seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
+  and the dir_park tests, which fail a checker (known issue).
+- The interval controller's caps are checked only by dir_share, in four
+  states whose classes the traffic makes plain, and by the cap floor and
+  total assertions. No model follows the occupancy, miss-wait and refusal
+  counts of random traffic, and the classes kept over a change of the active
+  set are not checked.
+- Of the registers, only ``ID``, the four MMIO region registers (read back in
+  rnd_mmio2), ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are
+  used. ``STATUS``, ``MDP_INTERVAL``, the performance counters and
   unused addresses are not checked.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
-- No make target simulates the synthesized netlist or starts it from X yet.
-  Both belong to the release flow.
+- The synthesized netlist is simulated only by ``make pnr``, outside CI. Its
+  reset check from X passes, and its one top-level test (rnd_basic) fails
+  from X (known issue).

@@ -82,6 +82,9 @@ module lvl_core_bfm
   int turn_wait;
   int park_state;  // 0 run, 1 draining, 2 parked, 3 rejoining
   int park_timer;
+  longint disp_wait_since;  // first cycle of a wait for dispatch ready, -1 when none
+  bit [63:0] chase_last;  // result of the last committed chase load
+  bit chase_seen;
 
   // wakeups of the last cycles, by port, for the wakeup and replay check
   bit wake_hist_valid[2][2];
@@ -218,7 +221,10 @@ module lvl_core_bfm
     access_pa(u, pa0, pa1, pa);
     case (u.op)
       `LVL_OP_LOAD, `LVL_OP_LR: begin
-        void'(model.check_load(
+        if (u.op == `LVL_OP_LOAD && u.uc_reads != (is_mmio(pa0) ? 1 : 0))
+          tb_error($sformatf("%s: committed after %0d uncached reads", who(u), u.uc_reads));
+        if (!u.res_exc)
+          void'(model.check_load(
             TID,
             pa,
             u.bytes(),
@@ -231,7 +237,11 @@ module lvl_core_bfm
             tau_lo,
             tau_hi
         ));
-        if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle);
+        if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle, u.disp_cycle);
+        if (u.chase) begin
+          chase_last = u.res_data;
+          chase_seen = 1;
+        end
         stat_loads_committed[TID]++;
       end
       `LVL_OP_STORE: begin
@@ -243,8 +253,12 @@ module lvl_core_bfm
       if (u.res_exc) model.expect_no_atomic(TID, who(u));
       else model.commit_amo(TID, u, pa0, u.res_data);
       `LVL_OP_SC:
-      if (u.res_exc) model.expect_no_atomic(TID, who(u));
-      else model.commit_sc(TID, u, pa0, u.res_data);
+      if (u.res_exc) begin
+        model.expect_no_atomic(TID, who(u));
+        model.sc_exception(TID);
+      end else begin
+        model.commit_sc(TID, u, pa0, u.res_data);
+      end
       default: ;
     endcase
     if (u.has_expect && u.op != `LVL_OP_STORE && u.op != `LVL_OP_FENCE && u.res_data != u.expect_value)
@@ -355,9 +369,11 @@ module lvl_core_bfm
   task automatic plan_dispatch();
     int space = cfg_window - window.size();
     int want;
+    if (park_state != 0) disp_wait_since = -1;
     if (!flush_req && park_state == 0 && (pending.size() > 0 || stream[TID].size() > 0)) begin
       if (!disp_ready) stat_disp_blocked++;
       else if (space <= 0) stat_window_full++;
+      if (!disp_ready && disp_wait_since < 0) disp_wait_since = cycle;
     end
     if (flush_req || !disp_ready || park_state != 0 || space <= 0) return;
     if (chance(10 * cfg_disp_hold_pct)) return;
@@ -385,6 +401,26 @@ module lvl_core_bfm
     return flush_req && younger_eq(u.rob, flush_rob);
   endfunction
 
+  // POINTER CHASE
+  // A chase load takes its address from the result of the previous load of the thread, so
+  // it waits until that result is back. The first load of a chain keeps its own address.
+  function automatic bit chase_ready(int index);
+    lvl_uop u = window[index];
+    bit [63:0] address = u.va;
+    int previous = -1;
+    for (int i = index - 1; i >= 0 && previous < 0; i--) if (window[i].uses_ld_port()) previous = i;
+    if (previous >= 0) begin
+      if (!window[previous].res_valid || window[previous].res_exc) return 0;
+      address = window[previous].res_data;
+    end else if (chase_seen) begin
+      address = chase_last;
+    end
+    u.va = address;
+    u.base = address;
+    u.offset = 0;
+    return 1;
+  endfunction
+
   task automatic plan_issue();
     int pipe_order[2];
     int next = 0;
@@ -394,6 +430,7 @@ module lvl_core_bfm
     foreach (window[i]) begin
       lvl_uop u = window[i];
       if (killed_now(u)) break;
+      if (u.chase && !u.ld_issued && !chase_ready(i)) continue;
       if (u.uses_ld_port() && !u.ld_issued && !u.ld_hold && u.ld_at <= cycle) begin
         while (next < 2 && !ld_ready[pipe_order[next]]) begin
           stat_ld_blocked[pipe_order[next]]++;
@@ -491,7 +528,18 @@ module lvl_core_bfm
       plan_issue();
     end
     inflight[TID] = window.size() + pending.size() + stream[TID].size();
+    publish_turn();
   end
+
+  function automatic void publish_turn();
+    turn_head[TID] = window.size() > 0 && window[0].turn_given ? window[0] : null;
+    sq_held[TID] = 0;
+    lq_held[TID] = 0;
+    foreach (window[i]) begin
+      if (window[i].takes_sq()) sq_held[TID]++;
+      if (window[i].takes_lq()) lq_held[TID]++;
+    end
+  endfunction
 
   // POSITIVE EDGE: take the LSU's events of the cycle, then the granted transfers
   task automatic take_result(int port);
@@ -586,6 +634,11 @@ module lvl_core_bfm
   task automatic take_started();
     int index = find(started_rob);
     lvl_uop u;
+    if (!thread_on[TID]) begin
+      tb_error($sformatf("thread %0d: started for ROB %0d, but the thread runs nothing", TID,
+                         started_rob));
+      return;
+    end
     if (index < 0) begin
       tb_error($sformatf("thread %0d: started for ROB %0d, which is not in flight", TID, started_rob
                ));
@@ -666,13 +719,18 @@ module lvl_core_bfm
     begin
       bit killed_lr = 0;
       longint killed_lr_result = 0;
-      for (int i = index; i < window.size(); i++)
-      if (window[i].op == `LVL_OP_LR && window[i].res_valid && !window[i].res_exc &&
-          window[i].res_cycle > killed_lr_result) begin
-        killed_lr = 1;
-        killed_lr_result = window[i].res_cycle;
+      bit killed_lr_issued = 0;
+      for (int i = index; i < window.size(); i++) begin
+        if (window[i].op == `LVL_OP_LR && window[i].res_valid && !window[i].res_exc &&
+            window[i].res_cycle > killed_lr_result) begin
+          killed_lr = 1;
+          killed_lr_result = window[i].res_cycle;
+        end
+        if (window[i].op == `LVL_OP_LR && window[i].ld_issued) killed_lr_issued = 1;
+        if (window[i].uc_reads > 0)
+          tb_error($sformatf("%s: flushed after its uncached read", who(window[i])));
       end
-      model.flush(TID, killed_lr, killed_lr_result);
+      model.flush(TID, killed_lr, killed_lr_result, killed_lr_issued);
     end
     if (window[index].started)
       tb_error($sformatf("%s: flushed after it started", who(window[index])));
@@ -685,6 +743,9 @@ module lvl_core_bfm
   endtask
 
   task automatic apply_dispatch();
+    if (disp_wait_since >= 0 && cycle - disp_wait_since > stat_disp_wait_max[TID])
+      stat_disp_wait_max[TID] = cycle - disp_wait_since;
+    disp_wait_since = -1;
     for (int k = 0; k < disp_group.size(); k++) begin
       lvl_uop u = pending.pop_front();
       if (u != disp_group[k]) $fatal(1, "dispatch group out of step");
@@ -717,6 +778,8 @@ module lvl_core_bfm
       last_flush_cycle = -10;
       last_flush_rob = 0;
       turn_wait = 0;
+      disp_wait_since = -1;
+      chase_seen = 0;
       park_state = 0;
       parked[TID] = 0;
       for (int p = 0; p < 2; p++) for (int k = 0; k < 2; k++) wake_hist_valid[p][k] = 0;
@@ -806,8 +869,14 @@ module lvl_core_bfm
         end
         default: if (disp_ready) park_state = 0;
       endcase
+    end else if (started_valid === 1'b1 && started_tid === TID) begin
+      take_started();
     end
+    // a report that names no thread is checked once, by thread 0
+    if (!rst && TID == 0 && started_valid === 1'b1 && $isunknown(started_tid))
+      tb_error("started report with an unknown thread");
     inflight[TID] = window.size() + pending.size() + stream[TID].size();
+    publish_turn();
   end
 
 endmodule

@@ -59,6 +59,7 @@ package lvl_tb_pkg;
     bit ld_hold;  // a directed test holds the port until it clears the bit
     bit sta_hold;
     bit std_hold;
+    bit chase;  // the address is the result of the thread's previous load
 
     // execution state, cleared on every dispatch
     bit [`LVL_ROB_W-1:0] rob;
@@ -84,6 +85,8 @@ package lvl_tb_pkg;
     bit started;
     longint start_cycle;
     bit turn_given;
+    int uc_reads;  // uncached reads of an MMIO load
+    longint uc_cycle;
 
     function lvl_uop copy();
       lvl_uop u = new();
@@ -103,6 +106,7 @@ package lvl_tb_pkg;
       u.ld_delay = ld_delay;
       u.sta_delay = sta_delay;
       u.std_delay = std_delay;
+      u.chase = chase;
       return u;
     endfunction
 
@@ -226,8 +230,11 @@ package lvl_tb_pkg;
   bit park_req[`LVL_MAX_THREADS] = '{default: 0};
   bit parked[`LVL_MAX_THREADS] = '{default: 0};
   int inflight[`LVL_MAX_THREADS] = '{default: 0};
+  int sq_held[`LVL_MAX_THREADS] = '{default: 0};  // dispatched, uncommitted micro-ops with an SQ entry
+  int lq_held[`LVL_MAX_THREADS] = '{default: 0};
   int flush_at_seq[`LVL_MAX_THREADS] = '{default: -1};  // directed flush at this micro-op
   lvl_uop retired[`LVL_MAX_THREADS][$];  // committed micro-ops, kept with cfg_keep_retired
+  lvl_uop turn_head[`LVL_MAX_THREADS] = '{default: null};  // oldest micro-op once given the turn
 
   // Micro-op streams, filled by the tests and drained by the core BFMs
   lvl_uop stream[`LVL_MAX_THREADS][$];
@@ -259,6 +266,7 @@ package lvl_tb_pkg;
   longint stat_sta_blocked = 0;
   longint stat_gets_outstanding = 0;  // sum over cycles of misses awaiting their Grant
   longint stat_committed_stores = 0;  // sum over cycles of committed stores not yet visible
+  longint stat_disp_wait_max[`LVL_MAX_THREADS] = '{default: 0};  // longest wait for dispatch ready
 
   // L2 control and status
   bit [`LVL_LINE_W-1:0] ext_lines[$];  // lines that other cores access
@@ -272,6 +280,10 @@ package lvl_tb_pkg;
   ext_req_t ext_reqs[$];  // directed accesses of other cores, in order
   int ext_done = 0;  // directed accesses completed
   int l2_line_latency[bit [`LVL_LINE_W-1:0]];  // latency of single lines, over cfg_l2_latency
+  bit l2_line_hold[bit [`LVL_LINE_W-1:0]];  // misses of these lines wait unserved
+  bit l2_req_credit_hold = 0;  // request-class credits are kept back
+  bit l2_grant_error[bit [`LVL_LINE_W-1:0]];  // Grants of these lines carry an error
+  bit l2_uc_error_next = 0;  // the next uncached response carries an error
   bit l2_idle = 0;
   bit l2_drained = 0;
   bit l2_credits_home = 0;  // no credit return pending or in flight

@@ -4,6 +4,7 @@ localparam bit [63:0] WARM_BASE = 64'h8001_0000;  // 512 lines
 localparam bit [63:0] COLD_BASE = 64'h8010_0000;  // 8192 lines
 localparam bit [63:0] SET_BASE = 64'h8100_0000;  // 16 lines of one set
 localparam bit [63:0] MMIO_BASE = 64'h1000_0000;  // one 4 KiB region
+localparam bit [63:0] MMIO1_BASE = 64'h2000_0000;  // 8 KiB, in tests that use region 1
 localparam bit [63:0] VA_XOR = 64'h30_0000_1000;  // translated view: swap page pairs
 localparam bit [63:0] BIG2M_VA = 64'h50_0020_0000;
 localparam bit [63:0] BIG2M_PA = 64'h8040_0000;
@@ -36,6 +37,7 @@ int mix_mmio = 0;
 int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
 int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
+int mmio_regions_used = 1;  // region 1 is 8 KiB at MMIO1_BASE
 
 // ADDRESSES
 function automatic bit [63:0] va_of(bit [63:0] pa);
@@ -109,21 +111,22 @@ endfunction
 // MMIO access, sometimes one the specification refuses or splits.
 function automatic void gen_mmio(int tid);
   int nbytes = 1 << rnd(4);
-  bit [63:0] va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+  bit [63:0] region = mmio_regions_used > 1 && rnd(2) ? MMIO1_BASE + 4096 * rnd(2) : MMIO_BASE;
+  bit [63:0] va = region + rnd(512 / nbytes) * nbytes;
   int kind = rnd(100) < mix_mmio_odd ? 1 + rnd(3) : 0;
   case (kind)
     1: begin
       nbytes = 2 << rnd(3);
-      va = MMIO_BASE + 1 + rnd(500);
+      va = region + 1 + rnd(500);
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
     end
     2: begin
       nbytes = rnd(2) ? 8 : 4;
-      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, MMIO_BASE + rnd(512 / nbytes) * nbytes));
+      push(tid, make_uop(tid, `LVL_OP_AMO, nbytes, region + rnd(512 / nbytes) * nbytes));
     end
     3: begin
       nbytes = rnd(2) ? 8 : 4;
-      va = MMIO_BASE + rnd(512 / nbytes) * nbytes;
+      va = region + rnd(512 / nbytes) * nbytes;
       push(tid, make_uop(tid, rnd(2) ? `LVL_OP_SC : `LVL_OP_LR, nbytes, va));
     end
     default: push(tid, make_uop(tid, rnd(2) ? `LVL_OP_STORE : `LVL_OP_LOAD, nbytes, va));
@@ -366,11 +369,12 @@ task automatic report();
             stat_exceptions[t]
             ));
   tb_info($sformatf(
-          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures",
+          "model: %0d loads, %0d stores, %0d atomics checked, %0d SC failures (by first cause:%s)",
           model.loads_checked,
           model.stores_checked,
           model.atomics_checked,
-          stat_sc_fail
+          stat_sc_fail,
+          model.sc_summary()
           ));
   tb_info($sformatf(
           "L2: %0d grants, %0d visible stores, %0d probes, %0d external writes, %0d PutM, %0d uncached reads, %0d walks, %0d replays",
@@ -388,6 +392,11 @@ endtask
 function automatic void target(string name, real value, real limit);
   $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value >= limit ? "PASS" : "FAIL");
   if (value < limit) tb_error($sformatf("target %s: %0.3f below %0.3f", name, value, limit));
+endfunction
+
+function automatic void target_max(string name, real value, real limit);
+  $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value <= limit ? "PASS" : "FAIL");
+  if (value > limit) tb_error($sformatf("target %s: %0.3f above %0.3f", name, value, limit));
 endfunction
 
 task automatic enable_mmio();
@@ -500,6 +509,8 @@ task automatic setup_random();
       cfg_allow_st_error = 1;
     end
     "rnd_park": cfg_ext_per_mille = 5;
+    "rnd_shared": setup_shared();
+    "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
       mix_lrsc  = 15;
@@ -793,6 +804,234 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
             ));
   disable fork;
   stream[0].delete();
+  finish_test();
+endtask
+
+// FAIRNESS
+// Threads 0 to 2 stream loads over their own L1-resident lines. Thread 3 follows a chain of
+// pointers through cold lines, one miss per load, or streams independent misses, or stays
+// idle while active.
+localparam int CHASE_LINES = 4096;
+localparam int CHASE_STEP = 65;  // odd, so the chain visits every line once
+localparam int HIT_LINES = 16;  // per hit thread
+
+typedef enum {
+  FAIR_IDLE,
+  FAIR_HIT,
+  FAIR_CHASE,
+  FAIR_MISS
+} fair_kind_t;
+
+fair_kind_t fair_kind[`LVL_MAX_THREADS];
+int fair_next_line[`LVL_MAX_THREADS] = '{default: 0};
+
+function automatic void build_chase();
+  for (int k = 0; k < CHASE_LINES; k++) begin
+    bit [63:0] next = COLD_BASE + 64 * ((k + CHASE_STEP) % CHASE_LINES);
+    for (int b = 0; b < 8; b++) model.preload(COLD_BASE + 64 * k + b, next[8*b+:8]);
+  end
+endfunction
+
+function automatic lvl_uop fair_uop(int tid);
+  lvl_uop u;
+  case (fair_kind[tid])
+    FAIR_HIT:
+    u = make_uop(tid, `LVL_OP_LOAD, 8,
+                 WARM_BASE + 64 * (HIT_LINES * tid + rnd(HIT_LINES)) + 8 * rnd(8));
+    FAIR_CHASE: begin
+      u = make_uop(tid, `LVL_OP_LOAD, 8, COLD_BASE);
+      u.chase = 1;
+    end
+    default: begin
+      // a quarter of the cold lines per thread, each seen again only after 2,048 others
+      u = make_uop(tid, `LVL_OP_LOAD, 8,
+                   COLD_BASE + 64 * (2048 * tid + fair_next_line[tid] % 2048));
+      fair_next_line[tid]++;
+    end
+  endcase
+  return u;
+endfunction
+
+task automatic fair_feed();
+  forever begin
+    for (int t = 0; t < threads_used; t++)
+    if (fair_kind[t] != FAIR_IDLE) while (stream[t].size() < 96) push(t, fair_uop(t));
+    @(posedge clk);
+  end
+endtask
+
+// Loads per cycle of each thread and the longest dispatch wait over one window.
+task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_THREADS],
+                           output longint wait_max, output longint fills);
+  longint loads0[`LVL_MAX_THREADS];
+  longint start;
+  longint grants0;
+  longint blocked0;
+  longint replays0;
+  bit [63:0] caps;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3000);
+  for (int t = 0; t < threads_used; t++) begin
+    loads0[t] = stat_loads_committed[t];
+    stat_disp_wait_max[t] = 0;
+  end
+  start = cycle;
+  grants0 = stat_grants;
+  blocked0 = stat_ld_blocked[0] + stat_ld_blocked[1];
+  replays0 = stat_replays;
+  wait_cycles(cycles);
+  fills = stat_grants - grants0;
+  tb_info($sformatf(
+          "%s: %0d fills, %0d offered loads held by a load pipe's ready, %0d replays",
+          name,
+          fills,
+          stat_ld_blocked[0] + stat_ld_blocked[1] - blocked0,
+          stat_replays - replays0
+          ));
+  csr_read_reg(8'h48, caps);
+  wait_max = 0;
+  for (int t = 0; t < threads_used; t++) begin
+    rate[t] = real'(stat_loads_committed[t] - loads0[t]) / real'(cycle - start);
+    if (stat_disp_wait_max[t] > wait_max) wait_max = stat_disp_wait_max[t];
+    tb_info($sformatf(
+            "%s thread %0d: %0.3f loads per cycle, LQ cap %0d, longest dispatch wait %0d cycles",
+            name,
+            t,
+            rate[t],
+            caps[8*t+:8],
+            stat_disp_wait_max[t]
+            ));
+  end
+  disable fork;
+  for (int t = 0; t < threads_used; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
+  wait_idle(20000, {name, " drain"});
+endtask
+
+task automatic test_fair(int cycles);
+  real idle_rate [`LVL_MAX_THREADS];
+  real chase_rate[`LVL_MAX_THREADS];
+  longint idle_wait, chase_wait;
+  longint fills;
+  longint chase_loads;
+  if (threads_used != 4) $fatal(1, "tgt_fair needs four threads");
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_IDLE;
+  fair_window("idle", cycles, idle_rate, idle_wait, fills);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fair_window("chase", cycles, chase_rate, chase_wait, fills);
+  chase_loads = longint'(chase_rate[3] * cycles + 0.5);
+  if (chase_loads < 100 || fills < chase_loads)
+    tb_error($sformatf(
+             "chase: %0d loads and %0d fills, expected a miss for every load", chase_loads, fills));
+  for (int t = 0; t < 3; t++)
+    target($sformatf("tgt_fair_t%0d", t), chase_rate[t] / idle_rate[t], 0.85);
+  target_max("tgt_fair_lq_wait", real'(chase_wait > idle_wait ? chase_wait : idle_wait), 2048);
+  finish_test();
+endtask
+
+task automatic test_fair_miss(int cycles);
+  real rate[`LVL_MAX_THREADS];
+  longint wait_max;
+  longint fills;
+  for (int t = 0; t < threads_used; t++) fair_kind[t] = FAIR_MISS;
+  fair_window("miss", cycles, rate, wait_max, fills);
+  tb_info($sformatf("miss: %0.3f fills per cycle", real'(fills) / cycles));
+  target_max("tgt_fair_miss_lq_wait", real'(wait_max), 2048);
+  finish_test();
+endtask
+
+// INTERVAL CONTROLLER
+// Caps by the rule of the specification for threads of known classes.
+typedef enum {
+  CLASS_OFF,
+  CLASS_PLAIN,
+  CLASS_PRESSED,
+  CLASS_BOUND
+} share_class_t;
+
+function automatic void spec_caps(share_class_t classes[`LVL_MAX_THREADS],
+                                  output int caps[`LVL_MAX_THREADS]);
+  int guarantee = LQ_ENTRIES / T < 8 ? LQ_ENTRIES / T : 8;
+  int active = 0;
+  int bound = 0;
+  int pressed = 0;
+  int spare, extra, unit;
+  for (int t = 0; t < T; t++) begin
+    active += classes[t] != CLASS_OFF;
+    bound += classes[t] == CLASS_BOUND;
+    pressed += classes[t] == CLASS_PRESSED;
+  end
+  spare = LQ_ENTRIES - active * guarantee;
+  extra = spare / active < 4 ? spare / active : 4;
+  unit  = bound == active ? 0 : (spare - bound * extra) / (active - bound + pressed);
+  for (int t = 0; t < T; t++) begin
+    case (classes[t])
+      CLASS_OFF: caps[t] = 0;
+      CLASS_BOUND: caps[t] = guarantee + (bound == active ? spare / active : extra);
+      CLASS_PRESSED: caps[t] = guarantee + 2 * unit;
+      default: caps[t] = guarantee + unit;
+    endcase
+  end
+endfunction
+
+task automatic check_caps(string step, share_class_t classes[`LVL_MAX_THREADS]);
+  int caps[`LVL_MAX_THREADS];
+  bit [63:0] value;
+  spec_caps(classes, caps);
+  csr_read_reg(8'h48, value);
+  for (int t = 0; t < T; t++) begin
+    if (value[8*t+:8] != caps[t])
+      tb_error($sformatf("%s: thread %0d LQ cap %0d, expected %0d", step, t, value[8*t+:8], caps[t]
+               ));
+  end
+  tb_info($sformatf("%s: LQ_CAP %h", step, value));
+endtask
+
+// The hit threads keep their LQ share full, so they are pressed. The chase thread waits
+// on a miss in nearly every cycle, so it is miss-bound until SHARE_THRESH is raised past
+// the interval, and then it is pressed too, because it also sits at its cap.
+task automatic test_share();
+  bit [63:0] value;
+  if (T != 4) $fatal(1, "dir_share needs four threads");
+  check_caps("after reset", '{CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN});
+  csr_read_reg(8'h30, value);
+  if (value != 256) tb_error($sformatf("SHARE_THRESH reads %0d after reset, expected 256", value));
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("chase", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_BOUND});
+
+  csr_write_reg(8'h30, 64'd2047);
+  csr_read_reg(8'h30, value);
+  if (value != 2047) tb_error($sformatf("SHARE_THRESH reads %0d after writing 2047", value));
+  wait_cycles(2 * `LVL_SHARE_INTERVAL + 100);
+  check_caps("chase, high threshold",
+             '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED});
+
+  csr_write_reg(8'h30, 64'd256);
+  fair_kind[3] = FAIR_IDLE;
+  stream[3].delete();
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("thread 3 idle", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PLAIN});
+
+  disable fork;
+  for (int t = 0; t < T; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
   finish_test();
 endtask
 
@@ -1296,10 +1535,27 @@ initial begin
       litmus_run();
       finish_test();
     end
+    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
+      wait_reset_done();
+      verif_run(test_name);
+      finish_test();
+    end
     "dir_sibling_drain", "dir_half_cover", "dir_flush_amo_lock", "dir_mdp_late", "dir_split_tlb_probe",
         "dir_wb_refetch", "dir_squash_replace", "dir_sc_amo_forward", "dir_mshr_starve", "dir_sta_ls0": begin
       wait_reset_done();
       dir_run(test_name);
+      finish_test();
+    end
+    "lvl_dir_probe_meets_getm", "lvl_dir_probe_unsent_putm", "lvl_dir_probe_passes_putm",
+        "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
+        "lvl_dir_probe_meets_gets", "lvl_dir_getm_without_data", "lvl_dir_miss_on_writeback",
+        "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
+        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
+      // one request credit, so that a GetM can hold back the PutM of its victim
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+        cfg_req_credits = 1;
+      wait_reset_done();
+      miss_dir_run(test_name);
       finish_test();
     end
     "tgt_ld_st_bw": begin
@@ -1312,11 +1568,27 @@ initial begin
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
     end
+    "tgt_fair": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair(20000);
+    end
+    "dir_share": begin
+      perf_setup();
+      wait_reset_done();
+      test_share();
+    end
+    "tgt_fair_miss": begin
+      perf_setup();
+      wait_reset_done();
+      test_fair_miss(20000);
+    end
     default: begin
       setup_random();
       wait_reset_done();
       if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
         enable_mmio();
+      if (test_name == "rnd_mmio2") program_mmio_regions();
       run_random(count);
     end
   endcase

@@ -154,12 +154,18 @@ module tb
   logic [2*`LVL_XLEN-1:0] m_vis_data;
 
   // DESIGN UNDER TEST
+  // A synthesized netlist has no parameters, so LVL_NETLIST leaves them off
+  // and the bench runs with its default build.
+`ifdef LVL_NETLIST
+  lvl_top u_dut (
+`else
   lvl_top #(
       .THREADS(THREADS),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_disp_valid(s_disp_valid),
@@ -545,7 +551,7 @@ module tb
     if (!rst) begin
       for (int t = 0; t < T; t++) begin
         if (m_st_error[t]) begin
-          if (!st_error_seen[t] && cfg_grant_err_per_mille == 0 && cfg_uc_err_per_mille == 0)
+          if (!st_error_seen[t] && grant_err_at.size() == 0 && uc_err_at.size() == 0)
             tb_error($sformatf("thread %0d: sticky store error with no error injected", t));
           st_error_seen[t] = 1;
         end
@@ -563,8 +569,46 @@ module tb
     end
   end
 
+  // No port takes or offers a transfer while reset holds.
+  logic rst_seen = 0;
+  always @(posedge clk) begin
+    if (rst_seen) begin
+      if (m_ldres_valid !== 0 || m_wake_valid !== 0 || m_replay_valid !== 0 || m_stdone_valid !== 0 ||
+          m_started_valid !== 0 || m_squash_valid !== 0 || m_walk_valid !== 0 || m_l2req_valid !== 0 ||
+          m_l2prb_credit !== 0 || m_csr_rvalid !== 0 || m_vis_valid !== 0)
+        tb_error($sformatf(
+                 "%s reset: valid outputs ldres %b wake %b replay %b stdone %b started %b squash %b walk %b l2req %b probe credit %b csr %b vis %b",
+                 rst ? "during" : "first cycle after",
+                 m_ldres_valid,
+                 m_wake_valid,
+                 m_replay_valid,
+                 m_stdone_valid,
+                 m_started_valid,
+                 m_squash_valid,
+                 m_walk_valid,
+                 m_l2req_valid,
+                 m_l2prb_credit,
+                 m_csr_rvalid,
+                 m_vis_valid
+                 ));
+      if (rst && (m_disp_ready !== 0 || m_ld_ready !== 0 || m_sta_ready !== 0 || m_std_ready !== 0 ||
+                  m_csr_ready !== 0))
+        tb_error($sformatf(
+                 "during reset: readies disp %b ld %b sta %b std %b csr %b",
+                 m_disp_ready,
+                 m_ld_ready,
+                 m_sta_ready,
+                 m_std_ready,
+                 m_csr_ready
+                 ));
+    end
+    rst_seen <= rst;
+  end
+
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
+  `include "lvl_dir_miss.svh"
   `include "lvl_tb_tests.svh"
+  `include "lvl_stress_tests.svh"
 
 endmodule
