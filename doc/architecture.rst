@@ -33,7 +33,8 @@ registers                        lvl_csr                                control 
 ================================ ====================================== ===============================================
 
 Every array sits behind a ``lvl_ram_*`` wrapper. An array of more than 4,096
-bits maps to ASAP7 fakeram macros and a smaller one to flops. The macros have
+bits maps to ASAP7 fakeram macros and a smaller one to flops, unless the
+wrapper is told to use a macro, as the DTLB payload does. The macros have
 one port and no write mask, and the organization below never needs a masked
 write.
 
