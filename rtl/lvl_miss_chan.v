@@ -162,11 +162,13 @@ module lvl_miss_chan #(
   wire pick_gack = free && ack_ok && !pick_pack && (|gack_pend_reg);
   wire req_free = free && !pick_pack && !pick_gack && req_ok;
   wire pick_get = req_free && (|mshr_ready);
+  wire pick_putm = req_free && !pick_get && !mshr_victim_rd && putm_found;
 
   // A request allocated by the miss pipe in this cycle may leave at once
-  // when nothing older waits, which saves a cycle of every MSHR period.
-  wire pick_new = req_free && !pick_get && new_valid;
-  wire pick_putm = req_free && !pick_get && !pick_new && !mshr_victim_rd && putm_found;
+  // when nothing older waits, which saves a cycle of every MSHR period. It
+  // comes after the PutM, which keeps the load pipes' allocation out of the
+  // PutM start that the probe pipe sees in the same cycle.
+  wire pick_new = req_free && !pick_get && !pick_putm && new_valid;
   wire pick_ucr = req_free && !pick_putm && !pick_get && !pick_new && ucr_pend_reg;
   wire pick_ucw = req_free && !pick_putm && !pick_get && !pick_new && !pick_ucr && ucw_pend_reg;
   wire send_ack = pick_pack || pick_gack;
