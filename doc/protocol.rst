@@ -315,8 +315,8 @@ These points were open in the architecture, and we chose as follows.
   tag write at the model's shortest L2 turnaround. We keep the later
   GRANT_ACK so that correctness does not rest on the L2's latency.
 - A probe waits on a drain lock for at most four cycles and on an AMO lock
-  for at most eight, plus the wait for the banks, and on a started PUTM until PUT_ACK
-  (rule 5). The second wait is bounded only by the
+  for at most eight, plus the wait for the banks, and on a started PUTM
+  until PUT_ACK (rule 5). The second wait is bounded only by the
   L2, which must therefore take a PUTM even while a probe for that line is
   outstanding and never hold a PUTM behind a request for a busy line.
 - The probe pipe takes a lock of its own (rule 12) rather than comparing D1
