@@ -17,7 +17,7 @@ CORNERS := small_t4 large_t2
 PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
 
-.PHONY: all lint test elab coverage model synth pnr mutants traces clean
+.PHONY: all lint test elab coverage model synth pnr mutants traces formal clean
 
 all: lint test elab
 
@@ -40,6 +40,10 @@ coverage:
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+# proofs at THREADS=2, SQ_ENTRIES=8 and LQ_ENTRIES=8, several at once
+formal:
+	python3 formal/run_formal.py --build $(BUILD)/formal -j $(JOBS)
 
 # units whose own tests pass; their rows of the mutation table run in CI
 MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,miss,sq
