@@ -18,10 +18,10 @@ Units
 unit                             modules                                job
 ================================ ====================================== ===============================================
 allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
-address generation, pipes        lvl_ld_pipe (x2), lvl_st_pipe,         AGU, stage registers, resource replay, misaligned pairs
-                                 lvl_misalign
+address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, stage registers, resource replay, misaligned pairs
+                                 lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
-DTLB                             lvl_dtlb                               48-entry CAM, payload macros, three lookup ports, miss queue, walker port
+DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
@@ -33,7 +33,8 @@ registers                        lvl_csr                                control 
 ================================ ====================================== ===============================================
 
 Every array sits behind a ``lvl_ram_*`` wrapper. An array of more than 4,096
-bits maps to ASAP7 fakeram macros and a smaller one to flops. The macros have
+bits maps to ASAP7 fakeram macros and a smaller one to flops, unless the
+wrapper is told to use a macro, as the DTLB payload does. The macros have
 one port and no write mask, and the organization below never needs a masked
 write.
 
@@ -53,9 +54,15 @@ a 32-bit half is a read-modify-write in the drain.
 The tag array is three copies. Load pipe 0 and load pipe 1 each own one, and
 the third serves the drain, probe and miss pipes. Each copy is built from one
 64 x 44 array per way, so a fill writes the tag of its way in all three copies
-in one cycle without reading the set first. The load pipes lose their tag
-port in that cycle, and the core's issue ready falls for it two cycles ahead.
-Line state (MESI), PLRU bits, fill reservations and locks are flops.
+in one cycle without reading the set first. Loads keep reading the other
+ways in that cycle. A load of another set cannot see the written way's tag,
+so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
+replays only when it finds its line in no other way while the written way is
+valid and its hash matches, and it never takes that way as its victim.
+Without this, the tag writes of 0.35 fills per cycle closed both load pipes
+in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
+cycle with hits mixed in.
+Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
@@ -68,9 +75,9 @@ in LS0. Fill writes are registered twice before they write, so they are known
 in time. The priority is fill write, probe and victim reads, a drain that has
 waited 16 cycles or whose thread's partition is full, loads (pipe 0 first),
 then other drain reads and writes. Pipe 1 shares a bank with pipe 0 only when
-both read the same word of the same set and way. A load that loses its tag
-port replays. A load that loses only its bank still looks up its tags, so a
-miss is requested on that pass and only a hit replays.
+both read the same word of the same set and way. A load that loses only its
+bank still looks up its tags, so a miss is requested on that pass and only a
+hit replays.
 
 The drain gives each bank its own {way, set}, so stores of different lines
 can be written in one cycle when they fall in different banks. A store
@@ -146,14 +153,17 @@ A lookup works like this:
   lookup's thread ID arrives.
 - The 48-bit match is encoded into a 6-bit entry number at the end of LS0.
   It addresses the port's macro copy, and the hit bit is registered beside
-  it.
+  it. The lookup's thread ID comes late from the LQ read, so the match of
+  each thread is encoded on its own and the ID selects one of the results.
+  A port reads its copy on every lookup, so the read enable waits for no
+  match.
 - In LS1 the payload arrives about 0.22 ns after the clock. The VA is merged
   into the PPN by the page size, the permissions are checked, and the PA goes
   on to the L1D tag compare as before.
 
-A payload row is read only through a valid match, and LS1 masks the payload
-with the registered hit bit, so rows that were never written after reset
-never reach an output.
+LS1 uses the payload only when the registered hit bit is set and zeroes it
+otherwise, so a row that was read without a match, or that was never written
+after reset, never reaches an output.
 
 A walker response fills one entry at the end of its cycle. The victim is the
 lowest invalid entry, else a round-robin pointer. The walk's fault or
@@ -178,21 +188,22 @@ no lookup matches two entries.
 Races
 ~~~~~
 
-- A fill and a lookup in LS0 in the same cycle. The lookup compares the
-  victim row with the new tag, not the old one. If the lookup hits the new
-  entry, its match is that entry alone, because every other entry that could
-  match overlaps the new page and is invalidated by the fill. The macro would
-  then be read at the row that is written on the same edge, and what an SRAM
-  returns then is undefined. We register the fill payload instead and select
-  it in LS1 for that port. An entry that the fill invalidates but that does
-  not cover the new page can still serve the lookup in that cycle, because
-  its row is not written.
+- A fill and a lookup in LS0 in the same cycle. The lookup is also compared
+  with the new tag. If it hits the new entry, it takes the fill payload from
+  a register in LS1, because the macro row is written on the edge that reads
+  it and what an SRAM returns then is undefined. Any other entry that it
+  matches overlaps the new page and is invalidated by the fill. If it hits
+  only the old content of the victim row, its registered hit is turned off
+  and the access misses. The walker response arrives late in the cycle, so
+  neither case reaches the encoder and the macro address. An entry that the
+  fill invalidates but that does not cover the new page can still serve the
+  lookup in that cycle, because its row is not written.
 - A fill while a lookup is in LS1. The lookup's read was taken on the edge
   before, so the write does not disturb it.
 - SFENCE.VMA. It removes the matching entries at the end of its cycle: those
   of its thread, of its ASID unless rs2 is x0 (global entries only with
   rs2 = x0), of its page unless rs1 is x0, and every fault entry of the
-  thread. A lookup in LS0 in that cycle drops those entries from its match.
+  thread. A lookup in LS0 in that cycle that hits such an entry misses.
   The fence also cancels every walk of its thread in flight, a response in
   the fence cycle included, so no translation read before the fence is
   filled after it. The response of a cancelled walk still frees its ID and
@@ -219,16 +230,19 @@ entry in one cycle and wakes the loads waiting for that data.
 After commit each thread drains in program order from the head of its
 partition, one thread per cycle, round robin. The drain coalesces the head
 store with the following committed stores of the thread to the same line.
-D0 picks and merges, D1 looks up the third tag copy, D2 reads the halves that
-need a merge, D3 merges, and the write stage writes the group's stores in
-program order, up to two banks a cycle, whenever the banks are granted.
+D0 picks and merges, D1 looks up the third tag copy, D2 checks the hit and
+asks for the halves that need a merge, D3 reads them and merges, and the write
+stage writes the group's stores in program order, up to two banks a cycle,
+whenever the banks are granted.
 Several groups are in flight, and visibility keeps program order per thread.
 A line that is not held E or M makes the drain ask for ownership, and the
 thread restarts at D0 once the fill arrives.
 
 From D1 until the group's last write the line is locked. The lock holds off
 probes, other drains of the line by any thread, AMOs and SCs to the line, and
-victim selection.
+victim selection. A younger store group of the same thread may still take the
+line when it reads no half that an older group writes, because its writes
+follow in program order.
 
 Load queue
 ----------
@@ -282,8 +296,13 @@ SC that has not drained, holds every younger load of its thread.
 
 The drain runs two writers, so two groups of different lines can write
 different banks in one cycle. Each bank gets its own {way, set}, and the L1D
-writes only the halves that a writer uses. The line goes to M in the cycle
-after the tag lookup that finds it E or M.
+writes only the halves that a writer uses. A merge read has its own {way, set}
+as well, so it goes in the same cycle as the writes of other groups, in halves
+that they do not use. Only an older group of the same thread that writes none
+of the halves read may hold the line of a group that reads, so no older write
+to those halves is still pending. The line goes to M in the cycle
+after the tag lookup that finds it E or M. A group slot takes the next group
+in the access cycle of its last write.
 
 Repartitioning happens only when every thread whose range changes has an
 empty partition. Those threads stop allocating stores until then.
@@ -294,7 +313,9 @@ Allocation and the interval controller
 A thread may take an LQ entry when its count is below its cap and the free
 entries exceed what the other active threads still need to reach their
 guaranteed eight. Caps never take entries back. The per-thread dispatch ready
-is a flop, so dispatch never stalls inside a group.
+is a flop, so dispatch never stalls inside a group. Builds with fewer than
+eight entries per thread (the reduced size of the formal proofs) guarantee
+an equal split instead.
 
 The interval controller follows the resource allocation table of the dynamic
 workload management thesis. Each thread's row holds its LQ occupancy summed
@@ -335,7 +356,7 @@ leftover writeback address and lose a new store.
 A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
 victim, with no pass through a load pipe. An ownership request of the drain
-or an AMO that waits takes the next freed MSHR after at most four load
+or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
 Writeback entries free their data once their PutM beats are sent and keep
@@ -371,5 +392,5 @@ loads         1.7 per cycle                 two pipes, pipe 1 loses about one ba
 stores        0.8 per cycle                 aligned words need no read, up to two bank writes a cycle
 fills         0.35 per cycle, 40-cycle L2   an MSHR lives about 44 cycles and is reused through the miss pipe; the third tag copy sees at most two accesses per fill
 dirty victims no target                     GetS, two PutM beats and GrantAck per fill limit such fills to 0.25 per cycle
-LQ wait       2,048 cycles                  guaranteed eight entries and interval caps
+LQ wait       2,048 cycles                  guarantees reserved every cycle, bound of twice the longest LQ entry lifetime plus 8 cycles (interface specification)
 ============= ============================= ===================================================

@@ -108,7 +108,9 @@ Every active thread is guaranteed ``G`` LQ entries, where ``G`` is 8, or
 ``THREADS`` = 2 and ``LQ_ENTRIES`` = 8). ``G`` must be at least 4, the size
 of a group. Every 1,024 cycles the interval controller sets each active
 thread's cap (the LQ_CAP register) to ``G`` plus a share of the entries above
-the guarantees. A thread is ready for a group as far as the LQ goes when all
+the guarantees. The caps sum to at most LQ_ENTRIES, and an inactive thread's
+cap is 0. A change of ``s_active`` reaches the caps in the fourth cycle after
+the change. A thread is ready for a group as far as the LQ goes when all
 of these hold:
 
 - its count plus 4 is at most its cap,
@@ -118,6 +120,30 @@ of these hold:
 
 Caps never take entries back. A thread above a lowered cap keeps its entries
 and allocates again once its own entries have drained below the cap.
+
+Over each interval the controller counts, for every active thread, the sum of
+its LQ entry count over the cycles (occupancy), the cycles in which one of its
+loads waits for a fill or for an MSHR (miss wait), and the cycles in which its
+``m_disp_ready`` is low (refused). The counts restart at every change of
+``s_active``. At the end of the interval each active thread is classified as
+one of:
+
+- miss-bound, when its miss wait exceeds SHARE_THRESH,
+- pressed, when it is not miss-bound, was refused in more than 128 cycles,
+  and its occupancy is at least 512 times its cap less 4 (as much as sitting
+  four entries below the cap for half the interval),
+- plain, otherwise.
+
+With ``A`` active threads, ``B`` of them miss-bound and ``P`` pressed, the
+spare entries are ``S = LQ_ENTRIES - A*G``. When every active thread is
+miss-bound each gets ``G + S/A``. Otherwise a miss-bound thread gets
+``G + E`` with ``E = min(S/A, 4)``, and with ``U = (S - B*E) / (A - B + P)``
+a pressed thread gets ``G + 2U`` and a plain thread ``G + U``. Every division
+rounds down. The new caps appear in the fourth cycle after the end of the
+interval. After a change of ``s_active`` the threads that stay active keep
+their classes of the last interval, a joining thread is plain, and the caps
+are worked out again for the new set. After reset every active thread is
+plain.
 
 Let ``F`` be the longest time an LQ entry stays allocated, from the dispatch
 cycle to the cycle in which its entry is freed by commit or flush. The LSU
@@ -444,8 +470,8 @@ message        class  beats ID
 GETS           REQ    1     MSHR
 GETM           REQ    1     MSHR
 PUTM           REQ    2     writeback entry
-UC_RD          REQ    1     uncached
-UC_WR          REQ    1     uncached
+UC_RD          REQ    1     zero
+UC_WR          REQ    1     one
 PROBE_ACK      ACK    1     zero
 PROBE_ACK_DATA ACK    2     zero
 GRANT_ACK      ACK    1     MSHR
@@ -453,7 +479,8 @@ GRANT_ACK      ACK    1     MSHR
 
 A message uses one credit of its class when its first beat is sent. The LSU
 holds no credit after reset, and the L2 returns its initial credits by
-pulses. The beats of a two-beat message are sent in consecutive cycles,
+pulses. At most one uncached read and one uncached write are outstanding.
+The beats of a two-beat message are sent in consecutive cycles,
 beat 0 (bytes 0 to 31 of the line) first. An uncached write carries its data
 in the byte lanes of bits [63:0] named by ``m_l2req_mask``, at the 8-byte word
 of ``m_l2req_addr``. GETM is always answered with data, also for a line that
@@ -600,16 +627,16 @@ Ordering where requests meet
   kills the LR that set it (a flush ROB at or older than the LR's ROB). A flush
   of younger micro-ops only leaves the reservation in place. An SC succeeds only while the reservation is valid and its address
   lies in the reserved line, whatever its offset or size in that line.
-- SC failure: an SC fails only when no reservation is valid at the SC or its
-  address lies outside the reserved line. An SC or an SC exception of the
-  thread clears the reservation. An eviction of the reserved line needs a
-  miss of another line of the same set, whose GETS or GETM can leave after
-  the SC's result. So an SC succeeds when an older LR of its thread set the
-  reservation on its line, no SC of the thread lies between them, and from
-  the LR's dispatch to the SC's result there was no probe of the line, no
-  write of the line by another thread or agent, no PUTM or failed GRANT of
-  the line, no flush that killed an issued LR of the thread, and no miss of
-  another line of the same set outstanding then or later.
+- An SC fails only when no reservation is valid at the SC or its address lies
+  outside the reserved line. An SC of the thread clears the reservation, and
+  one that raises an exception may clear it. A line is evicted only for a miss
+  of another line of its set, and that miss's GETS or GETM can leave after the
+  SC's result. An SC therefore succeeds when an older LR of its thread, with
+  no SC between them, set the reservation on the SC's line and, from that LR's
+  dispatch to the SC's result, the line saw no probe, no write by another
+  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
+  of the thread, and no miss of another line of the set was outstanding then
+  or later.
 - A committed store, an AMO or an SC that needs an MSHR while loads keep every
   MSHR busy takes one of the next five MSHRs that are freed.
 - Store-address port and load port in the same cycle, overlapping bytes of

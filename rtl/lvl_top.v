@@ -167,6 +167,7 @@ module lvl_top #(
   wire [THREADS*`LVL_SQ_ID_W-1:0] alloc_sq_part_base;
   wire [THREADS*`LVL_SQ_POS_W-1:0] alloc_sq_part_size;
   wire [THREADS-1:0] alloc_sq_part_upd;
+  wire [THREADS*`LVL_SQ_POS_W-1:0] alloc_sq_part_end;
   wire [3-1:0] alloc_sq_parts;
   wire [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] alloc_sq_tail;
   wire [`LVL_AMO_W-1:0] alu_func;
@@ -190,7 +191,6 @@ module lvl_top #(
   wire [`LVL_TID_W-1:0] ares_tid;
   wire [`LVL_XLEN-1:0] ares_tval;
   wire ares_valid;
-  wire chk_last;
   wire [`LVL_MASK_W-1:0] chk_mask;
   wire [`LVL_PCH_W-1:0] chk_pch;
   wire [`LVL_SQ_POS_W-1:0] chk_sq_pos;
@@ -217,8 +217,6 @@ module lvl_top #(
   wire [2-1:0] dcr_gnt;
   wire [2-1:0] dcr_hit;
   wire [2-1:0] dcr_rpl;
-  wire [2*`LVL_MESI_W-1:0] dcr_state;
-  wire [2*`LVL_WAY_W-1:0] dcr_way;
   wire [`LVL_DISP_W*`LVL_AMO_W-1:0] disp_amo;
   wire [`LVL_DISP_W*`LVL_OP_W-1:0] disp_op;
   wire [`LVL_DISP_W*`LVL_PCH_W-1:0] disp_pch;
@@ -246,7 +244,7 @@ module lvl_top #(
   wire [`LVL_SET_W-1:0] fbw_set;
   wire fbw_valid;
   wire [`LVL_WAY_W-1:0] fbw_way;
-  wire fil_next;
+  wire [2*`LVL_WAYS-1:0] ldt_skip;
   wire [`LVL_SET_W-1:0] fil_set;
   wire [`LVL_MESI_W-1:0] fil_state;
   wire [`LVL_TAG_W-1:0] fil_tag;
@@ -279,7 +277,6 @@ module lvl_top #(
   wire [6*`LVL_SET_W-1:0] lk_set;
   wire [6-1:0] lk_valid;
   wire [6*`LVL_WAY_W-1:0] lk_way;
-  wire [6-1:0] lk_way_valid;
   wire [LQ_ENTRIES-1:0] lq_free_mask;
   wire [THREADS-1:0] lq_miss_wait;
   wire [2-1:0] lqu_exc;
@@ -303,9 +300,6 @@ module lvl_top #(
   wire [`LVL_DISP_W*`LVL_LQ_ID_W-1:0] mdp_lq_id;
   wire [`LVL_DISP_W*`LVL_SQ_POS_W-1:0] mdp_pred_pos;
   wire [`LVL_DISP_W-1:0] mdp_pred_valid;
-  wire [`LVL_DISP_W*`LVL_SQ_ID_W-1:0] mdp_sq_id;
-  wire [`LVL_DISP_W*`LVL_SSID_W-1:0] mdp_ssid;
-  wire [`LVL_DISP_W-1:0] mdp_ssid_valid;
   wire [`LVL_DISP_W-1:0] mdp_valid;
   wire [`LVL_LQ_ID_W-1:0] mg_lq_id;
   wire [`LVL_MSHR_ID_W-1:0] mg_mshr_id;
@@ -369,12 +363,10 @@ module lvl_top #(
   wire [2-1:0] rd_err;
   wire [2*`LVL_LQ_ID_W-1:0] rd_lq_id;
   wire [2*`LVL_OP_W-1:0] rd_op;
-  wire [2*`LVL_PCH_W-1:0] rd_pch;
   wire [2*`LVL_SQ_POS_W-1:0] rd_pred_pos;
   wire [2-1:0] rd_pred_valid;
   wire [2*`LVL_ROB_W-1:0] rd_rob;
   wire [2*`LVL_SIZE_W-1:0] rd_size;
-  wire [2-1:0] rd_split;
   wire [2*`LVL_SQ_POS_W-1:0] rd_sq_tail;
   wire [2*`LVL_TID_W-1:0] rd_tid;
   wire [2-1:0] rd_unsigned;
@@ -391,12 +383,10 @@ module lvl_top #(
   wire [2-1:0] rp_next;
   wire [2*`LVL_OP_W-1:0] rp_op;
   wire [2-1:0] rp_pair;
-  wire [2*`LVL_PCH_W-1:0] rp_pch;
   wire [2*`LVL_SQ_POS_W-1:0] rp_pred_pos;
   wire [2-1:0] rp_pred_valid;
   wire [2*`LVL_ROB_W-1:0] rp_rob;
   wire [2*`LVL_SIZE_W-1:0] rp_size;
-  wire [2-1:0] rp_split;
   wire [2*`LVL_SQ_POS_W-1:0] rp_sq_tail;
   wire [2*`LVL_TID_W-1:0] rp_tid;
   wire [2-1:0] rp_unsigned;
@@ -424,9 +414,9 @@ module lvl_top #(
   wire [`LVL_SQ_ID_W-1:0] sdw_sq_id;
   wire sdw_valid;
   wire [THREADS*8-1:0] share_cap;
-  wire [THREADS*7-1:0] sq_free;
   wire [THREADS*`LVL_SQ_POS_W-1:0] sq_head;
   wire [THREADS*`LVL_SQ_POS_W-1:0] sq_tail;
+  wire [THREADS*`LVL_SQ_POS_W-1:0] sq_tail_raw;
   wire [`LVL_OP_W-1:0] sqe_op;
   wire [`LVL_PCH_W-1:0] sqe_pch;
   wire [`LVL_SQ_POS_W-1:0] sqe_pos;
@@ -462,7 +452,6 @@ module lvl_top #(
   wire [`LVL_PLRU_W-1:0] t3r_plru;
   wire [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state;
   wire [`LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags;
-  wire tagwr_next;
   wire [3*`LVL_XLEN-1:0] tlbq_base;
   wire [3-1:0] tlbq_kill;
   wire [3*`LVL_OFF_W-1:0] tlbq_offset;
@@ -601,7 +590,7 @@ module lvl_top #(
       .s_alloc_lq_id(alloc_lq_id),
       .s_alloc_sq_id(alloc_sq_id),
       .s_rp_next(rp_next),
-      .s_tagwr_next(tagwr_next),
+      .s_tagwr_next(1'b0),
       .m_ld_ready(m_ld_ready),
       .s_res_valid(res_valid),
       .s_res_tid(res_tid),
@@ -690,6 +679,7 @@ module lvl_top #(
       .s_disp_op(disp_op),
       .s_sq_head(sq_head),
       .s_sq_tail(sq_tail),
+      .s_sq_tail_raw(sq_tail_raw),
       .s_lq_free_mask(lq_free_mask),
       .s_share_cap(share_cap),
       .s_active(s_active),
@@ -701,6 +691,7 @@ module lvl_top #(
       .m_alloc_refused(alloc_refused),
       .m_alloc_sq_part_base(alloc_sq_part_base),
       .m_alloc_sq_part_size(alloc_sq_part_size),
+      .m_alloc_sq_part_end(alloc_sq_part_end),
       .m_alloc_sq_part_upd(alloc_sq_part_upd),
       .m_alloc_sq_parts(alloc_sq_parts)
   );
@@ -1074,7 +1065,6 @@ module lvl_top #(
       .m_chk_word(chk_word),
       .m_chk_mask(chk_mask),
       .m_chk_pch(chk_pch),
-      .m_chk_last(chk_last),
       .m_pf_valid(pf_valid),
       .m_pf_line(pf_line),
       .m_sdw_valid(sdw_valid),
@@ -1175,8 +1165,6 @@ module lvl_top #(
       .m_rd_sq_tail(rd_sq_tail),
       .m_rd_pred_valid(rd_pred_valid),
       .m_rd_pred_pos(rd_pred_pos),
-      .m_rd_pch(rd_pch),
-      .m_rd_split(rd_split),
       .m_rd_err(rd_err),
       .m_rp_next(rp_next),
       .m_rp_valid(rp_valid),
@@ -1191,8 +1179,6 @@ module lvl_top #(
       .m_rp_sq_tail(rp_sq_tail),
       .m_rp_pred_valid(rp_pred_valid),
       .m_rp_pred_pos(rp_pred_pos),
-      .m_rp_pch(rp_pch),
-      .m_rp_split(rp_split),
       .m_rp_err(rp_err),
       .s_lqw_valid(lqw_valid),
       .s_lqw_lq_id(lqw_lq_id),
@@ -1282,10 +1268,11 @@ module lvl_top #(
       .s_alloc_sq_id(alloc_sq_id),
       .s_alloc_sq_part_base(alloc_sq_part_base),
       .s_alloc_sq_part_size(alloc_sq_part_size),
+      .s_alloc_sq_part_end(alloc_sq_part_end),
       .s_alloc_sq_part_upd(alloc_sq_part_upd),
       .m_sq_head(sq_head),
       .m_sq_tail(sq_tail),
-      .m_sq_free(sq_free),
+      .m_sq_tail_raw(sq_tail_raw),
       .s_sqe_sq_id(sqe_sq_id),
       .m_sqe_tid(sqe_tid),
       .m_sqe_pos(sqe_pos),
@@ -1368,7 +1355,6 @@ module lvl_top #(
       .m_lk_line(lk_line),
       .m_lk_set(lk_set),
       .m_lk_way(lk_way),
-      .m_lk_way_valid(lk_way_valid),
       .m_vis_valid(vis_valid),
       .m_vis_tid(vis_tid),
       .m_vis_addr(vis_addr),
@@ -1416,13 +1402,9 @@ module lvl_top #(
       .s_disp_op(disp_op),
       .s_disp_pch(disp_pch),
       .s_alloc_lq_id(alloc_lq_id),
-      .s_alloc_sq_id(alloc_sq_id),
       .s_alloc_sq_tail(alloc_sq_tail),
       .m_mdp_valid(mdp_valid),
       .m_mdp_lq_id(mdp_lq_id),
-      .m_mdp_sq_id(mdp_sq_id),
-      .m_mdp_ssid_valid(mdp_ssid_valid),
-      .m_mdp_ssid(mdp_ssid),
       .m_mdp_pred_valid(mdp_pred_valid),
       .m_mdp_pred_pos(mdp_pred_pos),
       .s_train_valid(train_valid),
@@ -1445,14 +1427,12 @@ module lvl_top #(
       .m_dcr_gnt(dcr_gnt),
       .s_dcq_tag(dcq_tag),
       .m_dcr_hit(dcr_hit),
-      .m_dcr_way(dcr_way),
-      .m_dcr_state(dcr_state),
       .m_dcr_rpl(dcr_rpl),
       .m_ldt_tags(ldt_tags),
       .m_ldt_state(ldt_state),
       .m_ldt_plru(ldt_plru),
+      .m_ldt_skip(ldt_skip),
       .m_dcr_data(dcr_data),
-      .m_tagwr_next(tagwr_next),
       .s_t3q_valid(t3q_valid_all),
       .s_t3q_set(t3q_set_all),
       .s_t3m_pf(t3m_pf),
@@ -1485,7 +1465,6 @@ module lvl_top #(
       .s_fil_way(fil_way),
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
-      .s_fil_next(fil_next),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
@@ -1517,6 +1496,7 @@ module lvl_top #(
       .s_ldt_tags(ldt_tags),
       .s_ldt_state(ldt_state),
       .s_ldt_plru(ldt_plru),
+      .s_ldt_skip(ldt_skip),
       .s_mw_valid(mw_valid),
       .s_mw_lq_id(mw_lq_id),
       .s_mw_line(mw_line),
@@ -1600,7 +1580,6 @@ module lvl_top #(
       .m_fil_way(fil_way),
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
-      .m_fil_next(fil_next),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),

@@ -8,7 +8,9 @@ module lvl_dtlb_chk #(
     input logic rst,
 
     input logic [              2:0] s_tlbq_valid,
-    input logic [         3*48-1:0] look_match,
+    input logic [ 3*`LVL_TID_W-1:0] s_tlbq_tid,
+    input logic [         3*48-1:0] page_match,
+    input logic [           48-1:0] asid_ok,
     input logic [          3*6-1:0] read_entry,
     input logic [              2:0] read_hit,
     input logic [              2:0] fill_hit,
@@ -60,6 +62,20 @@ module lvl_dtlb_chk #(
   endclocking
   default disable iff (rst);
 
+  // LOOKUP MATCH
+  // Every valid entry of the lookup's thread that covers the address under
+  // the thread's current ASID, before this cycle's fill and fence.
+  logic [3*48-1:0] look_match;
+
+  always_comb begin
+    for (int port = 0; port < 3; port++) begin
+      for (int e = 0; e < 48; e++) begin
+        look_match[port*48+e] = valid_reg[e] && asid_ok[e] && page_match[port*48+e] &&
+            tid_reg[e*`LVL_TID_W+:`LVL_TID_W] == s_tlbq_tid[port*`LVL_TID_W+:`LVL_TID_W];
+      end
+    end
+  end
+
   // LOOKUP RESPONSE
   genvar p;
   generate
@@ -75,10 +91,12 @@ module lvl_dtlb_chk #(
       a_one_match :
       assert property (s_tlbq_valid[p] |-> $onehot0(look_match[p*48+:48]));
       a_read_valid :
-      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
-      // A read of the row that a fill writes on the same edge is undefined.
+      assert property (s_tlbq_valid[p] && read_hit[p] |-> valid_reg[read_entry[p*6+:6]]);
+      // A read of the row that a fill writes on the same edge is undefined,
+      // so such a read must never be used.
       a_no_collision :
-      assert property (s_tlbq_valid[p] && read_hit[p] && !fill_hit[p] && fill_valid |-> read_entry[p*6+:6] != victim);
+      assert property (s_tlbq_valid[p] && fill_valid && read_entry[p*6+:6] == victim && !fill_hit[p]
+                       |=> !hit_reg[p]);
       a_hit_registered :
       assert property (hit_reg[p] |-> ls1_valid_reg[p]);
       a_bypass_is_hit :

@@ -572,6 +572,28 @@ task automatic test_dr1();
   finish_test();
 endtask
 
+// PAIR AGAINST A LATE STORE ADDRESS
+// A load that crosses an 8-byte boundary reads both words from the L1D as a
+// pair, and an older store to its second word executes its address after
+// it. The store-address check must find part 1 and squash the load. The
+// store moves through every SQ position, index 0 included, where part 1's
+// empty forwarding result carries the position of that store.
+task automatic test_pair_sta();
+  lvl_uop group[$];
+  warm_lines(WARM_BASE, 16);
+  for (int i = 0; i < 160; i++) begin
+    bit [63:0] va = WARM_BASE + 64 * rnd(16) + 8 * rnd(7);
+    lvl_uop st = make_uop(0, `LVL_OP_STORE, 8, va + 8);
+    lvl_uop ld = make_uop(0, `LVL_OP_LOAD, 8, va + 4);
+    group.delete();
+    group.push_back(fixed(st, -1, 8 + rnd(10), 0));
+    group.push_back(fixed(ld, 0, -1, -1));
+    push_group(group);
+    wait_idle(2000, "pair and late store address");
+  end
+  finish_test();
+endtask
+
 // DR-4: the store data arrives while the load reads the data-ready flag.
 task automatic test_dr4();
   lvl_uop group[$];
@@ -676,6 +698,7 @@ endfunction
 
 // Load and store rates over a window of L1-resident traffic. Loads and stores use
 // separate lines when disjoint is set; otherwise stores are random words among the loads.
+// A store size of 0 mixes 1-, 2-, 4- and 8-byte stores.
 task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cycles);
   longint loads0, stores0, start;
   longint blocked0[7];
@@ -688,15 +711,16 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
       forever begin
         while (stream[0].size() < 96) begin
           int kind = made % 3;
+          int bytes = store_bytes != 0 ? store_bytes : 1 << rnd(4);
           if (kind == 2)
             push(0, make_uop(
                  0,
                  `LVL_OP_STORE,
-                 store_bytes,
+                 bytes,
                  store_base + 64 * rnd(
                      64
-                 ) + store_bytes * rnd(
-                     64 / store_bytes)
+                 ) + bytes * rnd(
+                     64 / bytes)
                  ));
           else push(0, make_uop(0, `LVL_OP_LOAD, 8, load_base + 64 * rnd(64) + 8 * rnd(8)));
           made++;
@@ -734,7 +758,6 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
   target({name, "_stores"}, real'(stat_stores_committed[0] - stores0) / real'(cycle - start), 0.8);
   disable fork;
   stream[0].delete();
-  finish_test();
 endtask
 
 // Fill rate with independent load misses to lines never seen before; hits mixes in
@@ -844,6 +867,8 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
   longint loads0[`LVL_MAX_THREADS];
   longint start;
   longint grants0;
+  longint blocked0;
+  longint replays0;
   bit [63:0] caps;
   fork
     fair_feed();
@@ -853,10 +878,19 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
     loads0[t] = stat_loads_committed[t];
     stat_disp_wait_max[t] = 0;
   end
-  start   = cycle;
+  start = cycle;
   grants0 = stat_grants;
+  blocked0 = stat_ld_blocked[0] + stat_ld_blocked[1];
+  replays0 = stat_replays;
   wait_cycles(cycles);
   fills = stat_grants - grants0;
+  tb_info($sformatf(
+          "%s: %0d fills, %0d offered loads held by a load pipe's ready, %0d replays",
+          name,
+          fills,
+          stat_ld_blocked[0] + stat_ld_blocked[1] - blocked0,
+          stat_replays - replays0
+          ));
   csr_read_reg(8'h48, caps);
   wait_max = 0;
   for (int t = 0; t < threads_used; t++) begin
@@ -912,6 +946,93 @@ task automatic test_fair_miss(int cycles);
   fair_window("miss", cycles, rate, wait_max, fills);
   tb_info($sformatf("miss: %0.3f fills per cycle", real'(fills) / cycles));
   target_max("tgt_fair_miss_lq_wait", real'(wait_max), 2048);
+  finish_test();
+endtask
+
+// INTERVAL CONTROLLER
+// Caps by the rule of the specification for threads of known classes.
+typedef enum {
+  CLASS_OFF,
+  CLASS_PLAIN,
+  CLASS_PRESSED,
+  CLASS_BOUND
+} share_class_t;
+
+function automatic void spec_caps(share_class_t classes[`LVL_MAX_THREADS],
+                                  output int caps[`LVL_MAX_THREADS]);
+  int guarantee = LQ_ENTRIES / T < 8 ? LQ_ENTRIES / T : 8;
+  int active = 0;
+  int bound = 0;
+  int pressed = 0;
+  int spare, extra, unit;
+  for (int t = 0; t < T; t++) begin
+    active += classes[t] != CLASS_OFF;
+    bound += classes[t] == CLASS_BOUND;
+    pressed += classes[t] == CLASS_PRESSED;
+  end
+  spare = LQ_ENTRIES - active * guarantee;
+  extra = spare / active < 4 ? spare / active : 4;
+  unit  = bound == active ? 0 : (spare - bound * extra) / (active - bound + pressed);
+  for (int t = 0; t < T; t++) begin
+    case (classes[t])
+      CLASS_OFF: caps[t] = 0;
+      CLASS_BOUND: caps[t] = guarantee + (bound == active ? spare / active : extra);
+      CLASS_PRESSED: caps[t] = guarantee + 2 * unit;
+      default: caps[t] = guarantee + unit;
+    endcase
+  end
+endfunction
+
+task automatic check_caps(string step, share_class_t classes[`LVL_MAX_THREADS]);
+  int caps[`LVL_MAX_THREADS];
+  bit [63:0] value;
+  spec_caps(classes, caps);
+  csr_read_reg(8'h48, value);
+  for (int t = 0; t < T; t++) begin
+    if (value[8*t+:8] != caps[t])
+      tb_error($sformatf("%s: thread %0d LQ cap %0d, expected %0d", step, t, value[8*t+:8], caps[t]
+               ));
+  end
+  tb_info($sformatf("%s: LQ_CAP %h", step, value));
+endtask
+
+// The hit threads keep their LQ share full, so they are pressed. The chase thread waits
+// on a miss in nearly every cycle, so it is miss-bound until SHARE_THRESH is raised past
+// the interval, and then it is pressed too, because it also sits at its cap.
+task automatic test_share();
+  bit [63:0] value;
+  if (T != 4) $fatal(1, "dir_share needs four threads");
+  check_caps("after reset", '{CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN, CLASS_PLAIN});
+  csr_read_reg(8'h30, value);
+  if (value != 256) tb_error($sformatf("SHARE_THRESH reads %0d after reset, expected 256", value));
+  build_chase();
+  warm_lines(WARM_BASE, 3 * HIT_LINES);
+  for (int t = 0; t < 3; t++) fair_kind[t] = FAIR_HIT;
+  fair_kind[3] = FAIR_CHASE;
+  fork
+    fair_feed();
+  join_none
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("chase", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_BOUND});
+
+  csr_write_reg(8'h30, 64'd2047);
+  csr_read_reg(8'h30, value);
+  if (value != 2047) tb_error($sformatf("SHARE_THRESH reads %0d after writing 2047", value));
+  wait_cycles(2 * `LVL_SHARE_INTERVAL + 100);
+  check_caps("chase, high threshold",
+             '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED});
+
+  csr_write_reg(8'h30, 64'd256);
+  fair_kind[3] = FAIR_IDLE;
+  stream[3].delete();
+  wait_cycles(3 * `LVL_SHARE_INTERVAL);
+  check_caps("thread 3 idle", '{CLASS_PRESSED, CLASS_PRESSED, CLASS_PRESSED, CLASS_PLAIN});
+
+  disable fork;
+  for (int t = 0; t < T; t++) begin
+    stream[t].delete();
+    fair_kind[t] = FAIR_IDLE;
+  end
   finish_test();
 endtask
 
@@ -1023,12 +1144,14 @@ task automatic test_sfence();
     new_pa = COLD_BASE + 4096 * rnd(128);
     if (kind == 3) pt_unmap(ctx_root[0], ctx_mode[0], page);
     else pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+    wait_stores(5000);
     sfence(0, page, kind == 1, kind == 2);
     for (int k = 0; k < 4; k++)
     push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
     wait_idle(5000, "accesses after the fence");
     if (kind == 3) begin
       pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+      wait_stores(5000);
       sfence(0, page, 0, 0);
       for (int k = 0; k < 4; k++) push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
       wait_idle(5000, "accesses after the page became valid");
@@ -1382,6 +1505,10 @@ initial begin
       wait_reset_done();
       test_sfence_walk();
     end
+    "dir_pair_sta": begin
+      wait_reset_done();
+      test_pair_sta();
+    end
     "dir_dr8": begin
       wait_reset_done();
       test_dr8();
@@ -1390,6 +1517,7 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_ld_st("dir_dr9", 0, 4, 20000);
+      finish_test();
     end
     "dir_dr10": begin
       perf_setup();
@@ -1422,10 +1550,25 @@ initial begin
       dir_run(test_name);
       finish_test();
     end
+    "lvl_dir_probe_meets_getm", "lvl_dir_probe_unsent_putm", "lvl_dir_probe_passes_putm",
+        "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
+        "lvl_dir_probe_meets_gets", "lvl_dir_getm_without_data", "lvl_dir_miss_on_writeback",
+        "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
+        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
+      // one request credit, so that a GetM can hold back the PutM of its victim
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+        cfg_req_credits = 1;
+      wait_reset_done();
+      miss_dir_run(test_name);
+      finish_test();
+    end
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
-      measure_ld_st("tgt_ld_st_bw", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_8b", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_4b", 1, 4, 20000);
+      measure_ld_st("tgt_ld_st_bw_mix", 1, 0, 20000);
+      finish_test();
     end
     "tgt_fill_bw": begin
       perf_setup();
@@ -1436,6 +1579,11 @@ initial begin
       perf_setup();
       wait_reset_done();
       test_fair(20000);
+    end
+    "dir_share": begin
+      perf_setup();
+      wait_reset_done();
+      test_share();
     end
     "tgt_fair_miss": begin
       perf_setup();

@@ -154,12 +154,18 @@ module tb
   logic [2*`LVL_XLEN-1:0] m_vis_data;
 
   // DESIGN UNDER TEST
+  // A synthesized netlist has no parameters, so LVL_NETLIST leaves them off
+  // and the bench runs with its default build.
+`ifdef LVL_NETLIST
+  lvl_top u_dut (
+`else
   lvl_top #(
       .THREADS(THREADS),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_disp_valid(s_disp_valid),
@@ -545,7 +551,7 @@ module tb
     if (!rst) begin
       for (int t = 0; t < T; t++) begin
         if (m_st_error[t]) begin
-          if (!st_error_seen[t] && cfg_grant_err_per_mille == 0 && cfg_uc_err_per_mille == 0)
+          if (!st_error_seen[t] && grant_err_at.size() == 0 && uc_err_at.size() == 0)
             tb_error($sformatf("thread %0d: sticky store error with no error injected", t));
           st_error_seen[t] = 1;
         end
@@ -601,6 +607,7 @@ module tb
 
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
+  `include "lvl_dir_miss.svh"
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
 
