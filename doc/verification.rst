@@ -1223,7 +1223,7 @@ Not yet verified
   measured time.
 - The parameter sweep runs one random test at each of nine points, on one
   seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
-  and the dir_park tests, which fail a checker (known issue).
+  and the dir_park tests.
 - The interval controller's caps are checked only by dir_share, in four
   states whose classes the traffic makes plain, and by the cap floor and
   total assertions. No model follows the occupancy, miss-wait and refusal

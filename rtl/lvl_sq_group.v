@@ -386,6 +386,7 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // MERGE READ
   // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] rd_ok;
   reg rd_valid;
   reg [2:0] rd_slot;
   reg rd_clear;
@@ -397,8 +398,14 @@ module lvl_sq_group #(
     rd_slot  = 3'd0;
     rd1_slot = 3'd0;
     rd2_slot = 3'd0;
+    // The oldest waiting read of a thread goes first, because the writes follow in its order.
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      rd_ok[s] = sl_state_reg[s] == S_RDREQ;
+      for (j = 0; j < SLOTS; j = j + 1)
+      if (j != s && sl_state_reg[j] == S_RDREQ && older_reg[j*SLOTS+s]) rd_ok[s] = 1'b0;
+    end
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_state_reg[s] == S_RDREQ) begin
+      if (rd_ok[s]) begin
         rd_valid = 1'b1;
         rd_slot  = s[2:0];
       end
