@@ -388,9 +388,49 @@ must observe every store written to the L1D before its request.
 
 A thread leaves ``s_active`` only after the core has flushed all its
 micro-ops. Its committed stores still drain. It joins ``s_active`` with no
-micro-op in flight. While the set of active threads changes, the store queue
-partitions change only when every thread whose partition moves has an empty
-partition, and those threads see ``m_disp_ready`` low until then.
+micro-op in flight.
+
+The SQ is split into one partition per active thread. One active thread has
+the whole queue, two have a half each (the lower thread takes the lower half),
+and three or four have a quarter each, where thread ``t`` takes quarter ``t``.
+An inactive thread has no partition. When the active set changes, the
+partitions move only once every thread whose partition moves, active or not,
+holds no SQ entry and no LQ entry. Until then those threads see
+``m_disp_ready`` low, and the other threads keep dispatching. The LQ entries
+count because a load keeps the SQ position that it was given at dispatch.
+
+We take ``E`` as the latest of these cycles:
+
+- the cycle in which ``s_active`` changes,
+- the cycle in which the last entry of a moving partition leaves the SQ (a
+  cached store in the cycle in which it is reported on the store-visibility
+  trace port, an uncached store in the cycle of its write response),
+- the cycle in which the last LQ entry of a thread whose partition moves is
+  freed by commit or flush.
+
+Every active thread that the change holds has ``m_disp_ready`` at 1 again by
+cycle ``E + 7``, so ready stays low for at most 6 cycles after ``E``, for
+every value of the parameters. The LQ path sets this figure. A freed entry
+reaches the allocation counts in the fourth cycle after its commit, the new
+ranges are registered in that cycle, the SQ pointers restart at the new bases
+in the next, and ready is worked out in the cycle after that and registered.
+An entry that leaves the SQ reaches the pointers in the next cycle, three
+cycles earlier. A joining thread also waits for its first LQ cap, which
+arrives in the fourth cycle after the change, so it is ready by cycle
+``E + 5`` on that account. The bound does not cover a thread that is held for
+LQ entries or SQ room of its own, as given in LQ shares and the allocation
+bound.
+
+Before the partitions are empty, ready can stay low for much longer, and that
+wait has no fixed bound. It lasts as long as any of these remain:
+
+- committed stores of a moving partition that still drain to lines that miss,
+  including those of a thread that has just left ``s_active``,
+- a store that waits behind an AMO holding its line locked,
+- loads of a moving thread that wait on misses, because their LQ entries are
+  freed only at commit or flush.
+
+These depend on the L2 latency and on when the core commits.
 
 Translation
 ~~~~~~~~~~~
