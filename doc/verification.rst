@@ -515,7 +515,7 @@ dir_lrsc            two threads run 120 LR and SC pairs on their own resident li
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
-dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
+dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
 =================== ====================================================================
 
 Design review, reset and translation
@@ -1224,10 +1224,11 @@ Not yet verified
   has not been measured. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
-- The specification states no bound on how long dispatch stays not ready
-  after a repartition once every partition is empty, so dir_park_ready_t4
-  cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
-  measured time.
+- dir_park_ready_t4 counts the cycles of a low ready from the cycle in which
+  every SQ partition is empty. The bound of the specification also counts
+  from the last commit or flush of a load of a moving thread, so a run in
+  which such a load commits after the partitions are empty would fail the
+  test although the bound holds. Seed 1 measures at most 6 cycles.
 - The parameter sweep runs one random test at each of nine points, on one
   seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
   and the dir_park tests.
