@@ -1207,7 +1207,28 @@ sources and fails the run when one has a count of zero over all builds.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
 
-=========================== ======================================================== ====================
+=========================== ======================================================== ===========================
+group                       cover points                                             read from
+=========================== ======================================================== ===========================
+load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
+squash causes               store-address check, snoop                               each LQ entry
+forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
+                            split store), behind a fence, behind a predicted store   forwarding unit
+probes                      an MSHR in each of its four phases, a pending            miss unit
+                            GrantAck, a writeback entry in READ, DATA and ADDR
+L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
+                            without credit
+L2 messages                 each request and response, a response error, probes      top-level ports
+                            to I and to S, the L2 out of probe credits
+atomics                     each AMO function, SC success and failure, LR            top-level ports
+exceptions                  load and store page faults, access faults and            top-level ports
+                            misaligned atomics
+page crossing               a load and a store issued across a 4 KiB boundary        top-level ports
+DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
+SQ partition layouts        one, two and four partitions                             allocation unit
+MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
+=========================== ======================================================== ===========================
+
 Not yet verified
 ----------------
 
