@@ -40,10 +40,12 @@ $(BLOCKS):
 # FULL NETLIST
 # The netlist of the default build from the synthesis target runs one
 # top-level test, and a reset from X that must leave every control output
-# known.
+# known. The synthesis target fails while its estimate misses the clock, but
+# its netlist is written first and is still simulated.
 netlist: netlist-test netlist-reset
 
 $(SYNTH_BUILD)/lvl_top_synth.v: $(wildcard $(ROOT_DIR)/rtl/*.v $(ROOT_DIR)/rtl/*.vh $(ROOT_DIR)/rtl/ram/*.v)
+	rm -f $@
 	$(MAKE) -f Makefile BUILD=$(SYNTH_BUILD) || test -f $@
 
 NETLIST := $(SYNTH_BUILD)/lvl_top_synth.v
