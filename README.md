@@ -65,7 +65,7 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | doc/ | interface specification, architecture, protocol note, design review |
 | dv/ | testbench, reference model, unit testbenches, test lists, mutation table |
 | model/ | Murphi models of the L1/L2 protocol and of the miss and probe pipeline |
-| syn/ | constraints and the synthesis make file |
+| syn/ | constraints, the synthesis make file and the block layout flow |
 | tools/ | the commands of the tools that run each step |
 
 ## Use
@@ -78,6 +78,7 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make mutants` | the mutation table against its tests |
 | `make model` | the protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build (outside CI) |
+| `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which calls `make lint elab mutants test`. The tools
 that run each step are named in `tools/README.rst`.
@@ -108,6 +109,76 @@ unit's partition update through the drain pick and the pointer wrap
 arithmetic. Outside the store queue the tightest stage is LS1, from the
 registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
+
+## Physical design
+
+We lay the LSU out unit by unit. The default build has about 560,000 cells
+(`make synth`), far more than one layout run takes, so every unit of the
+synthesis report is synthesized with that unit as its top and is placed and
+routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
+Every block comes from one config, `syn/config.mk` (the block is named by
+`BLOCK`), and one constraint file, `syn/lvl_block.sdc`. The clock is the
+top level's 2.5 ns, and every port of every block, reset included, gets the
+top level's port delays:
+
+| port | max delay | min delay |
+|---|---|---|
+| input | 250 ps | 50 ps |
+| output | 500 ps | 50 ps |
+
+The load queue and the store queue are laid out at the reduced build t2
+(THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16). The other units are laid out at
+the default build. The full-size design is synthesized and timed by
+`make synth` only. The few assignments and the one register of `lvl_top`
+itself belong to no block.
+
+A block passes when every net is routed, the router reports no DRC
+violation, neither setup nor hold slack is negative at the slow (WC) or the
+fast (BC) corner with extracted wires, and the routed netlist is proved
+equal to the unit's RTL. `make pnr` runs the blocks one at a time on four
+cores, runs the netlist checks below, and ends with one line per block from
+`syn/block_summary.py`, which fails on a missed figure or a missing or
+unreadable report. One block runs with `make -C syn -f pnr.mk BLOCKS=csr`.
+
+The synthesized netlist of the default build (from `make synth`) runs two
+checks in the simulator, with the kit's cell models without timing and our
+macro models. It runs the top-level test rnd_basic (seed 1, `+ops=200`),
+and `dv/gl/lvl_reset_x_tb.sv` starts it from X, holds reset for eight
+cycles and then fails, naming each output, if a valid, ready, credit or
+store error output is unknown in the 32 cycles that follow.
+
+Figures from `make pnr`, one line of `syn/block_summary.py` per block.
+Slacks are in ps with extracted wires, and cells leave out fillers and
+taps. The blocks ran at two versions of the RTL while it changed, and the
+column RTL names the commit of the design that each block was synthesized
+from.
+
+| block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| share_ctrl | default | 1,756 | 236.2 | 1505.6 | 29.8 | 1873.9 | 31.8 | 0 | 0 | equivalent | f5f4aa9 |
+| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | f5f4aa9 |
+| ld_pipe1 | default | 6,829 | 801.7 | 487.4 | 25.1 | 1161.8 | 18.3 | 0 | 0 | equivalent | f5f4aa9 |
+| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
+| alloc | default | 5,440 | 635.0 | 568.7 | 34.4 | 1279.9 | 35.8 | 0 | 0 | equivalent | de9e537 |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
+| sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
+
+Every block that has run passes. The store queue's proof is marked
+equivalent-x because its reference holds x values (reads past the end of
+arrays), which the check takes as any value. The
+store queue meets 2.5 ns at the reduced build only. At the default build its
+drain pointer paths miss by the figure of `make synth` above, and that build
+of it has not been laid out.
+
+These blocks have not run yet: amo, dcache, miss, mdp, dtlb, lq and
+core_if. The first run of core_if stopped at pin placement, because its
+1,501 ports need a die perimeter of 144 um where the default floorplan gave
+80 um. The config now gives it a die at 10 % utilization and puts its pins
+on every track, and that second run is still to come.
+
+The reset check of the netlist passes. The netlist fails the top-level test
+from X, where the RTL passes it (a known issue), so `make pnr` does not pass
+yet.
 
 ## Verification
 
