@@ -33,7 +33,8 @@ registers                        lvl_csr                                control 
 ================================ ====================================== ===============================================
 
 Every array sits behind a ``lvl_ram_*`` wrapper. An array of more than 4,096
-bits maps to ASAP7 fakeram macros and a smaller one to flops. The macros have
+bits maps to ASAP7 fakeram macros and a smaller one to flops, unless the
+wrapper is told to use a macro, as the DTLB payload does. The macros have
 one port and no write mask, and the organization below never needs a masked
 write.
 
@@ -59,7 +60,8 @@ so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
 replays only when it finds its line in no other way while the written way is
 valid and its hash matches, and it never takes that way as its victim.
 Without this, the tag writes of 0.35 fills per cycle closed both load pipes
-in a third of all cycles and held fills with hits mixed in to 0.31 per cycle.
+in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
+cycle with hits mixed in.
 Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
@@ -186,21 +188,22 @@ no lookup matches two entries.
 Races
 ~~~~~
 
-- A fill and a lookup in LS0 in the same cycle. The lookup compares the
-  victim row with the new tag, not the old one. If the lookup hits the new
-  entry, its match is that entry alone, because every other entry that could
-  match overlaps the new page and is invalidated by the fill. The macro would
-  then be read at the row that is written on the same edge, and what an SRAM
-  returns then is undefined. We register the fill payload instead and select
-  it in LS1 for that port. An entry that the fill invalidates but that does
-  not cover the new page can still serve the lookup in that cycle, because
-  its row is not written.
+- A fill and a lookup in LS0 in the same cycle. The lookup is also compared
+  with the new tag. If it hits the new entry, it takes the fill payload from
+  a register in LS1, because the macro row is written on the edge that reads
+  it and what an SRAM returns then is undefined. Any other entry that it
+  matches overlaps the new page and is invalidated by the fill. If it hits
+  only the old content of the victim row, its registered hit is turned off
+  and the access misses. The walker response arrives late in the cycle, so
+  neither case reaches the encoder and the macro address. An entry that the
+  fill invalidates but that does not cover the new page can still serve the
+  lookup in that cycle, because its row is not written.
 - A fill while a lookup is in LS1. The lookup's read was taken on the edge
   before, so the write does not disturb it.
 - SFENCE.VMA. It removes the matching entries at the end of its cycle: those
   of its thread, of its ASID unless rs2 is x0 (global entries only with
   rs2 = x0), of its page unless rs1 is x0, and every fault entry of the
-  thread. A lookup in LS0 in that cycle drops those entries from its match.
+  thread. A lookup in LS0 in that cycle that hits such an entry misses.
   The fence also cancels every walk of its thread in flight, a response in
   the fence cycle included, so no translation read before the fence is
   filled after it. The response of a cancelled walk still frees its ID and
@@ -227,16 +230,19 @@ entry in one cycle and wakes the loads waiting for that data.
 After commit each thread drains in program order from the head of its
 partition, one thread per cycle, round robin. The drain coalesces the head
 store with the following committed stores of the thread to the same line.
-D0 picks and merges, D1 looks up the third tag copy, D2 reads the halves that
-need a merge, D3 merges, and the write stage writes the group's stores in
-program order, up to two banks a cycle, whenever the banks are granted.
+D0 picks and merges, D1 looks up the third tag copy, D2 checks the hit and
+asks for the halves that need a merge, D3 reads them and merges, and the write
+stage writes the group's stores in program order, up to two banks a cycle,
+whenever the banks are granted.
 Several groups are in flight, and visibility keeps program order per thread.
 A line that is not held E or M makes the drain ask for ownership, and the
 thread restarts at D0 once the fill arrives.
 
 From D1 until the group's last write the line is locked. The lock holds off
 probes, other drains of the line by any thread, AMOs and SCs to the line, and
-victim selection.
+victim selection. A younger store group of the same thread may still take the
+line when it reads no half that an older group writes, because its writes
+follow in program order.
 
 Load queue
 ----------
@@ -290,8 +296,13 @@ SC that has not drained, holds every younger load of its thread.
 
 The drain runs two writers, so two groups of different lines can write
 different banks in one cycle. Each bank gets its own {way, set}, and the L1D
-writes only the halves that a writer uses. The line goes to M in the cycle
-after the tag lookup that finds it E or M.
+writes only the halves that a writer uses. A merge read has its own {way, set}
+as well, so it goes in the same cycle as the writes of other groups, in halves
+that they do not use. Only an older group of the same thread that writes none
+of the halves read may hold the line of a group that reads, so no older write
+to those halves is still pending. The line goes to M in the cycle
+after the tag lookup that finds it E or M. A group slot takes the next group
+in the access cycle of its last write.
 
 Repartitioning happens only when every thread whose range changes has an
 empty partition. Those threads stop allocating stores until then.
@@ -345,7 +356,7 @@ leftover writeback address and lose a new store.
 A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
 victim, with no pass through a load pipe. An ownership request of the drain
-or an AMO that waits takes the next freed MSHR after at most four load
+or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
 Writeback entries free their data once their PutM beats are sent and keep

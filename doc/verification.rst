@@ -22,8 +22,8 @@ Top-level testbench
 -------------------
 
 The testbench is module-based SystemVerilog with tasks and classes for the
-model data. It contains no UVM. It must also compile in Verilator, which will
-measure coverage, and that compile is not part of CI.
+model data. It contains no UVM. It also compiles in Verilator, which measures
+coverage (see Coverage below).
 
 =============================== ==================================================================
 file                            contents
@@ -116,7 +116,8 @@ The L2 BFM checks the request channel:
 
 - credits, beat numbering and the last-beat flag of every message,
 - no GetS or GetM for a line that has one outstanding or awaits its PutAck,
-  and no reuse of an MSHR ID, writeback ID or uncached ID in flight,
+  and no reuse of an MSHR ID, writeback ID or uncached ID in flight, with
+  ID 0 on every uncached read and ID 1 on every uncached write,
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
@@ -513,7 +514,7 @@ test                checks
 dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
-dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses, and prints the longest time dispatch stays not ready once every partition is empty
+dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification, which states none yet
 =================== ====================================================================
 
@@ -524,7 +525,9 @@ Design review, reset and translation
 test              checks
 ================= ====================================================================
 dir_dr1           200 pairs of a store and a younger load to the same bytes, the load issued from 2 cycles before to 2 cycles after the store address
+dir_dr2           24 rounds of two threads storing two bytes each into one 32-bit half of an M line, so both drains read and merge it. Both bytes land, and in some round the two stores are visible within 8 cycles
 dir_dr4           200 pairs whose load issues 4 cycles after dispatch and store data 3 to 10 cycles after, so the data often arrives as the load reads the data-ready flag
+dir_dr5           thread 0 holds an LR reservation on A and a younger load of A executed behind a held miss, thread 1 runs an AMO on A. The younger load is squashed and commits the AMO's value, and the SC fails
 dir_dr7           a load at page offset 4092 split into page Q, first with an older store to Q whose address comes late, then with writes by another core to Q and to an older missing load's line
 dir_dr7_sv39      dir_dr7 under Sv39 translation
 dir_dr8           100 hits and 100 fully forwarded loads return at t+4 on their own port, and all 200 are checked
@@ -550,7 +553,7 @@ a 40-cycle L2 without jitter and 32 credits of each class. They print a
 ================ ====================================================================
 test             measures
 ================ ====================================================================
-tgt_ld_st_bw     loads and stores per cycle over 20,000 cycles after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each 8-byte store to 64 other resident lines (targets 1.7 and 0.8)
+tgt_ld_st_bw     loads and stores per cycle in three windows of 20,000 cycles, each after a 2,000-cycle warm-up, two 8-byte loads to 64 resident lines for each store to 64 other resident lines, with 8-byte stores, with 4-byte stores and with a mix of 1-, 2-, 4- and 8-byte stores (targets 1.7 and 0.8 in each window)
 tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle warm-up, independent load misses to lines never touched (target 0.35)
 tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
@@ -588,6 +591,35 @@ dir_mshr_starve       4       threads 1 to 3 keep every MSHR busy with misses, a
 dir_sta_ls0           1       a load issued 0 to 3 cycles after an older store's address returns the store's data
 ===================== ======= ====================================================================
 
+Protocol races, replacement and miss-path errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are named after the cases of the protocol note. The L2 model can
+hold the misses of a line unserved, keep request credits back, and fail the
+Grants of a line or the next uncached read, and the tests use that to place
+a probe or an error at the moment they need. Each test fails unless its case
+was reached.
+
+================================= ======= ====================================================================
+test                              threads checks
+================================= ======= ====================================================================
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
+lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
+lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
+lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land
+lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
+lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
+lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
+dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
+dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
+dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
+dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
+================================= ======= ====================================================================
+
 Unit tests
 ~~~~~~~~~~
 
@@ -605,7 +637,33 @@ unit_sq_t2       THREADS 2, SQ 64                             20,000 cycles, see
 unit_miss_1      16 MSHRs                                     20,000 cycles, seed 1
 unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
+unit_miss_viol   16 MSHRs                                     the L2 sends an uncached read and write response, a PutAck and Grant beats that nothing asked for, and one probe past its credits. The miss checker must flag each
 ================ ============================================ ====================================================================
+
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+Nine points of the parameter space run random traffic with every checker and
+the reference model. They take in the corners of the ranges and odd sizes, at
+which the SQ partitions, the LQ and the MSHR pool are not powers of two.
+
+===================== ======= ==== ==== ===== ============================
+test                  THREADS LQ   SQ   MSHRs stimulus
+===================== ======= ==== ==== ===== ============================
+swp_t1_lq33_sq16_m5   1       33   16   5     rnd_basic, seed 1
+swp_t1_lq96_sq64_m16  1       96   64   16    rnd_basic, seed 2
+swp_t2_lq32_sq24_m5   2       32   24   5     rnd_basic, 1,000 ops, seed 3
+swp_t2_lq96_sq64_m16  2       96   64   16    rnd_basic, 1,000 ops, seed 4
+swp_t2_lq60_sq40_m8   2       60   40   8     rnd_atomic, 1,000 ops, seed 5
+swp_t4_lq32_sq16_m4   4       32   16   4     rnd_basic, 600 ops, seed 6
+swp_t4_lq95_sq60_m13  4       95   60   13    rnd_basic, 600 ops, seed 7
+swp_t4_lq48_sq32_m6   4       48   32   6     rnd_probe, 600 ops, seed 8
+swp_t4_lq33_sq20_m5   4       33   20   5     rnd_atomic, 600 ops, seed 9
+===================== ======= ==== ==== ===== ============================
+
+``make lint`` and ``make elab`` also take two corner builds beside the shipped
+ones: THREADS=4 with LQ 32, SQ 16 and 4 MSHRs, and THREADS=2 with LQ 96, SQ 64
+and 16 MSHRs (``CORNERS`` in the Makefile).
 
 Cover points
 ------------
@@ -669,20 +727,20 @@ the tests that reach the failing case as the files stand.
      - dir_dr1, unit_lq_1
      - values only. The same-cycle issue is not confirmed
    * - DR-2
-     - dir_half_cover (second part)
-     - values only. That the two drains overlap is not confirmed. dir_dr9 and rnd_atomic_1, which the Design review names, run one thread and cannot reach a sibling drain
+     - dir_dr2, dir_half_cover (second part)
+     - reach check in dir_dr2 (the two read-modify-writes of one half are visible within 8 cycles). 4-byte stores to the two halves of a word, as in dir_half_cover, need no read
    * - DR-3
-     - tgt_fill_bw, dir_dr10, unit_miss_1
-     - values only. A second GetS for the line fails the L2 BFM's checks. The unit's fill-window case puts loads in every cycle around a fill
+     - unit_miss_1, unit_miss_4
+     - reach check. The unit fails unless loads attach to a fill between its MSHR's release and its tag write. A second GetS for the line fails its L2 model's checks
    * - DR-4
      - dir_dr4, unit_lq_1
      - values only, with the watchdog for a lost wake. Directed case in the unit
    * - DR-5
-     - none at the top level
-     - not reached at the top level. rnd_atomic_1 runs one thread, so no sibling AMO or SC occurs. The SQ unit testbench models the loss of other threads' reservations
+     - dir_dr5
+     - reach check (the sibling AMO squashes the younger load), and the SC after it fails
    * - DR-6
-     - rnd_flush_1, _2
-     - values only. The core BFM fails on any flush or squash of a started micro-op. rnd_flush has no MMIO, and rnd_atomic_1 and rnd_mmio_1 flush only to answer exceptions and squash requests
+     - rnd_flush_mmio_1
+     - values only. It flushes at random among AMOs, SCs and MMIO loads. The core BFM fails on any flush or squash of a started micro-op, and the L2 BFM counts one uncached read per started MMIO load
    * - DR-7
      - dir_dr7, dir_dr7_sv39, unit_lq_1
      - values only at the top level, directed case in the unit
@@ -693,7 +751,7 @@ the tests that reach the failing case as the files stand.
      - dir_dr9, tgt_ld_st_bw
      - rate
    * - DR-10
-     - dir_dr10, tgt_fill_bw, unit_miss_1
+     - dir_dr10, tgt_fill_bw
      - rate
    * - DR-11
      - dir_dr11
@@ -879,6 +937,176 @@ lifetime of an LQ entry seen so far, the age of entries still allocated
 included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
+Five checkers hold the formal properties below in every top-level test, on
+the full design and at every size the test builds:
+
+=========================== ================ =================================================================
+checker                     bound to         assertion
+=========================== ================ =================================================================
+``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: a forwarded load's bytes are those of a store
+                                             of its thread that was older than the load in LS0
+``lvl_drain_order_chk``     ``lvl_sq_drain`` a_store_order: each record is the next part of the oldest store
+                                             of its thread that owes one, with its address, mask and data;
+                                             a_free_valid and a_free_recorded: an entry leaves only while
+                                             allocated, and a store leaves without its record only with a
+                                             sticky store error
+``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
+                                             while allocated, and allocated only while free
+``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
+                                             whose last request has had its Grant, for a line that no
+                                             request holds until its GrantAck
+``lvl_write_unique_chk``    ``lvl_dcache``   a_write_unique: a drain write lands only in a way whose line
+                                             is held E or M
+=========================== ================ =================================================================
+
+The LQ allocation bound is held in simulation by a_lq_wait_bound above.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the ordering, ownership and no-loss properties at
+``THREADS`` = 2, ``SQ_ENTRIES`` = 8 (four per thread), ``LQ_ENTRIES`` = 8 and
+``MSHR_ENTRIES`` = 4. The top level does not fit the solvers at these sizes,
+because the L1D and DTLB arrays, the pipes and the queues together hold far
+more state than the properties need. Every proof therefore runs over the units
+involved, inside a harness in ``formal/`` that plays the neighbours. A
+harness keeps its own model of what the neighbours hold (the queue entries,
+the L1D state of one line, the L2), gives the unit only the inputs that the
+specification allows, and checks the unit's outputs with immediate
+assertions on auxiliary state.
+
+The harnesses are read by read_slang. ``lvl_sq_fwd``, ``lvl_sq_drain`` and
+its submodules are read by Yosys's own Verilog frontend instead, because
+read_slang in the Yosys release on our machines ties together the argument
+nets of functions that are called from several places (``lvl_sq`` then shows
+``ent_wrap_reg`` and ``s_fwdq_tail`` driven by the LS3 registers of the
+forwarding pipes), and it rejects ``lvl_sq_pick`` with a net driven twice.
+That frontend turns loop indices that are left unassigned on some paths of
+``lvl_sq_drain`` and ``lvl_sq_pick`` into latches that nothing reads, and the
+script deletes them. The miss harness replaces the writeback RAM by one whose
+read data is free, because no checked behaviour depends on line data.
+
+``make formal`` runs every proof, several at once, and prints one line per
+proof with its status and time, ending with ``N passed, N failed``. A
+counterexample, an undecided proof, a time-out or a tool error fails the
+target.
+
+=========================================== ====================== ============ ================== ======
+property                                    units                  engine       result             time
+=========================================== ====================== ============ ================== ======
+own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     failed at step 8   1,640
+LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
+                                            ``lvl_lq``                          to depth 7 of 12
+LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
+no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
+                                                                                to depth 5 of 10
+=========================================== ====================== ============ ================== ======
+
+Every proof has a limit of 480 seconds, so the proofs running side by side
+finish within about eight minutes. The times are wall-clock seconds of single
+runs on the shared eight-core machine while it carried a load average near
+150, so they are far above what an idle machine needs (the forwarding proof
+took 81 seconds in an earlier run on a lighter load). The bounded
+proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
+(``miss_mshr``). The LQ and MSHR proofs did not reach their depths in runs
+of 15 and 30 minutes. The drain proof, given 40 minutes, stopped at step 8
+on the unique-write assertion. Replaying that trace in Yosys's simulator
+repeats the failure, but with the freely chosen line left undefined, and the
+replay on the SMT model broke off, so the trace has not been read and it is
+not yet known whether it shows a fault of the drain or a gap in the
+harness's model of the L1D. ``make formal``
+therefore fails until these proofs finish within their limit.
+
+Properties
+~~~~~~~~~~
+
+- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). When a forwarding
+  pipe reports a hit, every byte of the load's mask holds the data of one
+  store that, when the load looked it up in LS0, was in the queue, belonged
+  to the load's thread and was older than the load's SQ position. The model
+  fills every byte of a store's data with its entry number and allocation
+  count, so data of another thread, of a younger store or of an earlier
+  occupant of the entry cannot pass. The queue entries come from a model of
+  the store queue in the harness.
+- Store order, drain frees and unique writes (``sq_drain``, over
+  ``lvl_sq_drain`` with ``lvl_sq_pick`` and ``lvl_sq_write``). Every
+  visibility record of a thread is the next committed store of that thread
+  in program order, with its address, mask and data, so no store gives a
+  second record and none is skipped. The drain frees only entries in the
+  queue and only after their record, and a recorded store leaves within two
+  cycles. For the unique writes, one line and one way are chosen freely. The
+  line lives only in that way, and the model's L1D may take its unique state
+  away whenever no drain group holds the line with its way. The drain never
+  writes the line while it is not held E or M.
+- LQ entries (``lq_alloc_noloss``, over ``lvl_alloc`` and ``lvl_lq``). The
+  allocator never hands out an entry that is in use or twice in one group,
+  the load queue frees exactly the entries that the core retires or
+  flushes, one cycle later, and the allocator's per-thread counts follow the
+  entries held, three cycles late for a free.
+- LQ allocation bound (``lq_alloc_bound``, over ``lvl_alloc``). Every entry is
+  freed within ``F`` = 4 cycles, counted as in the interface specification,
+  and caps are free values of at least ``G`` = 4. No active thread then sees
+  ``m_disp_ready`` low for more than ``2F + 8`` = 16 cycles in a row. Both
+  threads stay active, so every low ready is a wait for LQ entries.
+- MSHRs (``miss_mshr``, over ``lvl_miss`` with four MSHRs). A GetS or GetM
+  leaves only with an MSHR whose last request has had its Grant, and only for
+  a line that no request holds until its GrantAck, which follows the fill's
+  tag write. So no two MSHRs or fills hold one line. An MSHR may be reused
+  before the GrantAck of its previous line, as the interface specification
+  allows.
+
+Assumptions
+~~~~~~~~~~~
+
+Each harness constrains its inputs by these rules, each of which the
+interface specification or the architecture states:
+
+- Dispatch groups are contiguous from slot 0, never overflow the thread's
+  SQ partition (interface specification, Dispatch) and never meet a flush of
+  the same thread (Ordering where requests meet).
+- Two active threads hold the lower and upper half of the store queue, and
+  no repartition happens (architecture, Store queue).
+- A store's address and data arrive once each, after its dispatch. A STORE
+  commits after its address and data, in program order, up to four at once
+  (Commit and flush). A flush kills only uncommitted stores, from some
+  position to the tail, and the thread's next ROB IDs start at the flushed
+  one.
+- A load's SQ position lies between the oldest uncommitted store of its
+  thread and the tail, and stores younger than a load in the pipe do not
+  commit before it (Commit and flush, Memory model).
+- The bank arbiter grants only requested halves (architecture, Store queue).
+- A probe or an eviction does not touch a line that a drain group holds with
+  its way (architecture, Miss handling and the L2 protocol, and the protocol
+  note).
+- Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
+  bound), and the core retires or flushes every load within ``F`` cycles.
+- The L2 returns credits only up to four per class, sends each Grant as two
+  consecutive beats for an outstanding request, a PutAck only for a sent
+  PutM, and a probe only with a probe credit and never for a line between its
+  Grant and the GrantAck (L2 channels).
+
+What the harnesses leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The store-queue harnesses dispatch only loads and aligned STOREs of any
+  size. AMOs, SCs, FENCEs, MMIO stores, misaligned stores, address
+  exceptions and Grant errors are not exercised by them.
+- Addresses are drawn from a small set: in the drain harness, one tag bit,
+  two set bits and three word bits; in the forwarding harness, three
+  index bits and three line bits. Tags read from the L1D differ only in that
+  tag bit, and merge reads return zero. The checks look only at bytes that
+  stores write.
+- The LQ harness issues no load into a pipe, so the queue frees entries
+  only by commit and flush. The bound proof takes the queue's frees from its
+  model, one cycle after the commit or flush.
+- The miss harness sends no uncached access and returns zero data.
+- In the LQ harnesses an undefined value (a read past the end of an array)
+  is taken as zero, and in the others as a free value.
+- "Exactly once" is proved as "never twice and never skipped". That every
+  committed store is written in the end is left to the end-of-test checks of
+  the simulation.
+
 Mutation table
 --------------
 
@@ -911,18 +1139,20 @@ not run, and any survivor that is not waived, fails the run. A waived row
 that survives is reported with its reason.
 
 ``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, atomics, core interface, registers, DTLB, load
-queue, store queue and miss handling, whose rows are all killed or waived.
+the Makefile: allocation, atomics, core interface, registers, L1D, DTLB,
+load queue, store queue and miss handling, whose rows are all killed or waived.
 The status column records the last run. M13 is waived, because it changes the
 reset value of the replay record, which no consumer reads while its valid bit
 is 0. M06 is waived for the same reason, because it changes the reset value
 of the replay ROB output. M03 is killed by dir_pair_sta. M28 (the started
 output set by reset) dies in every top-level test on the reset check of the
 valid outputs, and M30 (the MMIO0_MASK write decode) dies in rnd_mmio2_1 on
-the register read-back and on the uncached-access checks. Rows M04 (pipes),
-M19 (predictor) and M20 (L1D) survived their tests and the other tests tried
-on them, so the rows of those units are not yet in CI and the survivors stand
-in the known issues. M04 sets the ready flags of the store pipe's retry
+the register read-back and on the uncached-access checks. M20 (the PLRU
+touch of one set by one port) leaves the PLRU bits unchanged, and dir_plru
+kills it because the line used last becomes the next victim. Rows M04 (pipes)
+and M19 (predictor) survived their tests and the other tests tried on them,
+so the rows of those units are not yet in CI and the survivors stand in the
+known issues. M04 sets the ready flags of the store pipe's retry
 buffer at reset. A flag is read only with its valid bit and is written when
 its slot is filled, so we found no input sequence that tells the mutant
 apart. M19 also survives dir_mdp_reset, which checks the load-to-use time
@@ -930,28 +1160,76 @@ that the specification gives for loads of a store set trained right after
 reset. No port-level effect of it has been found. Rows M17 and M21 left the
 table because their lines are gone, and M31 and M32 were drawn in their
 place. M09 left it when the DTLB match vector became an encoded entry number,
-and M33 was drawn in its place.
+and M33 was drawn in its place. Row M15 left it when the drain's merge read stopped waiting for a cycle without writes, and M35 was drawn in its place. M32 left it when the L1D's replay of a load
+that cannot rule out a skipped way changed its line, and M34 was drawn in its
+place.
 
+Coverage
+--------
+
+``make coverage`` runs ``dv/cov/run_cov.py``. It compiles the RTL in
+Verilator with line and user coverage, once for each top and parameter set,
+and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
+with the plusargs of each line. The data files of the runs are merged with
+``verilator_coverage``, and the script counts the lines and branches of
+``rtl/`` in the merged file. A line is covered when every block and branch
+arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
+a branch is an arm of an ``if``, a ``case`` or a conditional operator.
+Continuous assignments carry no line of their own in Verilator. The targets
+are 90% of lines and 90% of branches over the whole RTL. A test must pass under
+Verilator as it does in the simulator, and a failure fails the run unless the
+test is a known issue. The testbench, checkers and unit testbenches are not
+instrumented (``dv/cov/coverage.vlt``).
+
+Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
+with its reason. The file holds no line today.
+
+Only some builds run under coverage, because each compile of the top-level
+testbench is long. Verilator places the test tasks in one generated function
+of about 110,000 lines of C++, which is why the builds are compiled without
+optimization. The builds are:
+
+- the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
+- each unit testbench at its default sizes.
+
+The reduced builds, the other unit sizes and the parameter sweep run only in
+the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
+A random-start test randomizes every register of the build in Verilator
+(``+verilator+rand+reset+2``), not only the named module.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules of ``dv/cov/`` that are bound to the units, and they count in every
+build that holds the unit. The script reads every ``c_`` label from the
+sources and fails the run when one has a count of zero over all builds.
+Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
+``binsof``, so no covergroup is used.
+
+=========================== ======================================================== ====================
 Not yet verified
 ----------------
 
-- Line and branch coverage has not been measured, and no cover point above is
-  counted by a coverage tool. The coverage run will use Verilator, and the
-  testbench has not yet been run in it.
-- No formal property is written. The three SymbiYosys properties of the
-  requirements (no load returns another thread's undrained data, each
-  thread's stores reach the L1D exactly once and in order, and LQ allocation
-  completes within a bound) are not proved, and no concurrent SVA copy of
-  them exists.
+- No run of ``make coverage`` has finished, so the line, branch and
+  cover-point figures are not measured, and the time of the run on eight
+  cores is not known. A run of the miss-handling testbench build alone
+  merged, counted and reported as described above.
+
+- Of the formal proofs only own-thread forwarding is proved. The drain proof
+  has an unread counterexample, and the LQ and MSHR proofs ran out of their
+  time limits on a heavily loaded machine, so ``make formal`` fails on them
+  (table above).
+  Their depths are set to what an idle eight-core machine should reach, which
+  has not been measured. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - The specification states no bound on how long dispatch stays not ready
   after a repartition once every partition is empty, so dir_park_ready_t4
   cannot pass yet (known issue). dir_park_t2 and dir_park_t4 print the
   measured time.
-- No parameter sweep runs. The top level runs the THREADS=1 defaults, two
-  reduced sizes (rnd_small_1, rnd_small_t2), and the unit tests add the sizes
-  in their table. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
+- The parameter sweep runs one random test at each of nine points, on one
+  seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
   and the dir_park tests, which fail a checker (known issue).
 - The interval controller's caps are checked only by dir_share, in four
   states whose classes the traffic makes plain, and by the cap floor and

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -34,8 +35,8 @@ VERILATOR_OPTIONS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
-    # The largest generated file holds the testbench tasks, which -Os compiles for a quarter of an hour
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
+    # The compile takes far longer than the runs, so it is not optimized
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
 ]
 
 LINE_TARGET = 90.0
@@ -53,10 +54,23 @@ def build_name(key):
     return "_".join(words)
 
 
+def newest_source():
+    newest = 0.0
+    for folder in ("rtl", "dv"):
+        for path, _, names in os.walk(os.path.join(ROOT, folder)):
+            for name in names:
+                if name.endswith((".v", ".vh", ".sv", ".svh", ".f", ".vlt")):
+                    newest = max(newest, os.path.getmtime(os.path.join(path, name)))
+    return newest
+
+
 def compile_build(key, build, jobs):
     top, filelists, params = key
     folder = os.path.join(build, "obj", build_name(key))
     log_path = os.path.join(build, "obj", build_name(key) + ".log")
+    binary = os.path.join(folder, "V" + top)
+    if os.path.exists(binary) and os.path.getmtime(binary) > newest_source():
+        return binary, "(kept, newer than every source)", 0.0
     cmd = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--top-module", top, "-Mdir", folder, "-Irtl"]
     cmd += ["-G" + p for p in params]
     for filelist in filelists:
@@ -69,7 +83,6 @@ def compile_build(key, build, jobs):
         log.write(" ".join(cmd) + "\n")
         log.flush()
         code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    binary = os.path.join(folder, "V" + top)
     if code != 0 or not os.path.exists(binary):
         return None, f"compile failed (log {log_path})", time.time() - start
     return binary, "", time.time() - start
@@ -139,28 +152,31 @@ def read_exclusions(path):
 
 
 def summarize(points, excluded):
-    lines_all, lines_hit = {}, {}
+    """Per file: lines hit and total, branches hit and total. A line is hit when every
+    block or branch arm that spans it has run, as verilator_coverage annotates it."""
+    lines = {}
     branches = {}
     for fields, count in points:
         path = fields.get("f", "")
         if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
         first = int(fields.get("l", "0"))
-        if first in excluded.get(path, ()):
+        skip = excluded.get(path, set())
+        if first in skip:
             continue
-        if fields["t"] == "line":
-            span = line_set(fields.get("S"), first) - excluded.get(path, set())
-            lines_all.setdefault(path, set()).update(span)
-            if count:
-                lines_hit.setdefault(path, set()).update(span)
-        if fields["t"] == "branch" or fields.get("o") != "block":
+        for line in line_set(fields.get("S"), first) - skip:
+            key = (path, line)
+            lines[key] = lines.get(key, True) and count > 0
+        if fields["t"] == "branch":
             key = (path, first, fields.get("n"), fields.get("o"))
             branches[key] = branches.get(key, 0) + count
     per_file = {}
-    for path, lines in lines_all.items():
-        hit = len(lines_hit.get(path, set()) & lines)
-        arms = [c for k, c in branches.items() if k[0] == path]
-        per_file[path] = (hit, len(lines), sum(1 for c in arms if c), len(arms))
+    for (path, _), hit in lines.items():
+        lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
+        per_file[path] = (lh + hit, lt + 1, bh, bt)
+    for (path, *_), count in branches.items():
+        lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
+        per_file[path] = (lh, lt, bh + (count > 0), bt + 1)
     return per_file
 
 
@@ -191,6 +207,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--builds", default="", help="regular expression on build names")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     for folder in ("obj", "run"):
@@ -204,7 +221,7 @@ def main():
         if not re.search(args.filter, test["name"]):
             continue
         allowed = COVER_PARAMS.get(test["top"], [])
-        if tuple(sorted(test["params"])) in allowed:
+        if tuple(sorted(test["params"])) in allowed and re.search(args.builds, build_name(build_key(test))):
             tests.append(test)
         else:
             skipped.append(test["name"])
@@ -226,6 +243,7 @@ def main():
             print(f"{'BUILD' if binary else 'FAIL '} {build_name(futures[future])} {seconds:.0f}s {reason}",
                   flush=True)
     compiled = time.time()
+    compile_cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
 
     passed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -284,8 +302,11 @@ def main():
         for key in sorted(declared):
             out.write(f"{declared[key]:36} {counts[key]:>8}\n")
 
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(tests)} tests and {len(keys)} builds in {time.time() - started:.0f} s "
           f"({compiled - started:.0f} s compiling) on {args.jobs} jobs; report {report}")
+    print(f"processor seconds: {compile_cpu.ru_utime + compile_cpu.ru_stime:.0f} compiling, "
+          f"{usage.ru_utime + usage.ru_stime - compile_cpu.ru_utime - compile_cpu.ru_stime:.0f} running")
     print(f"TARGET line coverage of rtl/ {line_pct:.1f}% ({line_hit}/{line_total}), target {LINE_TARGET}% "
           f"{'PASS' if line_pct >= LINE_TARGET else 'FAIL'}")
     print(f"TARGET branch coverage of rtl/ {branch_pct:.1f}% ({branch_hit}/{branch_total}), target {BRANCH_TARGET}% "

@@ -698,6 +698,7 @@ endfunction
 
 // Load and store rates over a window of L1-resident traffic. Loads and stores use
 // separate lines when disjoint is set; otherwise stores are random words among the loads.
+// A store size of 0 mixes 1-, 2-, 4- and 8-byte stores.
 task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cycles);
   longint loads0, stores0, start;
   longint blocked0[7];
@@ -710,15 +711,16 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
       forever begin
         while (stream[0].size() < 96) begin
           int kind = made % 3;
+          int bytes = store_bytes != 0 ? store_bytes : 1 << rnd(4);
           if (kind == 2)
             push(0, make_uop(
                  0,
                  `LVL_OP_STORE,
-                 store_bytes,
+                 bytes,
                  store_base + 64 * rnd(
                      64
-                 ) + store_bytes * rnd(
-                     64 / store_bytes)
+                 ) + bytes * rnd(
+                     64 / bytes)
                  ));
           else push(0, make_uop(0, `LVL_OP_LOAD, 8, load_base + 64 * rnd(64) + 8 * rnd(8)));
           made++;
@@ -756,7 +758,6 @@ task automatic measure_ld_st(string name, bit disjoint, int store_bytes, int cyc
   target({name, "_stores"}, real'(stat_stores_committed[0] - stores0) / real'(cycle - start), 0.8);
   disable fork;
   stream[0].delete();
-  finish_test();
 endtask
 
 // Fill rate with independent load misses to lines never seen before; hits mixes in
@@ -1143,12 +1144,14 @@ task automatic test_sfence();
     new_pa = COLD_BASE + 4096 * rnd(128);
     if (kind == 3) pt_unmap(ctx_root[0], ctx_mode[0], page);
     else pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+    wait_stores(5000);
     sfence(0, page, kind == 1, kind == 2);
     for (int k = 0; k < 4; k++)
     push(0, make_uop(0, rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, page + 8 * rnd(512)));
     wait_idle(5000, "accesses after the fence");
     if (kind == 3) begin
       pt_map(ctx_root[0], ctx_mode[0], page, new_pa, 0, 8'hcf);
+      wait_stores(5000);
       sfence(0, page, 0, 0);
       for (int k = 0; k < 4; k++) push(0, make_uop(0, `LVL_OP_LOAD, 8, page + 8 * rnd(512)));
       wait_idle(5000, "accesses after the page became valid");
@@ -1514,6 +1517,7 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_ld_st("dir_dr9", 0, 4, 20000);
+      finish_test();
     end
     "dir_dr10": begin
       perf_setup();
@@ -1548,9 +1552,12 @@ initial begin
     end
     "lvl_dir_probe_meets_getm", "lvl_dir_probe_unsent_putm", "lvl_dir_probe_passes_putm",
         "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
+        "lvl_dir_probe_meets_gets", "lvl_dir_getm_without_data", "lvl_dir_miss_on_writeback",
+        "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
         "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
-      if (test_name == "lvl_dir_probe_unsent_putm") cfg_req_credits = 1;
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+        cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);
       finish_test();
@@ -1558,7 +1565,10 @@ initial begin
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
-      measure_ld_st("tgt_ld_st_bw", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_8b", 1, 8, 20000);
+      measure_ld_st("tgt_ld_st_bw_4b", 1, 4, 20000);
+      measure_ld_st("tgt_ld_st_bw_mix", 1, 0, 20000);
+      finish_test();
     end
     "tgt_fill_bw": begin
       perf_setup();

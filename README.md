@@ -73,15 +73,18 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | command | what it does |
 |---|---|
 | `make test` | the self-checking unit and top-level tests, ending with `N passed, N failed` |
-| `make lint` | lint of each shipped build |
+| `make lint` | lint of each shipped build and of two corner builds |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutation table against its tests |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the test list, in Verilator |
+| `make formal` | the formal proofs, ending with `N passed, N failed` |
 | `make model` | the protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build (outside CI) |
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
-CI runs `bash .ci/run`, which calls `make lint elab mutants test`. The tools
-that run each step are named in `tools/README.rst`.
+CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
+then calls `make lint elab formal mutants coverage test`. The tools that run
+each step are named in `tools/README.rst`.
 
 ## Results
 
@@ -90,25 +93,26 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| loads per cycle, one thread, L1-resident, 20,000 cycles | 1.7 | 1.849 | `make test` (tgt_ld_st_bw) |
-| stores per cycle, same run | 0.8 | 0.924 | `make test` (tgt_ld_st_bw) |
+| loads and stores per cycle, one thread, L1-resident, 20,000 cycles, 8-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with 4-byte stores | 1.7 and 0.8 | 1.876 and 0.938 | `make test` (tgt_ld_st_bw) |
+| the same with a mix of 1-, 2-, 4- and 8-byte stores | 1.7 and 0.8 | 1.711 and 0.855 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
-| loads and stores per cycle with 4-byte stores | 1.7 and 0.8 | 1.492 and 0.746 | `make test` (dir_dr9), missed |
-| line fills per cycle, misses mixed with hits | 0.35 | 0.313 | `make test` (dir_dr10), missed |
+| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.531 and 0.766 | `make test` (dir_dr9), missed |
+| line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.878, 0.958 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 187 cycles | `make test` (tgt_fair_miss) |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -331 ps | `make synth` |
-| cells, flip-flops, area | | 562,980 cells, 69,460 flip-flops, 76,628 um2 | `make synth` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -15 ps | `make synth` |
+| cells, flip-flops, area | | 560,600 cells, 69,557 flip-flops, 76,639 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags) | `make synth` |
 
-The design does not yet meet 2.5 ns. The failing paths end at the two drain
-pointer registers of the store queue, reached from the allocation
-unit's partition update through the drain pick and the pointer wrap
-arithmetic. Outside the store queue the tightest stage is LS1, from the
-registered DTLB match through the MSHR allocation. The verification note lists what is run and what is not, and known failures are
-in `dv/tests/known_issues.txt`.
+The design misses 2.5 ns by 15 ps on one path of LS1, from the
+registered DTLB match through the MSHR allocation. Every path that ends in the
+store queue or the allocation unit has 31 ps or more. The verification note
+lists what is run and what is not, and known failures are in
+`dv/tests/known_issues.txt`.
 
 ## Physical design
 
@@ -187,3 +191,12 @@ and their Spike traces, the litmus suite and the mutation table are described
 in `doc/verification.rst`. Spike traces are regenerated outside CI with
 `make traces SPIKE=<path to spike>`, and the protocol models run with
 `make model`.
+
+`make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
+LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units.
+Own-thread forwarding is proved without a bound. Store order, drain frees and
+unique writes are bounded at depth 14, LQ frees at depth 12 and MSHR
+uniqueness at depth 10, and the LQ allocation bound is to be proved without a
+bound. The drain proof stops on an unread counterexample of the unique-write
+assertion and the other three have not finished within their time limit, so
+the target fails. `doc/verification.rst` gives the table.
