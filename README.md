@@ -169,10 +169,8 @@ from.
 
 Every block that has run passes. The store queue's proof is marked
 equivalent-x because its reference holds x values (reads past the end of
-arrays), which the check takes as any value. The
-store queue meets 2.5 ns at the reduced build only. At the default build its
-drain pointer paths miss by the figure of `make synth` above, and that build
-of it has not been laid out.
+arrays), which the check takes as any value. The store queue has been laid
+out at the reduced build only.
 
 These blocks have not run yet: amo, dcache, miss, mdp, dtlb, lq and
 core_if. The first run of core_if stopped at pin placement, because its
