@@ -159,6 +159,7 @@ from.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| core_if | default | 2,001 | 216.6 | 1244.7 | 24.9 | 1507.8 | 28.0 | 0 | 0 | equivalent | de9e537 |
 | share_ctrl | default | 1,756 | 236.2 | 1505.6 | 29.8 | 1873.9 | 31.8 | 0 | 0 | equivalent | f5f4aa9 |
 | csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | f5f4aa9 |
 | ld_pipe1 | default | 6,829 | 801.7 | 487.4 | 25.1 | 1161.8 | 18.3 | 0 | 0 | equivalent | f5f4aa9 |
@@ -172,11 +173,11 @@ equivalent-x because its reference holds x values (reads past the end of
 arrays), which the check takes as any value. The store queue has been laid
 out at the reduced build only.
 
-These blocks have not run yet: amo, dcache, miss, mdp, dtlb, lq and
-core_if. The first run of core_if stopped at pin placement, because its
-1,501 ports need a die perimeter of 144 um where the default floorplan gave
-80 um. The config now gives it a die at 10 % utilization and puts its pins
-on every track, and that second run is still to come.
+These blocks have not run yet: amo, dcache, miss, mdp, dtlb and lq. The
+first run of core_if stopped at pin placement, because its 1,501 ports need
+a die perimeter of 144 um where the default floorplan gave 80 um. The
+config gives it a die at 10 % utilization with pins on every track, and the
+second run, in the table, passes.
 
 The reset check of the netlist passes. The netlist fails the top-level test
 from X, where the RTL passes it (a known issue), so `make pnr` does not pass
