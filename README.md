@@ -151,7 +151,8 @@ and `dv/gl/lvl_reset_x_tb.sv` starts it from X, holds reset for eight
 cycles and then fails, naming each output, if a valid, ready, credit or
 store error output is unknown in the 32 cycles that follow.
 
-Figures from `make pnr`, one line of `syn/block_summary.py` per block.
+Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
+at a time, as `syn/block_summary.py` prints them.
 Slacks are in ps with extracted wires, and cells leave out fillers and
 taps. The blocks ran at two versions of the RTL while it changed, and the
 column RTL names the commit of the design that each block was synthesized
