@@ -154,7 +154,7 @@ store error output is unknown in the 32 cycles that follow.
 Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
 at a time, as `syn/block_summary.py` prints them.
 Slacks are in ps with extracted wires, and cells leave out fillers and
-taps. The blocks ran at two versions of the RTL while it changed, and the
+taps. The blocks ran at several versions of the RTL while it changed, and the
 column RTL names the commit of the design that each block was synthesized
 from.
 
@@ -167,14 +167,16 @@ from.
 | ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
 | alloc | default | 5,440 | 635.0 | 568.7 | 34.4 | 1279.9 | 35.8 | 0 | 0 | equivalent | de9e537 |
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
+| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
 
-Every block that has run passes. The store queue's proof is marked
-equivalent-x because its reference holds x values (reads past the end of
-arrays), which the check takes as any value. The store queue has been laid
+Every block that has run passes. The proofs of the atomics unit and the
+store queue are marked equivalent-x because their references hold x values
+(reads past the end of arrays, for one), which the check takes as any
+value. The store queue has been laid
 out at the reduced build only.
 
-These blocks have not run yet: amo, dcache, miss, mdp, dtlb and lq. The
+These blocks have not run yet: dcache, miss, mdp, dtlb and lq. The
 first run of core_if stopped at pin placement, because its 1,501 ports need
 a die perimeter of 144 um where the default floorplan gave 80 um. The
 config gives it a die at 10 % utilization with pins on every track, and the
