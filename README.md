@@ -172,8 +172,8 @@ from.
 
 Every block that has run passes. The proofs of the atomics unit and the
 store queue are marked equivalent-x because their references hold x values
-(reads past the end of arrays, for one), which the check takes as any
-value. The store queue has been laid
+(an x constant in the atomics unit, reads past the end of arrays in the
+store queue), which the check takes as any value. The store queue has been laid
 out at the reduced build only.
 
 These blocks have not run yet: dcache, miss, mdp, dtlb and lq. The
