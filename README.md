@@ -83,8 +83,10 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
-then calls `make lint elab formal mutants coverage test`. The tools that run
-each step are named in `tools/README.rst`.
+then calls `make lint elab formal mutants test`. `make coverage` is not yet
+in CI, because no run of it over the whole test list has finished and its
+run time on eight cores is not known. The tools that run each step are named
+in `tools/README.rst`.
 
 ## Results
 
@@ -100,9 +102,9 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.515 and 0.758 | `make test` (dir_dr9), missed |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
-| hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.878, 0.958 | `make test` (tgt_fair) |
+| hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
-| longest wait for an LQ entry, four miss streams | 2,048 cycles | 187 cycles | `make test` (tgt_fair_miss) |
+| longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -190 ps | `make synth` |
 | cells, flip-flops, area | | 565,101 cells, 69,141 flip-flops, 77,580 um2 | `make synth` |
