@@ -7,6 +7,9 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_known  # noqa: E402
 
 # (sby file, task or None)
 PROOFS = [
@@ -36,10 +39,12 @@ def run(build, name, task):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Run the proofs in parallel; fail unless every one passes.")
+    parser = argparse.ArgumentParser(
+        description="Run the proofs in parallel; fail on any proof that does not pass and is not a known issue.")
     parser.add_argument("--build", required=True)
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--filter", default="")
+    parser.add_argument("--known", default=str(ROOT / "dv" / "tests" / "known_issues.txt"))
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve()
@@ -47,17 +52,29 @@ def main():
     proofs = [p for p in PROOFS if args.filter in (p[0] if p[1] is None else f"{p[0]}_{p[1]}")]
     if not proofs:
         print("no proof matches the filter")
+        print("0 passed, 1 failed")
         return 1
 
-    failed = 0
+    known = read_known(args.known)
+    passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run, build, name, task) for name, task in proofs]
         for future in concurrent.futures.as_completed(futures):
             job, status, seconds = future.result()
-            print(f"{job:20s} {status:8s} {seconds:7.1f} s", flush=True)
-            if status != "PASS":
+            line = f"{job:20s} {status:8s} {seconds:7.1f} s"
+            if status == "PASS":
+                passed += 1
+                if job in known:
+                    line += " (listed as a known issue; the entry can go)"
+            elif job in known:
+                known_failed += 1
+                line = f"KNOWN {line}: {known[job]}"
+            else:
                 failed += 1
-    print(f"{len(proofs) - failed} passed, {failed} failed")
+                line += f" (log {build / (job + '.log')})"
+            print(line, flush=True)
+    print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
