@@ -223,7 +223,6 @@ module lvl_miss_formal (
       .m_fil_way      (),
       .m_fil_tag      (),
       .m_fil_state    (),
-      .m_fil_next     (),
       .m_mrd_valid    (),
       .m_mrd_part     (),
       .m_mrd_set      (),
