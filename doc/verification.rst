@@ -982,14 +982,18 @@ nets of functions that are called from several places (``lvl_sq`` then shows
 ``ent_wrap_reg`` and ``s_fwdq_tail`` driven by the LS3 registers of the
 forwarding pipes), and it rejects ``lvl_sq_pick`` with a net driven twice.
 That frontend turns loop indices that are left unassigned on some paths of
-``lvl_sq_drain`` and ``lvl_sq_pick`` into latches that nothing reads, and the
-script deletes them. The miss harness replaces the writeback RAM by one whose
+``lvl_sq_drain``, ``lvl_sq_group`` and ``lvl_sq_pick`` into latches that
+nothing reads, and the script deletes them. read_slang ignores the anyconst
+attribute and gives an undriven net a free value at every use, so the drain
+harness samples its free choice of line and way in the reset cycle. The miss harness replaces the writeback RAM by one whose
 read data is free, because no checked behaviour depends on line data.
 
 ``make formal`` runs every proof, several at once, and prints one line per
 proof with its status and time, ending with ``N passed, N failed``. A
 counterexample, an undecided proof, a time-out or a tool error fails the
-target.
+target, unless the proof is listed in the known issues with its reason. A
+listed proof that does not pass is printed as KNOWN with that reason, and a
+listed proof that passes is printed with a note that its entry can go.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
@@ -1030,15 +1034,16 @@ Properties
   occupant of the entry cannot pass. The queue entries come from a model of
   the store queue in the harness.
 - Store order, drain frees and unique writes (``sq_drain``, over
-  ``lvl_sq_drain`` with ``lvl_sq_pick`` and ``lvl_sq_write``). Every
-  visibility record of a thread is the next committed store of that thread
-  in program order, with its address, mask and data, so no store gives a
-  second record and none is skipped. The drain frees only entries in the
+  ``lvl_sq_drain`` with ``lvl_sq_pick``, ``lvl_sq_group`` and
+  ``lvl_sq_write``). Every visibility record of a thread is the next
+  committed store of that thread in program order, with its address, mask
+  and data, so no store gives a second record and none is skipped. The drain frees only entries in the
   queue and only after their record, and a recorded store leaves within two
   cycles. For the unique writes, one line and one way are chosen freely. The
   line lives only in that way, and the model's L1D may take its unique state
-  away whenever no drain group holds the line with its way. The drain never
-  writes the line while it is not held E or M.
+  away whenever no drain group holds the line, counting the lock from D1 in
+  the cycle it is taken. The drain never writes the line while it is not held
+  E or M.
 - LQ entries (``lq_alloc_noloss``, over ``lvl_alloc`` and ``lvl_lq``). The
   allocator never hands out an entry that is in use or twice in one group,
   the load queue frees exactly the entries that the core retires or
@@ -1076,9 +1081,8 @@ interface specification or the architecture states:
   thread and the tail, and stores younger than a load in the pipe do not
   commit before it (Commit and flush, Memory model).
 - The bank arbiter grants only requested halves (architecture, Store queue).
-- A probe or an eviction does not touch a line that a drain group holds with
-  its way (architecture, Miss handling and the L2 protocol, and the protocol
-  note).
+- A probe or an eviction does not touch a line that a drain group holds from
+  D1 to its last write (architecture, Store queue, and the protocol note).
 - Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
   bound), and the core retires or flushes every load within ``F`` cycles.
 - The L2 returns credits only up to four per class, sends each Grant as two

@@ -32,7 +32,9 @@ module lvl_sq_drain_formal (
     input logic [          `LVL_WAKE_W-1:0] wk_kind,
     input logic [       `LVL_WAKE_ID_W-1:0] wk_id,
     input logic                             line_drop,
-    input logic                             line_take
+    input logic                             line_take,
+    input logic [                      2:0] watch_line_in,
+    input logic [           `LVL_WAY_W-1:0] watch_way_in
 );
 
   localparam T = 2;
@@ -150,14 +152,13 @@ module lvl_sq_drain_formal (
   logic [`LVL_HALVES-1:0] drb_wr_halves;
   logic [6-1:0] lk_valid;
   logic [6*LINE_W-1:0] lk_line;
-  logic [6-1:0] lk_way_valid;
-  logic [6*`LVL_WAY_W-1:0] lk_way;
 
   lvl_sq_drain u_drain (
       .clk             (clk),
       .rst             (init),
       .s_part_base     ({ID_W'(PART), ID_W'(0)}),
       .s_part_size     ({7'(PART), 7'(PART)}),
+      .s_part_end      ({POS_W'(2 * PART), POS_W'(PART)}),
       .s_part_reset    ({T{init_after}}),
       .s_part_free     (part_free_reg),
       .s_turn_valid    (2'b00),
@@ -225,8 +226,7 @@ module lvl_sq_drain_formal (
       .m_lk_valid      (lk_valid),
       .m_lk_line       (lk_line),
       .m_lk_set        (),
-      .m_lk_way        (lk_way),
-      .m_lk_way_valid  (lk_way_valid),
+      .m_lk_way        (),
       .m_vis_valid     (vis_valid),
       .m_vis_tid       (vis_tid),
       .m_vis_addr      (vis_addr),
@@ -261,9 +261,20 @@ module lvl_sq_drain_formal (
   // ---------------------------------------------------------------------------
   // One line and one way are chosen freely. The line lives only in that way,
   // its state is unique or not, and a probe or an eviction may take the
-  // unique state away only while no drain group holds the line with its way.
-  (* anyconst *) logic [2:0] watch_line;
-  (* anyconst *) logic [`LVL_WAY_W-1:0] watch_way;
+  // unique state away only while no drain group holds the line. The lock
+  // counts from D1, in the cycle it is taken, before the group knows its way.
+  // The choice is sampled in the reset cycle and held, because read_slang
+  // ignores the anyconst attribute and an undriven net gets a free value at
+  // every use.
+  logic [2:0] watch_line;
+  logic [`LVL_WAY_W-1:0] watch_way;
+  always_ff @(posedge clk) begin
+    if (init) begin
+      watch_line <= watch_line_in;
+      watch_way  <= watch_way_in;
+    end
+  end
+
   logic unique_reg;
   logic [LINE_W-1:0] watch_full;
   logic watch_locked;
@@ -271,7 +282,7 @@ module lvl_sq_drain_formal (
   always_comb begin
     watch_locked = 1'b0;
     for (int s = 0; s < 6; s++)
-      if (lk_valid[s] && lk_way_valid[s] && lk_line[s*LINE_W+:LINE_W] == watch_full) watch_locked = 1'b1;
+      if (lk_valid[s] && lk_line[s*LINE_W+:LINE_W] == watch_full) watch_locked = 1'b1;
   end
 
   always_ff @(posedge clk) begin

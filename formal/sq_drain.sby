@@ -7,7 +7,7 @@ depth 14
 abc bmc3
 
 [script]
-read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_write.v
+read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v
 chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
 hierarchy -top lvl_sq_drain
 read_slang -I. -DORDER -DNOLOSS -DUNIQUE --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
@@ -25,5 +25,6 @@ setundef -anyseq
 ../rtl/lvl_defs.vh
 ../rtl/lvl_sq_drain.v
 ../rtl/lvl_sq_pick.v
+../rtl/lvl_sq_group.v
 ../rtl/lvl_sq_write.v
 lvl_sq_drain_formal.sv
