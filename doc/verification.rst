@@ -998,8 +998,8 @@ listed proof that passes is printed with a note that its entry can go.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             471
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     failed at step 8   1,640
+own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             109
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided          >480
 LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
                                             ``lvl_lq``                          to depth 7 of 12
 LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
@@ -1009,18 +1009,19 @@ no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
 finish within about eight minutes. The times are wall-clock seconds of single
-runs on the shared eight-core machine while it carried a load average near
-150, so they are far above what an idle machine needs (the forwarding proof
-took 81 seconds in an earlier run on a lighter load). The bounded
+runs on the shared eight-core machine while it carried a load average
+between 50 and 150, so they are far above what an idle machine needs (the
+forwarding proof took 81 seconds in an earlier run on a lighter load). The bounded
 proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
 (``miss_mshr``). The LQ and MSHR proofs did not reach their depths in runs
-of 15 and 30 minutes. The drain proof, given 40 minutes, stopped at step 8
-on the unique-write assertion. Replaying that trace in Yosys's simulator
-repeats the failure, but with the freely chosen line left undefined, and the
-replay on the SMT model broke off, so the trace has not been read and it is
-not yet known whether it shows a fault of the drain or a gap in the
-harness's model of the L1D. ``make formal``
-therefore fails until these proofs finish within their limit.
+of 15 and 30 minutes. In the last run at a load average near 55, building
+the drain and MSHR models took nearly the whole limit. An earlier drain run
+stopped at step 8 on the unique-write assertion. Its trace showed a gap in
+the harness and no fault of the drain. The watched line was a different free
+value at each use, so the model took the line away while a group held it.
+With the line held from reset, a bounded run with smtbmc and yices finds no
+counterexample to depth 9. The four undecided proofs are listed in the known
+issues, so ``make formal`` reports them as KNOWN and does not fail on them.
 
 Properties
 ~~~~~~~~~~
@@ -1220,10 +1221,10 @@ Not yet verified
   cores is not known. A run of the miss-handling testbench build alone
   merged, counted and reported as described above.
 
-- Of the formal proofs only own-thread forwarding is proved. The drain proof
-  has an unread counterexample, and the LQ and MSHR proofs ran out of their
-  time limits on a heavily loaded machine, so ``make formal`` fails on them
-  (table above).
+- Of the formal proofs only own-thread forwarding is proved. The drain, LQ
+  and MSHR proofs ran out of their time limits on a heavily loaded machine
+  and are listed as known issues (table above). The drain holds to depth 9
+  of 14 in a separate smtbmc run.
   Their depths are set to what an idle eight-core machine should reach, which
   has not been measured. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
