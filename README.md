@@ -106,17 +106,15 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -190 ps | `make synth` |
-| cells, flip-flops, area | | 565,101 cells, 69,141 flip-flops, 77,580 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -75 ps | `make synth` |
+| cells, flip-flops, area | | 569,418 cells, 69,141 flip-flops, 77,892 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 
-The design misses 2.5 ns. The worst path runs in LS1 from the DTLB's
-registered bypass through the MSHR allocation (-190 ps). In the store queue,
-paths from the drain's group slots through the writer choice to the slot
-states miss by 150 ps, and the forwarding select from LS2 misses by 151 ps.
-The LQ's dispatch and flush paths miss by up to 81 ps. The verification note
-lists what is run and what is not, and known failures are in
-`dv/tests/known_issues.txt`.
+The design misses 2.5 ns by 75 ps. The failing paths start at the L1D's LS1
+set register, read the partial tag of the way that a fill wrote while the
+load read its tags, and end at the MSHR phase, snoop line and line state
+registers. Every other path meets the clock. The verification note lists what
+is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
 
