@@ -1020,7 +1020,7 @@ stopped at step 8 on the unique-write assertion. Its trace showed a gap in
 the harness and no fault of the drain. The watched line was a different free
 value at each use, so the model took the line away while a group held it.
 With the line held from reset, a bounded run with smtbmc and yices finds no
-counterexample to depth 9. The four undecided proofs are listed in the known
+counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The four undecided proofs are listed in the known
 issues, so ``make formal`` reports them as KNOWN and does not fail on them.
 
 Properties
@@ -1223,8 +1223,8 @@ Not yet verified
 
 - Of the formal proofs only own-thread forwarding is proved. The drain, LQ
   and MSHR proofs ran out of their time limits on a heavily loaded machine
-  and are listed as known issues (table above). The drain holds to depth 9
-  of 14 in a separate smtbmc run.
+  and are listed as known issues (table above). The drain holds to depth 11
+  of 14 in a longer run.
   Their depths are set to what an idle eight-core machine should reach, which
   has not been measured. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
