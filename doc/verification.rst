@@ -991,9 +991,10 @@ read data is free, because no checked behaviour depends on line data.
 ``make formal`` runs every proof, several at once, and prints one line per
 proof with its status and time, ending with ``N passed, N failed``. A
 counterexample, an undecided proof, a time-out or a tool error fails the
-target, unless the proof is listed in the known issues with its reason. A
-listed proof that does not pass is printed as KNOWN with that reason, and a
-listed proof that passes is printed with a note that its entry can go.
+target. An undecided proof or a time-out is excused only when the known
+issues list the proof as ``formal_`` and its name, with the reason. It is
+then printed as KNOWN with that reason, and a listed proof that passes is
+printed with a note that its entry can go. A counterexample always fails.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time

@@ -134,7 +134,10 @@ def main():
     every = read_tests(args.list)
     tests = [t for t in every if re.search(args.filter, t["name"])]
     known = read_known(args.known)
+    # entries named formal_* belong to the proofs of formal/run_formal.py
     for name in sorted(set(known) - {t["name"] for t in every}):
+        if name.startswith("formal_"):
+            continue
         print(f"known issue {name} names no test of the list; the entry can go")
     os.makedirs(args.build, exist_ok=True)
     if not tests:

@@ -62,13 +62,15 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             job, status, seconds = future.result()
             line = f"{job:20s} {status:8s} {seconds:7.1f} s"
+            entry = f"formal_{job}"
             if status == "PASS":
                 passed += 1
-                if job in known:
+                if entry in known:
                     line += " (listed as a known issue; the entry can go)"
-            elif job in known:
+            elif entry in known and status != "FAIL":
+                # A listed time-out excuses no counterexample.
                 known_failed += 1
-                line = f"KNOWN {line}: {known[job]}"
+                line = f"KNOWN {line}: {known[entry]}"
             else:
                 failed += 1
                 line += f" (log {build / (job + '.log')})"
