@@ -49,7 +49,8 @@ module lvl_alloc #(
   localparam SQ_ID_W = `LVL_SQ_ID_W;
   localparam POS_W = `LVL_SQ_POS_W;
   localparam CNT_W = 8;
-  localparam [CNT_W-1:0] GUARANTEE = `LVL_LQ_GUARANTEE_OF(LQ_ENTRIES, THREADS);
+  localparam integer GUARANTEE_ENTRIES = `LVL_LQ_GUARANTEE_OF(LQ_ENTRIES, THREADS);
+  localparam [CNT_W-1:0] GUARANTEE = GUARANTEE_ENTRIES[CNT_W-1:0];
   localparam GROUP = SLOTS;  // entries a ready thread may take at once
   localparam [CNT_W:0] GROUP_ENTRIES = GROUP;
   localparam integer THREAD_LAST = THREADS - 1;
