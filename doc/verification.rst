@@ -999,24 +999,23 @@ printed with a note that its entry can go. A counterexample always fails.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             109
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided          >480
+own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             23
+store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, holds   >480
+                                                                                to depth 9 of 14
 LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
-                                            ``lvl_lq``                          to depth 7 of 12
-LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided          >480
+                                            ``lvl_lq``                          to depth 9 of 12
+LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided at       >480
+                                                                                frame 19
 no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
-                                                                                to depth 5 of 10
+                                                                                to depth 6 of 10
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
-finish within about eight minutes. The times are wall-clock seconds of single
-runs on the shared eight-core machine while it carried a load average
-between 50 and 150, so they are far above what an idle machine needs (the
-forwarding proof took 81 seconds in an earlier run on a lighter load). The bounded
-proofs are set to depth 14 (``sq_drain``), 12 (``lq_alloc_noloss``) and 10
-(``miss_mshr``). The LQ and MSHR proofs did not reach their depths in runs
-of 15 and 30 minutes. In the last run at a load average near 55, building
-the drain and MSHR models took nearly the whole limit. An earlier drain run
+finish within about eight minutes. The table gives the wall-clock seconds and
+depths of the CI run of ``make formal`` on an otherwise idle eight-core
+machine. The bounded proofs are set to depth 14 (``sq_drain``), 12
+(``lq_alloc_noloss``) and 10 (``miss_mshr``), and none reaches its depth
+within the limit. An earlier drain run
 stopped at step 8 on the unique-write assertion. Its trace showed a gap in
 the harness and no fault of the drain. The watched line was a different free
 value at each use, so the model took the line away while a group held it.
