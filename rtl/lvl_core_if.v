@@ -33,7 +33,6 @@ module lvl_core_if #(
 
     // LOAD ISSUE READY
     input  wire [1:0] s_rp_next,
-    input  wire       s_tagwr_next,
     output wire [1:0] m_ld_ready,
 
     // PIPE RESULTS IN LS3
@@ -154,7 +153,7 @@ module lvl_core_if #(
     if (rst) begin
       ld_ready_reg <= 2'b11;
     end else begin
-      ld_ready_reg <= ~s_rp_next & {2{~s_tagwr_next}};
+      ld_ready_reg <= ~s_rp_next;
     end
   end
 

@@ -590,7 +590,6 @@ module lvl_top #(
       .s_alloc_lq_id(alloc_lq_id),
       .s_alloc_sq_id(alloc_sq_id),
       .s_rp_next(rp_next),
-      .s_tagwr_next(1'b0),
       .m_ld_ready(m_ld_ready),
       .s_res_valid(res_valid),
       .s_res_tid(res_tid),

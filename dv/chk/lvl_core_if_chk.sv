@@ -7,7 +7,6 @@ module lvl_core_if_chk #(
     input logic rst,
 
     input logic [             1:0] s_rp_next,
-    input logic                    s_tagwr_next,
     input logic [             1:0] m_ld_ready,
     input logic [             1:0] s_res_valid,
     input logic [             1:0] s_res_busy,
@@ -56,10 +55,10 @@ module lvl_core_if_chk #(
   assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> m_ld_ready == 2'b11);
 
   a_ready_follows_replay :
-  assert property (s_rp_next[0] || s_tagwr_next |=> !m_ld_ready[0]);
+  assert property (s_rp_next[0] |=> !m_ld_ready[0]);
 
   a_ready_follows_replay1 :
-  assert property (s_rp_next[1] || s_tagwr_next |=> !m_ld_ready[1]);
+  assert property (s_rp_next[1] |=> !m_ld_ready[1]);
 
   a_known :
   assert property (!$isunknown(
@@ -149,7 +148,6 @@ bind lvl_core_if lvl_core_if_chk #(
     .clk           (clk),
     .rst           (rst),
     .s_rp_next     (s_rp_next),
-    .s_tagwr_next  (s_tagwr_next),
     .m_ld_ready    (m_ld_ready),
     .s_res_valid   (s_res_valid),
     .s_res_busy    (s_res_busy),
