@@ -614,6 +614,7 @@ lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after 
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
+lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, the probe of A after it, and the Grant of A only after both. Both stores and both other-core writes land
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
@@ -830,12 +831,13 @@ shown.
      - rnd_atomic_1, unit_sq_1, unit_lq_1
      - not counted
 
-The message model's counterexamples, named in the same section, have no
-tests under their own names. The probe passing a sent PutM and the miss on a
-line in the writeback buffer are reached by the race counters above. The
-probe passing a Grant, the PutM behind a busy line and the GetM without data
-are broken L2 rules, which the testbench's L2 models never commit, so no test
-creates them.
+A counterexample of the protocol note that has a top-level test is listed
+under its own name in the table of protocol races above. The probe passing a Grant and
+the GetM without data are broken L2 rules, which the testbench's L2 models
+never commit, so those tests check the L1D side of the race. For the PutM
+behind a busy line, lvl_dir_putm_behind_busy_line has the L2 model send both
+probes itself while the GetM waits, which a strictly in-order L2 would not
+survive.
 
 Resets
 ~~~~~~

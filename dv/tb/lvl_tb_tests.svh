@@ -1562,6 +1562,11 @@ initial begin
       miss_dir_run(test_name);
       finish_test();
     end
+    "lvl_dir_putm_behind_busy_line": begin
+      wait_reset_done();
+      race_dir_run(test_name);
+      finish_test();
+    end
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();

@@ -1,0 +1,269 @@
+// Directed tests of the protocol note's counterexamples, included inside module tb after lvl_dir_miss.svh.
+
+// ADDRESS MAP
+localparam bit [63:0] RACE_BASE = 64'h8900_0000;  // 16 MiB used by no other test
+
+// PORT MONITOR
+int race_req_count[int][bit [`LVL_LINE_W-1:0]];  // request messages per kind and line
+bit [`LVL_LINE_W-1:0] race_miss_line[int];  // line of the latest GetS or GetM per MSHR ID
+bit [`LVL_LINE_W-1:0] race_putm_line[int];  // line of the latest PutM per writeback ID
+longint race_grant_end[bit [`LVL_LINE_W-1:0]];  // last Grant beat of the line's latest miss
+longint race_put_ack[bit [`LVL_LINE_W-1:0]];
+longint race_commit_at[`LVL_MAX_THREADS];  // last commit that held a store, per thread
+int race_misses_out = 0;  // GetS and GetM sent and not yet granted
+int race_out_at_commit[`LVL_MAX_THREADS];
+int race_freed_id[$];  // MSHRs in the order of their last Grant beat
+longint race_freed_at[$];
+
+always @(posedge clk) begin
+  if (!rst && m_l2req_valid && !m_l2req_beat) begin
+    race_req_count[m_l2req_op][m_l2req_addr[`LVL_PA_W-1:6]]++;
+    if (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM) begin
+      race_miss_line[m_l2req_id] = m_l2req_addr[`LVL_PA_W-1:6];
+      race_misses_out++;
+    end
+    if (m_l2req_op == `LVL_L2REQ_PUTM) race_putm_line[m_l2req_id] = m_l2req_addr[`LVL_PA_W-1:6];
+  end
+  if (!rst && s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && s_l2rsp_beat) begin
+    if (race_miss_line.exists(s_l2rsp_id)) race_grant_end[race_miss_line[s_l2rsp_id]] = cycle;
+    race_misses_out--;
+    race_freed_id.push_back(s_l2rsp_id);
+    race_freed_at.push_back(cycle);
+  end
+  if (!rst && s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_PUT_ACK && race_putm_line.exists(s_l2rsp_id))
+    race_put_ack[race_putm_line[s_l2rsp_id]] = cycle;
+  if (!rst && s_commit_valid && s_commit_sq_count != 0) begin
+    race_commit_at[s_commit_tid] = cycle;
+    race_out_at_commit[s_commit_tid] = race_misses_out;
+  end
+end
+
+function automatic int race_count(int op, bit [63:0] pa);
+  if (!race_req_count.exists(op) || !race_req_count[op].exists(line_of(pa))) return 0;
+  return race_req_count[op][line_of(pa)];
+endfunction
+
+function automatic longint race_granted(bit [63:0] pa);
+  return race_grant_end.exists(line_of(pa)) ? race_grant_end[line_of(pa)] : -1;
+endfunction
+
+function automatic longint race_put_acked(bit [63:0] pa);
+  return race_put_ack.exists(line_of(pa)) ? race_put_ack[line_of(pa)] : -1;
+endfunction
+
+// Cycle of the probe answer for the line after the given cycle, or -1.
+function automatic longint race_answer(bit [63:0] pa, longint after);
+  longint plain = proto_seen(`LVL_L2REQ_PROBE_ACK, pa);
+  longint data = proto_seen(`LVL_L2REQ_PROBE_ACK_DATA, pa);
+  if (plain > after && (data <= after || plain < data)) return plain;
+  if (data > after) return data;
+  return -1;
+endfunction
+
+// TIMED STIMULUS
+// Return just after a clock edge, when the next edge is the target. A hold
+// cleared here is seen by the core at the negative edge, so the micro-op
+// issues on that next edge.
+task automatic race_until(longint target);
+  @(posedge clk);
+  #1;
+  while (cycle < target) begin
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+// Probes sent by the test itself through the L2 model, in order, one a cycle.
+typedef struct {
+  bit [`LVL_LINE_W-1:0] line;
+  bit to_shared;
+  bit [63:0] mask;
+  bit [511:0] data;
+} race_probe_t;
+race_probe_t race_probe_queue[$];
+race_probe_t race_probe_on_putm[bit [`LVL_LINE_W-1:0]][$];  // sent once the line's PutM starts
+
+always @(posedge clk) begin
+  if (!rst && m_l2req_valid && !m_l2req_beat && m_l2req_op == `LVL_L2REQ_PUTM &&
+      race_probe_on_putm.exists(m_l2req_addr[`LVL_PA_W-1:6])) begin
+    race_probe_queue = {race_probe_queue, race_probe_on_putm[m_l2req_addr[`LVL_PA_W-1:6]]};
+    race_probe_on_putm.delete(m_l2req_addr[`LVL_PA_W-1:6]);
+  end
+end
+
+// Sent after the L2 model's own negative-edge work, and only in a cycle that it
+// left free, with a probe credit and an acknowledgement credit for the answer.
+always @(negedge clk) begin
+  #1;
+  if (!rst && race_probe_queue.size() > 0 && !s_l2prb_valid && u_l2.probe_credits > 0 &&
+      u_l2.ack_free() > 0 && u_l2.lines.exists(race_probe_queue[0].line) &&
+      u_l2.lines[race_probe_queue[0].line].busy == 0) begin
+    u_l2.send_probe(race_probe_queue[0].line, race_probe_queue[0].to_shared, race_probe_queue[0].mask,
+                    race_probe_queue[0].data);
+    void'(race_probe_queue.pop_front());
+  end
+end
+
+function automatic race_probe_t race_probe_write(bit [63:0] pa, bit [63:0] value);
+  race_probe_t probe;
+  probe.line = line_of(pa);
+  probe.to_shared = 0;
+  probe.mask = 0;
+  probe.data = 0;
+  for (int b = 0; b < 8; b++) begin
+    probe.mask[pa[5:0]+b] = 1;
+    probe.data[8*(pa[5:0]+b)+:8] = value[8*b+:8];
+  end
+  return probe;
+endfunction
+
+// DRAIN TIMING
+// Cycles from a store's address issue to its commit, and from the commit to its
+// visibility record, measured on a line the thread holds unique. The drain's D1
+// lies three cycles before the write stage, which writes free banks in the
+// cycle of the visibility record.
+int race_sta_to_commit = -1;
+int race_commit_to_vis = -1;
+
+task automatic race_calibrate(int tid, bit [63:0] pa);
+  dir_init(tid, pa, 64'h1);
+  for (int k = 0; k < 2; k++) begin
+    lvl_uop store = dir_uop(tid, `LVL_OP_STORE, 8, pa, 64'h2 + k);
+    longint issue;
+    int waited = 0;
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(tid, store);
+    repeat (20) @(posedge clk);
+    issue = cycle + 2;
+    race_until(issue);
+    store.sta_hold = 0;
+    while (!(proto_vis_at.exists(tid) && proto_vis_at[tid].exists(line_of(pa)) &&
+             proto_vis_at[tid][line_of(pa)] >= issue) && waited++ < 500)
+      @(posedge clk);
+    if (waited >= 500) begin
+      tb_error("race: the calibration store never became visible");
+      return;
+    end
+    race_sta_to_commit = int'(race_commit_at[tid] - issue);
+    race_commit_to_vis = int'(proto_vis_at[tid][line_of(pa)] - race_commit_at[tid]);
+    dir_quiet(tid);
+  end
+  tb_info($sformatf("race: store address to commit %0d cycles, commit to visibility %0d",
+                    race_sta_to_commit, race_commit_to_vis));
+endtask
+
+// PUTM BEHIND A BUSY LINE
+// A is S and B is M. A store to A sends GetM A, which the L2 model holds.
+// Loads of B's set evict B, and its PutM follows GetM A. In the cycles after
+// the PutM's first beat the L2 model probes B to I and then A to I. The probe
+// of B waits for PutAck B, and the probe of A waits behind it, so the L2 must
+// serve the PutM while GetM A waits. A strictly in-order L2 hangs here.
+task automatic lvl_dir_putm_behind_busy_line();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  cfg_put_ack_delay = 40;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = RACE_BASE + 64'h01_0000 + 64'(round) * 64'h40;
+    bit [63:0] b = RACE_BASE + 64'h02_0000 + 64'(round + 16) * 64'h40;
+    bit [63:0] value_b = 64'hA100_0000 + round;
+    bit [63:0] store_a = 64'hA200_0000 + round;
+    bit [63:0] other_a = 64'hA300_0000 + round;
+    bit [63:0] other_b = 64'hA400_0000 + round;
+    longint start, getm_at, putm_at, probe_a, probe_b, put_ack, answer_a, answer_b;
+    int filler = 1;
+    int waited = 0;
+    lvl_uop first, reload[4];
+
+    proto_load(0, a, first);
+    dir_init(0, b, value_b);
+    dir_quiet(0);
+
+    start = cycle;
+    l2_line_hold[line_of(a)] = 1;
+    race_probe_on_putm[line_of(b)].push_back(race_probe_write(b + 16, other_b));
+    race_probe_on_putm[line_of(b)].push_back(race_probe_write(a + 16, other_a));
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, a, store_a));
+    proto_wait_req(`LVL_L2REQ_GETM, a, start, "GetM A");
+    while (proto_seen(`LVL_L2REQ_PUTM, b) <= start && filler < 40) begin
+      push(0, dir_uop(0, `LVL_OP_LOAD, 8, b + 64'(filler) * SET_STRIDE));
+      filler++;
+      for (int k = 0; k < 120 && proto_seen(`LVL_L2REQ_PUTM, b) <= start; k++) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    if (proto_seen(`LVL_L2REQ_PUTM, b) <= start) begin
+      tb_error($sformatf("putm_behind_busy_line round %0d: B was never written back", round));
+      race_probe_on_putm.delete(line_of(b));
+      l2_line_hold.delete(line_of(a));
+      dir_quiet(0);
+      continue;
+    end
+
+    // both probes answered while GetM A is still held
+    while ((race_answer(a, start) < 0 || race_answer(b, start) < 0) && waited++ < 3000) @(posedge clk);
+    if (waited >= 3000)
+      tb_error($sformatf("putm_behind_busy_line round %0d: probes unanswered (A %0d, B %0d)", round,
+                         race_answer(a, start), race_answer(b, start)));
+    repeat (20) @(posedge clk);
+    l2_line_hold.delete(line_of(a));
+    dir_quiet(0);
+
+    getm_at = proto_seen(`LVL_L2REQ_GETM, a);
+    putm_at = proto_seen(`LVL_L2REQ_PUTM, b);
+    probe_a = proto_probed(a);
+    probe_b = proto_probed(b);
+    put_ack = race_put_acked(b);
+    answer_a = race_answer(a, start);
+    answer_b = race_answer(b, start);
+    tb_info($sformatf("putm_behind_busy_line round %0d: GetM A %0d, PutM B %0d, probes B %0d A %0d, PutAck B %0d, answers B %0d A %0d, Grant A %0d",
+                      round, getm_at, putm_at, probe_b, probe_a, put_ack, answer_b, answer_a,
+                      race_granted(a)));
+    if (getm_at < putm_at && probe_b > putm_at && probe_a > probe_b && put_ack > probe_a &&
+        answer_b > probe_a && race_granted(a) > answer_a)
+      reached++;
+    if (probe_b > putm_at && put_ack > probe_b) begin
+      if (answer_b <= put_ack)
+        tb_error($sformatf("putm_behind_busy_line round %0d: probe of B answered at %0d, before PutAck B at %0d",
+                           round, answer_b, put_ack));
+      if (proto_seen(`LVL_L2REQ_PROBE_ACK_DATA, b) > putm_at)
+        tb_error($sformatf("putm_behind_busy_line round %0d: probe of B answered with data after its PutM",
+                           round));
+    end
+    if (answer_a > 0 && answer_b > 0 && probe_a > probe_b && answer_a < answer_b)
+      tb_error($sformatf("putm_behind_busy_line round %0d: probe of A answered at %0d, before the older probe of B at %0d",
+                         round, answer_a, answer_b));
+    if (put_ack < 0 || (race_granted(a) > 0 && race_granted(a) < put_ack))
+      tb_error($sformatf("putm_behind_busy_line round %0d: PutAck B at %0d, Grant A at %0d", round,
+                         put_ack, race_granted(a)));
+
+    proto_load(0, a, reload[0]);
+    proto_load(0, a + 16, reload[1]);
+    proto_load(0, b, reload[2]);
+    proto_load(0, b + 16, reload[3]);
+    dir_quiet(0);
+    if (dir_value(0, reload[0], "reload of A") != store_a)
+      tb_error($sformatf("putm_behind_busy_line round %0d: store to A lost", round));
+    if (dir_value(0, reload[1], "reload of A+16") != other_a)
+      tb_error($sformatf("putm_behind_busy_line round %0d: other core's write of A lost", round));
+    if (dir_value(0, reload[2], "reload of B") != value_b)
+      tb_error($sformatf("putm_behind_busy_line round %0d: B reads %h", round,
+                         dir_value(0, reload[2], "reload of B")));
+    if (dir_value(0, reload[3], "reload of B+16") != other_b)
+      tb_error($sformatf("putm_behind_busy_line round %0d: other core's write of B lost", round));
+  end
+  dir_require(reached > 0, $sformatf("probes of B and A queued behind PutM B while GetM A waits (%0d of 4 rounds)",
+                                     reached));
+endtask
+
+// SELECTOR
+task automatic race_dir_run(string name);
+  cfg_commit_hold_pct = 0;
+  case (name)
+    "lvl_dir_putm_behind_busy_line": lvl_dir_putm_behind_busy_line();
+    default: $fatal(1, "unknown protocol race test %s", name);
+  endcase
+  cfg_keep_retired = 0;
+endtask
