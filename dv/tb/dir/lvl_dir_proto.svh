@@ -258,11 +258,115 @@ task automatic lvl_dir_putm_behind_busy_line();
                                      reached));
 endtask
 
+// FILL IN THE LINE CAM
+// Thread 0's load misses on A, and the L2 model holds the Grant, which brings A
+// in S. Thread 1's store to A is placed so that its D1 falls one, two or
+// three cycles after the last Grant beat, before the fill's tag write is
+// readable, and in other rounds thread 1's load of A is placed so in LS1. The
+// fill pipeline must answer both lookups: no request for A may leave before
+// the tag write, the load asks for nothing, and A is in one way, so a later
+// probe leaves no stale copy.
+task automatic lvl_dir_fill_in_cam();
+  int reached[2][4];
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  race_calibrate(1, RACE_BASE + 64'h0F_0000);
+  for (int v = 0; v < 2; v++) for (int k = 0; k < 4; k++) reached[v][k] = 0;
+  for (int round = 0; round < 18; round++) begin
+    bit is_load = round >= 9;
+    int offset = 1 + round % 3;
+    bit [63:0] a = RACE_BASE + 64'h03_0000 + 64'(round) * 64'h40;
+    bit [63:0] store_value = 64'hB100_0000 + round;
+    bit [63:0] other_value = 64'hB200_0000 + round;
+    int gets0, getm0;
+    longint start, grant_edge, op_edge, last_beat, grant_ack, stage, getm_at;
+    lvl_uop first, second, check[2];
+
+    start = cycle;
+    l2_line_hold[line_of(a)] = 1;
+    proto_load(0, a, first);
+    proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+    gets0 = race_count(`LVL_L2REQ_GETS, a);
+    getm0 = race_count(`LVL_L2REQ_GETM, a);
+    if (is_load) begin
+      second = dir_uop(1, `LVL_OP_LOAD, 8, a);
+      second.ld_hold = 1;
+    end else begin
+      second = dir_uop(1, `LVL_OP_STORE, 8, a, store_value);
+      second.sta_hold = 1;
+      second.std_delay = 0;
+    end
+    push(1, second);
+    repeat (20) @(posedge clk);
+
+    // The Grant's beats take the two edges after the hold is lifted.
+    grant_edge = cycle + 30;
+    if (is_load) op_edge = grant_edge + offset;
+    else op_edge = grant_edge + 1 + offset - (race_sta_to_commit + race_commit_to_vis - 3);
+    if (op_edge < grant_edge) begin
+      race_until(op_edge);
+      if (is_load) second.ld_hold = 0;
+      else second.sta_hold = 0;
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+    end else begin
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+      if (op_edge > grant_edge) race_until(op_edge);
+      if (is_load) second.ld_hold = 0;
+      else second.sta_hold = 0;
+    end
+    // the GetM of the store, if any, comes later than this
+    while (race_granted(a) < grant_edge && cycle < grant_edge + 20) @(posedge clk);
+    last_beat = race_granted(a);
+    while (proto_seen(`LVL_L2REQ_GRANT_ACK, a) <= last_beat && cycle < last_beat + 20) @(posedge clk);
+    grant_ack = proto_seen(`LVL_L2REQ_GRANT_ACK, a);
+    dir_quiet(1);
+    dir_quiet(0);
+
+    if (is_load) stage = second.issue_cycle + 1;
+    else stage = race_commit_at[1] + race_commit_to_vis - 3;
+    if (stage - last_beat >= 1 && stage - last_beat <= 3) reached[is_load][stage-last_beat]++;
+    getm_at = proto_seen(`LVL_L2REQ_GETM, a);
+    tb_info($sformatf("fill_in_cam round %0d: %s at %0d, last Grant beat at %0d, GrantAck at %0d, GetM at %0d",
+                      round, is_load ? "load LS1" : "store D1", stage, last_beat, grant_ack, getm_at));
+
+    // the fill's tag write is in the third cycle after its last beat
+    if (race_count(`LVL_L2REQ_GETS, a) != gets0)
+      tb_error($sformatf("fill_in_cam round %0d: a second GetS for A", round));
+    if (is_load && race_count(`LVL_L2REQ_GETM, a) != getm0)
+      tb_error($sformatf("fill_in_cam round %0d: a GetM for A with no store", round));
+    if (!is_load && race_count(`LVL_L2REQ_GETM, a) != getm0 + 1)
+      tb_error($sformatf("fill_in_cam round %0d: %0d GetM for A, expected one after the fill", round,
+                         race_count(`LVL_L2REQ_GETM, a) - getm0));
+    if (!is_load && getm_at > start && getm_at <= last_beat + 3)
+      tb_error($sformatf("fill_in_cam round %0d: GetM A at %0d, before the tag write of the fill whose last beat was at %0d",
+                         round, getm_at, last_beat));
+
+    // another core writes A; a second copy of A would still hit afterwards
+    proto_ext_write(a + 8, other_value);
+    proto_load(0, a + 8, check[0]);
+    proto_load(1, a + 8, check[1]);
+    dir_quiet(0);
+    dir_quiet(1);
+    for (int t = 0; t < 2; t++)
+    if (dir_value(t, check[t], "reload of A+8") != other_value)
+      tb_error($sformatf("fill_in_cam round %0d: thread %0d reads %h at A+8 after the other core's write",
+                         round, t, dir_value(t, check[t], "reload of A+8")));
+  end
+  for (int k = 1; k <= 3; k++) begin
+    dir_require(reached[0][k] > 0, $sformatf("store D1 %0d cycles after the last Grant beat", k));
+    dir_require(reached[1][k] > 0, $sformatf("load LS1 %0d cycles after the last Grant beat", k));
+  end
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
   case (name)
     "lvl_dir_putm_behind_busy_line": lvl_dir_putm_behind_busy_line();
+    "lvl_dir_fill_in_cam": lvl_dir_fill_in_cam();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
