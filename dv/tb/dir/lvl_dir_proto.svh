@@ -361,12 +361,145 @@ task automatic lvl_dir_fill_in_cam();
   end
 endtask
 
+// ONE VICTIM LEFT
+// A is M in a set whose other seven ways are reserved by thread 1's misses,
+// which the L2 model holds, so thread 0's load miss on B can take only A's
+// way. Thread 0 loads A before each of the seven misses to keep A the most
+// recently used way. Then another core reads A (mode 0) or writes A (mode 1),
+// or thread 0's store to A drains (mode 2), and B's LS1 is placed offset
+// cycles after the probe arrives or after the store's D1. The lock of the
+// probe or the drain must keep B off A's way until it is released. Returns
+// B's LS1 less the probe's arrival or the drain's D1, the probe's answer less
+// its arrival, and whether the set was as intended when B was issued.
+//
+// The held misses are thread 1's so that no load of thread 0 waits behind
+// them. Otherwise each eviction of A or B squashes the younger loads of the
+// other line, and the two lines evict each other until the misses return.
+task automatic race_victim(int round, int mode, int offset, output longint from_event,
+                           output longint answer_after, output bit armed);
+  bit [63:0] a = RACE_BASE + 64'h04_0000 + 64'(round) * 64'h40;
+  bit [63:0] b = a + 8 * SET_STRIDE;
+  bit [63:0] value = 64'hC100_0000 + round;
+  bit [63:0] new_value = 64'hC200_0000 + round;
+  longint start, event_edge, issue_edge, probe_at, answer;
+  int putm0, data0, sent = 0;
+  lvl_uop touch, miss, load_b, store, reload;
+
+  from_event = -100;
+  answer_after = -1;
+  armed = 0;
+  dir_init(0, a, value);
+  start = cycle;
+  for (int k = 1; k < 8; k++) begin
+    proto_load(0, a, touch);
+    dir_wait_result(touch, "load of A");
+    l2_line_hold[line_of(a + 64'(k) * SET_STRIDE)] = 1;
+    proto_load(1, a + 64'(k) * SET_STRIDE, miss);
+    proto_wait_req(`LVL_L2REQ_GETS, a + 64'(k) * SET_STRIDE, start, "GetS of a line of the set");
+  end
+  for (int k = 1; k < 8; k++) if (race_granted(a + 64'(k) * SET_STRIDE) < start) sent++;
+  armed = sent == 7 && proto_seen(`LVL_L2REQ_PUTM, a) < start;
+  putm0 = race_count(`LVL_L2REQ_PUTM, a);
+  data0 = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a);
+
+  // the store goes first, so that B's load cannot hold back its commit
+  if (mode == 2) begin
+    store = dir_uop(0, `LVL_OP_STORE, 8, a, new_value);
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(0, store);
+  end
+  load_b = dir_uop(0, `LVL_OP_LOAD, 8, b);
+  load_b.ld_hold = 1;
+  push(0, load_b);
+  repeat (20) @(posedge clk);
+
+  // the L2 model sends a probe on the edge after the request is queued
+  event_edge = cycle + 4;
+  if (mode == 2) issue_edge = event_edge + race_sta_to_commit + race_commit_to_vis - 3 + offset - 1;
+  else issue_edge = event_edge + 1 + offset - 1;
+  if (issue_edge < event_edge) begin
+    race_until(issue_edge);
+    load_b.ld_hold = 0;
+  end
+  race_until(event_edge);
+  if (mode == 2) store.sta_hold = 0;
+  else if (mode == 1) dir_ext_write(a + 8, 8, new_value);
+  else begin
+    ext_req_t request;
+    request.line = line_of(a);
+    request.read = 1;
+    request.mask = 0;
+    request.data = 0;
+    ext_reqs.push_back(request);
+  end
+  if (load_b.ld_hold) begin
+    if (issue_edge > event_edge) race_until(issue_edge);
+    load_b.ld_hold = 0;
+  end
+  dir_wait_result(load_b, "load of B", 3000);
+
+  if (mode == 2) begin
+    from_event = load_b.issue_cycle + 1 - (race_commit_at[0] + race_commit_to_vis - 3);
+  end else begin
+    while (race_answer(a, start) < 0 && cycle < event_edge + 2000) @(posedge clk);
+    probe_at = proto_probed(a);
+    answer = race_answer(a, start);
+    from_event = load_b.issue_cycle + 1 - probe_at;
+    answer_after = answer - probe_at;
+    if (answer < 0) tb_error($sformatf("victim round %0d: probe of A unanswered", round));
+  end
+  tb_info($sformatf("victim round %0d mode %0d: B LS1 at %0d from the %s, probe answered after %0d, GetS B at %0d, PutM A %0d, data answers %0d",
+                    round, mode, from_event, mode == 2 ? "store's D1" : "probe's arrival", answer_after,
+                    proto_seen(`LVL_L2REQ_GETS, b), race_count(`LVL_L2REQ_PUTM, a) - putm0,
+                    race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0));
+
+  for (int k = 1; k < 8; k++) l2_line_hold.delete(line_of(a + 64'(k) * SET_STRIDE));
+  dir_quiet(0);
+  dir_quiet(1);
+
+  // A was M, so exactly one message carries its data to the L2
+  if (mode != 2 && race_count(`LVL_L2REQ_PUTM, a) - putm0 + race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0 != 1)
+    tb_error($sformatf("victim round %0d: A's dirty data left in %0d PutM and %0d probe answers", round,
+                       race_count(`LVL_L2REQ_PUTM, a) - putm0,
+                       race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0));
+  proto_load(0, a, reload);
+  dir_quiet(0);
+  if (dir_value(0, reload, "reload of A") != (mode == 2 ? new_value : value))
+    tb_error($sformatf("victim round %0d: A reads %h, expected %h", round, dir_value(0, reload, "reload of A"),
+                       mode == 2 ? new_value : value));
+  if (mode == 1) begin
+    proto_load(0, a + 8, reload);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload of A+8") != new_value)
+      tb_error($sformatf("victim round %0d: the other core's write of A is lost", round));
+  end
+endtask
+
+// PROBE LOCK
+// Another core reads A while B's load miss, which can evict only A, is in LS1
+// in the cycles of the probe. The probe lock must keep B off A's way, so the
+// other core reads the stored value and A's data reaches the L2 once.
+task automatic lvl_dir_probe_lock();
+  int reached = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  for (int round = 0; round < 10; round++) begin
+    longint from_probe, answer_after;
+    bit armed;
+    race_victim(round, 0, round - 1, from_probe, answer_after, armed);
+    if (armed && from_probe > 0 && from_probe < answer_after) reached++;
+  end
+  dir_require(reached > 0, $sformatf("B's LS1 while the probe of A is in the L1D (%0d of 10 rounds)", reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
   case (name)
     "lvl_dir_putm_behind_busy_line": lvl_dir_putm_behind_busy_line();
     "lvl_dir_fill_in_cam": lvl_dir_fill_in_cam();
+    "lvl_dir_probe_lock": lvl_dir_probe_lock();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
