@@ -493,6 +493,34 @@ task automatic lvl_dir_probe_lock();
   dir_require(reached > 0, $sformatf("B's LS1 while the probe of A is in the L1D (%0d of 10 rounds)", reached));
 endtask
 
+// LOCK IN ITS FIRST CYCLE
+// As in the probe lock test, with B's LS1 in the first cycles of a probe to I
+// of A, and then in the cycle in which thread 0's drain of a store to A
+// reaches D1. Each lock must count for the victim choice in the cycle it is
+// taken, or A's way is given to B while the probe or the store still writes it.
+task automatic lvl_dir_lock_same_cycle();
+  int probe_reached[2] = '{0, 0};
+  int drain_reached = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  race_calibrate(0, RACE_BASE + 64'h0F_1000);
+  for (int round = 0; round < 12; round++) begin
+    longint from_event, answer_after;
+    bit armed;
+    if (round < 4) begin
+      race_victim(16 + round, 1, round - 1, from_event, answer_after, armed);
+      if (armed && from_event >= 0 && from_event <= 1) probe_reached[from_event]++;
+    end else begin
+      race_victim(16 + round, 2, (round - 4) % 4 - 1, from_event, answer_after, armed);
+      if (armed && from_event == 0) drain_reached++;
+    end
+  end
+  dir_require(probe_reached[0] > 0, "B's LS1 in the cycle the probe of A arrives");
+  dir_require(probe_reached[1] > 0, "B's LS1 in the cycle after the probe of A arrives");
+  dir_require(drain_reached > 0, $sformatf("B's LS1 in the cycle of the drain's D1 on A (%0d of 8 rounds)",
+                                           drain_reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
@@ -500,6 +528,7 @@ task automatic race_dir_run(string name);
     "lvl_dir_putm_behind_busy_line": lvl_dir_putm_behind_busy_line();
     "lvl_dir_fill_in_cam": lvl_dir_fill_in_cam();
     "lvl_dir_probe_lock": lvl_dir_probe_lock();
+    "lvl_dir_lock_same_cycle": lvl_dir_lock_same_cycle();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
