@@ -521,6 +521,72 @@ task automatic lvl_dir_lock_same_cycle();
                                            drain_reached));
 endtask
 
+// SNOOP OF A LOAD IN THE PIPE
+// Thread 0's load of Y waits at the L2 model, and its younger load of A is
+// placed so that it reads its bank in LS2 around the cycle in which thread 1's
+// store to A is written. Once the store is visible another core writes Y, so
+// Y returns the new value and the younger load must return thread 1's value
+// too. A load that read A before the write is still in LS1 to LS3, where only
+// the compare of the snoop event with the pipe can catch it.
+task automatic lvl_dir_snoop_in_pipe();
+  int reached = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  race_calibrate(1, RACE_BASE + 64'h0F_2000);
+  for (int round = 0; round < 12; round++) begin
+    int offset = round % 6 - 2;
+    bit [63:0] a = RACE_BASE + 64'h05_0000 + 64'(round) * 64'h40;
+    bit [63:0] y = RACE_BASE + 64'h06_0000 + 64'(round) * 64'h40;
+    bit [63:0] old_a = 64'hD100_0000 + round;
+    bit [63:0] new_a = 64'hD200_0000 + round;
+    bit [63:0] new_y = 64'hD300_0000 + round;
+    longint store_edge, issue_edge, vis;
+    longint squashes;
+    lvl_uop warm, older, younger, store;
+
+    dir_init(1, a, old_a);
+    proto_load(0, a, warm);
+    dir_quiet(0);
+    l2_line_hold[line_of(y)] = 1;
+    squashes = stat_squashes[0];
+    store = dir_uop(1, `LVL_OP_STORE, 8, a, new_a);
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(1, store);
+    proto_load(0, y, older);
+    younger = dir_uop(0, `LVL_OP_LOAD, 8, a);
+    younger.ld_hold = 1;
+    push(0, younger);
+    repeat (20) @(posedge clk);
+
+    store_edge = cycle + 4;
+    issue_edge = store_edge + race_sta_to_commit + race_commit_to_vis - 2 + offset;
+    race_until(store_edge);
+    store.sta_hold = 0;
+    race_until(issue_edge);
+    younger.ld_hold = 0;
+    dir_wait_result(younger, "younger load of A");
+    dir_quiet(1);
+    vis = proto_vis_at[1][line_of(a)];
+    if (younger.issue_cycle + 2 == vis) reached++;
+
+    proto_ext_write(y, new_y);
+    l2_line_hold.delete(line_of(y));
+    dir_quiet(0);
+    tb_info($sformatf("snoop_in_pipe round %0d: LS2 of the load of A at %0d, store visible at %0d, first result %s at %0d, %0d squashes",
+                      round, younger.issue_cycle + 2, vis, younger.res_data == new_a ? "new" : "old",
+                      younger.res_cycle, stat_squashes[0] - squashes));
+    if (dir_value(0, older, "load of Y") != new_y)
+      tb_error($sformatf("snoop_in_pipe round %0d: Y reads %h, the L2 model held it for the value %h", round,
+                         dir_value(0, older, "load of Y"), new_y));
+    else if (dir_value(0, younger, "load of A") != new_a)
+      tb_error($sformatf("snoop_in_pipe round %0d: the younger load kept A %h from before the store, behind the new Y",
+                         round, dir_value(0, younger, "load of A")));
+  end
+  dir_require(reached > 0, $sformatf("LS2 of the younger load in the cycle of the sibling's write (%0d of 12 rounds)",
+                                     reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
@@ -529,6 +595,7 @@ task automatic race_dir_run(string name);
     "lvl_dir_fill_in_cam": lvl_dir_fill_in_cam();
     "lvl_dir_probe_lock": lvl_dir_probe_lock();
     "lvl_dir_lock_same_cycle": lvl_dir_lock_same_cycle();
+    "lvl_dir_snoop_in_pipe": lvl_dir_snoop_in_pipe();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
