@@ -619,6 +619,7 @@ lvl_dir_fill_in_cam               2       thread 0's load misses on A, which com
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
 lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A (commit-to-visibility time measured first, D1 taken as three cycles before visibility). The other core's write and the store both land
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
+lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit

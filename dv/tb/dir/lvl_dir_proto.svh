@@ -587,6 +587,95 @@ task automatic lvl_dir_snoop_in_pipe();
                                      reached));
 endtask
 
+// Move the due cycle of the PutAck of a line that the L2 model has queued.
+function automatic bit race_put_ack_due(bit [63:0] pa, longint due);
+  foreach (u_l2.rsp_q[i])
+  if (u_l2.rsp_q[i].op == `LVL_L2RSP_PUT_ACK && u_l2.rsp_q[i].line == line_of(pa)) begin
+    u_l2.rsp_q[i].due = due;
+    return 1;
+  end
+  return 0;
+endfunction
+
+// WAKE IN THE CYCLE OF THE WAIT
+// A is M, and loads of other lines of its set evict it. The L2 model keeps
+// PutAck A back, and then sends it in a cycle placed around the D1 of a
+// store to A, which finds A in the writeback buffer and records a wait on it.
+// A PutAck in the very cycle of that D1 must still wake the store, or it
+// waits for ever.
+task automatic lvl_dir_wake_same_cycle();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  cfg_put_ack_delay = 2000;
+  race_calibrate(0, RACE_BASE + 64'h0F_3000);
+  for (int round = 0; round < 10; round++) begin
+    int offset = round % 5 - 2;
+    bit [63:0] a = RACE_BASE + 64'h07_0000 + 64'(round) * 64'h40;
+    bit [63:0] value = 64'hE100_0000 + round;
+    bit [63:0] new_value = 64'hE200_0000 + round;
+    longint start, store_edge, put_ack_edge, put_ack, d1, vis;
+    int filler = 1;
+    int waited = 0;
+    lvl_uop store, reload;
+
+    dir_init(0, a, value);
+    start = cycle;
+    while (proto_seen(`LVL_L2REQ_PUTM, a) <= start && filler < 40) begin
+      push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64'(filler) * SET_STRIDE));
+      filler++;
+      for (int k = 0; k < 120 && proto_seen(`LVL_L2REQ_PUTM, a) <= start; k++) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    if (proto_seen(`LVL_L2REQ_PUTM, a) <= start || race_put_acked(a) > start ||
+        !race_put_ack_due(a, cycle + 100000)) begin
+      tb_error($sformatf("wake_same_cycle round %0d: no PutM of A whose PutAck could be held", round));
+      void'(race_put_ack_due(a, cycle + 1));
+      dir_quiet(0);
+      continue;
+    end
+    dir_quiet(0);
+
+    store = dir_uop(0, `LVL_OP_STORE, 8, a, new_value);
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(0, store);
+    repeat (20) @(posedge clk);
+    store_edge = cycle + 4;
+    put_ack_edge = store_edge + race_sta_to_commit + race_commit_to_vis - 3 + offset;
+    void'(race_put_ack_due(a, put_ack_edge));
+    race_until(store_edge);
+    store.sta_hold = 0;
+    while (!(proto_vis_at[0].exists(line_of(a)) && proto_vis_at[0][line_of(a)] > store_edge) && waited++ < 1000)
+      @(posedge clk);
+    put_ack = race_put_acked(a);
+    d1 = race_commit_at[0] + race_commit_to_vis - 3;
+    vis = waited < 1000 ? proto_vis_at[0][line_of(a)] : -1;
+    tb_info($sformatf("wake_same_cycle round %0d: store D1 at %0d, PutAck A at %0d, store visible at %0d", round,
+                      d1, put_ack, vis));
+    if (vis < 0)
+      tb_error($sformatf("wake_same_cycle round %0d: the store to A is not visible 1000 cycles after its release, PutAck at %0d",
+                         round, put_ack));
+    else begin
+      // after the wake the store needs only its GetM round trip
+      if (vis - (put_ack > d1 ? put_ack : d1) > 2 * cfg_l2_latency + 20)
+        tb_error($sformatf("wake_same_cycle round %0d: the store became visible %0d cycles after PutAck A",
+                           round, vis - put_ack));
+      if (put_ack == d1) reached++;
+    end
+    dir_quiet(0);
+
+    proto_load(0, a, reload);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload of A") != new_value)
+      tb_error($sformatf("wake_same_cycle round %0d: A reads %h", round, dir_value(0, reload, "reload of A")));
+  end
+  dir_require(reached > 0, $sformatf("PutAck A in the cycle of the store's D1 (%0d of 10 rounds)", reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
@@ -596,6 +685,7 @@ task automatic race_dir_run(string name);
     "lvl_dir_probe_lock": lvl_dir_probe_lock();
     "lvl_dir_lock_same_cycle": lvl_dir_lock_same_cycle();
     "lvl_dir_snoop_in_pipe": lvl_dir_snoop_in_pipe();
+    "lvl_dir_wake_same_cycle": lvl_dir_wake_same_cycle();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
