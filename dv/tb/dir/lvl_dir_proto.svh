@@ -676,6 +676,86 @@ task automatic lvl_dir_wake_same_cycle();
   dir_require(reached > 0, $sformatf("PutAck A in the cycle of the store's D1 (%0d of 10 rounds)", reached));
 endtask
 
+// FILL GUARD
+// Thread 0's misses on seven lines of a set are held by the L2 model, and its
+// older load of A then takes the last way, whose Grant is also held. Thread
+// 1's store to B of that set commits and finds no victim. When A's fill
+// arrives, the store retries at once and could take A's way before the load
+// of A reads it. A way is no victim in the four cycles after its fill's tag
+// write, so both must complete. The victim choice is not seen at the ports,
+// and its GetM leaves a cycle or more after it, so the test checks the GetM.
+task automatic lvl_dir_fill_guard();
+  int reached = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  race_calibrate(1, RACE_BASE + 64'h0F_4000);
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = RACE_BASE + 64'h08_0000 + 64'(round) * 64'h40;
+    bit [63:0] b = a + 8 * SET_STRIDE;
+    bit [63:0] value_b = 64'hF100_0000 + round;
+    longint start, commit_b, last_beat, grant_ack, getm_b, vis_b;
+    int outstanding;
+    int waited = 0;
+    lvl_uop load_a, miss, store_b, reload;
+
+    start = cycle;
+    load_a = dir_uop(0, `LVL_OP_LOAD, 8, a);
+    load_a.ld_hold = 1;
+    push(0, load_a);
+    for (int k = 1; k < 8; k++) begin
+      l2_line_hold[line_of(a + 64'(k) * SET_STRIDE)] = 1;
+      proto_load(0, a + 64'(k) * SET_STRIDE, miss);
+    end
+    for (int k = 1; k < 8; k++)
+      proto_wait_req(`LVL_L2REQ_GETS, a + 64'(k) * SET_STRIDE, start, "GetS of a line of the set");
+    l2_line_hold[line_of(a)] = 1;
+    load_a.ld_hold = 0;
+    proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+    outstanding = 0;
+    for (int k = 0; k < 8; k++) if (race_granted(a + 64'(k) * SET_STRIDE) < start) outstanding++;
+
+    store_b = dir_uop(1, `LVL_OP_STORE, 8, b, value_b);
+    push(1, store_b);
+    while (!(store_b.stdone && race_commit_at[1] > start) && waited++ < 500) @(posedge clk);
+    commit_b = race_commit_at[1];
+    repeat (40) @(posedge clk);
+    if (proto_seen(`LVL_L2REQ_GETM, b) > start)
+      tb_error($sformatf("fill_guard round %0d: GetM B at %0d while every way of the set was reserved", round,
+                         proto_seen(`LVL_L2REQ_GETM, b)));
+
+    l2_line_hold.delete(line_of(a));
+    waited = 0;
+    while (!(load_a.res_valid && proto_vis_at.exists(1) && proto_vis_at[1].exists(line_of(b)) &&
+             proto_vis_at[1][line_of(b)] > start) && waited++ < 2000)
+      @(posedge clk);
+    last_beat = race_granted(a);
+    grant_ack = proto_seen(`LVL_L2REQ_GRANT_ACK, a);
+    getm_b = proto_seen(`LVL_L2REQ_GETM, b);
+    vis_b = waited < 2000 ? proto_vis_at[1][line_of(b)] : -1;
+    tb_info($sformatf("fill_guard round %0d: store B committed at %0d, A's last beat at %0d, GrantAck A at %0d, GetM B at %0d, load of A done at %0d, B visible at %0d, GetS A sent %0d times",
+                      round, commit_b, last_beat, grant_ack, getm_b, load_a.res_valid ? load_a.res_cycle : -1,
+                      vis_b, race_count(`LVL_L2REQ_GETS, a)));
+    if (waited >= 2000)
+      tb_error($sformatf("fill_guard round %0d: %s after 2,000 cycles with one way left", round,
+                         load_a.res_valid ? "store B not visible" : "load of A has no result"));
+    // the tag write is in the cycle before GrantAck
+    if (getm_b > start && grant_ack > start && getm_b <= grant_ack - 1 + 4)
+      tb_error($sformatf("fill_guard round %0d: GetM B at %0d, within four cycles of A's tag write at %0d", round,
+                         getm_b, grant_ack - 1));
+    if (outstanding == 8 && commit_b + race_commit_to_vis - 3 < last_beat && getm_b > last_beat) reached++;
+
+    for (int k = 1; k < 8; k++) l2_line_hold.delete(line_of(a + 64'(k) * SET_STRIDE));
+    dir_quiet(0);
+    dir_quiet(1);
+    proto_load(0, b, reload);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload of B") != value_b)
+      tb_error($sformatf("fill_guard round %0d: B reads %h", round, dir_value(0, reload, "reload of B")));
+  end
+  dir_require(reached > 0, $sformatf("store to B waiting for a victim in a full set when A's fill arrives (%0d of 4 rounds)",
+                                     reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
@@ -686,6 +766,7 @@ task automatic race_dir_run(string name);
     "lvl_dir_lock_same_cycle": lvl_dir_lock_same_cycle();
     "lvl_dir_snoop_in_pipe": lvl_dir_snoop_in_pipe();
     "lvl_dir_wake_same_cycle": lvl_dir_wake_same_cycle();
+    "lvl_dir_fill_guard": lvl_dir_fill_guard();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
