@@ -1563,7 +1563,7 @@ initial begin
       finish_test();
     end
     "lvl_dir_putm_behind_busy_line", "lvl_dir_fill_in_cam", "lvl_dir_probe_lock", "lvl_dir_lock_same_cycle",
-        "lvl_dir_snoop_in_pipe", "lvl_dir_wake_same_cycle", "lvl_dir_fill_guard": begin
+        "lvl_dir_snoop_in_pipe", "lvl_dir_wake_same_cycle", "lvl_dir_fill_guard", "lvl_dir_writer_gets_mshr": begin
       wait_reset_done();
       race_dir_run(test_name);
       finish_test();

@@ -7,6 +7,7 @@ localparam bit [63:0] RACE_BASE = 64'h8900_0000;  // 16 MiB used by no other tes
 int race_req_count[int][bit [`LVL_LINE_W-1:0]];  // request messages per kind and line
 bit [`LVL_LINE_W-1:0] race_miss_line[int];  // line of the latest GetS or GetM per MSHR ID
 bit [`LVL_LINE_W-1:0] race_putm_line[int];  // line of the latest PutM per writeback ID
+int race_getm_id[bit [`LVL_LINE_W-1:0]];  // MSHR ID of the line's latest GetM
 longint race_grant_end[bit [`LVL_LINE_W-1:0]];  // last Grant beat of the line's latest miss
 longint race_put_ack[bit [`LVL_LINE_W-1:0]];
 longint race_commit_at[`LVL_MAX_THREADS];  // last commit that held a store, per thread
@@ -22,6 +23,7 @@ always @(posedge clk) begin
       race_miss_line[m_l2req_id] = m_l2req_addr[`LVL_PA_W-1:6];
       race_misses_out++;
     end
+    if (m_l2req_op == `LVL_L2REQ_GETM) race_getm_id[m_l2req_addr[`LVL_PA_W-1:6]] = m_l2req_id;
     if (m_l2req_op == `LVL_L2REQ_PUTM) race_putm_line[m_l2req_id] = m_l2req_addr[`LVL_PA_W-1:6];
   end
   if (!rst && s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && s_l2rsp_beat) begin
@@ -756,6 +758,63 @@ task automatic lvl_dir_fill_guard();
                                      reached));
 endtask
 
+// WRITER GETS AN MSHR
+// Threads 0 to 2 stream load misses to cold lines, so that every MSHR of a
+// four-MSHR build is busy and loads wait for one. Thread 3's committed store
+// to a cold line then waits for an MSHR too. Once two loads have been given a
+// freed MSHR, the next one is the store's. The wait is counted from three
+// cycles after the store's D1, which can only shorten it.
+task automatic lvl_dir_writer_gets_mshr();
+  int reached = 0;
+  int loads = 200;
+  dir_need_threads(4);
+  cfg_keep_retired = 1;
+  race_calibrate(3, RACE_BASE + 64'h0F_5000);
+  for (int t = 0; t < 3; t++)
+  for (int k = 0; k < loads; k++)
+  push(t, dir_uop(t, `LVL_OP_LOAD, 8, RACE_BASE + 64'h40_0000 + 64'(t) * 64'h10_0000 + 64'(k) * 64'h40));
+  for (int round = 0; round < 8; round++) begin
+    bit [63:0] target = RACE_BASE + 64'h09_0000 + 64'(round) * 64'h40;
+    longint start, wait_from, getm_at, freed_at;
+    int getm_id, rank;
+    int waited = 0;
+    lvl_uop store;
+
+    while (race_misses_out < MSHR_ENTRIES && waited++ < 2000) @(negedge clk);
+    start = cycle;
+    store = dir_uop(3, `LVL_OP_STORE, 8, target, 64'h7700_0000 + round);
+    push(3, store);
+    while (!(proto_vis_at.exists(3) && proto_vis_at[3].exists(line_of(target)) &&
+             proto_vis_at[3][line_of(target)] > start) &&
+           (inflight[0] != 0 || inflight[1] != 0 || inflight[2] != 0))
+      @(posedge clk);
+    getm_at = proto_seen(`LVL_L2REQ_GETM, target);
+    if (getm_at <= start || !race_getm_id.exists(line_of(target))) begin
+      tb_error($sformatf("writer_gets_mshr round %0d: no GetM for the store before the load streams ended", round));
+      break;
+    end
+    getm_id = race_getm_id[line_of(target)];
+    wait_from = race_commit_at[3] + race_commit_to_vis;
+
+    // the latest free of the store's MSHR before its GetM, and the frees since the wait began
+    freed_at = -1;
+    foreach (race_freed_id[i]) if (race_freed_id[i] == getm_id && race_freed_at[i] < getm_at) freed_at = race_freed_at[i];
+    rank = 0;
+    foreach (race_freed_at[i]) if (race_freed_at[i] > wait_from && race_freed_at[i] <= freed_at) rank++;
+    tb_info($sformatf("writer_gets_mshr round %0d: commit at %0d with %0d misses out, GetM at %0d on the MSHR freed at %0d, %0d-th free since %0d",
+                      round, race_commit_at[3], race_out_at_commit[3], getm_at, freed_at, rank, wait_from));
+    if (rank > 3)
+      tb_error($sformatf("writer_gets_mshr round %0d: the store's GetM took the MSHR freed %0d-th since it waited",
+                         round, rank));
+    // a load was given a freed MSHR while the store waited
+    if (rank >= 2 && race_out_at_commit[3] >= MSHR_ENTRIES) reached++;
+    dir_quiet(3);
+  end
+  dir_quiet_all();
+  dir_require(reached > 0, $sformatf("committed store waiting for an MSHR while a load takes a freed one (%0d of 8 rounds)",
+                                     reached));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
@@ -767,6 +826,7 @@ task automatic race_dir_run(string name);
     "lvl_dir_snoop_in_pipe": lvl_dir_snoop_in_pipe();
     "lvl_dir_wake_same_cycle": lvl_dir_wake_same_cycle();
     "lvl_dir_fill_guard": lvl_dir_fill_guard();
+    "lvl_dir_writer_gets_mshr": lvl_dir_writer_gets_mshr();
     default: $fatal(1, "unknown protocol race test %s", name);
   endcase
   cfg_keep_retired = 0;
