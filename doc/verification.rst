@@ -598,7 +598,12 @@ These tests are named after the cases of the protocol note. The L2 model can
 hold the misses of a line unserved, keep request credits back, and fail the
 Grants of a line or the next uncached read, and the tests use that to place
 a probe or an error at the moment they need. Each test fails unless its case
-was reached.
+was reached. The tests named after the later counterexamples also hold a
+store address or a load issue until a chosen cycle, and have the L2 model
+send a PutAck or a probe in a chosen cycle. Where such a test places an
+operation at a store's D1, it takes D1 as three cycles before the store's
+visibility record, with the commit-to-visibility time measured on a line held
+unique at the start of the test.
 
 ================================= ======= ====================================================================
 test                              threads checks
@@ -617,7 +622,7 @@ lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by 
 lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, the probe of A after it, and the Grant of A only after both. Both stores and both other-core writes land
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
-lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A (commit-to-visibility time measured first, D1 taken as three cycles before visibility). The other core's write and the store both land
+lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
 lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
@@ -788,8 +793,9 @@ Protocol races
 
 The rules are those of the L1D to L2 protocol note, section Settled rules.
 rnd_probe_1 and rnd_probe_2 create probes at random at the top level but
-count no race, so the miss-handling unit testbench is where each race is
-shown.
+count no race. The directed tests named after the protocol note's
+counterexamples show their races at the top level from port events, and the
+miss-handling unit testbench shows the others from internal registers.
 
 .. list-table::
    :header-rows: 1
@@ -837,9 +843,33 @@ shown.
    * - An eviction of a line that holds an LR reservation or that executed loads have read
      - rnd_atomic_1, unit_sq_1, unit_lq_1
      - not counted
+   * - A PutM follows a GetM that waits for a busy line, and two probes queue behind its PutAck (rule 5 and the L2 rules)
+     - lvl_dir_putm_behind_busy_line
+     - reach check (both probes sent after the first PutM beat and before PutAck, the Grant after both answers)
+   * - A store's D1 or a load's LS1 meets a fill between its last beat and its tag write (rule 9)
+     - lvl_dir_fill_in_cam, unit_miss_1
+     - reach check for each of the three cycles after the last Grant beat
+   * - A probe lock holds off the victim choice of a miss whose only victim is the probed line (rule 12)
+     - lvl_dir_probe_lock
+     - reach check (the miss in LS1 between the probe's arrival and its answer, with seven ways reserved)
+   * - A probe lock or a drain lock counts for the victim choice in the cycle it is taken (rule 13)
+     - lvl_dir_lock_same_cycle
+     - reach check (LS1 in the probe's arrival cycle and the next, and in the cycle of the drain's D1)
+   * - A snoop event meets a load in LS1 to LS3 (rule 14)
+     - lvl_dir_snoop_in_pipe
+     - reach check (LS2 in the cycle of the sibling's visibility record)
+   * - A wake event comes in the cycle in which D1 records its wait (rule 15)
+     - lvl_dir_wake_same_cycle
+     - reach check (PutAck in the cycle of the store's D1)
+   * - A way is no victim in the four cycles after its fill (rule 16)
+     - lvl_dir_fill_guard
+     - reach check (the store waits for a victim across the fill). The victim choice is seen only through the GetM that follows it
+   * - A waiting writer gets an MSHR after at most two load grants (rule 19)
+     - lvl_dir_writer_gets_mshr, dir_mshr_starve
+     - reach check (a load takes a freed MSHR while the store waits)
 
-A counterexample of the protocol note that has a top-level test is listed
-under its own name in the table of protocol races above. The probe passing a Grant and
+Every counterexample of the protocol note has a directed top-level test
+under its own name. The probe passing a Grant and
 the GetM without data are broken L2 rules, which the testbench's L2 models
 never commit, so those tests check the L1D side of the race. For the PutM
 behind a busy line, lvl_dir_putm_behind_busy_line has the L2 model send both
