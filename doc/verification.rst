@@ -619,7 +619,7 @@ lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after 
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
-lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, the probe of A after it, and the Grant of A only after both. Both stores and both other-core writes land
+lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
 lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land
