@@ -744,6 +744,12 @@ task automatic lvl_dir_fill_guard();
     if (getm_b > start && grant_ack > start && getm_b <= grant_ack - 1 + 4)
       tb_error($sformatf("fill_guard round %0d: GetM B at %0d, within four cycles of A's tag write at %0d", round,
                          getm_b, grant_ack - 1));
+    // An eviction of A before the woken load leaves LS3 replays the load,
+    // which then misses again. The guard covers exactly that window when the
+    // load enters LS0 in the cycle the tag write is readable.
+    if (race_count(`LVL_L2REQ_GETS, a) != 1 || race_count(`LVL_L2REQ_GETM, b) != 1)
+      tb_error($sformatf("fill_guard round %0d: GetS A sent %0d times and GetM B %0d times, so a fill lost its way before its op reached it",
+                         round, race_count(`LVL_L2REQ_GETS, a), race_count(`LVL_L2REQ_GETM, b)));
     if (outstanding == 8 && commit_b + race_commit_to_vis - 3 < last_beat && getm_b > last_beat) reached++;
 
     for (int k = 1; k < 8; k++) l2_line_hold.delete(line_of(a + 64'(k) * SET_STRIDE));
