@@ -1208,6 +1208,93 @@ and M33 was drawn in its place. Row M15 left it when the drain's merge read stop
 that cannot rule out a skipped way changed its line, and M34 was drawn in its
 place.
 
+Rule-removal probes
+-------------------
+
+``dv/mutants/probes.tsv`` checks that the protocol-race tests catch the faults
+they are named for. Each row removes one settled rule of the L1D to L2
+protocol note from a copy of the RTL, by dropping a guard term, disabling a
+compare or swapping a priority in one line, and names the lvl_dir test that
+must fail. The rows have the columns of the mutation table, with the
+operator ``rule-removal``. They are deliberate test bugs, never applied to
+the product, and they are not part of CI.
+
+The table runs with the mutation runner::
+
+    make mutants MUTANT_TABLE=dv/mutants/probes.tsv MUTANT_UNITS=dcache,miss,pipes,sq JOBS=2
+
+As in the mutation table, a row is killed only when the mutated design
+builds and its test fails or stops on the cycle watchdog. With the command
+above, each test at the seed of its line in the test list, the target found
+the 12 rows killed and 12 survived that the table below gives, and it
+exits with an error because of the survivors. All 19 lvl_dir tests pass on
+the unmutated design.
+
+===== ==== ============================================ ================================ ====================
+probe rule removed                                      test                             result
+===== ==== ============================================ ================================ ====================
+P01   9    writeback-buffer compare of every new miss   lvl_dir_miss_on_writeback        killed
+P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              survived, rule kept
+P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
+P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
+P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
+P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        survived, weakness
+P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        survived, weakness
+P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       survived, weakness
+P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
+P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
+P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          survived, weakness
+P12   14   snoop compare of loads in LS1 and LS2        lvl_dir_snoop_in_pipe            killed
+P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          survived, weakness
+P14   15   wake of the cycle before the drain's status  lvl_dir_wake_same_cycle          survived, rule kept
+P15   16   fill guard                                   lvl_dir_fill_guard               killed
+P16   7    reserved way never a victim                  lvl_dir_fill_guard               killed
+P17   17   snoop event of an eviction                   lvl_dir_evict_clears_reservation killed
+P18   14   snoop event of an eviction                   lvl_dir_evict_executed_load      killed
+P19   19   writer's share of freed MSHRs                lvl_dir_writer_gets_mshr         killed
+P20   18   LS1 allocation held while a writer waits     lvl_dir_writer_gets_mshr         survived, rule kept
+P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_putm        killed
+P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    survived, weakness
+P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
+P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
+===== ==== ============================================ ================================ ====================
+
+Rows P23 and P24 remove the wait of the line-state table's row "locked by a
+drain, AMO or SC", which has no number among the settled rules. A survivor marked "rule kept" changes a line whose rule a
+second mechanism still enforces, which the row's status names. We found
+these by reading the RTL, not by proof:
+
+- The miss pipe looks a new ownership entry up only after the fill's tag
+  write, and turns it into an upgrade or releases it (P02).
+- The probe pipe checks both locks and writeback entries in P0 and again in
+  P1, so either check alone keeps the probe waiting (P05, P23).
+- A lock that appears while the probe is in P1 belongs to a drain in D1,
+  whose hit check reads the line state after the probe has written it
+  (P24).
+- No wake that can match the drain's status arrives in the cycle before the
+  status (P14).
+- The load pipes skip a freed MSHR in the cycle after its fill, and the
+  waiting writer takes it in that cycle (P20).
+
+The survivors marked "weakness" break their rule at the ports in a race that
+the named test does not reach or does not check. The effects below are read
+from the RTL, because the tests that would show them are not yet written.
+They are weaknesses of these tests:
+
+- lvl_dir_probe_passes_putm and lvl_dir_putm_behind_busy_line send the probe
+  only after the first PutM beat, so they never start the PutM while the probe
+  is inside the L1D (P06, P22).
+- lvl_dir_probe_unsent_putm never starts the PutM in the cycle in which the
+  probe takes the writeback entry, where A's data leaves twice (P07).
+- lvl_dir_probe_passes_grant does not check the cycle of the GrantAck, which
+  leaves a cycle early under P08 without changing a value.
+- The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
+  Under P11, B takes A's way while the drain holds it, A is written back with
+  its old value and fetched again.
+- lvl_dir_wake_same_cycle reaches only the PutAck wake, which comes at least
+  a cycle after the drain's status anyway. The fill wake of an MSHR that the
+  drain finds in the cycle of its last Grant beat is lost under P13.
+
 Coverage
 --------
 
