@@ -1226,7 +1226,7 @@ The table runs with the mutation runner::
 As in the mutation table, a row is killed only when the mutated design
 builds and its test fails or stops on the cycle watchdog. With the command
 above, each test at the seed of its line in the test list, the target found
-the 12 rows killed and 12 survived that the table below gives, and it
+the 13 rows killed and 14 survived that the table below gives, and it
 exits with an error because of the survivors. All 19 lvl_dir tests pass on
 the unmutated design.
 
@@ -1257,12 +1257,20 @@ P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_put
 P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    survived, weakness
 P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
+P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         survived, weakness
+P26   14   snoop compare of loads in LS3                lvl_dir_snoop_in_pipe            killed
+P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, weakness
 ===== ==== ============================================ ================================ ====================
 
-Rows P23 and P24 remove the wait of the line-state table's row "locked by a
-drain, AMO or SC", which has no number among the settled rules. A survivor marked "rule kept" changes a line whose rule a
-second mechanism still enforces, which the row's status names. We found
-these by reading the RTL, not by proof:
+Rule 1 has no probe, because the RTL keeps it by never comparing a probe with
+the MSHRs, so no line can be removed. lvl_dir_probe_meets_gets and
+lvl_dir_getm_without_data therefore have no row, and neither has the L2
+model's part of lvl_dir_putm_behind_busy_line. Rules 3, 8, 11 and 20 have no
+lvl_dir test and no row. Rows P23 and P24 remove the wait of the line-state
+table's row "locked by a drain, AMO or SC", which has no number among the
+settled rules. A survivor marked "rule kept" changes a line whose rule a
+second mechanism still enforces, which the row's status names. We found these
+by reading the RTL, not by proof:
 
 - The miss pipe looks a new ownership entry up only after the fill's tag
   write, and turns it into an upgrade or releases it (P02).
@@ -1285,7 +1293,12 @@ They are weaknesses of these tests:
   only after the first PutM beat, so they never start the PutM while the probe
   is inside the L1D (P06, P22).
 - lvl_dir_probe_unsent_putm never starts the PutM in the cycle in which the
-  probe takes the writeback entry, where A's data leaves twice (P07).
+  probe takes the writeback entry, nor while the probe's answer waits to
+  leave, because it holds every REQ credit until all probes are answered.
+  In both races A's data leaves twice (P07, P27).
+- lvl_dir_probe_meets_getm accepts the old or the new value for the younger
+  load of A, and no other core writes Y, so a younger load that the probe
+  fails to squash still returns a value that TSO allows (P25).
 - lvl_dir_probe_passes_grant does not check the cycle of the GrantAck, which
   leaves a cycle early under P08 without changing a value.
 - The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
