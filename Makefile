@@ -47,10 +47,9 @@ formal:
 
 # units whose own tests pass; their rows of the mutation table run in CI
 MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,miss,sq
-MUTANT_TABLE := dv/mutants/mutants.tsv
 
 mutants:
-	python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn
