@@ -1234,7 +1234,7 @@ the unmutated design.
 probe rule removed                                      test                             result
 ===== ==== ============================================ ================================ ====================
 P01   9    writeback-buffer compare of every new miss   lvl_dir_miss_on_writeback        killed
-P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              survived, rule kept
+P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              survived, weakness
 P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
 P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
@@ -1272,8 +1272,6 @@ settled rules. A survivor marked "rule kept" changes a line whose rule a
 second mechanism still enforces, which the row's status names. We found these
 by reading the RTL, not by proof:
 
-- The miss pipe looks a new ownership entry up only after the fill's tag
-  write, and turns it into an upgrade or releases it (P02).
 - The probe pipe checks both locks and writeback entries in P0 and again in
   P1, so either check alone keeps the probe waiting (P05, P23).
 - A lock that appears while the probe is in P1 belongs to a drain in D1,
@@ -1289,6 +1287,11 @@ the named test does not reach or does not check. The effects below are read
 from the RTL, because the tests that would show them are not yet written.
 They are weaknesses of these tests:
 
+- lvl_dir_fill_in_cam places only a drain's lookup and a load's LS1 after
+  the last Grant beat. A drain's new entry looks the line up again after the
+  tag write, but a load that waits for a free MSHR takes its victim and sends
+  its request at once, so the fill-pipeline compare is its only guard.
+  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own.
 - lvl_dir_probe_passes_putm and lvl_dir_putm_behind_busy_line send the probe
   only after the first PutM beat, so they never start the PutM while the probe
   is inside the L1D (P06, P22).
