@@ -140,26 +140,13 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  function [1:0] halves_of;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      halves_of = {|mask[7:4], |mask[3:0]};
-    end
-  endfunction
+  `include "lvl_sq_halves.vh"
 
   function [XLEN-1:0] byte_mask;
     input [`LVL_MASK_W-1:0] mask;
     integer b;
     begin
       for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
-    end
-  endfunction
-
-  function [HALVES-1:0] unit_halves;
-    input [2:0] bank;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      unit_halves = {{(HALVES - 2) {1'b0}}, halves_of(mask)} << {bank, 1'b0};
     end
   endfunction
 

@@ -83,20 +83,7 @@ module lvl_sq_write #(
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
 
-  function [1:0] halves_of;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      halves_of = {|mask[7:4], |mask[3:0]};
-    end
-  endfunction
-
-  function [HALVES-1:0] unit_halves;
-    input [2:0] bank;
-    input [`LVL_MASK_W-1:0] mask;
-    begin
-      unit_halves = {{(HALVES - 2) {1'b0}}, halves_of(mask)} << {bank, 1'b0};
-    end
-  endfunction
+  `include "lvl_sq_halves.vh"
 
   integer s;
   integer j;
