@@ -46,6 +46,7 @@ module lvl_ld_pipe_ls3 #(
     // SQ FORWARDING
     input wire                     s_fwdr_hit,
     input wire [    `LVL_XLEN-1:0] s_fwdr_data,
+    input wire [  `LVL_MASK_W-1:0] s_fwdr_mask,
     input wire [`LVL_SQ_POS_W-1:0] s_fwdr_pos,
     input wire                     s_fwdr_wait_data,
     input wire                     s_fwdr_wait_drain,
@@ -481,7 +482,18 @@ module lvl_ld_pipe_ls3 #(
   // the next free MSHR and a replay would only compete with it.
   wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
   wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
-  wire [XLEN-1:0] ls3_own_data = own_fwd ? s_fwdr_data : ls3_cache_data_reg;
+
+  // Store lanes replace cache lanes. The mask names the selected store's lanes whatever the
+  // outcome, which is safe because a load that returns data with a store selected has taken a
+  // whole or a partial cover, and it keeps the outcome flags off the data path.
+  reg [XLEN-1:0] ls3_own_data;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < MASK_W; lane = lane + 1) begin
+      ls3_own_data[lane*8+:8] = s_fwdr_mask[lane] ? s_fwdr_data[lane*8+:8] :
+          ls3_cache_data_reg[lane*8+:8];
+    end
+  end
 
   // PAIR EXCHANGE
   assign m_pr_valid = ls3_alive && ls3_pair_reg;

@@ -22,6 +22,7 @@ module lvl_sq_fwd #(
     // response, LS3
     output reg                     m_fwdr_hit,
     output reg [    `LVL_XLEN-1:0] m_fwdr_data,
+    output reg [  `LVL_MASK_W-1:0] m_fwdr_mask,
     output reg [`LVL_SQ_POS_W-1:0] m_fwdr_pos,
     output reg                     m_fwdr_wait_data,
     output reg                     m_fwdr_wait_drain,
@@ -42,6 +43,7 @@ module lvl_sq_fwd #(
     input wire [            SQ_ENTRIES-1:0] s_ent_amosc,
     input wire [            SQ_ENTRIES-1:0] s_ent_fence,
     input wire [            SQ_ENTRIES-1:0] s_ent_sc,
+    input wire [            SQ_ENTRIES-1:0] s_ent_mmio,
     input wire [            SQ_ENTRIES-1:0] s_ent_part0,
     input wire [            SQ_ENTRIES-1:0] s_ent_part1,
     input wire [            SQ_ENTRIES-1:0] s_ent_split,
@@ -164,25 +166,27 @@ module lvl_sq_fwd #(
   // ---------------------------------------------------------------------------
   // LS1 AND LS2 REGISTERS
   // ---------------------------------------------------------------------------
-  reg                  ls1_valid_reg;
-  reg [         N-1:0] ls1_match0_reg;
-  reg [         N-1:0] ls1_match1_reg;
-  reg [         N-1:0] ls1_cover0_reg;
-  reg [         N-1:0] ls1_fence_reg;
-  reg [`LVL_TID_W-1:0] ls1_tid_reg;
-  reg [     POS_W-1:0] ls1_tail_reg;
-  reg                  ls1_pred_valid_reg;
-  reg [     POS_W-1:0] ls1_pred_pos_reg;
+  reg                   ls1_valid_reg;
+  reg [          N-1:0] ls1_match0_reg;
+  reg [          N-1:0] ls1_match1_reg;
+  reg [          N-1:0] ls1_cover0_reg;
+  reg [          N-1:0] ls1_fence_reg;
+  reg [ `LVL_TID_W-1:0] ls1_tid_reg;
+  reg [`LVL_MASK_W-1:0] ls1_mask_reg;
+  reg [      POS_W-1:0] ls1_tail_reg;
+  reg                   ls1_pred_valid_reg;
+  reg [      POS_W-1:0] ls1_pred_pos_reg;
 
-  reg                  ls2_valid_reg;
-  reg [         N-1:0] ls2_match0_reg;
-  reg [         N-1:0] ls2_match1_reg;
-  reg [         N-1:0] ls2_cover0_reg;
-  reg [         N-1:0] ls2_fence_reg;
-  reg [`LVL_TID_W-1:0] ls2_tid_reg;
-  reg [     POS_W-1:0] ls2_tail_reg;
-  reg                  ls2_pred_valid_reg;
-  reg [     POS_W-1:0] ls2_pred_pos_reg;
+  reg                   ls2_valid_reg;
+  reg [          N-1:0] ls2_match0_reg;
+  reg [          N-1:0] ls2_match1_reg;
+  reg [          N-1:0] ls2_cover0_reg;
+  reg [          N-1:0] ls2_fence_reg;
+  reg [ `LVL_TID_W-1:0] ls2_tid_reg;
+  reg [`LVL_MASK_W-1:0] ls2_mask_reg;
+  reg [      POS_W-1:0] ls2_tail_reg;
+  reg                   ls2_pred_valid_reg;
+  reg [      POS_W-1:0] ls2_pred_pos_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -197,6 +201,7 @@ module lvl_sq_fwd #(
     ls1_cover0_reg     <= ls0_cover0;
     ls1_fence_reg      <= ls0_fence;
     ls1_tid_reg        <= s_fwdq_tid;
+    ls1_mask_reg       <= s_fwdq_mask;
     ls1_tail_reg       <= s_fwdq_tail;
     ls1_pred_valid_reg <= s_fwdq_pred_valid;
     ls1_pred_pos_reg   <= s_fwdq_pred_pos;
@@ -205,6 +210,7 @@ module lvl_sq_fwd #(
     ls2_cover0_reg     <= ls1_cover0_reg;
     ls2_fence_reg      <= ls1_fence_reg;
     ls2_tid_reg        <= ls1_tid_reg;
+    ls2_mask_reg       <= ls1_mask_reg;
     ls2_tail_reg       <= ls1_tail_reg;
     ls2_pred_valid_reg <= ls1_pred_valid_reg;
     ls2_pred_pos_reg   <= ls1_pred_pos_reg;
@@ -216,12 +222,17 @@ module lvl_sq_fwd #(
   // The entry must still hold its address: one drained and refilled since LS0 has cleared it.
   reg [N-1:0] ls2_hit0;
   reg [N-1:0] ls2_hit1;
+  reg [`LVL_MASK_W-1:0] ls2_hit_bytes;
   always @(*) begin
+    ls2_hit_bytes = {`LVL_MASK_W{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       ls2_hit0[e] = ls2_match0_reg[e] && s_ent_valid[e] && s_ent_part0[e] &&
                     (s_ent_word0[e*`LVL_WORD_W+IDX_W+:`LVL_TAG_W] == s_fwdq_pa_hi);
       ls2_hit1[e] = ls2_match1_reg[e] && s_ent_valid[e] && s_ent_part1[e] &&
                     (s_ent_word1[e*`LVL_WORD_W+IDX_W+:`LVL_TAG_W] == s_fwdq_pa_hi);
+      ls2_hit_bytes = ls2_hit_bytes |
+          ({`LVL_MASK_W{ls2_hit0[e]}} & s_ent_mask0[e*`LVL_MASK_W+:`LVL_MASK_W]) |
+          ({`LVL_MASK_W{ls2_hit1[e]}} & s_ent_mask1[e*`LVL_MASK_W+:`LVL_MASK_W]);
     end
   end
 
@@ -232,6 +243,7 @@ module lvl_sq_fwd #(
   reg [N-1:0] ls3_sel_reg;
   reg ls3_sel_part1_reg;
   reg ls3_sel_cover_reg;
+  reg [`LVL_MASK_W-1:0] ls3_hit_bytes_reg;
   reg [N-1:0] ls3_fence_sel_reg;
   reg [`LVL_TID_W-1:0] ls3_tid_reg;
   reg [POS_W-1:0] ls3_tail_reg;
@@ -244,6 +256,7 @@ module lvl_sq_fwd #(
     ls3_sel_reg        <= ls2_sel;
     ls3_sel_part1_reg  <= |(ls2_sel & ls2_hit1);
     ls3_sel_cover_reg  <= |(ls2_sel & ls2_hit0 & ls2_cover0_reg);
+    ls3_hit_bytes_reg  <= ls2_hit_bytes & ls2_mask_reg;
     ls3_fence_sel_reg  <= ls2_fence_sel;
     ls3_tid_reg        <= ls2_tid_reg;
     ls3_tail_reg       <= ls2_tail_reg;
@@ -254,28 +267,40 @@ module lvl_sq_fwd #(
   // ---------------------------------------------------------------------------
   // LS3 FLAGS AND DATA
   // ---------------------------------------------------------------------------
-  reg                 sel_any;
-  reg                 sel_amosc;
-  reg                 sel_split;
-  reg                 sel_ready;
-  reg [`LVL_XLEN-1:0] sel_data;
-  reg [     ID_W-1:0] sel_idx;
-  reg [     ID_W-1:0] fence_idx;
-  reg                 fence_wait;
-  reg                 fence_sc;
-  reg [    POS_W-1:0] fence_pos;
-  reg [    POS_W-1:0] fence_prev;
+  reg                   sel_any;
+  reg                   sel_amosc;
+  reg                   sel_split;
+  reg                   sel_ready;
+  reg                   sel_shadowed;
+  reg                   sel_usable;
+  reg [  `LVL_XLEN-1:0] sel_data;
+  reg [`LVL_MASK_W-1:0] sel_mask;
+  reg [          N-1:0] shadowed;
+  reg [       ID_W-1:0] sel_idx;
+  reg [       ID_W-1:0] fence_idx;
+  reg                   fence_wait;
+  reg                   fence_sc;
+  reg [      POS_W-1:0] fence_pos;
+  reg [      POS_W-1:0] fence_prev;
   // The last index of a partition is below 64.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [          6:0] fence_last;
+  reg [            6:0] fence_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [    POS_W-1:0] head;
-  reg [     ID_W-1:0] base;
-  reg [          6:0] size;
-  reg [     ID_W-1:0] pred_idx;
-  reg                 pred_wait;
-  reg                 data_wait;
-  reg                 drain_wait;
+  reg [      POS_W-1:0] head;
+  reg [       ID_W-1:0] base;
+  reg [            6:0] size;
+  reg [       ID_W-1:0] pred_idx;
+  reg                   pred_wait;
+  reg                   data_wait;
+  reg                   drain_wait;
+
+  // A store that covers part of the load lends its bytes only when no other older store overlaps
+  // the rest and it is cacheable. The term is formed per entry, so that it settles as early as
+  // the other flags of the selected entry.
+  always @(*) begin
+    for (e = 0; e < N; e = e + 1)
+    shadowed[e] = s_ent_mmio[e] || |(ls3_hit_bytes_reg & ~s_ent_mask0[e*`LVL_MASK_W+:`LVL_MASK_W]);
+  end
 
   always @(*) begin
     sel_any   = |ls3_sel_reg;
@@ -283,8 +308,11 @@ module lvl_sq_fwd #(
     sel_split = |(ls3_sel_reg & s_ent_split) || ls3_sel_part1_reg;
     sel_ready = |(ls3_sel_reg & s_ent_data_ready);
     sel_data  = {`LVL_XLEN{1'b0}};
-    for (e = 0; e < N; e = e + 1)
-    if (ls3_sel_reg[e]) sel_data = sel_data | s_ent_data[e*`LVL_XLEN+:`LVL_XLEN];
+    sel_mask  = {`LVL_MASK_W{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      if (ls3_sel_reg[e]) sel_data = sel_data | s_ent_data[e*`LVL_XLEN+:`LVL_XLEN];
+      if (ls3_sel_reg[e]) sel_mask = sel_mask | s_ent_mask0[e*`LVL_MASK_W+:`LVL_MASK_W];
+    end
     sel_idx    = encode(ls3_sel_reg);
 
     // Fence marker not yet at the head: wait until the head reaches it. An older SC that has
@@ -309,8 +337,10 @@ module lvl_sq_fwd #(
         (s_ent_tid[pred_idx*`LVL_TID_W+:`LVL_TID_W] == ls3_tid_reg) &&
         is_older(ls3_pred_pos_reg, ls3_tail_reg) && !s_ent_addr_done[entry(pred_idx)];
 
-    data_wait = sel_any && !sel_amosc && !sel_split && ls3_sel_cover_reg && !sel_ready;
-    drain_wait = (sel_any && (sel_amosc || sel_split || !ls3_sel_cover_reg)) || fence_wait;
+    sel_shadowed = |(ls3_sel_reg & shadowed);
+    sel_usable = sel_any && !sel_amosc && !sel_split && (ls3_sel_cover_reg || !sel_shadowed);
+    data_wait = sel_usable && !sel_ready;
+    drain_wait = (sel_any && !sel_usable) || fence_wait;
 
     m_fwdr_hit = 1'b0;
     m_fwdr_wait_data = 1'b0;
@@ -318,6 +348,7 @@ module lvl_sq_fwd #(
     m_fwdr_pred_wait = 1'b0;
     m_fwdr_wait_pos = {POS_W{1'b0}};
     m_fwdr_data = sel_data;
+    m_fwdr_mask = {`LVL_MASK_W{ls3_valid_reg}} & sel_mask;
     m_fwdr_pos = {s_ent_wrap[entry(sel_idx)], sel_idx};
     if (ls3_valid_reg) begin
       if (data_wait) begin
@@ -325,14 +356,13 @@ module lvl_sq_fwd #(
         m_fwdr_wait_pos  = {s_ent_wrap[entry(sel_idx)], sel_idx};
       end else if (drain_wait) begin
         m_fwdr_wait_drain = 1'b1;
-        if (sel_any && (sel_amosc || sel_split || !ls3_sel_cover_reg))
-          m_fwdr_wait_pos = {s_ent_wrap[entry(sel_idx)], sel_idx};
+        if (sel_any && !sel_usable) m_fwdr_wait_pos = {s_ent_wrap[entry(sel_idx)], sel_idx};
         else m_fwdr_wait_pos = fence_prev;
       end else if (pred_wait) begin
         m_fwdr_pred_wait = 1'b1;
         m_fwdr_wait_pos  = ls3_pred_pos_reg;
       end else begin
-        m_fwdr_hit = sel_any;
+        m_fwdr_hit = sel_any && ls3_sel_cover_reg;
       end
     end
   end

@@ -265,6 +265,7 @@ module lvl_top #(
   wire [2-1:0] fwdq_valid;
   wire [2*`LVL_XLEN-1:0] fwdr_data;
   wire [2-1:0] fwdr_hit;
+  wire [2*`LVL_MASK_W-1:0] fwdr_mask;
   wire [2*`LVL_SQ_POS_W-1:0] fwdr_pos;
   wire [2-1:0] fwdr_pred_wait;
   wire [2-1:0] fwdr_wait_data;
@@ -766,6 +767,7 @@ module lvl_top #(
       .m_fwdq_kill(fwdq_kill[0]),
       .s_fwdr_hit(fwdr_hit[0]),
       .s_fwdr_data(fwdr_data[0*`LVL_XLEN +: `LVL_XLEN]),
+      .s_fwdr_mask(fwdr_mask[0*`LVL_MASK_W +: `LVL_MASK_W]),
       .s_fwdr_pos(fwdr_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_fwdr_wait_data(fwdr_wait_data[0]),
       .s_fwdr_wait_drain(fwdr_wait_drain[0]),
@@ -916,6 +918,7 @@ module lvl_top #(
       .m_fwdq_kill(fwdq_kill[1]),
       .s_fwdr_hit(fwdr_hit[1]),
       .s_fwdr_data(fwdr_data[1*`LVL_XLEN +: `LVL_XLEN]),
+      .s_fwdr_mask(fwdr_mask[1*`LVL_MASK_W +: `LVL_MASK_W]),
       .s_fwdr_pos(fwdr_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_fwdr_wait_data(fwdr_wait_data[1]),
       .s_fwdr_wait_drain(fwdr_wait_drain[1]),
@@ -1310,6 +1313,7 @@ module lvl_top #(
       .s_fwdq_kill(fwdq_kill),
       .m_fwdr_hit(fwdr_hit),
       .m_fwdr_data(fwdr_data),
+      .m_fwdr_mask(fwdr_mask),
       .m_fwdr_pos(fwdr_pos),
       .m_fwdr_wait_data(fwdr_wait_data),
       .m_fwdr_wait_drain(fwdr_wait_drain),

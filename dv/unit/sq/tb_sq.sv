@@ -72,6 +72,7 @@ module tb_sq;
   reg [1:0] fq_kill;
   wire [1:0] fr_hit, fr_wait_data, fr_wait_drain, fr_pred_wait;
   wire [2*64-1:0] fr_data;
+  wire [2*8-1:0] fr_mask;
   wire [2*POS_W-1:0] fr_pos, fr_wait_pos;
   wire stdone_valid, stdone_exc;
   wire [1:0] stdone_tid;
@@ -199,6 +200,7 @@ module tb_sq;
       .s_fwdq_kill         (fq_kill),
       .m_fwdr_hit          (fr_hit),
       .m_fwdr_data         (fr_data),
+      .m_fwdr_mask         (fr_mask),
       .m_fwdr_pos          (fr_pos),
       .m_fwdr_wait_data    (fr_wait_data),
       .m_fwdr_wait_drain   (fr_wait_drain),
@@ -287,6 +289,7 @@ module tb_sq;
   int p_disp = 60, p_saw = 70, p_sdw = 70, p_commit = 70, p_flush = 1, p_fwd = 60;
   int p_bank = 70, p_t3 = 85, p_probe = 2, p_exc = 2, p_mmio = 2, p_amo = 4, p_sc = 4, p_fence = 1;
   int p_split = 8, p_fill_err = 5, p_amores = 80, p_lr = 5, p_ucw_err = 10;
+  int n_fwd_part = 0, n_fwd_shadow = 0;
   int n_vis = 0, n_fwd_hit = 0, n_fwd_data = 0, n_fwd_drain = 0, n_fwd_pred = 0, n_fwd_none = 0;
   int n_fwd_fence = 0, n_fwd_sc_hold = 0, n_fwd_amosc = 0, n_fwd_bypass = 0, n_amo = 0, n_sc_ok = 0, n_sc_fail = 0;
   int n_drop = 0, n_mmio = 0, n_stdone = 0, n_flush = 0, n_resets = 0;
@@ -502,6 +505,8 @@ module tb_sq;
     int cand_inst[$];
     int cand_part[$];
     bit cand_cover[$];
+    logic [7:0] cand_mask[$];
+    logic [7:0] hit_bytes;
     int fence_e[$];
     int fence_inst[$];
     int sel;
@@ -866,6 +871,8 @@ module tb_sq;
       q[p][k].cand_inst.delete();
       q[p][k].cand_part.delete();
       q[p][k].cand_cover.delete();
+      q[p][k].cand_mask.delete();
+      q[p][k].hit_bytes = 0;
       q[p][k].fence_e.delete();
       q[p][k].fence_inst.delete();
     end
@@ -1567,6 +1574,7 @@ module tb_sq;
                 q[p][k].cand_inst.push_back(ent[e].inst);
                 q[p][k].cand_part.push_back(part);
                 q[p][k].cand_cover.push_back((qq.mask & ~m) == 0);
+                q[p][k].cand_mask.push_back(m);
                 if (sc == c) n_fwd_bypass++;
               end
             end
@@ -1586,6 +1594,7 @@ module tb_sq;
             if (ent[e].inst != qq.cand_inst[j] || !present(e, c)) continue;
             wd = qq.cand_part[j] ? ent[e].word1 : ent[e].word0;
             if (wd[52:9] != qq.hi) continue;
+            q[p][k].hit_bytes |= qq.cand_mask[j] & qq.mask;
             if (best < 0 || older(ent[best].wrap, best, ent[e].wrap, e)) begin
               best = e;
               bpart = qq.cand_part[j];
@@ -1612,6 +1621,8 @@ module tb_sq;
         // LS3: flags and data
         if (qq.start == c - 3) begin
           bit any, amosc, split, covered, ready, fwait, pwait, ewait_data, ewait_drain, ehit;
+          bit shadowed, usable, epart;
+          logic [7:0] lent;
           int e, f;
           logic [POS_W-1:0] head, exp_pos;
           q[p][k].valid = 0;
@@ -1637,9 +1648,16 @@ module tb_sq;
             pwait = present(pe, c) && ent[pe].wrap == qq.pred_w && ent[pe].tid == qq.tid &&
                 older(qq.pred_w, pe, qq.tail_w, qq.tail_i) && ent[pe].done_cycle >= c;
           end
-          ewait_data = any && !amosc && !split && covered && !ready;
-          ewait_drain = !ewait_data && ((any && (amosc || split || !covered)) || fwait);
-          ehit = any && !ewait_data && !ewait_drain && !pwait;
+          // A partial cover lends its bytes when no other older store overlaps the rest of the
+          // load and the store is cacheable; the load takes the rest from the L1D.
+          shadowed = any && (ent[e].mmio || (qq.hit_bytes & ~ent[e].mask0) != 0);
+          usable = any && !amosc && !split && (covered || !shadowed);
+          ewait_data = usable && !ready;
+          ewait_drain = !ewait_data && ((any && !usable) || fwait);
+          ehit = any && covered && !ewait_data && !ewait_drain && !pwait;
+          epart = any && !covered && !ewait_data && !ewait_drain && !pwait;
+          lent = fr_mask[p*8+:8] & qq.mask;
+          if (!any && lent != 0) fail($sformatf("fwd pipe %0d lends bytes %h with no store", p, lent));
           if (fr_hit[p] != ehit || fr_wait_data[p] != ewait_data || fr_wait_drain[p] != ewait_drain ||
               fr_pred_wait[p] != (pwait && !ewait_data && !ewait_drain)) begin
             fail($sformatf(
@@ -1681,12 +1699,16 @@ module tb_sq;
             );
             continue;
           end
-          if (ehit) begin
+          if (ehit || epart) begin
             logic [63:0] d;
-            n_fwd_hit++;
+            if (ehit) n_fwd_hit++;
+            else n_fwd_part++;
             d = lanes(e);
+            if (lent != (ent[e].mask0 & qq.mask))
+              fail($sformatf("fwd pipe %0d lends bytes %h, store covers %h of the load", p, lent,
+                             ent[e].mask0 & qq.mask));
             for (int b = 0; b < 8; b++)
-            if (qq.mask[b] && fr_data[p*64+b*8+:8] !== d[b*8+:8])
+            if (lent[b] && fr_data[p*64+b*8+:8] !== d[b*8+:8])
               fail($sformatf("fwd data pipe %0d byte %0d", p, b));
             if (fr_pos[p*POS_W+:POS_W] != {ent[e].wrap, ID_W'(e)}) fail("fwd source position");
           end else if (ewait_data) begin
@@ -1695,7 +1717,10 @@ module tb_sq;
           end else if (ewait_drain) begin
             n_fwd_drain++;
             if (amosc) n_fwd_amosc++;
-            if (any && (amosc || split || !covered)) exp_pos = {ent[e].wrap, ID_W'(e)};
+            if (any && !usable) begin
+              exp_pos = {ent[e].wrap, ID_W'(e)};
+              if (!amosc && !split) n_fwd_shadow++;
+            end
             else if (ent[f].op == `LVL_OP_SC) begin
               n_fwd_sc_hold++;
               exp_pos = {ent[f].wrap, ID_W'(f)};
@@ -1720,9 +1745,9 @@ module tb_sq;
   // ---------------------------------------------------------------------------
   task automatic finish();
     $display(
-        "sq: %0d cycles, %0d vis, %0d stdone, fwd hit %0d data %0d drain %0d (amo/sc %0d fence %0d sc hold %0d) pred %0d none %0d bypass %0d",
-        cycle, n_vis, n_stdone, n_fwd_hit, n_fwd_data, n_fwd_drain, n_fwd_amosc, n_fwd_fence, n_fwd_sc_hold,
-        n_fwd_pred, n_fwd_none, n_fwd_bypass);
+        "sq: %0d cycles, %0d vis, %0d stdone, fwd hit %0d partial %0d data %0d drain %0d (amo/sc %0d fence %0d sc hold %0d shadowed %0d) pred %0d none %0d bypass %0d",
+        cycle, n_vis, n_stdone, n_fwd_hit, n_fwd_part, n_fwd_data, n_fwd_drain, n_fwd_amosc, n_fwd_fence,
+        n_fwd_sc_hold, n_fwd_shadow, n_fwd_pred, n_fwd_none, n_fwd_bypass);
     $display(
         "sq: amo %0d sc ok %0d fail %0d, drops %0d, mmio %0d, flushes %0d, resets %0d, own %0d, two-bank writes %0d",
         n_amo, n_sc_ok, n_sc_fail, n_drop, n_mmio, n_flush, n_resets, n_own, n_two_bank);
