@@ -286,13 +286,30 @@ Store queue and forwarding
 The SQ splits into 1, 2 or 4 equal partitions for 1, 2, or 3 to 4 active
 threads. Each partition is a circular buffer with head, commit and tail
 pointers and a wrap bit. Forwarding takes bytes only from older stores of the
-load's own thread that have not drained. The youngest older overlapping store
-is selected. It forwards when it covers every byte and its data is present.
-If its data is absent the load waits for the data, and if it covers only some
-bytes, is a split store, an AMO or an SC, the load waits until it drains. AMO
-and SC entries never forward, because an SC can fail and an AMO writes a
-computed value. An older FENCE marker that is not yet at the head, or an older
-SC that has not drained, holds every younger load of its thread.
+load's own thread that have not drained. When a load forwards, waits for the
+store data or waits for the drain is specified in the interface specification
+(Ordering where requests meet). The implementation is:
+
+- LS0 compares address bits [11:3] and the byte mask with every entry of the
+  load's thread that is older than the load.
+- LS2 compares the upper PA of those candidates, selects the youngest, and
+  ORs the byte masks of every candidate that still matches into one union
+  limited to the load's bytes. The union is registered for LS3.
+- LS3 reads the selected entry's flags, data and byte mask. An entry whose
+  mask holds every byte of the union is the only older store on the load's
+  bytes, so it may lend the bytes it covers. This term is formed per entry and
+  then selected, so it settles with the other flags.
+- The load pipe replaces cache bytes with store bytes lane by lane in LS3,
+  where the data mux already was, and takes the lanes from the mask rather than
+  from the outcome flags, so the select stays off the flag path.
+
+A load that takes only some bytes from a store is recorded in the LQ as a
+cache read. The store-address check then squashes it for any older store that
+overlaps it, which is correct for the bytes read from the cache and only
+conservative for the others. AMO and SC entries never forward, because an SC
+can fail and an AMO writes a computed value. An older FENCE marker that is
+not yet at the head, or an older SC that has not drained, holds every younger
+load of its thread.
 
 The drain runs two writers, so two groups of different lines can write
 different banks in one cycle. Each bank gets its own {way, set}, and the L1D

@@ -36,12 +36,14 @@ every thread at once, in the cycle in which the L1D is written with the line
 held unique. That cycle is reported on the store-visibility trace port. The
 stores of one thread become visible in program order, each exactly once.
 
-A load takes its value either from memory or from an older store of its own
-thread that has not yet become visible. It never takes a value from another
-thread's store before that store is visible, even after that store has
-committed. Loads of one thread appear to be performed in program order. The
-LSU executes them out of order and speculatively, and requests a squash when
-an executed load could break that appearance (see Squash requests).
+A load takes each of its bytes either from memory or from the youngest older
+store of its own thread that writes that byte and has not yet become visible,
+so one load can combine bytes of a store with bytes of memory. It never takes
+a value from another thread's store before that store is visible, even after
+that store has committed. Loads of one thread appear to be performed in
+program order. The LSU executes them out of order and speculatively, and
+requests a squash when an executed load could break that appearance (see
+Squash requests).
 
 A misaligned access is split at the 8-byte boundary into two parts. A load's
 two parts are performed together. A store's two parts become visible in
@@ -240,9 +242,10 @@ m_replay_tid     2*TID_W        out
 m_replay_rob     2*ROB_W        out
 ================ ============== ===== ===============================================
 
-A load issued on pipe ``p`` in cycle ``t`` and hitting the L1D, or taking all
-its bytes from an older store of its thread, returns its result on port ``p``
-in cycle ``t+4``. Every load that enters a pipe, from the core or from the
+A load issued on pipe ``p`` in cycle ``t`` that hits the L1D or takes all its
+bytes from an older store of its thread, and need not wait for a store (see
+Ordering where requests meet), returns its result on port ``p`` in cycle
+``t+4``. Every load that enters a pipe, from the core or from the
 LSU's own replay, gives a wakeup in cycle ``t+2`` on its pipe's port, and
 either a result or a replay in cycle ``t+4``. A load that replays stays in
 the LQ and is issued again by the LSU when its wait ends. Every load returns
@@ -648,8 +651,18 @@ each, in program order. MMIO stores do not appear.
 Ordering where requests meet
 ----------------------------
 
-- Load and older store of the same thread, same bytes: the load returns the
-  store's data, from the SQ or from the L1D after the store is visible.
+- Load and older stores of the same thread that are not yet visible, on some
+  of its bytes: the value follows the memory model. Of those stores whose
+  address has executed, the youngest one that overlaps the load is the
+  forwarding store. The load takes the forwarding store's bytes from the SQ
+  without waiting when that store has its data, is not split, is not an AMO,
+  SC or MMIO store, and either writes every byte of the load or writes every
+  byte of the load that any other such store writes. In the second case the
+  other bytes come from the L1D in the same pass, so the load must hit, and
+  one that misses is handled like any miss and tries again after the fill. A
+  load whose forwarding store lacks only its data waits for the store-data
+  write. Any other load waits until the forwarding store has become visible
+  and then reads the L1D.
 - Load and store of another thread, same bytes: the load returns the value
   before or after the store, and which one follows from the cycle of the
   store's visibility record relative to the load's perform point. The order
