@@ -291,8 +291,9 @@ Store queue
 banks, the third tag copy, ownership, fills, probes and LR reservations around
 it. Its queue model holds every entry in program order per thread, and its
 forwarding model gives the expected answer of each load query at LS0, LS2 and
-LS3 (youngest older store, partial overlap, AMO and SC entries that never
-forward, fences and predicted dependences). The testbench checks:
+LS3 (youngest older store, partial covers and the older stores or MMIO flag
+that refuse them, AMO and SC entries that never forward, fences and predicted
+dependences). The testbench checks:
 
 - the dispatch IDs, entry valid bits and head and tail movement,
 - forwarding flags and data of every load query,
