@@ -292,12 +292,14 @@ store data or waits for the drain is specified in the interface specification
 
 - LS0 compares address bits [11:3] and the byte mask with every entry of the
   load's thread that is older than the load.
-- LS2 compares the upper PA of those candidates, selects the youngest, and
-  ORs the byte masks of every candidate that still matches into one union
-  limited to the load's bytes. The union is registered for LS3.
+- LS1 ORs the byte masks of every candidate into one union limited to the
+  load's bytes. It does not wait for the upper-PA compare, so an alias 4 KiB
+  away can only make a partial cover wait, and the LS2 compare drives no extra
+  load.
+- LS2 compares the upper PA of the candidates and selects the youngest.
 - LS3 reads the selected entry's flags, data and byte mask. An entry whose
-  mask holds every byte of the union is the only older store on the load's
-  bytes, so it may lend the bytes it covers. This term is formed per entry and
+  mask holds every byte of the union leaves no byte of the load to another
+  older store, so it may lend the bytes it covers. This term is formed per entry and
   then selected, so it settles with the other flags.
 - The load pipe replaces cache bytes with store bytes lane by lane in LS3,
   where the data mux already was, and takes the lanes from the mask rather than
