@@ -228,6 +228,22 @@ module lvl_dcache (
     end
   end
 
+  // SKIPPED WAY, read in LS0
+  // The partial tag and the valid state of the way that the tag write skips
+  // are read with the load's set in the write cycle, so that LS1 starts
+  // from flops rather than from a decode of its set register.
+  wire [1:0] skip_valid;
+  reg [1:0] skip_valid_reg;
+  reg [PTAG_W-1:0] skip_ptag_reg[0:1];
+
+  always @(posedge clk) begin
+    if (tag_busy) begin
+      skip_valid_reg   <= skip_valid;
+      skip_ptag_reg[0] <= ptag_reg[s_dcq_set[0+:`LVL_SET_W]][s_fil_way*PTAG_W+:PTAG_W];
+      skip_ptag_reg[1] <= ptag_reg[s_dcq_set[`LVL_SET_W+:`LVL_SET_W]][s_fil_way*PTAG_W+:PTAG_W];
+    end
+  end
+
   // LOAD TAG COPIES
   wire [SET_TAGS_W-1:0] ld_tags[0:1];
 
@@ -302,28 +318,31 @@ module lvl_dcache (
   wire [`LVL_WAY_W-1:0] ld_way[0:1];
 
   lvl_dcache_state u_state (
-      .clk      (clk),
-      .rst      (rst),
-      .rd_set   ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
-      .rd_state (rd_state),
-      .rd_plru  (rd_plru),
-      .fil_valid(s_fil_valid),
-      .fil_set  (s_fil_set),
-      .fil_way  (s_fil_way),
-      .fil_state(s_fil_state),
-      .vic_valid(s_vic_valid),
-      .vic_set  (s_vic_set),
-      .vic_way  (s_vic_way),
-      .psw_valid(s_psw_valid),
-      .psw_set  (s_psw_set),
-      .psw_way  (s_psw_way),
-      .psw_state(s_psw_state),
-      .dsw_valid(s_dsw_valid),
-      .dsw_set  (s_dsw_set),
-      .dsw_way  (s_dsw_way),
-      .hit_valid(ld_hit & ls1_valid_reg),
-      .hit_set  ({ls1_set_reg[1], ls1_set_reg[0]}),
-      .hit_way  ({ld_way[1], ld_way[0]})
+      .clk       (clk),
+      .rst       (rst),
+      .rd_set    ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
+      .rd_state  (rd_state),
+      .rd_plru   (rd_plru),
+      .fil_valid (s_fil_valid),
+      .fil_set   (s_fil_set),
+      .fil_way   (s_fil_way),
+      .fil_state (s_fil_state),
+      .vic_valid (s_vic_valid),
+      .vic_set   (s_vic_set),
+      .vic_way   (s_vic_way),
+      .psw_valid (s_psw_valid),
+      .psw_set   (s_psw_set),
+      .psw_way   (s_psw_way),
+      .psw_state (s_psw_state),
+      .dsw_valid (s_dsw_valid),
+      .dsw_set   (s_dsw_set),
+      .dsw_way   (s_dsw_way),
+      .hit_valid (ld_hit & ls1_valid_reg),
+      .hit_set   ({ls1_set_reg[1], ls1_set_reg[0]}),
+      .hit_way   ({ld_way[1], ld_way[0]}),
+      .skip_set  (s_dcq_set),
+      .skip_way  (s_fil_way),
+      .skip_valid(skip_valid)
   );
 
   assign m_t3r_tags  = t3_tags;
@@ -348,8 +367,7 @@ module lvl_dcache (
       // in the same set. In another set that way was not read, so a load that
       // finds the line in no other way replays while the way is valid and its
       // partial tag matches.
-      wire [`LVL_WAYS*PTAG_W-1:0] set_ptags = ptag_reg[ls1_set_reg[pipe]];
-      wire ptag_differs = (set_ptags[wr_way_reg*PTAG_W+:PTAG_W] != tag_hash(tag));
+      wire ptag_differs = (skip_ptag_reg[pipe] != tag_hash(tag));
       wire skipped = wr_last_reg && (wr_set_reg != ls1_set_reg[pipe]);
       wire skipped_same = wr_last_reg && (wr_set_reg == ls1_set_reg[pipe]);
       reg [SET_TAGS_W-1:0] read_tags;
@@ -368,7 +386,7 @@ module lvl_dcache (
             way = w[`LVL_WAY_W-1:0];
           end else if (skipped && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             match[w] = 1'b0;
-            unknown  = (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) && !ptag_differs;
+            unknown  = skip_valid_reg[pipe] && !ptag_differs;
           end else if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             match[w] = (wr_tag_reg == tag) && (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
             if (match[w]) begin

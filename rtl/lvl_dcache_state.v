@@ -35,7 +35,12 @@ module lvl_dcache_state (
     // LOAD HITS
     input [             1:0] hit_valid,
     input [2*`LVL_SET_W-1:0] hit_set,
-    input [2*`LVL_WAY_W-1:0] hit_way
+    input [2*`LVL_WAY_W-1:0] hit_way,
+
+    // SKIPPED WAY OF EACH LOAD PIPE, valid after this cycle's writes
+    input  [2*`LVL_SET_W-1:0] skip_set,
+    input  [  `LVL_WAY_W-1:0] skip_way,
+    output [             1:0] skip_valid
 );
 
   localparam SET_STATE_W = `LVL_WAYS * `LVL_MESI_W;
@@ -65,6 +70,24 @@ module lvl_dcache_state (
       wire [`LVL_SET_W-1:0] set = rd_set[port*`LVL_SET_W+:`LVL_SET_W];
       assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_reg[set];
       assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_reg[set];
+    end
+  endgenerate
+
+  // SKIPPED WAY STATE
+  // The fill is left out, because a way counts as skipped only in a set
+  // other than the fill's. The writers are taken in the order of the update
+  // below.
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_skip
+      wire [`LVL_SET_W-1:0] set = skip_set[port*`LVL_SET_W+:`LVL_SET_W];
+      wire [`LVL_MESI_W-1:0] stored = state_reg[set][skip_way*`LVL_MESI_W+:`LVL_MESI_W];
+      wire dsw_here = dsw_valid && (dsw_set == set) && (dsw_way == skip_way);
+      wire vic_here = vic_valid && (vic_set == set) && (vic_way == skip_way);
+      wire psw_here = psw_valid && (psw_set == set) && (psw_way == skip_way);
+      wire [`LVL_MESI_W-1:0] next = psw_here ? psw_state :
+                                    vic_here ? `LVL_MESI_I :
+                                    dsw_here ? `LVL_MESI_M : stored;
+      assign skip_valid[port] = (next != `LVL_MESI_I);
     end
   endgenerate
 
