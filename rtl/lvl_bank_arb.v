@@ -22,7 +22,6 @@ module lvl_bank_arb (
     input  [     2*`LVL_BANK_W-1:0] ld_bank,
     input  [                   3:0] ld_halves,
     input  [2*`LVL_VADDR_IDX_W-1:0] ld_word_va,
-    input                           tag_busy,
     output [                   1:0] ld_gnt,
     output [                   1:0] ld_bank_ok,
 
@@ -99,8 +98,7 @@ module lvl_bank_arb (
   ) : {`LVL_HALVES{1'b0}};
   // A load that loses its bank still reads its tags, so a miss is found on
   // this pass and only a hit has to come back for the data.
-  wire gnt0 = ld_valid[0] && !tag_busy;
-  wire bank_ok0 = gnt0 && ((want0 & taken_urgent) == {`LVL_HALVES{1'b0}});
+  wire bank_ok0 = ld_valid[0] && ((want0 & taken_urgent) == {`LVL_HALVES{1'b0}});
   wire [`LVL_HALVES-1:0] halves0 = bank_ok0 ? want0 : {`LVL_HALVES{1'b0}};
 
   // LOAD PIPE 1
@@ -111,8 +109,7 @@ module lvl_bank_arb (
   wire same_word = (word0 == word1);
   wire [`LVL_HALVES-1:0] share1 = same_word ? (want1 & halves0) : {`LVL_HALVES{1'b0}};
   wire [`LVL_HALVES-1:0] alone1 = want1 & ~share1;
-  wire gnt1 = ld_valid[1] && !tag_busy;
-  wire bank_ok1 = gnt1 && ((alone1 & (taken_urgent | halves0)) == {`LVL_HALVES{1'b0}});
+  wire bank_ok1 = ld_valid[1] && ((alone1 & (taken_urgent | halves0)) == {`LVL_HALVES{1'b0}});
   wire [`LVL_HALVES-1:0] halves1 = bank_ok1 ? alone1 : {`LVL_HALVES{1'b0}};
 
   // ORDINARY DRAIN
@@ -124,7 +121,7 @@ module lvl_bank_arb (
   // GRANTS
   assign mrd_gnt      = mrd_ok;
   assign drb_gnt      = drain_gnt;
-  assign ld_gnt       = {gnt1, gnt0};
+  assign ld_gnt       = ld_valid;
   assign ld_bank_ok   = {bank_ok1, bank_ok0};
   assign own_fill     = fill_halves;
   assign own_mrd      = mrd_halves;

@@ -110,7 +110,6 @@ module lvl_dcache (
       .ld_bank      (s_dcq_bank),
       .ld_halves    (s_dcq_halves),
       .ld_word_va   (s_dcq_word_va),
-      .tag_busy     (1'b0),
       .ld_gnt       (ld_gnt),
       .ld_bank_ok   (ld_bank_ok),
       .own_fill     (own_fill),
