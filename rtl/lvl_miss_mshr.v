@@ -438,53 +438,72 @@ module lvl_miss_mshr #(
   wire [ID_W-1:0] ids = attachs ? attach_ids : slots;
   wire side_getm = !side_mw;
 
-  // VICTIM FROM THE LOAD'S OWN TAG READ
+  // VICTIMS FROM THE LOADS' OWN TAG READS
+  // Each pipe finds a victim in its own tag read, and the pipe that
+  // allocates first is picked at the end, because the line CAM that decides
+  // it waits for the DTLB.
+  wire [1:0] pipe_ok;
+  wire [2*WAY_W-1:0] pipe_way;
+  wire [2*`LVL_MESI_W-1:0] pipe_way_state;
+  wire [2*`LVL_TAG_W-1:0] pipe_tag;
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_load_victim
+      wire [SET_W-1:0] set = mq_line[pipe*LINE_W+:SET_W];
+      wire [TAGS_W-1:0] tags = ldt_tags[pipe*TAGS_W+:TAGS_W];
+      wire [STATE_W-1:0] state = ldt_state[pipe*STATE_W+:STATE_W];
+
+      // A way whose tag the load did not read is never its victim.
+      wire [`LVL_WAYS-1:0] exclude = ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] | excluded(
+          set,
+          valid_reg,
+          phase_reg,
+          line_reg,
+          way_reg,
+          fcam_valid,
+          fcam_line,
+          fcam_way,
+          tags,
+          state,
+          lk_valid,
+          lk_line,
+          prot_valid,
+          prot_set,
+          prot_way,
+          prb_set_valid,
+          prb_set,
+          prb_way_valid,
+          prb_way_set,
+          prb_way
+      );
+      wire found;
+      wire [WAY_W-1:0] way;
+      wire [`LVL_MESI_W-1:0] way_state;
+
+      lvl_miss_victim u_victim (
+          .state    (state),
+          .plru     (ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W]),
+          .exclude  (exclude),
+          .found    (found),
+          .way      (way),
+          .way_state(way_state)
+      );
+
+      assign pipe_ok[pipe] = found && ((way_state != `LVL_MESI_M) || wb_free_valid);
+      assign pipe_way[pipe*WAY_W+:WAY_W] = way;
+      assign pipe_way_state[pipe*`LVL_MESI_W+:`LVL_MESI_W] = way_state;
+      assign pipe_tag[pipe*`LVL_TAG_W+:`LVL_TAG_W] = tags[way*`LVL_TAG_W+:`LVL_TAG_W];
+    end
+  endgenerate
+
   wire first_pipe = !alloc0;
   wire load_first = alloc0 || alloc1;
   wire [SET_W-1:0] load_set = first_pipe ? line1[SET_W-1:0] : line0[SET_W-1:0];
-  wire [TAGS_W-1:0] load_tags = ldt_tags[first_pipe*TAGS_W+:TAGS_W];
-  wire [STATE_W-1:0] load_state = ldt_state[first_pipe*STATE_W+:STATE_W];
-  wire [`LVL_PLRU_W-1:0] load_plru = ldt_plru[first_pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
-
-  // A way whose tag the load did not read is never its victim.
-  wire [`LVL_WAYS-1:0] load_skip = ldt_skip[first_pipe*`LVL_WAYS+:`LVL_WAYS];
-  wire [`LVL_WAYS-1:0] load_exclude = load_skip | excluded(
-      load_set,
-      valid_reg,
-      phase_reg,
-      line_reg,
-      way_reg,
-      fcam_valid,
-      fcam_line,
-      fcam_way,
-      load_tags,
-      load_state,
-      lk_valid,
-      lk_line,
-      prot_valid,
-      prot_set,
-      prot_way,
-      prb_set_valid,
-      prb_set,
-      prb_way_valid,
-      prb_way_set,
-      prb_way
-  );
-  wire load_found;
-  wire [WAY_W-1:0] load_way;
-  wire [`LVL_MESI_W-1:0] load_way_state;
-
-  lvl_miss_victim u_load_victim (
-      .state    (load_state),
-      .plru     (load_plru),
-      .exclude  (load_exclude),
-      .found    (load_found),
-      .way      (load_way),
-      .way_state(load_way_state)
-  );
-
-  wire load_dirty = (load_way_state == `LVL_MESI_M);
-  wire load_takes = load_first && load_found && snq_room && (!load_dirty || wb_free_valid);
+  wire [WAY_W-1:0] load_way = pipe_way[first_pipe*WAY_W+:WAY_W];
+  wire [`LVL_MESI_W-1:0] load_way_state = pipe_way_state[first_pipe*`LVL_MESI_W+:`LVL_MESI_W];
+  wire [`LVL_TAG_W-1:0] load_tag = pipe_tag[first_pipe*`LVL_TAG_W+:`LVL_TAG_W];
+  wire load_takes = load_first && pipe_ok[first_pipe] && snq_room;
 
   // MISS PIPE, V0: tag read for the oldest waiting load or a pending entry
   // Entries that still need a victim take the tag port in rotation. With a
@@ -611,8 +630,7 @@ module lvl_miss_mshr #(
   wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
   wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
   wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
-  wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tags[load_way*`LVL_TAG_W+:`LVL_TAG_W] :
-                                                  t3r_tags[v1_way*`LVL_TAG_W+:`LVL_TAG_W];
+  wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tag : t3r_tags[v1_way*`LVL_TAG_W+:`LVL_TAG_W];
   wire victim_dirty = (victim_state == `LVL_MESI_M);
 
   assign vic_valid = victim_valid && (victim_state != `LVL_MESI_I);

@@ -38,7 +38,8 @@ module lvl_miss_chk #(
     input logic                                   ucw_wait,
     input logic [                            2:0] snq_count,
     input logic                                   load_takes,
-    input logic [                  `LVL_WAYS-1:0] load_skip,
+    input logic [                2*`LVL_WAYS-1:0] ldt_skip,
+    input logic                                   first_pipe,
     input logic [                 `LVL_WAY_W-1:0] load_way
 );
 
@@ -215,7 +216,7 @@ module lvl_miss_chk #(
   // A load whose tag read skipped a way never evicts that way, because its
   // tag, and so the evicted line, is unknown.
   a_victim_not_skipped :
-  assert property (load_takes |-> !load_skip[load_way]);
+  assert property (load_takes |-> !ldt_skip[{first_pipe, load_way}]);
 
   // SNOOP QUEUE
   a_snoop_queue_bound :
@@ -261,6 +262,7 @@ bind lvl_miss lvl_miss_chk #(
     .ucw_wait       (u_chan.ucw_wait_reg),
     .snq_count      (u_event.snq_count_reg),
     .load_takes     (u_mshr.load_takes),
-    .load_skip      (u_mshr.load_skip),
+    .ldt_skip       (u_mshr.ldt_skip),
+    .first_pipe     (u_mshr.first_pipe),
     .load_way       (u_mshr.load_way)
 );
