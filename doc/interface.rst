@@ -701,6 +701,7 @@ store page fault, store access fault       exception on the store completion por
 misaligned AMO, LR, SC                     address-misaligned exception, no memory access
 GRANT error for a load miss                access fault on every waiting load, nothing installed
 GRANT error for a store ownership request  write dropped, ST_ERROR bit and m_st_error set
+GRANT error for an AMO or SC               store/AMO access fault on the load result port, tval the VA, nothing written, ST_ERROR unchanged
 UC_RD error                                access fault on the MMIO load
 UC_WR error                                ST_ERROR bit and m_st_error set
 walker fault, walker error                 page fault, access fault
