@@ -59,6 +59,9 @@ ways in that cycle. A load of another set cannot see the written way's tag,
 so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
 replays only when it finds its line in no other way while the written way is
 valid and its hash matches, and it never takes that way as its victim.
+The hash and the state of that way are read with the load's set in the
+write cycle and registered, because a decode of the LS1 set register on this
+path missed the clock.
 Without this, the tag writes of 0.35 fills per cycle closed both load pipes
 in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
 cycle with hits mixed in.
@@ -341,7 +344,9 @@ Miss handling
 
 Each MSHR tracks one line. A miss on a line with an MSHR attaches to it,
 whatever the thread. The victim is chosen by PLRU at allocation from the
-allocating load's tag read, skipping locked and reserved ways. A dirty victim
+allocating load's tag read, skipping locked and reserved ways. Both load
+pipes search for a victim in every cycle and the first allocating pipe takes
+its own, so the search does not wait for the line CAM. A dirty victim
 is read into the four-entry writeback buffer before the request leaves, and
 the victim way stays reserved and invalid until the fill. Fill beats write
 banks 0 to 3 and then 4 to 7, and the tag and state are written with the last
