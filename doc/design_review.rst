@@ -158,7 +158,7 @@ match was reviewed in the same way. The rows below are its findings.
      - A load after SFENCE.VMA walked before the thread's store to the PTE had drained, or had executed before the fence with the old page.
      - high
      - The specification now has the core give SFENCE.VMA after the thread's older stores have drained and flush the younger micro-ops with it, and has walks observe stores written to the L1D. The LSU needs no change.
-     - none, because the testbench walker keeps its page tables apart from data memory
+     - dir_sfence_pte
    * - T-6
      - A sum-addressed compare that derived the carry into VA[21] or VA[30] from the entry's own bits matched the wrong superpage, or missed for ever.
      - medium

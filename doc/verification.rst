@@ -64,6 +64,12 @@ the core's side of every core port:
 - It records the longest wait of each thread for dispatch, from the first
   cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
   which that group is dispatched.
+- An SFENCE.VMA in the stream takes a ROB ID but is not dispatched to the
+  LSU. Younger micro-ops dispatch behind it. Once it is the oldest micro-op
+  and every store of its thread is visible (an uncached write answered), the
+  BFM gives the fence, flushes the younger micro-ops in that cycle or later
+  and dispatches nothing more until they are gone. Their exceptions are not
+  checked, because they may still use the entries that the fence removes.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -86,6 +92,16 @@ The core BFM checks, as each event arrives:
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
+- loads marked for the forwarding model are classed at issue from the older
+  stores of their thread that are not yet visible, counting an address or
+  data only once it was issued four cycles before the load. A load takes all
+  its bytes from the youngest overlapping store when that store covers them
+  and has its data. It takes that store's bytes and the rest from the L1D
+  when the store has its data, is not split, an AMO or an SC, and no other
+  older store overlaps the rest. Both, and a load over no store, return at
+  t+4 when the test keeps the line resident. Otherwise the load waits for the
+  store to drain, and it must not return at t+4 while every store it waits
+  for is uncommitted,
 - in trace replay, each load, LR, AMO and SC returns the value that Spike
   logged.
 
@@ -137,8 +153,12 @@ The L2 BFM checks the request channel:
 Walker BFM
 ~~~~~~~~~~
 
-The walker BFM walks the page tables that the test builds in its own memory.
-It answers after 20 to 30 cycles by default, at most one response per cycle
+The page tables lie in data memory. The walker BFM reads them at the
+request as every agent would then see them, which is the L2 copy with the
+stores already visible in the L1D on top, so a walk sees the PTEs that the
+LSU's stores wrote. New tables are cleared. A test writes tables directly
+only in lines that the LSU has not accessed since reset, and the reference
+model flags a direct write to a byte that a store has written. It answers after 20 to 30 cycles by default, at most one response per cycle
 and in any order, and returns the leaf PPN, page size and permission bits or
 a page fault. A 512 GiB Sv48 leaf is returned as the 1 GiB page that holds
 the address. Walker errors can be injected per mille, and later access
@@ -169,7 +189,10 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
   chosen for the thread's previous load, the index at the load's dispatch,
   the visibility of the stores before the thread's last committed FENCE, and
   the write of its last AMO or successful SC. The smallest legal index is
-  kept as the thread's next bound.
+  kept as the thread's next bound. A load that takes some bytes from its
+  youngest older store and the rest from the L1D is judged the same way, so
+  the rest must come from memory at one index and never from under an older
+  store of the thread that is not yet visible.
 - An AMO must find its own write in the event order, with no older store of
   its thread still waiting, and must return memory just before that write.
   Its write must be its function of that value and its operand.
@@ -516,6 +539,7 @@ dir_mdp_reset       after a store-address squash trains a store set, 54 hit load
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 
 Design review, reset and translation
@@ -539,6 +563,7 @@ dir_reset_first   three resets, two after traffic: every ready is 1 in the first
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
 dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
+dir_sfence_pte    64 rounds in which the thread's own stores rewrite a leaf PTE through a page mapped onto the leaf table (another frame, invalid, read-only or unchanged), and a core SFENCE.VMA by address, all addresses or all ASIDs follows with younger accesses behind it. Accesses after the fence must use the new PTE, with a page fault where it is invalid and a store page fault where it is read-only. A third of the rounds first take the PTE line away with another core's write and slow its refill, and the fence must wait for the PTE store in some round
 dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
 dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================

@@ -63,7 +63,12 @@ module lvl_core_bfm
     input  logic                                         flush_gnt,
     // own ports
     output logic                                         turn_valid,
-    output logic          [              `LVL_ROB_W-1:0] turn_rob
+    output logic          [              `LVL_ROB_W-1:0] turn_rob,
+    output logic                                         sfence_valid,
+    output logic          [             `LVL_ASID_W-1:0] sfence_asid,
+    output logic          [                        63:0] sfence_vaddr,
+    output logic                                         sfence_all_addr,
+    output logic                                         sfence_all_asid
 );
 
   // STATE
@@ -85,6 +90,8 @@ module lvl_core_bfm
   longint disp_wait_since;  // first cycle of a wait for dispatch ready, -1 when none
   bit [63:0] chase_last;  // result of the last committed chase load
   bit chase_seen;
+  bit sfence_enter;  // the SFENCE.VMA at the head of pending enters the window
+  bit sfence_waited;  // the SFENCE.VMA at the head found stores of the thread undrained
 
   // wakeups of the last cycles, by port, for the wakeup and replay check
   bit wake_hist_valid[2][2];
@@ -205,6 +212,102 @@ module lvl_core_bfm
                "%s: exception cause %0d tval %h where none is expected", who(u), cause, tval));
   endfunction
 
+  // FORWARDING MODEL
+  // The class that the specification gives a load from the older undrained stores of its
+  // thread. Addresses and data count only once they were issued SETTLE cycles before the load.
+  localparam int SETTLE = 4;
+
+  typedef struct {
+    bit [`LVL_PA_W-1:0] pa[8];
+    int nbytes;
+    bit refuses;  // split, AMO or SC
+    bit data;
+    lvl_uop uop;  // null once committed
+  } fwd_store_t;
+
+  function automatic bit [7:0] fwd_overlap(fwd_store_t store, bit [`LVL_PA_W-1:0] pa[8],
+                                           int nbytes);
+    bit [7:0] bytes = 0;
+    for (int b = 0; b < nbytes; b++)
+    for (int k = 0; k < store.nbytes; k++) if (store.pa[k] == pa[b]) bytes[b] = 1;
+    return bytes;
+  endfunction
+
+  function automatic int fwd_classify(int index);
+    lvl_uop u = window[index];
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    bit [7:0] all_bytes = 8'((1 << u.bytes()) - 1);
+    bit [7:0] covered;
+    fwd_store_t older[$];
+    int youngest = -1;
+    u.fwd_stores.delete();
+    if (u.op != `LVL_OP_LOAD || is_split(u.va, u.bytes())) return FWD_OPEN;
+    if (ctx_priv[TID] != `LVL_PRIV_M && ctx_mode[TID] != `LVL_SATP_BARE) return FWD_OPEN;
+    access_pa(u, pa0, pa1, pa);
+    if (is_mmio(pa0)) return FWD_OPEN;
+
+    // committed stores first, then the window in program order
+    foreach (model.stores[TID][i]) begin
+      lvl_st_rec rec = model.stores[TID][i];
+      fwd_store_t store;
+      if (rec.mmio && rec.done < rec.nparts) return FWD_OPEN;
+      store.nbytes = 0;
+      for (int p = 0; p < rec.nparts; p++)
+      if (!rec.visible[p])
+        for (int b = 0; b < 8; b++) if (rec.mask[p][b]) store.pa[store.nbytes++] = rec.addr[p] + b;
+      if (store.nbytes == 0) continue;
+      store.refuses = rec.nparts == 2;
+      store.data = 1;
+      store.uop = null;
+      older.push_back(store);
+    end
+    for (int i = 0; i < index; i++) begin
+      lvl_uop w = window[i];
+      fwd_store_t store;
+      bit [`LVL_PA_W-1:0] spa0, spa1, spa[8];
+      if (w.op == `LVL_OP_FENCE || w.op == `LVL_OP_SC || w.op == OP_SFENCE) return FWD_OPEN;
+      if (!w.uses_st_ports()) continue;
+      if (!w.sta_issued || w.sta_cycle > cycle - SETTLE) return FWD_OPEN;
+      access_pa(w, spa0, spa1, spa);
+      if (is_mmio(spa0) || is_mmio(spa1)) return FWD_OPEN;
+      store.nbytes = w.bytes();
+      for (int b = 0; b < w.bytes(); b++) store.pa[b] = spa[b];
+      store.refuses = w.op != `LVL_OP_STORE || is_split(w.va, w.bytes());
+      store.data = w.std_issued && w.std_cycle <= cycle - SETTLE;
+      store.uop = w;
+      older.push_back(store);
+    end
+
+    for (int i = older.size() - 1; i >= 0 && youngest < 0; i--)
+    if (fwd_overlap(older[i], pa, u.bytes()) != 0) youngest = i;
+    if (youngest < 0) return FWD_NONE;
+    covered = fwd_overlap(older[youngest], pa, u.bytes());
+    if (!older[youngest].refuses && covered == all_bytes)
+      return older[youngest].data ? FWD_FULL : FWD_OPEN;
+    if (!older[youngest].refuses) begin
+      bit other = 0;
+      for (int i = 0; i < youngest; i++)
+      if ((fwd_overlap(older[i], pa, u.bytes()) & ~covered) != 0) other = 1;
+      if (!other) return older[youngest].data ? FWD_PARTIAL : FWD_OPEN;
+    end
+
+    // a wait is checked only while every store it depends on is uncommitted
+    for (int i = 0; i <= youngest; i++)
+    if (fwd_overlap(older[i], pa, u.bytes()) != 0) begin
+      if (older[i].uop == null) return FWD_OPEN;
+      u.fwd_stores.push_back(older[i].uop);
+    end
+    return FWD_WAIT;
+  endfunction
+
+  function automatic bit fwd_stores_waiting(lvl_uop u);
+    foreach (u.fwd_stores[i]) begin
+      int index = find(u.fwd_stores[i].rob);
+      if (index < 0 || window[index] != u.fwd_stores[i]) return 0;
+    end
+    return 1;
+  endfunction
+
   // COMMIT CHECKS
   function automatic void retire(lvl_uop u);
     bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
@@ -275,8 +378,15 @@ module lvl_core_bfm
       return u.res_valid && (!u.res_exc || u.started) && cycle >= u.res_cycle + cfg_result_to_commit;
       `LVL_OP_STORE: return u.stdone && !u.res_exc;
       `LVL_OP_FENCE: return slot == 0;
-      default: return 0;
+      default: return 0;  // SFENCE.VMA leaves the window on its own
     endcase
+  endfunction
+
+  // A micro-op behind an SFENCE.VMA in the window is flushed with it, and until then it may
+  // still translate with the entries that the fence will remove.
+  function automatic bit behind_sfence(int index);
+    for (int i = 0; i < index; i++) if (window[i].op == OP_SFENCE) return 1;
+    return 0;
   endfunction
 
   function automatic bit faulted(lvl_uop u);
@@ -305,6 +415,12 @@ module lvl_core_bfm
     disp_group.delete();
     commit_n = 0;
     flush_is_exc = 0;
+    sfence_enter = 0;
+    sfence_valid = 0;
+    sfence_asid = 0;
+    sfence_vaddr = 0;
+    sfence_all_addr = 0;
+    sfence_all_asid = 0;
   endtask
 
   task automatic offer_flush(bit [`LVL_ROB_W-1:0] rob, bit exc);
@@ -366,6 +482,29 @@ module lvl_core_bfm
     end
   endtask
 
+  // SFENCE.VMA at the head is given once every store of the thread is visible. The younger
+  // micro-ops are flushed in that cycle or later, and the fence leaves the window after them.
+  task automatic plan_sfence();
+    lvl_uop head;
+    if (window.size() == 0 || window[0].op != OP_SFENCE || flush_req) return;
+    head = window[0];
+    if (!head.started) begin
+      if (!model.fifo_empty(TID) || model.mmio_open[TID]) begin
+        if (!sfence_waited) stat_sfence_waits++;
+        sfence_waited = 1;
+        return;
+      end
+      if (sfence_claimed == cycle) return;
+      sfence_claimed = cycle;
+      sfence_valid = 1;
+      sfence_asid = ctx_asid[TID];
+      sfence_vaddr = head.va;
+      sfence_all_addr = head.fence_all_addr;
+      sfence_all_asid = head.fence_all_asid;
+    end
+    if (window.size() > 1) offer_flush(window[1].rob, 0);
+  endtask
+
   task automatic plan_dispatch();
     int space = cfg_window - window.size();
     int want;
@@ -375,13 +514,26 @@ module lvl_core_bfm
       else if (space <= 0) stat_window_full++;
       if (!disp_ready && disp_wait_since < 0) disp_wait_since = cycle;
     end
-    if (flush_req || !disp_ready || park_state != 0 || space <= 0) return;
+    if (window.size() > 0 && window[0].op == OP_SFENCE) return;
+    if (flush_req || park_state != 0 || space <= 0) return;
+    if (pending.size() == 0 && stream[TID].size() > 0 && stream[TID][0].op == OP_SFENCE)
+      pending.push_back(stream[TID].pop_front());
+    if (pending.size() > 0 && pending[0].op == OP_SFENCE) begin
+      sfence_enter = 1;
+      return;
+    end
+    if (!disp_ready) return;
     if (chance(10 * cfg_disp_hold_pct)) return;
     while (pending.size() < `LVL_DISP_W && stream[TID].size() > 0)
       pending.push_back(stream[TID].pop_front());
     want = cfg_group_random ? 1 + rnd(cfg_group_max) : cfg_group_max;
     if (want > space) want = space;
     if (want > pending.size()) want = pending.size();
+    for (int k = 0; k < want; k++)
+    if (pending[k].op == OP_SFENCE) begin
+      want = k;
+      break;
+    end
     for (int k = 0; k < want; k++) begin
       lvl_uop u = pending[k];
       bit [`LVL_ROB_W-1:0] rob = rob_tail + k[`LVL_ROB_W-1:0];
@@ -522,6 +674,7 @@ module lvl_core_bfm
                  last_flush_rob
                  ));
       plan_flush();
+      plan_sfence();
       plan_commit();
       plan_turn();
       plan_dispatch();
@@ -583,21 +736,26 @@ module lvl_core_bfm
              u.res_exc,
              u.res_cause
              ));
-    if (u.res_exc) check_exception(u, u.res_cause, u.res_tval);
-    if (u.expect_hit) begin
+    if (u.res_exc && !behind_sfence(index)) check_exception(u, u.res_cause, u.res_tval);
+    if (u.expect_hit || u.fwd_hit) begin
       stat_hit_latency_checked++;
       if (cycle != u.issue_cycle + 4 || port != u.ld_pipe)
         tb_error($sformatf(
-                 "%s: issued on pipe %0d at %0d, result on port %0d at %0d, expected t+4",
+                 "%s: issued on pipe %0d at %0d, result on port %0d at %0d, expected t+4%s",
                  who(
                      u
                  ),
                  u.ld_pipe,
                  u.issue_cycle,
                  port,
-                 cycle
+                 cycle,
+                 u.fwd_hit ? $sformatf(" (forwarding class %0d)", u.fwd_class) : ""
                  ));
     end
+    if (u.fwd_class == FWD_WAIT && cycle == u.issue_cycle + 4 && fwd_stores_waiting(u))
+      tb_error($sformatf(
+               "%s: result at t+4, but the load must wait for the uncommitted %s", who(u),
+               u.fwd_stores[u.fwd_stores.size()-1].name()));
   endtask
 
   task automatic take_stdone();
@@ -628,7 +786,7 @@ module lvl_core_bfm
     u.res_cause = stdone_cause;
     u.res_tval = stdone_tval;
     tb_debug($sformatf("%s: store done exc %0d", who(u), stdone_exc));
-    if (stdone_exc) check_exception(u, stdone_cause, stdone_tval);
+    if (stdone_exc && !behind_sfence(index)) check_exception(u, stdone_cause, stdone_tval);
   endtask
 
   task automatic take_started();
@@ -821,14 +979,24 @@ module lvl_core_bfm
         ld_uop[p].ld_issued = 1;
         ld_uop[p].issue_cycle = cycle;
         ld_uop[p].ld_pipe = p;
+        if (ld_uop[p].check_fwd) begin
+          lvl_uop u = ld_uop[p];
+          u.fwd_class = fwd_classify(find(u.rob));
+          u.fwd_hit = u.fwd_class == FWD_FULL ||
+              (u.resident && (u.fwd_class == FWD_PARTIAL || u.fwd_class == FWD_NONE));
+          stat_fwd_class[u.fwd_class]++;
+          tb_debug($sformatf("%s: forwarding class %0d", who(u), u.fwd_class));
+        end
         tb_debug($sformatf("%s: load issue pipe %0d", who(ld_uop[p]), p));
       end
       if (sta_gnt) begin
         sta_uop.sta_issued = 1;
+        sta_uop.sta_cycle = cycle;
         tb_debug($sformatf("%s: store-address issue", who(sta_uop)));
       end
       if (std_gnt) begin
         std_uop.std_issued = 1;
+        std_uop.std_cycle = cycle;
         tb_debug($sformatf("%s: store-data issue", who(std_uop)));
       end
       if (squash_valid && debug)
@@ -848,6 +1016,26 @@ module lvl_core_bfm
         apply_flush(flush_rob, flush_is_exc);
       end
       if (disp_gnt) apply_dispatch();
+      if (sfence_enter) begin
+        lvl_uop u = pending.pop_front();
+        u.rob = rob_tail++;
+        u.disp_cycle = cycle;
+        u.disp_ev = model.ev_count;
+        window.push_back(u);
+        sfence_waited = 0;
+        tb_debug($sformatf("%s: entered the window", who(u)));
+      end
+      if (sfence_valid) begin
+        window[0].started = 1;
+        window[0].start_cycle = cycle;
+        stat_sfences++;
+        tb_debug($sformatf("%s: given", who(window[0])));
+      end
+      if (window.size() == 1 && window[0].op == OP_SFENCE && window[0].started) begin
+        stat_commits[TID]++;
+        last_commit_cycle = cycle;
+        void'(window.pop_front());
+      end
       if (window.size() > 0 && !window[0].turn_given && turn_wait == 0 && cfg_turn_delay_max > 0)
         turn_wait = rnd(cfg_turn_delay_max + 1);
 

@@ -310,6 +310,174 @@ task automatic dir_park();
                                              park_reached[3]));
 endtask
 
+// SFENCE.VMA AFTER STORES TO PTES
+// Thread 0 rewrites the leaf PTEs of eight pages with ordinary stores through a
+// window page mapped onto the leaf table, then gives an SFENCE.VMA, which the
+// core BFM holds until those stores are visible. Accesses after the fence must
+// use the new PTE: the other frame, a page fault once the PTE is invalid, or a
+// store page fault once it is read-only. The walker reads the tables from data
+// memory, so only the stores change them.
+localparam bit [63:0] PTE_VA = 64'h28_0000_0000;  // page i at PTE_VA + 8 * 4096 * i
+localparam bit [63:0] PTE_PA = 64'h3_4000_0000;  // two frames per page, 64 KiB apart
+localparam bit [63:0] PTE_WIN_VA = 64'h29_0000_0000;  // the leaf table
+
+function automatic lvl_uop sfence_uop(int tid, bit [63:0] vaddr, bit all_addr, bit all_asid);
+  lvl_uop u = make_uop(tid, OP_SFENCE, 8, vaddr);
+  u.fence_all_addr = all_addr;
+  u.fence_all_asid = all_asid;
+  return u;
+endfunction
+
+// Physical address of the PTE of the given level that maps va.
+function automatic bit [`LVL_PA_W-1:0] pt_entry_addr(int tid, bit [63:0] va, int level);
+  bit [`LVL_PPN_W-1:0] table_ppn = ctx_root[tid];
+  bit [63:0] pte;
+  for (int lvl = pt_levels(ctx_mode[tid]) - 1; lvl > level; lvl--) begin
+    pte = pt_read({table_ppn, 12'b0} + 8 * va[12+9*lvl+:9]);
+    table_ppn = pte[53:10];
+  end
+  return {table_ppn, 12'b0} + 8 * va[12+9*level+:9];
+endfunction
+
+function automatic bit [63:0] pte_value(bit [`LVL_PA_W-1:0] pa, bit [7:0] flags);
+  bit [63:0] pte = 0;
+  pte[53:10] = pa[`LVL_PA_W-1:12];
+  pte[7:0] = flags;
+  return pte;
+endfunction
+
+function automatic void pte_access(int page, int count, bit loads_only = 0);
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] va = PTE_VA + 64'(8 * 4096 * page) + 8 * rnd(512);
+    push(0, dir_uop(0, loads_only || rnd(2) ? `LVL_OP_LOAD : `LVL_OP_STORE, 8, va, rnd64()));
+  end
+endfunction
+
+task automatic dir_sfence_pte();
+  bit [`LVL_PA_W-1:0] leaf;
+  int frame[8] = '{default: 0};
+  int faults = 0;
+  int slow = 0;
+  longint exceptions = stat_exceptions[0];
+  longint fences = stat_sfences;
+  set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+  for (int page = 0; page < 8; page++)
+  pt_map(ctx_root[0], ctx_mode[0], PTE_VA + 64'(8 * 4096 * page), PTE_PA + 64'(4096 * page), 0,
+         8'hcf);
+  leaf = pt_entry_addr(0, PTE_VA, 0);
+  pt_map(ctx_root[0], ctx_mode[0], PTE_WIN_VA, leaf, 0, 8'hc7);  // D A W R
+  wait_cycles(2);
+
+  for (int round = 0; round < 64; round++) begin
+    int page = rnd(8);
+    int kind = rnd(4);
+    int form = rnd(3);
+    bit [63:0] entry_va = PTE_WIN_VA + 64'(64 * page);
+    bit [`LVL_PA_W-1:0] line = leaf + 64 * page;
+    bit [63:0] pte;
+
+    // the old translation is in use, and sometimes the PTE line is taken away and slow to return
+    pte_access(page, 1 + rnd(3));
+    if (rnd(3) == 0) begin
+      ext_req_t request = '{line: line[`LVL_PA_W-1:6], mask: 64'hff00, data: 0, read: 0};
+      l2_line_latency[line[`LVL_PA_W-1:6]] = 100 + rnd(100);
+      ext_reqs.push_back(request);
+      slow++;
+    end else begin
+      l2_line_latency.delete(line[`LVL_PA_W-1:6]);
+    end
+
+    // new PTE: the other frame, invalid, read-only, or the same frame again
+    case (kind)
+      0: frame[page] = 1 - frame[page];
+      default: ;
+    endcase
+    pte = pte_value(PTE_PA + 64'(4096 * page) + 64'(64'h1_0000 * frame[page]),
+                    kind == 2 ? 8'hc3 : 8'hcf);
+    if (kind == 1) pte = rnd(2) ? 0 : pte & ~64'h1;
+    if (kind == 1 || kind == 2) faults++;
+    if (rnd(4) == 0) begin
+      push(0, dir_uop(0, `LVL_OP_STORE, 4, entry_va, pte[31:0]));
+      push(0, dir_uop(0, `LVL_OP_STORE, 4, entry_va + 4, pte[63:32]));
+    end else begin
+      push(0, dir_uop(0, `LVL_OP_STORE, 8, entry_va, pte));
+    end
+    for (int k = rnd(3); k > 0; k--) pte_access((page + 1 + rnd(7)) % 8, 1);
+
+    push(0, sfence_uop(0, PTE_VA + 64'(8 * 4096 * page) + 8 * rnd(512), form == 1, form == 2));
+    pte_access(page, 3 + rnd(4), kind == 1 && rnd(2));
+    if (rnd(4) == 0) push(0, dir_uop(0, `LVL_OP_LOAD, 8, entry_va));
+    if (rnd(3) == 0) dir_quiet(0);
+  end
+  dir_quiet(0);
+  dir_require(stat_sfences - fences == 64,
+              $sformatf("%0d of 64 fences given", stat_sfences - fences));
+  dir_require(stat_sfence_waits > 0,
+              $sformatf("fence held for the thread's stores in %0d rounds, %0d with the PTE line recalled",
+                        stat_sfence_waits, slow));
+  dir_require(stat_exceptions[0] - exceptions > 0, $sformatf(
+              "%0d exceptions after %0d fences that removed or narrowed a mapping",
+              stat_exceptions[0] - exceptions, faults));
+endtask
+
+// FORWARDING CLASSES
+// One to three stores of random sizes around one resident word, some of them
+// split, then a load in that word. In three rounds of four a held older load
+// keeps the stores uncommitted. The forwarding model classes each load at
+// issue, and a load that takes all its bytes from one store, takes the
+// youngest store's bytes and the rest from the L1D, or overlaps no store must
+// return at t+4, while one that must wait for a store to drain must not.
+localparam bit [63:0] FWD_BASE = 64'h8a00_0000;  // 18 resident lines
+
+task automatic dir_fwd_partial();
+  longint checked = stat_hit_latency_checked;
+  warm_lines(FWD_BASE, 18);
+  for (int round = 0; round < 400; round++) begin
+    bit [63:0] word = FWD_BASE + 64 * (1 + rnd(16)) + 8 * rnd(8);
+    int nbytes = 1 << rnd(4);
+    lvl_uop blocker = null;
+    lvl_uop load;
+    if (rnd(4) != 0) begin
+      blocker = dir_uop(0, `LVL_OP_LOAD, 8, FWD_BASE + 64 * 17 + 8 * rnd(8));
+      blocker.ld_hold = 1;
+      push(0, blocker);
+    end
+    for (int k = 1 + rnd(3); k > 0; k--) begin
+      int store_bytes = 1 << rnd(4);
+      bit [63:0] va = word + store_bytes * rnd(8 / store_bytes);
+      lvl_uop store;
+      if (rnd(6) == 0) va = word - 4 + rnd(12);
+      store = dir_uop(0, `LVL_OP_STORE, store_bytes, va, rnd64());
+      store.sta_delay = 0;
+      store.std_delay = rnd(5) == 0 ? 12 : 0;
+      push(0, store);
+    end
+    load = dir_uop(0, `LVL_OP_LOAD, nbytes, word + nbytes * rnd(8 / nbytes));
+    load.uns = rnd(2);
+    load.check_fwd = 1;
+    load.resident = 1;
+    load.ld_delay = 8;
+    push(0, load);
+    while (!load.ld_issued) @(posedge clk);
+    wait_cycles(8);
+    if (blocker != null) blocker.ld_hold = 0;
+    dir_quiet(0);
+  end
+  tb_info($sformatf("dir_fwd_partial: classes none %0d, full %0d, partial %0d, wait %0d, open %0d",
+                    stat_fwd_class[FWD_NONE], stat_fwd_class[FWD_FULL], stat_fwd_class[FWD_PARTIAL],
+                    stat_fwd_class[FWD_WAIT], stat_fwd_class[FWD_OPEN]));
+  dir_require(stat_fwd_class[FWD_FULL] >= 20,
+              $sformatf("%0d loads all from one store", stat_fwd_class[FWD_FULL]));
+  dir_require(stat_fwd_class[FWD_PARTIAL] >= 20,
+              $sformatf("%0d loads partly from the youngest store", stat_fwd_class[FWD_PARTIAL]));
+  dir_require(stat_fwd_class[FWD_WAIT] >= 20,
+              $sformatf("%0d loads that wait for an uncommitted store", stat_fwd_class[FWD_WAIT]));
+  dir_require(stat_fwd_class[FWD_NONE] >= 20,
+              $sformatf("%0d loads over no store", stat_fwd_class[FWD_NONE]));
+  tb_info($sformatf("dir_fwd_partial: %0d load-to-use latencies checked",
+                    stat_hit_latency_checked - checked));
+endtask
+
 // SELECTOR
 task automatic verif_run(string name);
   case (name)
@@ -317,6 +485,8 @@ task automatic verif_run(string name);
     "dir_mdp_reset": dir_mdp_reset();
     "dir_atomic_misalign": dir_atomic_misalign();
     "dir_park", "dir_park_ready": dir_park();
+    "dir_sfence_pte": dir_sfence_pte();
+    "dir_fwd_partial": dir_fwd_partial();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;

@@ -38,6 +38,16 @@ package lvl_tb_pkg;
     logic [`LVL_DISP_CNT_W-1:0]          sq_count;
   } commit_offer_t;
 
+  // The core's SFENCE.VMA, which never reaches the dispatch port
+  localparam bit [`LVL_OP_W-1:0] OP_SFENCE = 3'd7;
+
+  // Forwarding classes of a load at its issue
+  localparam int FWD_NONE = 0;  // no older undrained store of the thread overlaps it
+  localparam int FWD_FULL = 1;  // the youngest overlapping store covers every byte
+  localparam int FWD_PARTIAL = 2;  // it covers some, and no other one overlaps the rest
+  localparam int FWD_WAIT = 3;  // the load waits until that store drains
+  localparam int FWD_OPEN = 4;  // not settled at issue, or an access the model leaves alone
+
   // MICRO-OP
   class lvl_uop;
     int unsigned seq;  // program order within the thread
@@ -60,6 +70,10 @@ package lvl_tb_pkg;
     bit sta_hold;
     bit std_hold;
     bit chase;  // the address is the result of the thread's previous load
+    bit fence_all_addr;  // SFENCE.VMA with rs1 = x0
+    bit check_fwd;  // the forwarding model classes the load at issue
+    bit resident;  // the test keeps the load's line in the L1D
+    bit fence_all_asid;  // SFENCE.VMA with rs2 = x0
 
     // execution state, cleared on every dispatch
     bit [`LVL_ROB_W-1:0] rob;
@@ -73,6 +87,11 @@ package lvl_tb_pkg;
     bit ld_issued;
     bit sta_issued;
     bit std_issued;
+    longint sta_cycle;
+    longint std_cycle;
+    int fwd_class = -1;
+    bit fwd_hit;  // the class gives a result at t+4
+    lvl_uop fwd_stores[$];  // uncommitted stores that make the load wait
     int ld_pipe;
     longint issue_cycle;
     bit res_valid;
@@ -107,6 +126,10 @@ package lvl_tb_pkg;
       u.sta_delay = sta_delay;
       u.std_delay = std_delay;
       u.chase = chase;
+      u.fence_all_addr = fence_all_addr;
+      u.fence_all_asid = fence_all_asid;
+      u.check_fwd = check_fwd;
+      u.resident = resident;
       return u;
     endfunction
 
@@ -131,10 +154,8 @@ package lvl_tb_pkg;
     endfunction
 
     function string name();
-      string ops[6] = '{"LOAD", "STORE", "LR", "SC", "AMO", "FENCE"};
-      return $sformatf(
-          "%s.%0d va=%h rob=%0d seq=%0d", op < 6 ? ops[op] : "?", 1 << size, va, rob, seq
-      );
+      string ops[8] = '{"LOAD", "STORE", "LR", "SC", "AMO", "FENCE", "?", "SFENCE"};
+      return $sformatf("%s.%0d va=%h rob=%0d seq=%0d", ops[op], 1 << size, va, rob, seq);
     endfunction
   endclass
 
@@ -267,6 +288,10 @@ package lvl_tb_pkg;
   longint stat_gets_outstanding = 0;  // sum over cycles of misses awaiting their Grant
   longint stat_committed_stores = 0;  // sum over cycles of committed stores not yet visible
   longint stat_disp_wait_max[`LVL_MAX_THREADS] = '{default: 0};  // longest wait for dispatch ready
+  longint stat_fwd_class[5] = '{default: 0};  // loads classed by the forwarding model
+  longint stat_sfences = 0;  // SFENCE.VMA given by the core BFMs
+  longint stat_sfence_waits = 0;  // of those, fences that found stores of their thread undrained
+  longint sfence_claimed = -1;  // cycle of the last SFENCE.VMA of a core BFM
 
   // L2 control and status
   bit [`LVL_LINE_W-1:0] ext_lines[$];  // lines that other cores access
@@ -354,9 +379,19 @@ package lvl_tb_pkg;
     return 0;
   endfunction
 
+  // MEMORY AS EVERY AGENT SEES IT
+  // The L2 copy with the stores already visible in the L1D on top, which is what a probe
+  // would bring back. The reference model installs itself here once it is built.
+  virtual class lvl_mem_view;
+    pure virtual function bit [7:0] read_byte(bit [`LVL_PA_W-1:0] pa);
+    pure virtual function void write_byte(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+  endclass
+
+  lvl_mem_view mem_view = null;
+
   // PAGE TABLES
-  // The walker has its own memory of 8-byte PTEs. Tables are built by the tests.
-  bit [63:0] pt_mem[bit [`LVL_PA_W-1:0]];
+  // Tables live in data memory, so the walker sees the PTEs that stores write. Tests build
+  // them directly only in lines that the LSU has not accessed since the last reset.
   bit [`LVL_PPN_W-1:0] pt_next = 44'h100000;
 
   localparam int PTE_V = 0;
@@ -368,18 +403,28 @@ package lvl_tb_pkg;
   localparam int PTE_A = 6;
   localparam int PTE_D = 7;
 
+  function automatic bit [63:0] pt_read(bit [`LVL_PA_W-1:0] addr);
+    bit [63:0] pte;
+    for (int b = 0; b < 8; b++)
+    pte[8*b+:8] = mem_view != null ? mem_view.read_byte(addr + b) : mem_byte(addr + b);
+    return pte;
+  endfunction
+
+  function automatic void pt_write(bit [`LVL_PA_W-1:0] addr, bit [63:0] pte);
+    for (int b = 0; b < 8; b++)
+    if (mem_view != null) mem_view.write_byte(addr + b, pte[8*b+:8]);
+    else mem_write_byte(addr + b, pte[8*b+:8]);
+  endfunction
+
+  // A new table is cleared, because untouched memory reads as a hash and not as invalid PTEs.
   function automatic bit [`LVL_PPN_W-1:0] pt_new_table();
+    for (int entry = 0; entry < 512; entry++) pt_write({pt_next, 12'b0} + 8 * entry, 0);
     pt_next++;
     return pt_next - 1;
   endfunction
 
   function automatic int pt_levels(bit [`LVL_SATP_MODE_W-1:0] mode);
     return mode == `LVL_SATP_SV48 ? 4 : 3;
-  endfunction
-
-  function automatic bit [63:0] pt_read(bit [`LVL_PA_W-1:0] addr);
-    if (pt_mem.exists(addr)) return pt_mem[addr];
-    return 0;
   endfunction
 
   // Map the page of the given level (0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB) at va to pa.
@@ -396,7 +441,7 @@ package lvl_tb_pkg;
         pte = 0;
         pte[53:10] = pt_new_table();
         pte[PTE_V] = 1;
-        pt_mem[addr] = pte;
+        pt_write(addr, pte);
       end
       table_ppn = pte[53:10];
     end
@@ -404,7 +449,7 @@ package lvl_tb_pkg;
     pte = 0;
     pte[53:10] = pa[`LVL_PA_W-1:12];
     pte[7:0] = flags | 8'h01;
-    pt_mem[addr] = pte;
+    pt_write(addr, pte);
   endfunction
 
   // Make the PTE that maps va invalid.
@@ -418,7 +463,7 @@ package lvl_tb_pkg;
       pte  = pt_read(addr);
       if (!pte[PTE_V]) return;
       if (pte[PTE_R] || pte[PTE_X] || lvl == 0) begin
-        pt_mem[addr] = 0;
+        pt_write(addr, 0);
         return;
       end
       table_ppn = pte[53:10];

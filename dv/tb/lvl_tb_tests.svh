@@ -1121,7 +1121,8 @@ endtask
 // SFENCE.VMA: a page is remapped (or made valid after a fault) while the DTLB may hold its old
 // translation; after the fence every access uses the new page table.
 task automatic sfence(int tid, bit [63:0] vaddr, bit all_addr, bit all_asid);
-  @(negedge clk);
+  do @(negedge clk); while (sfence_claimed == cycle);
+  sfence_claimed = cycle;
   sfence_tid = tid;
   sfence_asid = ctx_asid[tid];
   sfence_vaddr = vaddr;
@@ -1539,7 +1540,8 @@ initial begin
       litmus_run();
       finish_test();
     end
-    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
+    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready",
+        "dir_sfence_pte", "dir_fwd_partial": begin
       wait_reset_done();
       verif_run(test_name);
       finish_test();

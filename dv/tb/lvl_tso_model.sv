@@ -66,7 +66,7 @@ package lvl_tso_pkg;
     longint granted;  // -1 while outstanding
   endclass
 
-  class lvl_tso_model;
+  class lvl_tso_model extends lvl_mem_view;
     write_t hist[bit [`LVL_PA_W-1:0]][$];
     bit [7:0] base[bit [`LVL_PA_W-1:0]];
     bit written_lines[bit [`LVL_LINE_W-1:0]];
@@ -111,6 +111,7 @@ package lvl_tso_pkg;
         st_error_expected[t] = 0;
         mmio_open[t] = 0;
       end
+      mem_view = this;
     endfunction
 
     // MEMORY
@@ -129,6 +130,19 @@ package lvl_tso_pkg;
         for (int i = hist[pa].size() - 1; i >= 0; i--)
         if (hist[pa][i].ev <= tau) return hist[pa][i].value;
       return base_value(pa);
+    endfunction
+
+    virtual function bit [7:0] read_byte(bit [`LVL_PA_W-1:0] pa);
+      return value_now(pa);
+    endfunction
+
+    // A write by the testbench itself, such as a page table built by a test. It changes the L2
+    // copy, so the LSU must not hold the line, and no store may have written the byte before.
+    virtual function void write_byte(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+      if (hist.exists(pa))
+        tb_error($sformatf("testbench write of byte %h, which the LSU has written", pa));
+      if (base.exists(pa)) base[pa] = value;
+      mem_write_byte(pa, value);
     endfunction
 
     // Set the memory before any traffic.

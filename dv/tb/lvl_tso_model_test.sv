@@ -8,6 +8,7 @@ module lvl_tso_model_test
 
   localparam bit [55:0] A = 56'h8000_0000;
   localparam bit [55:0] B = 56'h8000_0040;
+  localparam bit [55:0] C = 56'h8000_0100;
 
   int failures = 0;
 
@@ -58,7 +59,7 @@ module lvl_tso_model_test
   endfunction
 
   initial begin
-    bit [63:0] init_a, init_b, old_b;
+    bit [63:0] init_a, init_b, old_b, init_c;
     bit [55:0] list[8];
     longint lo, hi;
     int seen_before;
@@ -211,6 +212,27 @@ module lvl_tso_model_test
       failures++;
       $error("SC failure after a miss in the set of the line was refused");
     end
+
+    // Partial forwarding: the bytes an own store covers come from it, the rest from memory at
+    // one point of the global order, and never from under an older own store.
+    init_c = word_at(C);
+    model.commit_store(0, uop(`LVL_OP_STORE, 4, C, 64'haaaa_aaaa), C, C, 0);
+    load(0, C, {init_c[63:32], 32'haaaa_aaaa}, 1, "half covered by an own store, half from memory");
+    load(0, C, init_c, 0, "memory under the covered half");
+    model.commit_store(1, uop(`LVL_OP_STORE, 4, C + 4, 64'hbbbb_bbbb), C + 4, C + 4, 0);
+    model.vis(1, C, 8'hf0, 64'hbbbb_bbbb_0000_0000);
+    load(0, C, {32'hbbbb_bbbb, 32'haaaa_aaaa}, 1, "uncovered half after a sibling's write");
+    load(0, C, {init_c[63:32], 32'haaaa_aaaa}, 0,
+         "uncovered half from before a write already seen");
+    model.vis(0, C, 8'h0f, 64'haaaa_aaaa);
+    init_c = word_at(C + 8);
+    model.commit_store(2, uop(`LVL_OP_STORE, 8, C + 8, 64'h1234_5678_9abc_def0), C + 8, C + 8, 0);
+    model.commit_store(2, uop(`LVL_OP_STORE, 4, C + 8, 64'hcccc_cccc), C + 8, C + 8, 0);
+    load(2, C + 8, 64'h1234_5678_cccc_cccc, 1, "youngest own store over an older own store");
+    load(2, C + 8, {init_c[63:32], 32'hcccc_cccc}, 0,
+         "uncovered half from under an older own store");
+    model.vis(2, C + 8, 8'hff, 64'h1234_5678_9abc_def0);
+    model.vis(2, C + 8, 8'h0f, 64'hcccc_cccc);
 
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);

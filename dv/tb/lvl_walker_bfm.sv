@@ -59,6 +59,7 @@ module lvl_walker_bfm
                ctx_root[tid],
                ctx_asid[tid]
                ));
+    // memory as it stands at the request, stores visible in the L1D included
     pt_walk(m_walk_root, m_walk_mode, m_walk_vpn, fault, leaf, level);
     walk.id = m_walk_id;
     walk.fault = fault;

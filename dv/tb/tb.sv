@@ -312,6 +312,11 @@ module tb
   logic [T-1:0] flush_gnt;
   logic [T-1:0] turn_valid;
   logic [T-1:0][`LVL_ROB_W-1:0] turn_rob;
+  logic [T-1:0] core_sfence;
+  logic [T-1:0][`LVL_ASID_W-1:0] core_sfence_asid;
+  logic [T-1:0][63:0] core_sfence_vaddr;
+  logic [T-1:0] core_sfence_all_addr;
+  logic [T-1:0] core_sfence_all_asid;
 
   for (genvar t = 0; t < T; t++) begin : g_core
     lvl_core_bfm #(
@@ -368,7 +373,12 @@ module tb
         .flush_rob(flush_rob[t]),
         .flush_gnt(flush_gnt[t]),
         .turn_valid(turn_valid[t]),
-        .turn_rob(turn_rob[t])
+        .turn_rob(turn_rob[t]),
+        .sfence_valid(core_sfence[t]),
+        .sfence_asid(core_sfence_asid[t]),
+        .sfence_vaddr(core_sfence_vaddr[t]),
+        .sfence_all_addr(core_sfence_all_addr[t]),
+        .sfence_all_asid(core_sfence_all_asid[t])
     );
 
     assign s_turn_valid[t] = turn_valid[t];
@@ -509,12 +519,23 @@ module tb
   assign s_csr_write = csr_write;
   assign s_csr_addr = csr_addr;
   assign s_csr_wdata = csr_wdata;
-  assign s_sfence_valid = !rst && sfence_go;
-  assign s_sfence_tid = sfence_tid;
-  assign s_sfence_asid = sfence_asid;
-  assign s_sfence_vaddr = sfence_vaddr;
-  assign s_sfence_all_asid = sfence_all_asid;
-  assign s_sfence_all_addr = sfence_all_addr;
+  // A fence of the sfence task and one of a core BFM never fall in one cycle.
+  always_comb begin
+    s_sfence_valid = !rst && (sfence_go || core_sfence != 0);
+    s_sfence_tid = sfence_tid;
+    s_sfence_asid = sfence_asid;
+    s_sfence_vaddr = sfence_vaddr;
+    s_sfence_all_asid = sfence_all_asid;
+    s_sfence_all_addr = sfence_all_addr;
+    for (int t = 0; t < T; t++)
+    if (core_sfence[t]) begin
+      s_sfence_tid = t[`LVL_TID_W-1:0];
+      s_sfence_asid = core_sfence_asid[t];
+      s_sfence_vaddr = core_sfence_vaddr[t];
+      s_sfence_all_asid = core_sfence_all_asid[t];
+      s_sfence_all_addr = core_sfence_all_addr[t];
+    end
+  end
 
   // Register access: one transfer, then the read data a cycle later.
   task automatic csr_access(bit write, bit [`LVL_CSR_ADDR_W-1:0] addr, bit [63:0] wdata,
