@@ -493,7 +493,7 @@ Reference model
 ============== ====================================================================
 test           checks
 ============== ====================================================================
-tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, fence)
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, fence)
 ============== ====================================================================
 
 Random traffic
@@ -526,6 +526,7 @@ rnd_flush_mmio_1             random flushes with MMIO loads and atomics in fligh
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
 ============================ ====================================================================
 
 Reservations, predictor, misaligned atomics and parking

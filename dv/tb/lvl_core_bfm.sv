@@ -515,7 +515,7 @@ module lvl_core_bfm
       if (!disp_ready && disp_wait_since < 0) disp_wait_since = cycle;
     end
     if (window.size() > 0 && window[0].op == OP_SFENCE) return;
-    if (flush_req || park_state != 0 || space <= 0) return;
+    if (flush_req || park_state != 0 || space <= 0 || core_hold) return;
     if (pending.size() == 0 && stream[TID].size() > 0 && stream[TID][0].op == OP_SFENCE)
       pending.push_back(stream[TID].pop_front());
     if (pending.size() > 0 && pending[0].op == OP_SFENCE) begin

@@ -28,6 +28,57 @@ function automatic void setup_mmio2();
   cfg_flush_per_mille = 10;
 endfunction
 
+// Everything at once: four threads on shared and evicting lines, atomics, MMIO, other cores,
+// flushes, injected errors, scarce credits held back on every L2 channel, a slow and jittery
+// core, and resets under traffic from mix_driver.
+function automatic void setup_mix();
+  regions.delete();
+  add_region(HOT_BASE, 8, 64, 3);
+  add_region(SET_BASE, 12, 4096, 1);
+  add_region(WARM_BASE, 64, 64, 2);
+  add_region(COLD_BASE, 8192, 64, 1);
+  mix_amo = 8;
+  mix_lrsc = 8;
+  mix_fence = 3;
+  mix_misalign = 6;
+  mix_cross_page = 2;
+  mix_mmio = 5;
+  mix_mmio_odd = 20;
+  cfg_ext_per_mille = 20;
+  cfg_ext_read_pct = 40;
+  cfg_flush_per_mille = 8;
+  cfg_squash_delay_max = 8;
+  cfg_turn_delay_max = 4;
+  cfg_grant_err_per_mille = 4;
+  cfg_uc_err_per_mille = 20;
+  cfg_allow_st_error = 1;
+  cfg_req_credits = 2 + rnd(4);
+  cfg_ack_credits = 1 + rnd(3);
+  cfg_credit_hold_pct = 25;
+  cfg_credit_delay_max = 12;
+  cfg_l2_jitter = 40;
+  cfg_put_ack_delay = 40;
+  cfg_issue_delay_max = 6;
+  cfg_disp_hold_pct = 15;
+  cfg_commit_hold_pct = 15;
+  cfg_result_to_commit = 1 + rnd(4);
+endfunction
+
+// Reset every few thousand cycles with traffic in flight. Dispatch stops first, and the MMIO
+// region is written again before it resumes, because the registers reset with the block.
+task automatic mix_driver();
+  forever begin
+    wait_cycles(1500 + rnd(2500));
+    core_hold = 1;
+    reset_until = cycle + 3 + rnd(4);
+    wait_reset_done();
+    // an MMIO load that started before the reset may never send its read
+    stat_mmio_started = stat_uc_reads;
+    enable_mmio();
+    core_hold = 0;
+  end
+endtask
+
 // Region 0 is 4 KiB and region 1 8 KiB. Every register written is read back.
 task automatic program_mmio_regions();
   bit [`LVL_CSR_ADDR_W-1:0] addr[4] = '{8'h10, 8'h18, 8'h20, 8'h28};

@@ -256,6 +256,7 @@ package lvl_tb_pkg;
   int flush_at_seq[`LVL_MAX_THREADS] = '{default: -1};  // directed flush at this micro-op
   lvl_uop retired[`LVL_MAX_THREADS][$];  // committed micro-ops, kept with cfg_keep_retired
   lvl_uop turn_head[`LVL_MAX_THREADS] = '{default: null};  // oldest micro-op once given the turn
+  bit core_hold = 0;  // the core BFMs dispatch nothing, for a reset under traffic
 
   // Micro-op streams, filled by the tests and drained by the core BFMs
   lvl_uop stream[`LVL_MAX_THREADS][$];

@@ -436,6 +436,13 @@ task automatic run_random(int count);
     feed_random(count);
     disable fork;
     for (int t = 0; t < `LVL_MAX_THREADS; t++) park_req[t] = 0;
+  end else if (test_name == "rnd_mix") begin
+    fork
+      mix_driver();
+    join_none
+    feed_random(count);
+    while (core_hold || rst) @(posedge clk);
+    disable fork;
   end else begin
     feed_random(count);
   end
@@ -510,6 +517,7 @@ task automatic setup_random();
     end
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
+    "rnd_mix": setup_mix();
     "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
@@ -1595,7 +1603,8 @@ initial begin
     default: begin
       setup_random();
       wait_reset_done();
-      if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
+      if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio" ||
+          test_name == "rnd_mix")
         enable_mmio();
       if (test_name == "rnd_mmio2") program_mmio_regions();
       run_random(count);
