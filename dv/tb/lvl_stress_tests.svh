@@ -62,6 +62,7 @@ function automatic void setup_mix();
   cfg_disp_hold_pct = 15;
   cfg_commit_hold_pct = 15;
   cfg_result_to_commit = 1 + rnd(4);
+  void'($value$plusargs("grant_err=%d", cfg_grant_err_per_mille));
 endfunction
 
 // Reset every few thousand cycles with traffic in flight. Dispatch stops first, and the MMIO

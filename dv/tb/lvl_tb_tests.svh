@@ -35,6 +35,7 @@ int mix_misalign = 4;
 int mix_cross_page = 1;
 int mix_mmio = 0;
 int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
+int mix_sfence = 0;  // per mille, SFENCE.VMA of the core
 int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
 int mmio_regions_used = 1;  // region 1 is 8 KiB at MMIO1_BASE
@@ -145,6 +146,10 @@ function automatic void gen_random(int tid);
   bit [63:0] va;
   if (mix_mmio > 0 && rnd(100) < mix_mmio) begin
     gen_mmio(tid);
+    return;
+  end
+  if (mix_sfence > 0 && rnd(1000) < mix_sfence) begin
+    push(tid, sfence_uop(tid, pick_va(8, 1), rnd(3) == 0, rnd(3) == 0));
     return;
   end
   if (pick < mix_store) begin
@@ -387,6 +392,9 @@ task automatic report();
           stat_walks,
           stat_replays
           ));
+  if (stat_sfences > 0)
+    tb_info($sformatf("core: %0d SFENCE.VMA given, %0d of them after waiting for stores",
+                      stat_sfences, stat_sfence_waits));
 endtask
 
 function automatic void target(string name, real value, real limit);
@@ -436,7 +444,7 @@ task automatic run_random(int count);
     feed_random(count);
     disable fork;
     for (int t = 0; t < `LVL_MAX_THREADS; t++) park_req[t] = 0;
-  end else if (test_name == "rnd_mix") begin
+  end else if (test_name == "rnd_mix" || test_name == "rnd_mix_sv39") begin
     fork
       mix_driver();
     join_none
@@ -518,6 +526,15 @@ task automatic setup_random();
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
     "rnd_mix": setup_mix();
+    "rnd_mix_sv39": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      setup_mix();
+      mix_mmio = 0;
+      mix_sfence = 5;
+      cfg_walk_ready_pct = 50;
+      cfg_walk_jitter = 40;
+      cfg_walk_err_per_mille = 5;
+    end
     "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
