@@ -220,31 +220,44 @@ module lvl_l2_bfm
   endfunction
 
   // An uncached read belongs to the MMIO load of some thread that has the turn, with its
-  // address and size, once, after every older store of that thread is visible.
+  // address and size, once, after every older store of that thread is visible. Two threads can
+  // wait at one address, so a started load is taken first, then one whose stores are visible.
   function automatic void match_uncached_read(lvl_l2_msg msg);
+    int best = -1;
+    int rank = -1;
+    lvl_uop u;
     for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
-      lvl_uop u = turn_head[t];
       bit exc;
       bit [`LVL_EXC_W-1:0] cause;
       bit [`LVL_PA_W-1:0] pa;
+      int this_rank;
+      u = turn_head[t];
       if (u == null || u.op != `LVL_OP_LOAD || u.uc_reads != 0 || u.size != msg.size) continue;
       translate(t, u.va, 0, exc, cause, pa);
       if (exc || pa != msg.addr || !is_mmio(pa)) continue;
-      u.uc_reads++;
-      u.uc_cycle = cycle;
-      if (!model.fifo_empty(t))
-        tb_error($sformatf(
-                 "L2: uncached read for thread %0d %s before its older stores were visible",
-                 t,
-                 u.name()
-                 ));
+      this_rank = u.started ? 2 : model.fifo_empty(t) ? 1 : 0;
+      if (this_rank > rank) begin
+        best = t;
+        rank = this_rank;
+      end
+    end
+    if (best < 0) begin
+      tb_error($sformatf(
+               "L2: uncached read of %0d bytes at %h is no MMIO load at its turn",
+               1 << msg.size,
+               msg.addr
+               ));
       return;
     end
-    tb_error($sformatf(
-             "L2: uncached read of %0d bytes at %h is no MMIO load at its turn",
-             1 << msg.size,
-             msg.addr
-             ));
+    u = turn_head[best];
+    u.uc_reads++;
+    u.uc_cycle = cycle;
+    if (!model.fifo_empty(best))
+      tb_error($sformatf(
+               "L2: uncached read for thread %0d %s before its older stores were visible",
+               best,
+               u.name()
+               ));
   endfunction
 
   function automatic void take_probe_ack(lvl_l2_msg msg);
