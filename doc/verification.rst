@@ -160,7 +160,8 @@ request as every agent would then see them, which is the L2 copy with the
 stores already visible in the L1D on top, so a walk sees the PTEs that the
 LSU's stores wrote. New tables are cleared. A test writes tables directly
 only in lines that the LSU has not accessed since reset, and the reference
-model flags a direct write to a byte that a store has written. It answers after 20 to 30 cycles by default, at most one response per cycle
+model flags a direct write to a byte that a store has written. The walker
+answers after 20 to 30 cycles by default, at most one response per cycle
 and in any order, and returns the leaf PPN, page size and permission bits or
 a page fault. A 512 GiB Sv48 leaf is returned as the 1 GiB page that holds
 the address. Walker errors can be injected per mille, and later access
