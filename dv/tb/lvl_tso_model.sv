@@ -369,9 +369,23 @@ package lvl_tso_pkg;
     function int mmio_write(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data, bit failed,
                             int nbytes = 0);
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
-        lvl_st_rec rec = head(t);
-        if (rec == null || !rec.mmio) continue;
+        lvl_st_rec rec = null;
+        lvl_st_rec lost[$];
+        // stores lost to an ownership error ahead of it show no visibility record
+        foreach (stores[t][i]) begin
+          lvl_st_rec next = stores[t][i];
+          if (next.done == next.nparts) continue;
+          if (next.mmio) begin
+            rec = next;
+          end else if (drop_legal(next)) begin
+            lost.push_back(next);
+            continue;
+          end
+          break;
+        end
+        if (rec == null) continue;
         if (!part_matches(rec, 0, {addr[`LVL_PA_W-1:3], 3'b0}, mask, data)) continue;
+        foreach (lost[i]) drop(lost[i]);
         if (nbytes > 0 && (addr != rec.byte_addr || nbytes != rec.nbytes))
           tb_error($sformatf(
                    "uncached write of %0d bytes at %h for thread %0d store %s of %0d bytes at %h",

@@ -9,6 +9,7 @@ module lvl_tso_model_test
   localparam bit [55:0] A = 56'h8000_0000;
   localparam bit [55:0] B = 56'h8000_0040;
   localparam bit [55:0] C = 56'h8000_0100;
+  localparam bit [55:0] D = 56'h1000_0040;  // an uncached word
 
   int failures = 0;
 
@@ -233,6 +234,21 @@ module lvl_tso_model_test
          "uncovered half from under an older own store");
     model.vis(2, C + 8, 8'hff, 64'h1234_5678_9abc_def0);
     model.vis(2, C + 8, 8'h0f, 64'hcccc_cccc);
+
+    // A store lost to an ownership error does not hold back the uncached write behind it.
+    cycle = 400;
+    model.commit_store(3, uop(`LVL_OP_STORE, 8, A + 24, 64'hdd), A + 24, A + 24, 0);
+    grant_err_at[A[55:6]] = 401;
+    model.commit_store(3, uop(`LVL_OP_STORE, 8, D, 64'hee), D, D, 1);
+    seen_before   = captured;
+    error_capture = 1;
+    void'(model.mmio_write(D, 8'hff, 64'hee, 0, 8));
+    model.mmio_write_done(3);
+    error_capture = 0;
+    if (captured != seen_before || !model.fifo_empty(3)) begin
+      failures++;
+      $error("uncached write behind a store lost to an ownership error was refused");
+    end
 
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
