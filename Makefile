@@ -17,7 +17,7 @@ CORNERS := small_t4 large_t2
 PARAMS_small_t4 := -GTHREADS=4 -GLQ_ENTRIES=32 -GSQ_ENTRIES=16 -GMSHR_ENTRIES=4
 PARAMS_large_t2 := -GTHREADS=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GMSHR_ENTRIES=16
 
-.PHONY: all lint test elab coverage model synth pnr mutants traces formal clean
+.PHONY: all lint test elab coverage model synth pnr mutants mutant-equiv traces formal clean
 
 all: lint test elab
 
@@ -50,6 +50,11 @@ MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,miss,sq
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
+
+# equivalence proof of one row, called by the mutants run
+EQUIV_BUILD ?= $(BUILD)/mutants/equiv
+mutant-equiv:
+	python3 dv/mutants/prove_equiv.py --row $(ROW) --build $(EQUIV_BUILD)
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn

@@ -5,7 +5,9 @@ Each row is a deliberate test bug. It is applied to a copy of rtl/ in the
 build folder, never to the product, and its test is run on that copy. A row
 counts as killed only when the mutated design builds and its test fails. A
 build error or a wall-clock time-out is not a kill. The test must pass on the
-unmutated design first, or the row cannot be judged and the run fails.
+unmutated design first, or the row cannot be judged and the run fails. A row
+whose status says it is equivalent names its proof instead of a test, and the
+proof is run through make mutant-equiv.
 """
 import argparse
 import concurrent.futures
@@ -88,6 +90,8 @@ def main():
 
     units = set(u for u in args.units.split(",") if u)
     rows = [r for r in read_rows(args.table) if not units or r["unit"] in units]
+    proved = [r for r in rows if r["status"].startswith("equivalent")]
+    rows = [r for r in rows if not r["status"].startswith("equivalent")]
     tests = {t["name"]: t for t in run_tests.read_tests(os.path.join(ROOT, "dv", "tests", "tests.list"))}
     missing = sorted(set(r["test"] for r in rows) - set(tests))
     if missing:
@@ -118,8 +122,22 @@ def main():
                                        args.timeout)
         return row, built, passed, reason
 
-    killed = survived = broken = 0
+    def prove(row):
+        cmd = ["make", "--no-print-directory", "-C", ROOT, "mutant-equiv", "ROW=" + row["id"],
+               "EQUIV_BUILD=" + os.path.join(args.build, "equiv")]
+        done = subprocess.run(cmd, capture_output=True, text=True)
+        return row, done.returncode == 0, (done.stdout + done.stderr).strip().splitlines()
+
+    killed = survived = broken = equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, ok, lines in pool.map(prove, proved):
+            summary = lines[-1] if lines else "no output"
+            if ok:
+                equivalent += 1
+                print(f"PROVED   {row['id']} {row['unit']}: {summary}")
+            else:
+                broken += 1
+                print(f"NOT PROVED {row['id']} {row['unit']}: {summary}")
         for row, built, passed, reason in pool.map(one, rows):
             waived = row["status"].startswith("waived")
             if built and not passed and reason == "test failed":
@@ -134,7 +152,8 @@ def main():
             else:
                 broken += 1
                 print(f"NOT RUN  {row['id']} {row['unit']}: {reason}")
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
+          f"{broken} not run or not proved")
     return 0 if survived == 0 and broken == 0 else 1
 
 
