@@ -1539,6 +1539,11 @@ initial begin
       litmus_run();
       finish_test();
     end
+    "dir_mdp_clear": begin
+      wait_reset_done();
+      dir_mdp_clear();
+      finish_test();
+    end
     "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
       wait_reset_done();
       verif_run(test_name);

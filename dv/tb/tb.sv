@@ -608,6 +608,7 @@ module tb
   `include "lvl_litmus_run.svh"
   `include "lvl_dir_tests.svh"
   `include "lvl_dir_miss.svh"
+  `include "lvl_dir_mdp.svh"
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
 
