@@ -46,7 +46,7 @@ formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal -j $(JOBS)
 
 # units whose own tests pass; their rows of the mutation table run in CI
-MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,miss,sq
+MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,mdp,miss,pipes,sq
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
