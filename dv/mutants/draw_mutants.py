@@ -73,6 +73,8 @@ def main():
     parser.add_argument("--unit", action="append", default=[],
                         help="draw only for this unit (repeat); with --count, a top-up for rows whose line is gone")
     parser.add_argument("--count", type=int, default=0, help="rows per unit named by --unit")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="with --count, draw lines of this kind only, to replace a row of that kind")
     args = parser.parse_args()
     # shuf reads its randomness from a fixed byte stream, so the draw repeats
     source = tempfile.NamedTemporaryFile(delete=False)
@@ -107,6 +109,8 @@ def main():
         control = [c for c in pool if CONTROL_WORDS.search(c[2])]
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
         want_control = (share + 1) // 2
+        if args.unit and args.kind:
+            want_control = share if args.kind == "control" else 0
         picks = []
         for group, count in ((control, want_control), (data, share - want_control)):
             if not group:
