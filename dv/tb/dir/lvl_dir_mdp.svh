@@ -5,8 +5,9 @@ localparam bit [63:0] MDPC_BASE = 64'h8880_0000;  // 16 lines used by no other t
 // Each round waits out a predictor clear and then trains a store set with a store-address
 // squash. While the squash waits for its flush, a load of the set hits behind about forty
 // stores of other sets whose addresses are held. No store of the set was dispatched since the
-// clear, so the load must return at t+4. After the flush one store of the set is dispatched.
-// There are more rounds than store-set IDs, so every ID is trained again after a clear.
+// clear, so the load must return at t+4. A store of the set follows the load. There are more
+// rounds than store-set IDs, so every ID is trained again after a clear and finds the SQ
+// position of an old store in its table entry.
 longint mdpc_flush_cycle = -1;
 
 task automatic mdpc_flush_monitor();
@@ -71,10 +72,17 @@ task automatic dir_mdp_clear();
     probe.pch = LOAD_PC;
     probe.ld_delay = 0;
     push(0, probe);
-    do @(negedge clk); while (!probe.ld_issued);
+
+    // A store of the set right behind the load writes the table before the next clear can
+    // drop the set. The flush takes it out, and it is dispatched again on the same position.
+    writer = dir_uop(0, `LVL_OP_STORE, 8, x ^ 64'h8, rnd64());
+    writer.pch = STORE_PC;
+    push(0, writer);
+    // a flush before the issue dispatches a copy of the load, which goes unchecked
+    do @(negedge clk); while (!probe.ld_issued && mdpc_flush_cycle < 0);
     issued = probe.issue_cycle;
-    while (cycle <= issued + 4) @(negedge clk);
-    if (mdpc_flush_cycle < 0 || mdpc_flush_cycle >= issued + 4) begin
+    if (probe.ld_issued) while (cycle <= issued + 4) @(negedge clk);
+    if (probe.ld_issued && (mdpc_flush_cycle < 0 || mdpc_flush_cycle >= issued + 4)) begin
       checked++;
       if (!probe.res_valid || probe.res_cycle != issued + 4)
         tb_error($sformatf(
@@ -85,12 +93,6 @@ task automatic dir_mdp_clear();
                  ));
     end
     foreach (held[k]) held[k].sta_hold = 0;
-    dir_quiet(0);
-
-    // store of the set
-    writer = dir_uop(0, `LVL_OP_STORE, 8, x ^ 64'h8, rnd64());
-    writer.pch = STORE_PC;
-    push(0, writer);
     dir_quiet(0);
   end
   disable fork;
