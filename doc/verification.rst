@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
 ``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
@@ -513,6 +514,7 @@ test                checks
 =================== ====================================================================
 dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predictor clear and train a store set by a squash. While the squash waits for its flush, a hit load of the set issues behind 30 to 42 held store addresses of other sets and must return at t+4
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
@@ -1130,43 +1132,89 @@ fixed list of eleven that applies (``==`` to ``!=``, ``&&`` to ``||``,
 holds ``if`` or ``case`` or a name such as valid, ready, state, head, lock or
 miss, and data otherwise. The
 script draws the lines of each unit with ``shuf`` from a fixed random source,
-taking the larger half of the share from control lines, which gives 18
-control rows and 12 data rows. It only appends rows and never draws a line
-already in the table.
+taking the larger half of the share from control lines, which gave 18
+control rows and 12 data rows. A top-up of one row for a unit took its line
+from the control group. Four such top-ups replaced control rows, but M31
+replaced the data row M17, which moved the mix to 19 control and 11 data
+rows. A top-up now names the kind of the row it replaces with ``--kind``. The script only appends rows and never draws a
+line already in the table.
 
 ``dv/mutants/run_mutants.py`` first runs each named test on an unmutated
 copy, and stops if one fails, because its rows could not be judged. For each
 row it copies ``rtl/``, replaces the old text on the line nearest the given
 number, elaborates, and runs the test with a 15-minute limit. A row is killed
-only when the mutated design builds and its test fails. A row whose line is
-gone, that does not build or that times out is reported as not run. Any row
-not run, and any survivor that is not waived, fails the run. A waived row
-that survives is reported with its reason.
+only when the mutated design builds and its test fails. A row whose old text
+is no longer in its file, that does not build or that times out is reported
+as not run. Any row not run, and any survivor that is not waived, fails the
+run. A waived row that survives is reported with its reason.
 
-``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, atomics, core interface, registers, L1D, DTLB,
-load queue, store queue and miss handling, whose rows are all killed or waived.
-The status column records the last run. M13 is waived, because it changes the
-reset value of the replay record, which no consumer reads while its valid bit
-is 0. M06 is waived for the same reason, because it changes the reset value
-of the replay ROB output. M03 is killed by dir_pair_sta. M28 (the started
-output set by reset) dies in every top-level test on the reset check of the
-valid outputs, and M30 (the MMIO0_MASK write decode) dies in rnd_mmio2_1 on
-the register read-back and on the uncached-access checks. M20 (the PLRU
-touch of one set by one port) leaves the PLRU bits unchanged, and dir_plru
-kills it because the line used last becomes the next victim. Rows M04 (pipes)
-and M19 (predictor) survived their tests and the other tests tried on them,
-so the rows of those units are not yet in CI and the survivors stand in the
-known issues. M04 sets the ready flags of the store pipe's retry
-buffer at reset. A flag is read only with its valid bit and is written when
-its slot is filled, so we found no input sequence that tells the mutant
-apart. M19 also survives dir_mdp_reset, which checks the load-to-use time
-that the specification gives for loads of a store set trained right after
-reset. No port-level effect of it has been found. Rows M17 and M21 left the
-table because their lines are gone, and M31 and M32 were drawn in their
-place. M09 left it when the DTLB match vector became an encoded entry number,
-and M33 was drawn in its place. Row M15 left it when the drain's merge read stopped waiting for a cycle without writes, and M35 was drawn in its place. M32 left it when the L1D's replay of a load
-that cannot rule out a skipped way changed its line, and M34 was drawn in its
+A row whose status begins with "equivalent" names a proof instead of a test.
+The runner calls ``make mutant-equiv ROW=<id>``, which runs
+``dv/mutants/prove_equiv.py``, and the run fails unless the proof passes. The
+script writes the mutated module under a new name, builds a miter of the
+original and the mutant with ``miter -equiv`` in Yosys, and proves it in
+SymbiYosys by k-induction with no bound. Both copies start from one
+arbitrary state and see the same inputs, reset included. Every register pair
+is asserted equal except the mutated register, which gets an invariant of its
+own in the script. Those assertions make the induction close in one step. An
+undecided or failed proof fails the run.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
+Makefile, which lists all eleven units. The status column records the
+last run:
+
+=================== ======
+result              rows
+=================== ======
+killed              27
+proved equivalent   1 (M04)
+waived              2 (M06, M13)
+survived            0
+=================== ======
+
+M13 is waived, because it changes the reset value of the replay record,
+which no consumer reads while its valid bit is 0. M06 is waived for the same
+reason, because it changes the reset value of the replay ROB output. M03 is
+killed by dir_pair_sta. M28 (the started output set by reset) dies in every
+top-level test on the reset check of the valid outputs, and M30 (the
+MMIO0_MASK write decode) dies in rnd_mmio2_1 on the register read-back and
+on the uncached-access checks. M20 (the PLRU touch of one set by one port)
+leaves the PLRU bits unchanged, and dir_plru kills it because the line used
+last becomes the next victim.
+
+M04 sets the ready flags of the store pipe's retry buffer at reset. A flag is
+written whenever its slot is filled and is read only together with the
+slot's valid bit, so the mutant cannot be seen at any port. The proof
+equiv_M04 asserts that the two copies' flags differ only in empty slots. It
+passes at the default SQ_ENTRIES of 48 in about 20 seconds.
+
+M19 sets every entry of the predictor's last-fetched-store table valid at a
+periodic clear, where the design clears them. A flush of the thread clears
+its row again, and every store-set training ends in a flush, so the mutant
+shows only between a training after a clear and the flush that follows it.
+dir_mdp_clear sets MDP_INTERVAL to 128 and runs 160 rounds, more than there
+are store-set IDs, so every ID is trained again and its table entry holds
+the SQ position of an old store. In each round a load of the new set issues
+behind 30 to 42 stores whose addresses are held, while the squash waits for
+its flush, and it must return at t+4. A store of the set follows the load,
+so that the table entry is written before the next clear. At seed 1 the
+mutant fails that check in seven rounds between 124 and 143, and the
+predictor checker's a_clear_empties fires on it at every clear.
+
+The pipes and predictor rows (M03 to M06 and M19) add 3 minutes 51 seconds
+of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
+with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
+busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
+dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
+whole ``make mutants`` with ``JOBS=2`` took 20 minutes 19 seconds of wall
+time and 14 minutes 30 seconds of processor time.
+
+Rows M17 and M21 left the table because their lines are gone, and M31 and
+M32 were drawn in their place. M09 left it when the DTLB match vector became
+an encoded entry number, and M33 was drawn in its place. Row M15 left it
+when the drain's merge read stopped waiting for a cycle without writes, and
+M35 was drawn in its place. M32 left it when the L1D's replay of a load that
+cannot rule out a skipped way changed its line, and M34 was drawn in its
 place.
 
 Coverage

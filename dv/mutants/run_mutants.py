@@ -128,7 +128,7 @@ def main():
         done = subprocess.run(cmd, capture_output=True, text=True)
         return row, done.returncode == 0, (done.stdout + done.stderr).strip().splitlines()
 
-    killed = survived = broken = equivalent = 0
+    killed = survived = broken = equivalent = waived_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, ok, lines in pool.map(prove, proved):
             summary = lines[-1] if lines else "no output"
@@ -145,6 +145,7 @@ def main():
                 print(f"KILLED   {row['id']} {row['unit']} by {row['test']}")
             elif built and passed:
                 if waived:
+                    waived_count += 1
                     print(f"WAIVED   {row['id']} {row['unit']}: {row['status']}")
                 else:
                     survived += 1
@@ -152,8 +153,8 @@ def main():
             else:
                 broken += 1
                 print(f"NOT RUN  {row['id']} {row['unit']}: {reason}")
-    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
-          f"{broken} not run or not proved")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {waived_count} waived, "
+          f"{survived} survived, {broken} not run or not proved")
     return 0 if survived == 0 and broken == 0 else 1
 
 

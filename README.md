@@ -90,8 +90,8 @@ in `tools/README.rst`.
 
 ## Results
 
-Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise)
-and `make synth`. The test names are those of `dv/tests/tests.list`.
+Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
+`make mutants` and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -106,6 +106,7 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
+| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -75 ps | `make synth` |
 | cells, flip-flops, area | | 569,418 cells, 69,141 flip-flops, 77,892 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
