@@ -48,13 +48,15 @@ formal:
 # units whose own tests pass; their rows of the mutation table run in CI
 MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,mdp,miss,pipes,sq
 
+MUTANT_TABLE := dv/mutants/mutants.tsv
+
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
+	python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --build $(BUILD)/mutants -j $(JOBS)
 
 # equivalence proof of one row, called by the mutants run
 EQUIV_BUILD ?= $(BUILD)/mutants/equiv
 mutant-equiv:
-	python3 dv/mutants/prove_equiv.py --row $(ROW) --build $(EQUIV_BUILD)
+	python3 dv/mutants/prove_equiv.py --table $(MUTANT_TABLE) --row $(ROW) --build $(EQUIV_BUILD)
 
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/syn

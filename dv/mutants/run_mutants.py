@@ -124,7 +124,7 @@ def main():
 
     def prove(row):
         cmd = ["make", "--no-print-directory", "-C", ROOT, "mutant-equiv", "ROW=" + row["id"],
-               "EQUIV_BUILD=" + os.path.join(args.build, "equiv")]
+               "MUTANT_TABLE=" + os.path.abspath(args.table), "EQUIV_BUILD=" + os.path.join(args.build, "equiv")]
         done = subprocess.run(cmd, capture_output=True, text=True)
         return row, done.returncode == 0, (done.stdout + done.stderr).strip().splitlines()
 
