@@ -1237,8 +1237,9 @@ the SQ position of an old store. In each round a load of the new set issues
 behind 30 to 42 stores whose addresses are held, while the squash waits for
 its flush, and it must return at t+4. A store of the set follows the load,
 so that the table entry is written before the next clear. At seed 1 the
-mutant fails that check in seven rounds between 124 and 143, and the
-predictor checker's a_clear_empties fires on it at every clear.
+mutant fails that check in seven rounds between 124 and 143, and at seeds 2
+and 3, run by hand, in six and fourteen rounds. The predictor checker's
+a_clear_empties fires on it at every clear.
 
 The pipes and predictor rows (M03 to M06 and M19) add 3 minutes 51 seconds
 of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
