@@ -1565,6 +1565,11 @@ initial begin
       litmus_run();
       finish_test();
     end
+    "dir_mdp_clear": begin
+      wait_reset_done();
+      dir_mdp_clear();
+      finish_test();
+    end
     "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready",
         "dir_sfence_pte", "dir_fwd_partial": begin
       wait_reset_done();
