@@ -1207,7 +1207,8 @@ taking the larger half of the share from control lines, which gave 18
 control rows and 12 data rows. A top-up of one row for a unit took its line
 from the control group. Four such top-ups replaced control rows, but M31
 replaced the data row M17, which moved the mix to 19 control and 11 data
-rows. A top-up now names the kind of the row it replaces with ``--kind``. The script only appends rows and never draws a
+rows. A top-up now names the kind of the row it replaces with ``--kind``,
+as the draw of M36 did. The script only appends rows and never draws a
 line already in the table.
 
 ``dv/mutants/run_mutants.py`` first runs each named test on an unmutated
@@ -1278,8 +1279,8 @@ of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
 with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
 busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
 dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
-whole ``make mutants`` with ``JOBS=2`` took 20 minutes 19 seconds of wall
-time and 14 minutes 30 seconds of processor time.
+whole ``make mutants`` with ``JOBS=2`` took 17 minutes 26 seconds of wall
+time and 12 minutes 17 seconds of processor time.
 
 Rows M17 and M21 left the table because their lines are gone, and M31 and
 M32 were drawn in their place. M09 left it when the DTLB match vector became
@@ -1287,7 +1288,8 @@ an encoded entry number, and M33 was drawn in its place. Row M15 left it
 when the drain's merge read stopped waiting for a cycle without writes, and
 M35 was drawn in its place. M32 left it when the L1D's replay of a load that
 cannot rule out a skipped way changed its line, and M34 was drawn in its
-place.
+place. M16 left it when partial forwarding replaced its line in the store
+queue's forwarding select, and M36 was drawn in its place as a control row.
 
 Coverage
 --------
