@@ -20,7 +20,7 @@ unit                             modules                                job
 allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
 address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, stage registers, resource replay, misaligned pairs
                                  lvl_st_pipe, lvl_misalign
-bank scheduling                  lvl_bank_arb                           bank and tag-port schedule two cycles ahead
+bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
@@ -59,6 +59,9 @@ ways in that cycle. A load of another set cannot see the written way's tag,
 so the L1D also keeps a 4-bit hash of every tag in flops. Such a load
 replays only when it finds its line in no other way while the written way is
 valid and its hash matches, and it never takes that way as its victim.
+The hash and the state of that way are read with the load's set in the
+write cycle and registered, because a decode of the LS1 set register on this
+path missed the clock.
 Without this, the tag writes of 0.35 fills per cycle closed both load pipes
 in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
 cycle with hits mixed in.
@@ -286,13 +289,32 @@ Store queue and forwarding
 The SQ splits into 1, 2 or 4 equal partitions for 1, 2, or 3 to 4 active
 threads. Each partition is a circular buffer with head, commit and tail
 pointers and a wrap bit. Forwarding takes bytes only from older stores of the
-load's own thread that have not drained. The youngest older overlapping store
-is selected. It forwards when it covers every byte and its data is present.
-If its data is absent the load waits for the data, and if it covers only some
-bytes, is a split store, an AMO or an SC, the load waits until it drains. AMO
-and SC entries never forward, because an SC can fail and an AMO writes a
-computed value. An older FENCE marker that is not yet at the head, or an older
-SC that has not drained, holds every younger load of its thread.
+load's own thread that have not drained. When a load forwards, waits for the
+store data or waits for the drain is specified in the interface specification
+(Ordering where requests meet). The implementation is:
+
+- LS0 compares address bits [11:3] and the byte mask with every entry of the
+  load's thread that is older than the load.
+- LS1 ORs the byte masks of every candidate into one union limited to the
+  load's bytes. It does not wait for the upper-PA compare, so an alias 4 KiB
+  away can only make a partial cover wait, and the LS2 compare drives no extra
+  load.
+- LS2 compares the upper PA of the candidates and selects the youngest.
+- LS3 reads the selected entry's flags, data and byte mask. An entry whose
+  mask holds every byte of the union leaves no byte of the load to another
+  older store, so it may lend the bytes it covers. This term is formed per entry and
+  then selected, so it settles with the other flags.
+- The load pipe replaces cache bytes with store bytes lane by lane in LS3,
+  where the data mux already was, and takes the lanes from the mask rather than
+  from the outcome flags, so the select stays off the flag path.
+
+A load that takes only some bytes from a store is recorded in the LQ as a
+cache read. The store-address check then squashes it for any older store that
+overlaps it, which is correct for the bytes read from the cache and only
+conservative for the others. AMO and SC entries never forward, because an SC
+can fail and an AMO writes a computed value. An older FENCE marker that is
+not yet at the head, or an older SC that has not drained, holds every younger
+load of its thread.
 
 The drain runs two writers, so two groups of different lines can write
 different banks in one cycle. Each bank gets its own {way, set}, and the L1D
@@ -341,7 +363,9 @@ Miss handling
 
 Each MSHR tracks one line. A miss on a line with an MSHR attaches to it,
 whatever the thread. The victim is chosen by PLRU at allocation from the
-allocating load's tag read, skipping locked and reserved ways. A dirty victim
+allocating load's tag read, skipping locked and reserved ways. Both load
+pipes search for a victim in every cycle and the first allocating pipe takes
+its own, so the search does not wait for the line CAM. A dirty victim
 is read into the four-entry writeback buffer before the request leaves, and
 the victim way stays reserved and invalid until the fill. Fill beats write
 banks 0 to 3 and then 4 to 7, and the tag and state are written with the last

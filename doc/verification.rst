@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
 ``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
@@ -64,6 +65,12 @@ the core's side of every core port:
 - It records the longest wait of each thread for dispatch, from the first
   cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
   which that group is dispatched.
+- An SFENCE.VMA in the stream takes a ROB ID but is not dispatched to the
+  LSU. Younger micro-ops dispatch behind it. Once it is the oldest micro-op
+  and every store of its thread is visible (an uncached write answered), the
+  BFM gives the fence, flushes the younger micro-ops in that cycle or later
+  and dispatches nothing more until they are gone. Their exceptions are not
+  checked, because they may still use the entries that the fence removes.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -86,6 +93,16 @@ The core BFM checks, as each event arrives:
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
+- loads marked for the forwarding model are classed at issue from the older
+  stores of their thread that are not yet visible, counting an address or
+  data only once it was issued four cycles before the load. A load takes all
+  its bytes from the youngest overlapping store when that store covers them
+  and has its data. It takes that store's bytes and the rest from the L1D
+  when the store has its data, is not split, an AMO or an SC, and no other
+  older store overlaps the rest. Both, and a load over no store, return at
+  t+4 when the test keeps the line resident. Otherwise the load waits for the
+  store to drain, and it must not return at t+4 while every store it waits
+  for is uncommitted,
 - in trace replay, each load, LR, AMO and SC returns the value that Spike
   logged.
 
@@ -125,7 +142,9 @@ The L2 BFM checks the request channel:
   MMIO line,
 - each uncached read is the MMIO load of a thread that has the turn, with its
   physical address and size, issued once and only after every older store
-  of that thread is visible,
+  of that thread is visible. When two threads wait at their turns with the
+  same access, the read goes to a load that has started, else to one whose
+  stores are visible,
 - each uncached write is the oldest store of its thread, with its byte
   address, size, mask and data, and the thread writes nothing more until its
   response,
@@ -137,8 +156,13 @@ The L2 BFM checks the request channel:
 Walker BFM
 ~~~~~~~~~~
 
-The walker BFM walks the page tables that the test builds in its own memory.
-It answers after 20 to 30 cycles by default, at most one response per cycle
+The page tables lie in data memory. The walker BFM reads them at the
+request as every agent would then see them, which is the L2 copy with the
+stores already visible in the L1D on top, so a walk sees the PTEs that the
+LSU's stores wrote. New tables are cleared. A test writes tables directly
+only in lines that the LSU has not accessed since reset, and the reference
+model flags a direct write to a byte that a store has written. The walker
+answers after 20 to 30 cycles by default, at most one response per cycle
 and in any order, and returns the leaf PPN, page size and permission bits or
 a page fault. A 512 GiB Sv48 leaf is returned as the 1 GiB page that holds
 the address. Walker errors can be injected per mille, and later access
@@ -169,7 +193,10 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
   chosen for the thread's previous load, the index at the load's dispatch,
   the visibility of the stores before the thread's last committed FENCE, and
   the write of its last AMO or successful SC. The smallest legal index is
-  kept as the thread's next bound.
+  kept as the thread's next bound. A load that takes some bytes from its
+  youngest older store and the rest from the L1D is judged the same way, so
+  the rest must come from memory at one index and never from under an older
+  store of the thread that is not yet visible.
 - An AMO must find its own write in the event order, with no older store of
   its thread still waiting, and must return memory just before that write.
   Its write must be its function of that value and its operand.
@@ -291,8 +318,9 @@ Store queue
 banks, the third tag copy, ownership, fills, probes and LR reservations around
 it. Its queue model holds every entry in program order per thread, and its
 forwarding model gives the expected answer of each load query at LS0, LS2 and
-LS3 (youngest older store, partial overlap, AMO and SC entries that never
-forward, fences and predicted dependences). The testbench checks:
+LS3 (youngest older store, partial covers and the older stores or MMIO flag
+that refuse them, AMO and SC entries that never forward, fences and predicted
+dependences). The testbench checks:
 
 - the dispatch IDs, entry valid bits and head and tail movement,
 - forwarding flags and data of every load query,
@@ -470,7 +498,7 @@ Reference model
 ============== ====================================================================
 test           checks
 ============== ====================================================================
-tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, fence)
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence)
 ============== ====================================================================
 
 Random traffic
@@ -503,6 +531,9 @@ rnd_flush_mmio_1             random flushes with MMIO loads and atomics in fligh
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
+rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
+rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
 ============================ ====================================================================
 
 Reservations, predictor, misaligned atomics and parking
@@ -513,9 +544,11 @@ test                checks
 =================== ====================================================================
 dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predictor clear and train a store set by a squash. While the squash waits for its flush, a hit load of the set issues behind 30 to 42 held store addresses of other sets and must return at t+4
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 
 Design review, reset and translation
@@ -539,6 +572,7 @@ dir_reset_first   three resets, two after traffic: every ready is 1 in the first
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
 dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
+dir_sfence_pte    64 rounds in which the thread's own stores rewrite a leaf PTE through a page mapped onto the leaf table (another frame, invalid, read-only or unchanged), and a core SFENCE.VMA by address, all addresses or all ASIDs follows with younger accesses behind it. Accesses after the fence must use the new PTE, with a page fault where it is invalid and a store page fault where it is read-only. A third of the rounds first take the PTE line away with another core's write and slow its refill, and the fence must wait for the PTE store in some round
 dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
 dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
@@ -1169,44 +1203,93 @@ fixed list of eleven that applies (``==`` to ``!=``, ``&&`` to ``||``,
 holds ``if`` or ``case`` or a name such as valid, ready, state, head, lock or
 miss, and data otherwise. The
 script draws the lines of each unit with ``shuf`` from a fixed random source,
-taking the larger half of the share from control lines, which gives 18
-control rows and 12 data rows. It only appends rows and never draws a line
-already in the table.
+taking the larger half of the share from control lines, which gave 18
+control rows and 12 data rows. A top-up of one row for a unit took its line
+from the control group. Four such top-ups replaced control rows, but M31
+replaced the data row M17, which moved the mix to 19 control and 11 data
+rows. A top-up now names the kind of the row it replaces with ``--kind``,
+as the draw of M36 did. The script only appends rows and never draws a
+line already in the table.
 
 ``dv/mutants/run_mutants.py`` first runs each named test on an unmutated
 copy, and stops if one fails, because its rows could not be judged. For each
 row it copies ``rtl/``, replaces the old text on the line nearest the given
 number, elaborates, and runs the test with a 15-minute limit. A row is killed
-only when the mutated design builds and its test fails. A row whose line is
-gone, that does not build or that times out is reported as not run. Any row
-not run, and any survivor that is not waived, fails the run. A waived row
-that survives is reported with its reason.
+only when the mutated design builds and its test fails. A row whose old text
+is no longer in its file, that does not build or that times out is reported
+as not run. Any row not run, and any survivor that is not waived, fails the
+run. A waived row that survives is reported with its reason.
 
-``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, atomics, core interface, registers, L1D, DTLB,
-load queue, store queue and miss handling, whose rows are all killed or waived.
-The status column records the last run. M13 is waived, because it changes the
-reset value of the replay record, which no consumer reads while its valid bit
-is 0. M06 is waived for the same reason, because it changes the reset value
-of the replay ROB output. M03 is killed by dir_pair_sta. M28 (the started
-output set by reset) dies in every top-level test on the reset check of the
-valid outputs, and M30 (the MMIO0_MASK write decode) dies in rnd_mmio2_1 on
-the register read-back and on the uncached-access checks. M20 (the PLRU
-touch of one set by one port) leaves the PLRU bits unchanged, and dir_plru
-kills it because the line used last becomes the next victim. Rows M04 (pipes)
-and M19 (predictor) survived their tests and the other tests tried on them,
-so the rows of those units are not yet in CI and the survivors stand in the
-known issues. M04 sets the ready flags of the store pipe's retry
-buffer at reset. A flag is read only with its valid bit and is written when
-its slot is filled, so we found no input sequence that tells the mutant
-apart. M19 also survives dir_mdp_reset, which checks the load-to-use time
-that the specification gives for loads of a store set trained right after
-reset. No port-level effect of it has been found. Rows M17 and M21 left the
-table because their lines are gone, and M31 and M32 were drawn in their
-place. M09 left it when the DTLB match vector became an encoded entry number,
-and M33 was drawn in its place. Row M15 left it when the drain's merge read stopped waiting for a cycle without writes, and M35 was drawn in its place. M32 left it when the L1D's replay of a load
-that cannot rule out a skipped way changed its line, and M34 was drawn in its
-place.
+A row whose status begins with "equivalent" names a proof instead of a test.
+The runner calls ``make mutant-equiv ROW=<id>``, which runs
+``dv/mutants/prove_equiv.py``, and the run fails unless the proof passes. The
+script writes the mutated module under a new name, builds a miter of the
+original and the mutant with ``miter -equiv`` in Yosys, and proves it in
+SymbiYosys by k-induction with no bound. Both copies start from one
+arbitrary state and see the same inputs, reset included. Every register pair
+is asserted equal except the mutated register, which gets an invariant of its
+own in the script. Those assertions make the induction close in one step. An
+undecided or failed proof fails the run.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
+Makefile, which lists all eleven units. The status column records the
+last run:
+
+=================== ======
+result              rows
+=================== ======
+killed              27
+proved equivalent   1 (M04)
+waived              2 (M06, M13)
+survived            0
+=================== ======
+
+M13 is waived, because it changes the reset value of the replay record,
+which no consumer reads while its valid bit is 0. M06 is waived for the same
+reason, because it changes the reset value of the replay ROB output. M03 is
+killed by dir_pair_sta. M28 (the started output set by reset) dies in every
+top-level test on the reset check of the valid outputs, and M30 (the
+MMIO0_MASK write decode) dies in rnd_mmio2_1 on the register read-back and
+on the uncached-access checks. M20 (the PLRU touch of one set by one port)
+leaves the PLRU bits unchanged, and dir_plru kills it because the line used
+last becomes the next victim.
+
+M04 sets the ready flags of the store pipe's retry buffer at reset. A flag is
+written whenever its slot is filled and is read only together with the
+slot's valid bit, so the mutant cannot be seen at any port. The proof
+equiv_M04 asserts that the two copies' flags differ only in empty slots. It
+passes at the default SQ_ENTRIES of 48 in about 20 seconds.
+
+M19 sets every entry of the predictor's last-fetched-store table valid at a
+periodic clear, where the design clears them. A flush of the thread clears
+its row again, and every store-set training ends in a flush, so the mutant
+shows only between a training after a clear and the flush that follows it.
+dir_mdp_clear sets MDP_INTERVAL to 128 and runs 160 rounds, more than there
+are store-set IDs, so every ID is trained again and its table entry holds
+the SQ position of an old store. In each round a load of the new set issues
+behind 30 to 42 stores whose addresses are held, while the squash waits for
+its flush, and it must return at t+4. A store of the set follows the load,
+so that the table entry is written before the next clear. At seed 1 the
+mutant fails that check in seven rounds between 124 and 143, and at seeds 2
+and 3, run by hand, in six and fourteen rounds. The predictor checker's
+a_clear_empties fires on it at every clear.
+
+The pipes and predictor rows (M03 to M06 and M19) add 3 minutes 51 seconds
+of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
+with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
+busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
+dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
+whole ``make mutants`` with ``JOBS=2`` took 17 minutes 26 seconds of wall
+time and 12 minutes 17 seconds of processor time.
+
+Rows M17 and M21 left the table because their lines are gone, and M31 and
+M32 were drawn in their place. M09 left it when the DTLB match vector became
+an encoded entry number, and M33 was drawn in its place. Row M15 left it
+when the drain's merge read stopped waiting for a cycle without writes, and
+M35 was drawn in its place. M32 left it when the L1D's replay of a load that
+cannot rule out a skipped way changed its line, and M34 was drawn in its
+place. M16 left it when partial forwarding replaced its line in the store
+queue's forwarding select, and M36 was drawn in its place as a control row.
 
 Rule-removal probes
 -------------------
