@@ -1310,8 +1310,9 @@ As in the mutation table, a row is killed only when the mutated design
 builds and its test fails or stops on the cycle watchdog. With the command
 above, each test at the seed of its line in the test list, the target found
 the 13 rows killed and 14 survived that the table below gives, and it
-exits with an error because of the survivors. All 19 lvl_dir tests pass on
-the unmutated design.
+exits with an error because of the survivors. The run took 8 minutes on a
+shared machine, and the results did not change when the RTL of the last merge
+came in. All 19 lvl_dir tests pass on the unmutated design.
 
 ===== ==== ============================================ ================================ ====================
 probe rule removed                                      test                             result
@@ -1364,6 +1365,14 @@ by reading the RTL, not by proof:
   status (P14).
 - The load pipes skip a freed MSHR in the cycle after its fill, and the
   waiting writer takes it in that cycle (P20).
+
+To test these claims, every survivor was also run with the runner's
+copy-and-run steps against rnd_probe_t4_1, the "rule kept" rows also
+against rnd_probe_t4_2, and P14 and P20 also against rnd_small_t2. These
+runs are not in the table, and some of them ran on the RTL before the last
+merge. rnd_probe_t4_2 killed P02, which is listed below, and rnd_probe_t4_1
+killed P25 with an SC that succeeded after a probe should have cleared its
+reservation. Every other survivor passed these runs.
 
 The survivors marked "weakness" break their rule at the ports in a race that
 the named test does not reach or does not check. The effects below are read
