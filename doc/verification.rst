@@ -1310,7 +1310,7 @@ As in the mutation table, a row is killed only when the mutated design
 builds and its test fails or stops on the cycle watchdog. With the command
 above, each test at the seed of its line in the test list, the target found
 the 13 rows killed and 14 survived that the table below gives, and it
-exits with an error because of the survivors. The run took 8 minutes on a
+exits with an error because of the survivors. The run took 6 minutes on a
 shared machine, and the results did not change when the RTL of the last merge
 came in. All 19 lvl_dir tests pass on the unmutated design.
 
