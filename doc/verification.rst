@@ -1375,9 +1375,9 @@ killed P25 with an SC that succeeded after a probe should have cleared its
 reservation. Every other survivor passed these runs.
 
 The survivors marked "weakness" break their rule at the ports in a race that
-the named test does not reach or does not check. The effects below are read
-from the RTL, because the tests that would show them are not yet written.
-They are weaknesses of these tests:
+the named test does not reach or does not check. Where no random test is
+named, the effects below are read from the RTL, because the tests that would
+show them are not yet written. They are weaknesses of these tests:
 
 - lvl_dir_fill_in_cam places only a drain's lookup and a load's LS1 after
   the last Grant beat. A drain's new entry looks the line up again after the
