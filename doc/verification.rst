@@ -1002,10 +1002,10 @@ property                                    units                  engine       
 own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             23
 store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, holds   >480
                                                                                 to depth 9 of 14
-LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
-                                            ``lvl_lq``                          to depth 9 of 12
-LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided at       >480
-                                                                                frame 19
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          274
+                                            ``lvl_lq``             bitwuzla     2-induction
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          157
+                                                                   bitwuzla     2-induction
 no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
                                                                                 to depth 6 of 10
 =========================================== ====================== ============ ================== ======
@@ -1013,15 +1013,39 @@ no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     
 Every proof has a limit of 480 seconds, so the proofs running side by side
 finish within about eight minutes. The table gives the wall-clock seconds and
 depths of the CI run of ``make formal`` on an otherwise idle eight-core
-machine. The bounded proofs are set to depth 14 (``sq_drain``), 12
-(``lq_alloc_noloss``) and 10 (``miss_mshr``), and none reaches its depth
-within the limit. An earlier drain run
-stopped at step 8 on the unique-write assertion. Its trace showed a gap in
+machine, except the two LQ proofs, which were timed by ``make formal`` while
+the eight cores carried a load average near 100. The bounded proofs are
+set to depth 14 (``sq_drain``) and 10 (``miss_mshr``), and neither reaches
+its depth within the limit. An earlier drain run stopped at step 8 on the
+unique-write assertion. Its trace showed a gap in
 the harness and no fault of the drain. The watched line was a different free
 value at each use, so the model took the line away while a group held it.
 With the line held from reset, a bounded run with smtbmc and yices finds no
-counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The four undecided proofs are listed in the known
+counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The two undecided proofs are listed in the known
 issues, so ``make formal`` reports them as KNOWN and does not fail on them.
+
+The LQ proofs are unbounded. Their harness asserts, beside the properties,
+invariants that tie the allocator's registers to the harness's model of the
+entries, and with them the properties are 2-inductive:
+
+- every entry is in exactly one place: held by a load, in the free mask, in
+  the allocator's freed stage, in its free list, or in the pick slot of its
+  bank,
+- the allocator's owner of every entry that is held or on its way back
+  matches the model, and its per-thread counts, released counts and free
+  count match the entries held up to the stage at which a free reaches them,
+- the queue's entries are valid exactly where the model holds a load, with
+  the model's thread and ROB ID (``lq_alloc_noloss``),
+- for the bound, a thread is ready only while it holds no entry, it never
+  holds two entries of one bank, and every entry that a held thread still
+  owns is younger than its held count, so a thread held for six cycles owns
+  none and is ready in the next cycle (``lq_alloc_bound``).
+
+A cover run at the same settings reaches a held count of 6 with the other
+thread holding four entries. The proofs were also run on copies of the RTL
+with one fault each (the allocator without the reservation of the
+guarantees, and an LQ entry that ignores some flushes), and neither proof
+passes on them.
 
 Properties
 ~~~~~~~~~~
@@ -1054,7 +1078,10 @@ Properties
   freed within ``F`` = 4 cycles, counted as in the interface specification,
   and caps are free values of at least ``G`` = 4. No active thread then sees
   ``m_disp_ready`` low for more than ``2F + 8`` = 16 cycles in a row. Both
-  threads stay active, so every low ready is a wait for LQ entries.
+  threads stay active, so every low ready is a wait for LQ entries. Which
+  held entries are freed in a cycle is a free choice, which covers every
+  order of commits and flushes, so this harness keeps no ROB IDs. The proof
+  shows a tighter bound of 7 cycles at this size, as an invariant.
 - MSHRs (``miss_mshr``, over ``lvl_miss`` with four MSHRs). A GetS or GetM
   leaves only with an MSHR whose last request has had its Grant, and only for
   a line that no request holds until its GrantAck, which follows the fill's
@@ -1242,12 +1269,12 @@ Not yet verified
   cores is not known. A run of the miss-handling testbench build alone
   merged, counted and reported as described above.
 
-- Of the formal proofs only own-thread forwarding is proved. The drain, LQ
-  and MSHR proofs ran out of their time limits on a heavily loaded machine
-  and are listed as known issues (table above). The drain holds to depth 11
-  of 14 in a longer run.
-  Their depths are set to what an idle eight-core machine should reach, which
-  has not been measured. No proof runs over the top level.
+- Own-thread forwarding and the two LQ proofs are proved. The drain and
+  MSHR proofs ran out of their time limits on a heavily loaded machine and
+  are listed as known issues (table above). The drain holds to depth 11 of
+  14 in a longer run. Their depths are set to what an idle eight-core
+  machine should reach, which has not been measured. No proof runs over the
+  top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

@@ -4,13 +4,11 @@ bound
 
 [options]
 timeout 480
-noloss: mode bmc
-noloss: depth 12
-bound: mode prove
+mode prove
+depth 2
 
 [engines]
-noloss: abc bmc3
-bound: abc pdr
+smtbmc bitwuzla
 
 [script]
 noloss: read_slang -I. -DNOLOSS --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v lvl_lq.v lvl_lq_age.v lvl_lq_entry.v lvl_lq_pick.v
@@ -20,7 +18,6 @@ select -assert-none t:$dlatch t:$adlatch
 flatten
 memory_map
 opt -fast
-techmap
 opt_clean
 setundef -undriven -anyseq
 setundef -zero

@@ -15,7 +15,8 @@ module lvl_lq_alloc_formal (
     input logic       flush_valid,
     input logic       flush_tid,
     input logic       flush_none,
-    input logic [2:0] flush_entry
+    input logic [2:0] flush_entry,
+    input logic [7:0] free_pick
 );
 
   localparam T = 2;
@@ -89,6 +90,7 @@ module lvl_lq_alloc_formal (
       .s_disp_op           (disp_op),
       .s_sq_head           (sq_ptr),
       .s_sq_tail           (sq_ptr),
+      .s_sq_tail_raw       (sq_ptr),
       .s_lq_free_mask      (lq_free_mask),
       .s_share_cap         (share_cap),
       .s_active            (2'b11),
@@ -100,6 +102,7 @@ module lvl_lq_alloc_formal (
       .m_alloc_refused     (),
       .m_alloc_sq_part_base(),
       .m_alloc_sq_part_size(),
+      .m_alloc_sq_part_end (),
       .m_alloc_sq_part_upd (),
       .m_alloc_sq_parts    ()
   );
@@ -231,6 +234,7 @@ module lvl_lq_alloc_formal (
   logic [N-1:0] taken;
   logic disp_dup;
   always_comb begin
+`ifdef NOLOSS
     retire = '0;
     for (int s = 0; s < 4; s++)
       if (commit_lq_valid[s]) retire[commit_lq_id[s*LQ_ID_W+:3]] = 1'b1;
@@ -239,6 +243,11 @@ module lvl_lq_alloc_formal (
           && `LVL_ROB_YOUNGER_EQ(rob_reg[e*ROB_W+:ROB_W], flush_rob))
         retire[e] = 1'b1;
     end
+`else
+    // The bound does not depend on which loads retire, so any held entries
+    // may be freed and no ROB IDs are kept.
+    retire = free_pick & used_reg;
+`endif
 
     taken = '0;
     disp_dup = 1'b0;
@@ -287,10 +296,15 @@ module lvl_lq_alloc_formal (
     if (!init) begin
       // dispatch only while ready, never beside a flush of the thread
       assume (!disp_go || (disp_ready[disp_tid] && disp_loads != 3'd0 && disp_loads <= 3'd4));
-      assume (!(disp_go && flush_valid && flush_tid == disp_tid));
 
       // caps never below the guarantee
       assume (cap >= 8'(G));
+
+      // every entry is freed within F cycles
+      for (int e = 0; e < N; e++) if (used_reg[e] && age_reg[e*3+:3] >= 3'(F - 2)) assume (retire[e]);
+
+`ifdef NOLOSS
+      assume (!(disp_go && flush_valid && flush_tid == disp_tid));
 
       // commit distinct live entries of the thread, older than a flush in the same cycle
       for (int s = 0; s < 4; s++) begin
@@ -304,9 +318,7 @@ module lvl_lq_alloc_formal (
         end
       end
       assume (flush_none || (used_reg[flush_entry] && owner_reg[flush_entry] == flush_tid));
-
-      // every entry is freed within F cycles
-      for (int e = 0; e < N; e++) if (used_reg[e] && age_reg[e*3+:3] >= 3'(F - 2)) assume (retire[e]);
+`endif
     end
   end
 
@@ -329,6 +341,120 @@ module lvl_lq_alloc_formal (
         if ((used_reg[e] || retire_reg[e] || retire_late_reg[e] || retire_last_reg[e]) && owner_reg[e] == t) shadow_count[t] += 4'd1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS
+  // ---------------------------------------------------------------------------
+  // Every entry is in exactly one place: held by a load, in the free mask,
+  // in the allocator's freed stage, in its free list or in a pick slot. The
+  // counts follow the entries held up to the stage where a free reaches
+  // them. These are asserted beside the properties, which makes the proofs
+  // inductive.
+  logic [N-1:0] in_pick;
+  logic pick_ok;
+  logic [3:0] last_count[T];
+  logic [3:0] pool_count;
+  always_comb begin
+    in_pick = '0;
+    pick_ok = 1'b1;
+    for (int j = 0; j < 4; j++) begin
+      automatic logic [LQ_ID_W-1:0] id = u_alloc.pick_id_reg[j*LQ_ID_W+:LQ_ID_W];
+      if (u_alloc.pick_valid_reg[j]) begin
+        if (id >= LQ_ID_W'(N) || id[1:0] != 2'(j)) pick_ok = 1'b0;
+        in_pick[id[2:0]] = 1'b1;
+      end
+    end
+
+    pool_count = '0;
+    for (int e = 0; e < N; e++) begin
+      if (u_alloc.free_reg[e] || in_pick[e]) pool_count += 4'd1;
+      if (retire_last_reg[e]) pool_count -= 4'd1;
+    end
+    for (int t = 0; t < T; t++) begin
+      last_count[t] = '0;
+      for (int e = 0; e < N; e++) begin
+        if (owner_reg[e] == t && retire_last_reg[e]) last_count[t] += 4'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init) begin
+      assert (pick_ok);
+      for (int e = 0; e < N; e++) begin
+        assert (3'(used_reg[e]) + 3'(retire_reg[e]) + 3'(retire_late_reg[e]) + 3'(u_alloc.free_reg[e]) + 3'(in_pick[e]) == 3'd1);
+        assert (!retire_last_reg[e] || u_alloc.free_reg[e]);
+        if (used_reg[e] || retire_reg[e] || retire_late_reg[e] || retire_last_reg[e])
+          assert (u_alloc.owner_reg[e*`LVL_TID_W+:`LVL_TID_W] == `LVL_TID_W'(owner_reg[e]));
+        if (used_reg[e]) assert (age_reg[e*3+:3] <= 3'(F - 2));
+      end
+      for (int t = 0; t < T; t++) begin
+        assert (u_alloc.count_reg[t*8+:8] == 8'(shadow_count[t]));
+        assert (u_alloc.released_reg[t*8+:8] == 8'(last_count[t]));
+      end
+      assert (u_alloc.freed_reg == retire_late_reg);
+      assert (u_alloc.free_count_reg == 8'(pool_count));
+    end
+  end
+
+`ifdef NOLOSS
+  // The queue's entries hold what the model holds.
+  logic [N-1:0] lq_valid;
+  logic [N-1:0] lq_match;
+  for (genvar e = 0; e < N; e++) begin : g_lq
+    assign lq_valid[e] = u_lq.g_entry[e].u_entry.valid_reg;
+    assign lq_match[e] = u_lq.g_entry[e].u_entry.tid_reg == `LVL_TID_W'(owner_reg[e])
+        && u_lq.g_entry[e].u_entry.rob_reg == rob_reg[e*ROB_W+:ROB_W];
+  end
+
+  always_comb begin
+    if (!init) begin
+      assert (lq_valid == used_reg);
+      for (int e = 0; e < N; e++) if (used_reg[e]) assert (lq_match[e]);
+    end
+  end
+`endif
+
+`ifdef BOUND
+  // A held thread dispatches nothing, so its entries age as fast as its held
+  // count grows, and after five held cycles it has none left. A thread is
+  // ready only with no entry, so it holds at most one group, one entry in
+  // each bank, and every bank keeps a free entry for the other thread.
+  logic [T*4-1:0] bank_used;
+  logic bank_ok;
+  always_comb begin
+    bank_ok = 1'b1;
+    bank_used = '0;
+    for (int e = 0; e < N; e++) begin
+      if (used_reg[e] || retire_reg[e] || retire_late_reg[e] || retire_last_reg[e]) begin
+        if (bank_used[owner_reg[e]*4+e%4]) bank_ok = 1'b0;
+        bank_used[owner_reg[e]*4+e%4] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init) begin
+      assert (bank_ok);
+      assert (u_alloc.part_upd_reg == '0);
+      assert (u_alloc.moving == '0);
+      for (int t = 0; t < T; t++) begin
+        assert (shadow_count[t] <= 4'(G));
+        if (u_alloc.ready_reg[t]) assert (shadow_count[t] == '0);
+        if (held_reg[t] >= 5'd7) assert (u_alloc.ready_reg[t]);
+        assert (held_reg[t] <= 5'd7);
+        for (int e = 0; e < N; e++) begin
+          if (owner_reg[e] == t) begin
+            if (used_reg[e]) assert (held_reg[t] <= 5'(age_reg[e*3+:3]));
+            if (retire_reg[e]) assert (held_reg[t] <= 5'd3);
+            if (retire_late_reg[e]) assert (held_reg[t] <= 5'd4);
+            if (retire_last_reg[e]) assert (held_reg[t] <= 5'd5);
+          end
+        end
+      end
+    end
+  end
+`endif
 
   always_comb begin
     if (!init) begin

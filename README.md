@@ -198,10 +198,10 @@ in `doc/verification.rst`. Spike traces are regenerated outside CI with
 
 `make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
 LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units,
-each with a limit of 480 s. Own-thread forwarding is proved without a bound.
-The other four proofs are set to depth 14 (store order, drain frees and
-unique writes), depth 12 (LQ frees), depth 10 (MSHR uniqueness) and no bound
-(the LQ allocation bound), and none of them has finished within its limit.
+each with a limit of 480 s. Own-thread forwarding, the LQ frees and counts,
+and the LQ allocation bound are proved without a bound. The other two
+proofs are set to depth 14 (store order, drain frees and unique writes) and
+depth 10 (MSHR uniqueness), and neither has finished within its limit.
 They stand in the known issues as `formal_*` entries with the depth each
 reached, which excuse a time-out but never a counterexample.
 `doc/verification.rst` gives the table.
