@@ -937,7 +937,7 @@ lifetime of an LQ entry seen so far, the age of entries still allocated
 included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
-Five checkers hold the formal properties below in every top-level test, on
+Six checkers hold the formal properties below in every top-level test, on
 the full design and at every size the test builds:
 
 =========================== ================ =================================================================
@@ -952,6 +952,8 @@ checker                     bound to         assertion
                                              sticky store error
 ``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
                                              while allocated, and allocated only while free
+``lvl_lq_count_chk``        ``lvl_alloc``    a_lq_count: each thread's LQ count is the number of entries
+                                             it holds, a free counted until two cycles after the free mask
 ``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
                                              whose last request has had its Grant, for a line that no
                                              request holds until its GrantAck

@@ -15,3 +15,4 @@ dv/chk/lvl_drain_order_chk.sv
 dv/chk/lvl_lq_free_chk.sv
 dv/chk/lvl_mshr_unique_chk.sv
 dv/chk/lvl_write_unique_chk.sv
+dv/chk/lvl_lq_count_chk.sv
