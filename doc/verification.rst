@@ -1154,6 +1154,10 @@ interface specification or the architecture states:
   D1 to its last write (architecture, Store queue, and the protocol note).
 - Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
   bound), and the core retires or flushes every load within ``F`` cycles.
+- A load's tag read skips at most one way (``s_ldt_skip``), the way whose tag
+  a fill writes in that cycle, so both load pipes skip the same way
+  (architecture, L1D). The miss harness gives the other tag and state bits
+  free values.
 - The L2 returns credits only up to four per class, sends each Grant as two
   consecutive beats for an outstanding request, a PutAck only for a sent
   PutM, and a probe only with a probe credit and never for a line between its

@@ -10,6 +10,7 @@ module lvl_miss_formal (
     input logic [              7:0] ldt_tag_bit,
     input logic [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
     input logic [2*`LVL_PLRU_W-1:0] ldt_plru,
+    input logic [  2*`LVL_WAYS-1:0] ldt_skip,
     input logic                     mw_valid,
     input logic [              2:0] mw_line,
     input logic [ `LVL_LQ_ID_W-1:0] mw_lq_id,
@@ -140,6 +141,7 @@ module lvl_miss_formal (
       .s_ldt_tags     ({tags_of(ldt_tag_bit), tags_of(ldt_tag_bit)}),
       .s_ldt_state    (ldt_state),
       .s_ldt_plru     (ldt_plru),
+      .s_ldt_skip     (ldt_skip),
       .s_mw_valid     (mw_valid),
       .s_mw_lq_id     (mw_lq_id),
       .s_mw_line      (line_of(mw_line)),
@@ -275,6 +277,14 @@ module lvl_miss_formal (
   always_comb begin
     if (!init) begin
       for (int c = 0; c < 2; c++) assume (!credit[c] || held_reg[c] < 4'(CREDITS));
+
+      // a load skips at most the one way whose tag a fill writes
+      for (int p = 0; p < 2; p++) begin
+        automatic logic [`LVL_WAYS-1:0] skip = ldt_skip[p*`LVL_WAYS+:`LVL_WAYS];
+        assume ((skip & (skip - 1'b1)) == '0);
+      end
+      if (ldt_skip[0+:`LVL_WAYS] != '0 && ldt_skip[`LVL_WAYS+:`LVL_WAYS] != '0)
+        assume (ldt_skip[0+:`LVL_WAYS] == ldt_skip[`LVL_WAYS+:`LVL_WAYS]);
       assume (!grant_go || beat1_reg || (get_out_reg[grant_id] && !granted_reg[grant_id]));
       assume (!put_ack_go || beat1_reg || grant_go || put_out_reg[put_ack_id]);
       assume (!probe_go || (probe_credit_reg != 2'd0 && !probe_blocked));
