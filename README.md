@@ -90,8 +90,8 @@ in `tools/README.rst`.
 
 ## Results
 
-Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise)
-and `make synth`. The test names are those of `dv/tests/tests.list`.
+Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
+`make mutants` and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -99,13 +99,14 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | the same with 4-byte stores | 1.7 and 0.8 | 1.875 and 0.938 | `make test` (tgt_ld_st_bw) |
 | the same with a mix of 1-, 2-, 4- and 8-byte stores | 1.7 and 0.8 | 1.728 and 0.864 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
-| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.515 and 0.758 | `make test` (dir_dr9), missed |
+| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.872 and 0.936 | `make test` (dir_dr9) |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
+| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 52 ps | `make synth` |
 | cells, flip-flops, area | | 569,210 cells, 69,151 flip-flops, 77,814 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
