@@ -1016,8 +1016,9 @@ the full design and at every size the test builds:
 =========================== ================ =================================================================
 checker                     bound to         assertion
 =========================== ================ =================================================================
-``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: a forwarded load's bytes are those of a store
-                                             of its thread that was older than the load in LS0
+``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: the bytes a load takes from the queue, on a
+                                             hit or a partial cover, are those of one store of its thread
+                                             that was older than the load in LS0
 ``lvl_drain_order_chk``     ``lvl_sq_drain`` a_store_order: each record is the next part of the oldest store
                                              of its thread that owes one, with its address, mask and data;
                                              a_free_valid and a_free_recorded: an entry leaves only while
@@ -1125,10 +1126,13 @@ passes on them.
 Properties
 ~~~~~~~~~~
 
-- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). When a forwarding
-  pipe reports a hit, every byte of the load's mask holds the data of one
-  store that, when the load looked it up in LS0, was in the queue, belonged
-  to the load's thread and was older than the load's SQ position. The model
+- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). The bytes that a
+  load takes from the queue (every byte of its mask on a hit, and on a
+  partial cover with no wait the bytes of the selected store) hold the data
+  of one store that, when the load looked it up in LS0, was in the queue,
+  belonged to the load's thread and was older than the load's SQ position.
+  The bytes of a partial cover that come from the L1D are not checked. The
+  model
   fills every byte of a store's data with its entry number and allocation
   count, so data of another thread, of a younger store or of an earlier
   occupant of the entry cannot pass. The queue entries come from a model of

@@ -109,7 +109,9 @@ module lvl_sq_fwd_formal (
   // FORWARDING PIPE
   // ---------------------------------------------------------------------------
   logic fwdr_hit;
+  logic [`LVL_MASK_W-1:0] fwdr_mask;
   logic [`LVL_XLEN-1:0] fwdr_data;
+  logic [2:0] fwdr_wait;
 
   lvl_sq_fwd u_fwd (
       .clk              (clk),
@@ -124,11 +126,12 @@ module lvl_sq_fwd_formal (
       .s_fwdq_pa_hi     (fwdq_pa_hi),
       .s_fwdq_kill      (fwdq_kill),
       .m_fwdr_hit       (fwdr_hit),
+      .m_fwdr_mask      (fwdr_mask),
       .m_fwdr_data      (fwdr_data),
       .m_fwdr_pos       (),
-      .m_fwdr_wait_data (),
-      .m_fwdr_wait_drain(),
-      .m_fwdr_pred_wait (),
+      .m_fwdr_wait_data (fwdr_wait[0]),
+      .m_fwdr_wait_drain(fwdr_wait[1]),
+      .m_fwdr_pred_wait (fwdr_wait[2]),
       .m_fwdr_wait_pos  (),
       .s_saw_valid      (saw_valid),
       .s_saw_sq_id      (ID_W'(saw_entry)),
@@ -141,6 +144,7 @@ module lvl_sq_fwd_formal (
       .s_ent_amosc      ('0),
       .s_ent_fence      ('0),
       .s_ent_sc         ('0),
+      .s_ent_mmio       ('0),
       .s_ent_part0      (part0_reg),
       .s_ent_part1      ('0),
       .s_ent_split      ('0),
@@ -262,20 +266,24 @@ module lvl_sq_fwd_formal (
   // ---------------------------------------------------------------------------
   // PROPERTY
   // ---------------------------------------------------------------------------
-  // A forwarded load takes every byte from one store of its own thread that
-  // was in the queue and older than the load when the load looked it up.
+  // The bytes a load takes from the queue, all of them on a hit and those of
+  // the selected store on a partial cover, come from one store of its own
+  // thread that was in the queue and older than the load when the load
+  // looked it up.
+  logic [7:0] taken;
   logic fwd_ok;
   always_comb begin
+    taken = fwdr_hit ? q_mask_reg[16+:8] : fwdr_wait != '0 ? 8'h00 : fwdr_mask & q_mask_reg[16+:8];
     fwd_ok = 1'b0;
     for (int e = 0; e < N; e++) begin
       if (q_older_reg[2*N+e]) begin
         automatic logic match = 1'b1;
         for (int b = 0; b < 8; b++)
-          if (q_mask_reg[16+b]) match = match && fwdr_data[b*8+:8] == tag_of(e, q_gen_reg[2*N*2+e*2+:2]);
+          if (taken[b]) match = match && fwdr_data[b*8+:8] == tag_of(e, q_gen_reg[2*N*2+e*2+:2]);
         if (match) fwd_ok = 1'b1;
       end
     end
-    if (!init && q_valid_reg[2] && fwdr_hit) assert (fwd_ok);
+    if (!init && q_valid_reg[2] && taken != 8'h00) assert (fwd_ok);
   end
 
 endmodule

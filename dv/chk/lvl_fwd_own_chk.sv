@@ -14,6 +14,10 @@ module lvl_fwd_own_chk #(
     input logic [            `LVL_SQ_POS_W-1:0] s_fwdq_tail,
     input logic                                 s_fwdq_kill,
     input logic                                 m_fwdr_hit,
+    input logic [              `LVL_MASK_W-1:0] m_fwdr_mask,
+    input logic                                 m_fwdr_wait_data,
+    input logic                                 m_fwdr_wait_drain,
+    input logic                                 m_fwdr_pred_wait,
     input logic [                `LVL_XLEN-1:0] m_fwdr_data,
     input logic [               SQ_ENTRIES-1:0] s_ent_valid,
     input logic [               SQ_ENTRIES-1:0] s_ent_wrap,
@@ -51,19 +55,25 @@ module lvl_fwd_own_chk #(
   end
 
   // LS3 RESULT
+  // A hit takes every byte of the load, and a partial cover the bytes of the
+  // selected store, the rest coming from the L1D.
+  logic waiting;
+  logic [`LVL_MASK_W-1:0] taken;
   logic own;
   always_comb begin
+    waiting = m_fwdr_wait_data || m_fwdr_wait_drain || m_fwdr_pred_wait;
+    taken = m_fwdr_hit ? mask_reg[2] : waiting ? '0 : m_fwdr_mask & mask_reg[2];
     own = 1'b0;
     for (int e = 0; e < N; e++) begin
       automatic logic same = older_reg[2][e];
       for (int b = 0; b < `LVL_MASK_W; b++)
-        if (mask_reg[2][b] && m_fwdr_data[b*8+:8] != s_ent_data[e*`LVL_XLEN+b*8+:8]) same = 1'b0;
+        if (taken[b] && m_fwdr_data[b*8+:8] != s_ent_data[e*`LVL_XLEN+b*8+:8]) same = 1'b0;
       if (same) own = 1'b1;
     end
   end
 
   a_fwd_own_thread :
-  assert property (@(posedge clk) disable iff (rst) valid_reg[2] && m_fwdr_hit |-> own);
+  assert property (@(posedge clk) disable iff (rst) valid_reg[2] && taken != '0 |-> own);
 
 endmodule
 
