@@ -75,6 +75,8 @@ module lvl_miss_formal (
   logic beat1_state_reg;
   logic beat1_error_reg;
   logic [3:0] held_reg[2];  // credits held by the LSU
+  logic [3:0] owed_reg;  // GRANTs and probes not yet acknowledged
+  logic [M-1:0] getm_reg;  // the outstanding GET is a GETM
   logic [1:0] probe_credit_reg;
 
   logic l2req_valid;
@@ -286,6 +288,10 @@ module lvl_miss_formal (
       if (ldt_skip[0+:`LVL_WAYS] != '0 && ldt_skip[`LVL_WAYS+:`LVL_WAYS] != '0)
         assume (ldt_skip[0+:`LVL_WAYS] == ldt_skip[`LVL_WAYS+:`LVL_WAYS]);
       assume (!grant_go || beat1_reg || (get_out_reg[grant_id] && !granted_reg[grant_id]));
+      assume (!grant_go || beat1_reg || !getm_reg[grant_id] || grant_state == `LVL_GRANT_UNIQUE);
+
+      // a GRANT or a probe comes only with an ACK credit reserved for its answer
+      assume (held_reg[`LVL_L2_CLASS_ACK] >= owed_reg + 4'(grant_go && !beat1_reg) + 4'(probe_go));
       assume (!put_ack_go || beat1_reg || grant_go || put_out_reg[put_ack_id]);
       assume (!probe_go || (probe_credit_reg != 2'd0 && !probe_blocked));
     end
@@ -300,9 +306,11 @@ module lvl_miss_formal (
       beat1_reg <= 1'b0;
       held_reg[0] <= '0;
       held_reg[1] <= '0;
+      owed_reg <= '0;
       probe_credit_reg <= 2'(`LVL_PROBE_CREDITS);
     end else begin
       for (int c = 0; c < 2; c++) held_reg[c] <= held_reg[c] + 4'(credit[c]) - 4'(req_class[c]);
+      owed_reg <= owed_reg + 4'(grant_go && !beat1_reg) + 4'(probe_go) - 4'(req_class[`LVL_L2_CLASS_ACK]);
       probe_credit_reg <= probe_credit_reg - 2'(probe_go) + 2'(prb_credit);
       if (send_gack) begin
         granted_reg[l2req_id[1:0]] <= 1'b0;
@@ -316,6 +324,7 @@ module lvl_miss_formal (
       if (send_get) begin
         get_out_reg[l2req_id[1:0]] <= 1'b1;
         get_line_reg[l2req_id[1:0]*LINE_W+:LINE_W] <= req_line;
+        getm_reg[l2req_id[1:0]] <= l2req_op == `LVL_L2REQ_GETM;
         if (free_slot < 2 * M) begin
           line_busy_reg[free_slot] <= 1'b1;
           line_granted_reg[free_slot] <= 1'b0;
