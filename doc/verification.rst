@@ -1071,34 +1071,42 @@ target. An undecided proof or a time-out is excused only when the known
 issues list the proof as ``formal_`` and its name, with the reason. It is
 then printed as KNOWN with that reason, and a listed proof that passes is
 printed with a note that its entry can go. A counterexample always fails.
+The drain and MSHR proofs are bounded, and their depth covers no window of
+the property, so a run that reaches its depth is printed as BOUNDED and
+counts like a time-out.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             23
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, holds   >480
-                                                                                to depth 9 of 14
-LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          274
+own-thread forwarding, hits and partial     ``lvl_sq_fwd``         abc pdr      proved             121
+covers
+store order, drain frees, unique writes     ``lvl_sq_drain``       smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                11 of 14 steps
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
                                             ``lvl_lq``             bitwuzla     2-induction
-LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          157
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
                                                                    bitwuzla     2-induction
-no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
-                                                                                to depth 6 of 10
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                9 of 10 steps
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
 finish within about eight minutes. The table gives the wall-clock seconds and
-depths of the CI run of ``make formal`` on an otherwise idle eight-core
-machine, except the two LQ proofs, which were timed by ``make formal`` while
-the eight cores carried a load average near 100. The bounded proofs are
-set to depth 14 (``sq_drain``) and 10 (``miss_mshr``), and neither reaches
-its depth within the limit. An earlier drain run stopped at step 8 on the
-unique-write assertion. Its trace showed a gap in
-the harness and no fault of the drain. The watched line was a different free
-value at each use, so the model took the line away while a group held it.
-With the line held from reset, a bounded run with smtbmc and yices finds no
-counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The two undecided proofs are listed in the known
-issues, so ``make formal`` reports them as KNOWN and does not fail on them.
+depths of one run of ``make formal`` with three proofs at a time, while the
+eight cores carried a load average near 70 from other work, so the times are
+upper figures. On an idle machine own-thread forwarding was proved in 23
+seconds before partial covers were added. The bounded proofs are set to
+depth 14 (``sq_drain``) and 10 (``miss_mshr``). They run smtbmc with
+bitwuzla on the word-level model, which gets further within the limit than
+abc bmc3 on the gate-level one (abc bmc3 reached steps 9 and 6 in earlier
+runs). An earlier drain run stopped at step 8 on the unique-write assertion.
+Its trace showed a gap in the harness and no fault of the drain. The watched
+line was a different free value at each use, so the model took the line away
+while a group held it. The line is now held from reset. The two undecided
+proofs are listed in the known issues, so ``make formal`` reports them as
+KNOWN and does not fail on them.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1200,6 +1208,12 @@ interface specification or the architecture states:
   consecutive beats for an outstanding request, a PutAck only for a sent
   PutM, and a probe only with a probe credit and never for a line between its
   Grant and the GrantAck (L2 channels).
+- The L2 sends a Grant or a probe only while the ACK credits that the LSU
+  holds cover every acknowledgement it owes, that one included, and it
+  answers a GetM with GRANT_UNIQUE (protocol note, Credits and ordering).
+  The request channel sends a GrantAck only with an ACK credit and lets a
+  GetS or GetM go ahead of one that has none, so the first rule is what
+  keeps a line's GrantAck ahead of the next request for that line.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1400,11 +1414,10 @@ Not yet verified
   merged, counted and reported as described above.
 
 - Own-thread forwarding and the two LQ proofs are proved. The drain and
-  MSHR proofs ran out of their time limits on a heavily loaded machine and
-  are listed as known issues (table above). The drain holds to depth 11 of
-  14 in a longer run. Their depths are set to what an idle eight-core
-  machine should reach, which has not been measured. No proof runs over the
-  top level.
+  MSHR proofs are bounded, ran out of their time limits on a loaded machine
+  and are listed as known issues (table above). No depth covers those
+  properties, so they need invariants, as the LQ proofs have, before they
+  can be decided. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

@@ -7,7 +7,7 @@ mode bmc
 depth 10
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_mshr.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv
@@ -16,7 +16,6 @@ select -assert-none t:$dlatch t:$adlatch
 flatten
 memory_map
 opt -fast
-techmap
 opt_clean
 setundef -undriven -anyseq
 setundef -anyseq

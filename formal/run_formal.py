@@ -11,17 +11,18 @@ ROOT = HERE.parent
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_known  # noqa: E402
 
-# (sby file, task or None)
+# (sby file, task or None, bounded). A bounded run that passes has only
+# checked its depth, so it counts as undecided like a time-out.
 PROOFS = [
-    ("sq_fwd", None),
-    ("sq_drain", None),
-    ("lq_alloc", "noloss"),
-    ("lq_alloc", "bound"),
-    ("miss", "mshr"),
+    ("sq_fwd", None, False),
+    ("sq_drain", None, True),
+    ("lq_alloc", "noloss", False),
+    ("lq_alloc", "bound", False),
+    ("miss", "mshr", True),
 ]
 
 
-def run(build, name, task):
+def run(build, name, task, bounded):
     job = name if task is None else f"{name}_{task}"
     workdir = build / job
     cmd = ["sby", "-f", "-d", str(workdir), str(HERE / f"{name}.sby")]
@@ -35,6 +36,8 @@ def run(build, name, task):
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     if proc.returncode != 0 and status == "PASS":
         status = "ERROR"
+    if bounded and status == "PASS":
+        status = "BOUNDED"
     return job, status, seconds
 
 
@@ -58,7 +61,7 @@ def main():
     known = read_known(args.known)
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, build, name, task) for name, task in proofs]
+        futures = [pool.submit(run, build, name, task, bounded) for name, task, bounded in proofs]
         for future in concurrent.futures.as_completed(futures):
             job, status, seconds = future.result()
             line = f"{job:20s} {status:8s} {seconds:7.1f} s"

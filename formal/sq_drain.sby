@@ -4,7 +4,7 @@ mode bmc
 depth 14
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v
@@ -16,7 +16,6 @@ delete t:$dlatch t:$adlatch
 flatten
 memory_map
 opt -fast
-techmap
 opt_clean
 setundef -undriven -anyseq
 setundef -anyseq
