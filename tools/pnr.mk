@@ -1,4 +1,6 @@
-FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD)
+# BLOCKS is cleared because the flow reads a BLOCKS from the command line as
+# its list of hard macros, and would look for their abstracts.
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(BUILD) BLOCKS=
 
 # BLOCK SYNTHESIS
 # $(1) block, $(2) netlist, $(3) folder of the synthesis stages kept for the
