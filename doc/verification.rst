@@ -1309,6 +1309,6 @@ Not yet verified
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
-- The synthesized netlist is simulated only by ``make pnr``, outside CI. Its
-  reset check from X passes, and its one top-level test (rnd_basic) fails
-  from X (known issue).
+- The synthesized netlist is simulated only by ``make pnr``, outside CI, and
+  only from X. It runs the reset check and one top-level test (rnd_basic,
+  seed 1), and both pass.

@@ -148,10 +148,14 @@ unreadable report. One block runs with `make -C syn -f pnr.mk BLOCKS=csr`.
 
 The synthesized netlist of the default build (from `make synth`) runs two
 checks in the simulator, with the kit's cell models without timing and our
-macro models. It runs the top-level test rnd_basic (seed 1, `+ops=200`),
-and `dv/gl/lvl_reset_x_tb.sv` starts it from X, holds reset for eight
-cycles and then fails, naming each output, if a valid, ready, credit or
-store error output is unknown in the 32 cycles that follow.
+macro models. Both runs start from X. The simulation is four-state, and
+every flop and every macro word is unknown until it is written. The netlist
+does not get the two-state random start of the rinit tests.
+
+- The top-level test rnd_basic (seed 1, `+ops=200`) must pass.
+- `dv/gl/lvl_reset_x_tb.sv` holds reset for eight cycles with the inputs
+  idle and then fails, naming each output, if a valid, ready, credit or
+  store error output is unknown in the 32 cycles that follow.
 
 Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
 at a time, as `syn/block_summary.py` prints them.
@@ -184,9 +188,14 @@ a die perimeter of 144 um where the default floorplan gave 80 um. The
 config gives it a die at 10 % utilization with pins on every track, and the
 second run, in the table, passes.
 
-The reset check of the netlist passes. The netlist fails the top-level test
-from X, where the RTL passes it (a known issue), so `make pnr` does not pass
-yet.
+Both netlist checks pass on the netlist of commit 94e1134. rnd_basic ends on
+the same cycle (4,546) with the same counts of commits, grants and probes as
+the RTL run of the same seed. Outside `make pnr` we also ran seed 2, which
+matches the RTL in the same way. In both runs the only flops that are known
+when reset ends and later go unknown hold data whose valid bit stays known:
+the miss unit's answer to the store queue's ownership request, the
+predicted store position in the LQ replay record and the way of a store
+queue drain write.
 
 ## Verification
 
