@@ -173,16 +173,19 @@ from.
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
 | amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
+| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
+| lq | t2 | 96,655 | 12174.1 | 426.8 | 48.1 | 1129.8 | 29.7 | 0 | 0 | equivalent | 94e1134 |
 
 Every block that has run passes. The proofs of the atomics unit and the
 store queue are marked equivalent-x because their references hold x values
 (an x constant in the atomics unit, reads past the end of arrays in the
-store queue), which the check takes as any value. The store queue has been laid
-out at the reduced build only.
+store queue), which the check takes as any value. The load and store queues
+have been laid out at the reduced build only. The predictor and the DTLB,
+at about 50,000 and 47,000 cells, are laid out whole at the default build.
 
-These blocks have not run yet: dcache, miss, mdp, dtlb and lq. The
-first run of core_if stopped at pin placement, because its 1,501 ports need
-a die perimeter of 144 um where the default floorplan gave 80 um. The
+The blocks dcache and miss have not run yet. The first run of core_if
+stopped at pin placement, because its 1,501 ports need a die perimeter of 144 um where the default floorplan gave 80 um. The
 config gives it a die at 10 % utilization with pins on every track, and the
 second run, in the table, passes.
 
