@@ -1010,14 +1010,15 @@ lifetime of an LQ entry seen so far, the age of entries still allocated
 included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
-Five checkers hold the formal properties below in every top-level test, on
+Six checkers hold the formal properties below in every top-level test, on
 the full design and at every size the test builds:
 
 =========================== ================ =================================================================
 checker                     bound to         assertion
 =========================== ================ =================================================================
-``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: a forwarded load's bytes are those of a store
-                                             of its thread that was older than the load in LS0
+``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: the bytes a load takes from the queue, on a
+                                             hit or a partial cover, are those of one store of its thread
+                                             that was older than the load in LS0
 ``lvl_drain_order_chk``     ``lvl_sq_drain`` a_store_order: each record is the next part of the oldest store
                                              of its thread that owes one, with its address, mask and data;
                                              a_free_valid and a_free_recorded: an entry leaves only while
@@ -1025,6 +1026,8 @@ checker                     bound to         assertion
                                              sticky store error
 ``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
                                              while allocated, and allocated only while free
+``lvl_lq_count_chk``        ``lvl_alloc``    a_lq_count: each thread's LQ count is the number of entries
+                                             it holds, a free counted until two cycles after the free mask
 ``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
                                              whose last request has had its Grant, for a line that no
                                              request holds until its GrantAck
@@ -1068,41 +1071,76 @@ target. An undecided proof or a time-out is excused only when the known
 issues list the proof as ``formal_`` and its name, with the reason. It is
 then printed as KNOWN with that reason, and a listed proof that passes is
 printed with a note that its entry can go. A counterexample always fails.
+The drain and MSHR proofs are bounded, and their depth covers no window of
+the property, so a run that reaches its depth is printed as BOUNDED and
+counts like a time-out.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             23
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, holds   >480
-                                                                                to depth 9 of 14
-LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
-                                            ``lvl_lq``                          to depth 9 of 12
-LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided at       >480
-                                                                                frame 19
-no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
-                                                                                to depth 6 of 10
+own-thread forwarding, hits and partial     ``lvl_sq_fwd``         abc pdr      proved             121
+covers
+store order, drain frees, unique writes     ``lvl_sq_drain``       smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                11 of 14 steps
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
+                                            ``lvl_lq``             bitwuzla     2-induction
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
+                                                                   bitwuzla     2-induction
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                9 of 10 steps
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
 finish within about eight minutes. The table gives the wall-clock seconds and
-depths of the CI run of ``make formal`` on an otherwise idle eight-core
-machine. The bounded proofs are set to depth 14 (``sq_drain``), 12
-(``lq_alloc_noloss``) and 10 (``miss_mshr``), and none reaches its depth
-within the limit. An earlier drain run
-stopped at step 8 on the unique-write assertion. Its trace showed a gap in
-the harness and no fault of the drain. The watched line was a different free
-value at each use, so the model took the line away while a group held it.
-With the line held from reset, a bounded run with smtbmc and yices finds no
-counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The four undecided proofs are listed in the known
-issues, so ``make formal`` reports them as KNOWN and does not fail on them.
+depths of one run of ``make formal`` with three proofs at a time, while the
+eight cores carried a load average near 70 from other work, so the times are
+upper figures. On an idle machine own-thread forwarding was proved in 23
+seconds before partial covers were added. The bounded proofs are set to
+depth 14 (``sq_drain``) and 10 (``miss_mshr``). They run smtbmc with
+bitwuzla on the word-level model, which gets further within the limit than
+abc bmc3 on the gate-level one (abc bmc3 reached steps 9 and 6 in earlier
+runs). An earlier drain run stopped at step 8 on the unique-write assertion.
+Its trace showed a gap in the harness and no fault of the drain. The watched
+line was a different free value at each use, so the model took the line away
+while a group held it. The line is now held from reset. The two undecided
+proofs are listed in the known issues, so ``make formal`` reports them as
+KNOWN and does not fail on them.
+
+The LQ proofs are unbounded. Their harness asserts, beside the properties,
+invariants that tie the allocator's registers to the harness's model of the
+entries, and with them the properties are 2-inductive:
+
+- every entry is in exactly one place: held by a load, in the free mask, in
+  the allocator's freed stage, in its free list, or in the pick slot of its
+  bank,
+- the allocator's owner of every entry that is held or on its way back
+  matches the model, and its per-thread counts, released counts and free
+  count match the entries held up to the stage at which a free reaches them,
+- the queue's entries are valid exactly where the model holds a load, with
+  the model's thread and ROB ID (``lq_alloc_noloss``),
+- for the bound, a thread is ready only while it holds no entry, it never
+  holds two entries of one bank, and every entry that a held thread still
+  owns is younger than its held count, so a thread held for six cycles owns
+  none and is ready in the next cycle (``lq_alloc_bound``).
+
+A cover run at the same settings reaches a held count of 6 with the other
+thread holding four entries. The proofs were also run on copies of the RTL
+with one fault each (the allocator without the reservation of the
+guarantees, and an LQ entry that ignores some flushes), and neither proof
+passes on them.
 
 Properties
 ~~~~~~~~~~
 
-- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). When a forwarding
-  pipe reports a hit, every byte of the load's mask holds the data of one
-  store that, when the load looked it up in LS0, was in the queue, belonged
-  to the load's thread and was older than the load's SQ position. The model
+- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). The bytes that a
+  load takes from the queue (every byte of its mask on a hit, and on a
+  partial cover with no wait the bytes of the selected store) hold the data
+  of one store that, when the load looked it up in LS0, was in the queue,
+  belonged to the load's thread and was older than the load's SQ position.
+  The bytes of a partial cover that come from the L1D are not checked. The
+  model
   fills every byte of a store's data with its entry number and allocation
   count, so data of another thread, of a younger store or of an earlier
   occupant of the entry cannot pass. The queue entries come from a model of
@@ -1127,7 +1165,10 @@ Properties
   freed within ``F`` = 4 cycles, counted as in the interface specification,
   and caps are free values of at least ``G`` = 4. No active thread then sees
   ``m_disp_ready`` low for more than ``2F + 8`` = 16 cycles in a row. Both
-  threads stay active, so every low ready is a wait for LQ entries.
+  threads stay active, so every low ready is a wait for LQ entries. Which
+  held entries are freed in a cycle is a free choice, which covers every
+  order of commits and flushes, so this harness keeps no ROB IDs. The proof
+  shows a tighter bound of 7 cycles at this size, as an invariant.
 - MSHRs (``miss_mshr``, over ``lvl_miss`` with four MSHRs). A GetS or GetM
   leaves only with an MSHR whose last request has had its Grant, and only for
   a line that no request holds until its GrantAck, which follows the fill's
@@ -1159,10 +1200,20 @@ interface specification or the architecture states:
   D1 to its last write (architecture, Store queue, and the protocol note).
 - Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
   bound), and the core retires or flushes every load within ``F`` cycles.
+- A load's tag read skips at most one way (``s_ldt_skip``), the way whose tag
+  a fill writes in that cycle, so both load pipes skip the same way
+  (architecture, L1D). The miss harness gives the other tag and state bits
+  free values.
 - The L2 returns credits only up to four per class, sends each Grant as two
   consecutive beats for an outstanding request, a PutAck only for a sent
   PutM, and a probe only with a probe credit and never for a line between its
   Grant and the GrantAck (L2 channels).
+- The L2 sends a Grant or a probe only while the ACK credits that the LSU
+  holds cover every acknowledgement it owes, that one included, and it
+  answers a GetM with GRANT_UNIQUE (protocol note, Credits and ordering).
+  The request channel sends a GrantAck only with an ACK credit and lets a
+  GetS or GetM go ahead of one that has none, so the first rule is what
+  keeps a line's GrantAck ahead of the next request for that line.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1476,12 +1527,11 @@ Not yet verified
   cores is not known. A run of the miss-handling testbench build alone
   merged, counted and reported as described above.
 
-- Of the formal proofs only own-thread forwarding is proved. The drain, LQ
-  and MSHR proofs ran out of their time limits on a heavily loaded machine
-  and are listed as known issues (table above). The drain holds to depth 11
-  of 14 in a longer run.
-  Their depths are set to what an idle eight-core machine should reach, which
-  has not been measured. No proof runs over the top level.
+- Own-thread forwarding and the two LQ proofs are proved. The drain and
+  MSHR proofs are bounded, ran out of their time limits on a loaded machine
+  and are listed as known issues (table above). No depth covers those
+  properties, so they need invariants, as the LQ proofs have, before they
+  can be decided. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which
@@ -1504,6 +1554,6 @@ Not yet verified
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
-- The synthesized netlist is simulated only by ``make pnr``, outside CI. Its
-  reset check from X passes, and its one top-level test (rnd_basic) fails
-  from X (known issue).
+- The synthesized netlist is simulated only by ``make pnr``, outside CI, and
+  only from X. It runs the reset check and one top-level test (rnd_basic,
+  seed 1), and both pass.
