@@ -1078,8 +1078,7 @@ counts like a time-out.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding, hits and partial     ``lvl_sq_fwd``         abc pdr      proved             121
-covers
+own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             121
 store order, drain frees, unique writes     ``lvl_sq_drain``       smtbmc       undecided, no      >480
                                                                    bitwuzla     counterexample in
                                                                                 11 of 14 steps
