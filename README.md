@@ -148,10 +148,14 @@ unreadable report. One block runs with `make -C syn -f pnr.mk BLOCKS=csr`.
 
 The synthesized netlist of the default build (from `make synth`) runs two
 checks in the simulator, with the kit's cell models without timing and our
-macro models. It runs the top-level test rnd_basic (seed 1, `+ops=200`),
-and `dv/gl/lvl_reset_x_tb.sv` starts it from X, holds reset for eight
-cycles and then fails, naming each output, if a valid, ready, credit or
-store error output is unknown in the 32 cycles that follow.
+macro models. Both runs start from X. The simulation is four-state, and
+every flop and every macro word is unknown until it is written. The netlist
+does not get the two-state random start of the rinit tests.
+
+- The top-level test rnd_basic (seed 1, `+ops=200`) must pass.
+- `dv/gl/lvl_reset_x_tb.sv` holds reset for eight cycles with the inputs
+  idle and then fails, naming each output, if a valid, ready, credit or
+  store error output is unknown in the 32 cycles that follow.
 
 Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
 at a time, as `syn/block_summary.py` prints them.
@@ -171,22 +175,30 @@ from.
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
 | amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
+| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
+| lq | t2 | 96,655 | 12174.1 | 426.8 | 48.1 | 1129.8 | 29.7 | 0 | 0 | equivalent | 94e1134 |
 
 Every block that has run passes. The proofs of the atomics unit and the
 store queue are marked equivalent-x because their references hold x values
 (an x constant in the atomics unit, reads past the end of arrays in the
-store queue), which the check takes as any value. The store queue has been laid
-out at the reduced build only.
+store queue), which the check takes as any value. The load and store queues
+have been laid out at the reduced build only. The predictor and the DTLB,
+at about 50,000 and 47,000 cells, are laid out whole at the default build.
 
-These blocks have not run yet: dcache, miss, mdp, dtlb and lq. The
-first run of core_if stopped at pin placement, because its 1,501 ports need
-a die perimeter of 144 um where the default floorplan gave 80 um. The
+The blocks dcache and miss have not run yet. The first run of core_if
+stopped at pin placement, because its 1,501 ports need a die perimeter of 144 um where the default floorplan gave 80 um. The
 config gives it a die at 10 % utilization with pins on every track, and the
 second run, in the table, passes.
 
-The reset check of the netlist passes. The netlist fails the top-level test
-from X, where the RTL passes it (a known issue), so `make pnr` does not pass
-yet.
+Both netlist checks pass on the netlist of commit 94e1134. rnd_basic ends on
+the same cycle (4,546) with the same counts of commits, grants and probes as
+the RTL run of the same seed. Outside `make pnr` we also ran seed 2, which
+matches the RTL in the same way. In both runs the only flops that are known
+when reset ends and later go unknown hold data whose valid bit stays known:
+the miss unit's answer to the store queue's ownership request, the
+predicted store position in the LQ replay record and the way of a store
+queue drain write.
 
 ## Verification
 
