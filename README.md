@@ -176,18 +176,24 @@ from.
 | mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
 | dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
 | lq | t2 | 96,655 | 12174.1 | 426.8 | 48.1 | 1129.8 | 29.7 | 0 | 0 | equivalent | 94e1134 |
+| dcache | default | 49,175 | 20003.6 | 130.8 | 53.6 | 978.0 | 22.0 | 0 | 0 | equivalent-x | 01f1127 |
+| miss | default | 57,523 | 7088.9 | 299.0 | 37.0 | 1050.4 | 12.4 | 0 | 0 | equivalent-x | 01f1127 |
 
-Every block that has run passes. The proofs of the atomics unit and the
-store queue are marked equivalent-x because their references hold x values
-(an x constant in the atomics unit, reads past the end of arrays in the
-store queue), which the check takes as any value. The load and store queues
-have been laid out at the reduced build only. The predictor and the DTLB,
-at about 50,000 and 47,000 cells, are laid out whole at the default build.
+Every block passes. The proofs of the atomics unit, the store queue, the
+L1D and the miss unit are marked equivalent-x because their references hold
+x values, which the check takes as any value. In the atomics unit, the L1D
+and the miss unit they are x constants, which in the L1D and the miss unit
+sit in the default of a selection whose result is masked. In the store queue
+they are reads past the end of arrays. The load and store queues have been laid out at the reduced build
+only. The predictor, the DTLB, the L1D and the miss unit, at 47,000 to
+58,000 cells, are laid out whole at the default build.
 
-The blocks dcache and miss have not run yet. The first run of core_if
-stopped at pin placement, because its 1,501 ports need a die perimeter of 144 um where the default floorplan gave 80 um. The
-config gives it a die at 10 % utilization with pins on every track, and the
-second run, in the table, passes.
+The blocks ran one at a time at the RTL commit of their row, and no single
+run of `make pnr` has yet taken every block at one commit. The first run of
+core_if stopped at pin placement, because its 1,501 ports need a die
+perimeter of 144 um where the default floorplan gave 80 um. The config gives
+it a die at 10 % utilization with pins on every track, and the second run,
+in the table, passes.
 
 Both netlist checks pass on the netlist of commit 94e1134. rnd_basic ends on
 the same cycle (4,546) with the same counts of commits, grants and probes as
