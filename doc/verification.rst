@@ -649,7 +649,7 @@ lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for 
 lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
 lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
-lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land
+lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
@@ -1374,7 +1374,7 @@ P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam     
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
 P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        survived, weakness
 P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        survived, weakness
-P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       survived, weakness
+P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
 P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
 P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
 P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          survived, weakness
@@ -1436,8 +1436,6 @@ They are weaknesses of these tests:
 - lvl_dir_probe_meets_getm accepts the old or the new value for the younger
   load of A, and no other core writes Y, so a younger load that the probe
   fails to squash still returns a value that TSO allows (P25).
-- lvl_dir_probe_passes_grant does not check the cycle of the GrantAck, which
-  leaves a cycle early under P08 without changing a value.
 - The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
   Under P11, B takes A's way while the drain holds it, A is written back with
   its old value and fetched again.

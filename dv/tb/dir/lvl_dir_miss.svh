@@ -366,19 +366,29 @@ endtask
 // Thread 1 stores to a line it does not hold, and the L2 probes the line to I
 // in the first cycle after it takes the GrantAck. The probe must find the
 // installed line, and neither the store nor the other core's write is lost.
+// The fill's stages count from the cycle that accepts the last Grant beat, so
+// the tag write is two cycles after it and GrantAck no earlier than three.
 task automatic lvl_dir_probe_passes_grant();
   int reached = 0;
+  int timed = 0;
   dir_need_threads(2);
   cfg_keep_retired = 1;
   for (int round = 0; round < 8; round++) begin
     bit [63:0] a = PROTO_BASE + 64'h0C_0000 + 64'(round) * 64'h40;
-    longint start, gack_at;
+    longint start, gack_at, last_beat;
     lvl_uop reload, reload8;
 
     start = cycle;
     push(1, dir_uop(1, `LVL_OP_STORE, 8, a, 64'hD100_0000 + round));
     proto_wait_req(`LVL_L2REQ_GRANT_ACK, a, start, "GrantAck of A");
     gack_at = cycle;
+    last_beat = race_granted(a);
+    if (last_beat <= start)
+      tb_error($sformatf("probe_passes_grant round %0d: GrantAck of A with no Grant", round));
+    else if (proto_seen(`LVL_L2REQ_GRANT_ACK, a) < last_beat + 3)
+      tb_error($sformatf("probe_passes_grant round %0d: GrantAck at %0d, before the tag write of the fill whose last beat was at %0d",
+                         round, proto_seen(`LVL_L2REQ_GRANT_ACK, a), last_beat));
+    else timed++;
     repeat (round % 4) @(posedge clk);
     proto_ext_write(a + 8, 64'hD200_0000 + round);
     if (proto_probed(a) > gack_at && proto_probed(a) <= gack_at + 1) reached++;
@@ -395,6 +405,7 @@ task automatic lvl_dir_probe_passes_grant();
       tb_error($sformatf("probe_passes_grant round %0d: other core's write lost", round));
   end
   dir_require(reached > 0, "probe in the first cycle after the GrantAck");
+  dir_require(timed == 8, $sformatf("GrantAck timed against its last Grant beat (%0d of 8 rounds)", timed));
 endtask
 
 // PROBE PASSES A PUTM
