@@ -642,7 +642,7 @@ unique at the start of the test.
 ================================= ======= ====================================================================
 test                              threads checks
 ================================= ======= ====================================================================
-lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss of Y. Another core then writes Y, so Y returns the new value and the younger load must commit the other core's value of A. The Grant brings that value with the store in it
 lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
 lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
@@ -1391,7 +1391,7 @@ P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_put
 P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    survived, weakness
 P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
-P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         survived, weakness
+P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         killed
 P26   14   snoop compare of loads in LS3                lvl_dir_snoop_in_pipe            killed
 P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, weakness
 ===== ==== ============================================ ================================ ====================
@@ -1433,9 +1433,6 @@ They are weaknesses of these tests:
   probe takes the writeback entry, nor while the probe's answer waits to
   leave, because it holds every REQ credit until all probes are answered.
   In both races A's data leaves twice (P07, P27).
-- lvl_dir_probe_meets_getm accepts the old or the new value for the younger
-  load of A, and no other core writes Y, so a younger load that the probe
-  fails to squash still returns a value that TSO allows (P25).
 - The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
   Under P11, B takes A's way while the drain holds it, A is written back with
   its old value and fetched again.

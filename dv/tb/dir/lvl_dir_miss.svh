@@ -85,9 +85,10 @@ endtask
 // PROBE MEETS GETM
 // A is S. A store to A sends GetM A, which the L2 holds unserved, and another
 // core writes A, so the probe meets the outstanding GetM with the S copy in
-// place. An older load misses for long and a younger load has read the S copy,
-// so the probe's snoop event must squash it. The Grant carries the other
-// core's value and the store lands in it.
+// place. An older load of Y waits unserved and a younger load has read the S
+// copy. Once the probe is answered the other core writes Y, so Y returns the
+// new value and the probe's snoop event must have squashed the younger load.
+// The Grant carries the other core's value and the store lands in it.
 task automatic lvl_dir_probe_meets_getm();
   int reached = 0;
   cfg_keep_retired = 1;
@@ -95,16 +96,16 @@ task automatic lvl_dir_probe_meets_getm();
   for (int round = 0; round < 4; round++) begin
     bit [63:0] a = PROTO_BASE + 64'(round) * 64'h40;
     bit [63:0] y = PROTO_BASE + 64'h10_0000 + 64'(round) * 64'h40;
-    bit [63:0] old_a8 = proto_word(a + 8);
     bit [63:0] store_value = 64'h5100_0000 + round;
     bit [63:0] other_value = 64'h5200_0000 + round;
+    bit [63:0] new_y = 64'h5300_0000 + round;
     longint start;
     lvl_uop first, older, younger, reload, reload8;
 
     proto_load(0, a, first);
     dir_quiet(0);
     l2_line_hold[line_of(a)] = 1;
-    l2_line_latency[line_of(y)] = 400;
+    l2_line_hold[line_of(y)] = 1;
     start = cycle;
     push(0, dir_uop(0, `LVL_OP_STORE, 8, a, store_value));
     proto_load(0, y, older);
@@ -112,10 +113,14 @@ task automatic lvl_dir_probe_meets_getm();
     proto_wait_req(`LVL_L2REQ_GETM, a, start, "GetM A");
     dir_wait_result(younger, "younger load of A");
     proto_ext_write(a + 8, other_value);
-    if (proto_seen(`LVL_L2REQ_PROBE_ACK, a) > start && !older.res_valid) reached++;
+    if (proto_seen(`LVL_L2REQ_PROBE_ACK, a) > start && !older.res_valid && younger.res_valid &&
+        younger.res_cycle < proto_probed(a))
+      reached++;
     tb_info($sformatf("probe_meets_getm round %0d: GetM at %0d, probe at %0d, answer at %0d, older load %s",
                       round, proto_seen(`LVL_L2REQ_GETM, a), proto_probed(a),
                       proto_seen(`LVL_L2REQ_PROBE_ACK, a), older.res_valid ? "done" : "pending"));
+    proto_ext_write(y, new_y);
+    l2_line_hold.delete(line_of(y));
     l2_line_hold.delete(line_of(a));
     dir_quiet(0);
 
@@ -128,11 +133,12 @@ task automatic lvl_dir_probe_meets_getm();
     if (dir_value(0, reload8, "reload of A+8") != other_value)
       tb_error($sformatf("probe_meets_getm round %0d: Grant did not bring the other core's value",
                          round));
-    if (dir_value(0, younger, "younger load") != old_a8 &&
-        dir_value(0, younger, "younger load") != other_value)
-      tb_error($sformatf("probe_meets_getm round %0d: younger load returned %h", round,
-                         dir_value(0, younger, "younger load")));
-    l2_line_latency.delete(line_of(y));
+    if (dir_value(0, older, "load of Y") != new_y)
+      tb_error($sformatf("probe_meets_getm round %0d: Y reads %h, the L2 model held it for the value %h", round,
+                         dir_value(0, older, "load of Y"), new_y));
+    else if (dir_value(0, younger, "younger load") != other_value)
+      tb_error($sformatf("probe_meets_getm round %0d: the younger load kept A+8 %h from the S copy, behind the new Y",
+                         round, dir_value(0, younger, "younger load")));
   end
   dir_require(reached > 0, "probe to I while GetM A is outstanding and A is S");
 endtask
