@@ -656,7 +656,7 @@ lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by 
 lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
-lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land
+lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
 lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
@@ -1377,7 +1377,7 @@ P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_put
 P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
 P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
 P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
-P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          survived, weakness
+P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          killed
 P12   14   snoop compare of loads in LS1 and LS2        lvl_dir_snoop_in_pipe            killed
 P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          survived, weakness
 P14   15   wake of the cycle before the drain's status  lvl_dir_wake_same_cycle          survived, rule kept
@@ -1433,9 +1433,6 @@ They are weaknesses of these tests:
   probe takes the writeback entry, nor while the probe's answer waits to
   leave, because it holds every REQ credit until all probes are answered.
   In both races A's data leaves twice (P07, P27).
-- The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
-  Under P11, B takes A's way while the drain holds it, A is written back with
-  its old value and fetched again.
 - lvl_dir_wake_same_cycle reaches only the PutAck wake, which comes at least
   a cycle after the drain's status anyway. The fill wake of an MSHR that the
   drain finds in the cycle of its last Grant beat is lost under P13.

@@ -384,7 +384,8 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
   bit [63:0] value = 64'hC100_0000 + round;
   bit [63:0] new_value = 64'hC200_0000 + round;
   longint start, event_edge, issue_edge, probe_at, answer;
-  int putm0, data0, sent = 0;
+  int putm0, data0, getm0, sent = 0;
+  int waited = 0;
   lvl_uop touch, miss, load_b, store, reload;
 
   from_event = -100;
@@ -403,6 +404,7 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
   armed = sent == 7 && proto_seen(`LVL_L2REQ_PUTM, a) < start;
   putm0 = race_count(`LVL_L2REQ_PUTM, a);
   data0 = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a);
+  getm0 = race_count(`LVL_L2REQ_GETM, a);
 
   // the store goes first, so that B's load cannot hold back its commit
   if (mode == 2) begin
@@ -465,6 +467,25 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
     tb_error($sformatf("victim round %0d: A's dirty data left in %0d PutM and %0d probe answers", round,
                        race_count(`LVL_L2REQ_PUTM, a) - putm0,
                        race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0));
+  // With B's LS1 in or after the drain's D1, A keeps its way until the store
+  // has written it, so B's eviction writes back the stored value once. A
+  // lock that counts late lets B evict the old value, and the store then
+  // fetches A again, which the final value alone does not show.
+  if (mode == 2 && from_event >= 0) begin
+    longint vis_a = proto_vis_at[0].exists(line_of(a)) ? proto_vis_at[0][line_of(a)] : -1;
+    longint gets_b = proto_seen(`LVL_L2REQ_GETS, b);
+    while (race_put_acked(a) <= start && waited++ < 2000) @(posedge clk);
+    if (vis_a <= start || gets_b <= vis_a)
+      tb_error($sformatf("victim round %0d: GetS B at %0d, store to A visible at %0d", round, gets_b, vis_a));
+    if (race_count(`LVL_L2REQ_PUTM, a) - putm0 != 1 || race_count(`LVL_L2REQ_GETM, a) != getm0)
+      tb_error($sformatf("victim round %0d: %0d PutM and %0d GetM of A after the drain, expected one PutM", round,
+                         race_count(`LVL_L2REQ_PUTM, a) - putm0, race_count(`LVL_L2REQ_GETM, a) - getm0));
+    else if (waited >= 2000) tb_error($sformatf("victim round %0d: no PutAck for the PutM of A", round));
+    else if (proto_word(a) != new_value)
+      tb_error($sformatf("victim round %0d: the PutM of A wrote back %h, not the stored %h", round, proto_word(a),
+                         new_value));
+  end
+
   proto_load(0, a, reload);
   dir_quiet(0);
   if (dir_value(0, reload, "reload of A") != (mode == 2 ? new_value : value))
