@@ -658,7 +658,7 @@ lvl_dir_fill_in_cam               2       thread 0's load misses on A, which com
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
 lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
-lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
+lvl_dir_wake_same_cycle           2       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two. Then thread 0's load misses on A and thread 1's store to A reaches D1 from 2 cycles before to 1 after the last beat of the Grant, which brings A in S, each reached. The store becomes visible within 100 cycles of the later of D1 and that beat
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
 lvl_dir_writer_gets_mshr          4       build with 4 MSHRs. Threads 0 to 2 stream load misses, and thread 3 commits a store to a cold line with every MSHR busy, 8 times. Its GetM must use one of the first three MSHRs freed from three cycles after its D1, and in some round a load is given a freed MSHR first
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
@@ -1379,7 +1379,7 @@ P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writ
 P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
 P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          killed
 P12   14   snoop compare of loads in LS1 and LS2        lvl_dir_snoop_in_pipe            killed
-P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          survived, weakness
+P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          killed
 P14   15   wake of the cycle before the drain's status  lvl_dir_wake_same_cycle          survived, rule kept
 P15   16   fill guard                                   lvl_dir_fill_guard               killed
 P16   7    reserved way never a victim                  lvl_dir_fill_guard               killed
@@ -1433,9 +1433,6 @@ They are weaknesses of these tests:
   probe takes the writeback entry, nor while the probe's answer waits to
   leave, because it holds every REQ credit until all probes are answered.
   In both races A's data leaves twice (P07, P27).
-- lvl_dir_wake_same_cycle reaches only the PutAck wake, which comes at least
-  a cycle after the drain's status anyway. The fill wake of an MSHR that the
-  drain finds in the cycle of its last Grant beat is lost under P13.
 
 Coverage
 --------

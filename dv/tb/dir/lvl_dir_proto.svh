@@ -628,6 +628,7 @@ endfunction
 // waits for ever.
 task automatic lvl_dir_wake_same_cycle();
   int reached = 0;
+  dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_put_ack_delay = 2000;
   race_calibrate(0, RACE_BASE + 64'h0F_3000);
@@ -697,6 +698,77 @@ task automatic lvl_dir_wake_same_cycle();
       tb_error($sformatf("wake_same_cycle round %0d: A reads %h", round, dir_value(0, reload, "reload of A")));
   end
   dir_require(reached > 0, $sformatf("PutAck A in the cycle of the store's D1 (%0d of 10 rounds)", reached));
+  race_wake_on_fill();
+endtask
+
+// WAKE BY A FILL
+// Thread 0's load misses on A, and the L2 model holds the Grant, which brings
+// A in S. Thread 1's store to A is placed so that its D1 falls from two
+// cycles before to one after the last Grant beat. D1 finds the GetS and waits
+// for its fill, and a fill wake in that same cycle must still reach it.
+task automatic race_wake_on_fill();
+  int reached[4] = '{0, 0, 0, 0};
+  cfg_exclusive_pct = 0;
+  race_calibrate(1, RACE_BASE + 64'h0F_6000);
+  for (int round = 0; round < 12; round++) begin
+    int offset = round % 4 - 2;
+    bit [63:0] a = RACE_BASE + 64'h0A_0000 + 64'(round) * 64'h40;
+    bit [63:0] value = 64'hE300_0000 + round;
+    longint start, grant_edge, store_edge, last_beat, d1, vis;
+    int waited = 0;
+    lvl_uop first, store, reload;
+
+    start = cycle;
+    l2_line_hold[line_of(a)] = 1;
+    proto_load(0, a, first);
+    proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+    store = dir_uop(1, `LVL_OP_STORE, 8, a, value);
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(1, store);
+    repeat (20) @(posedge clk);
+
+    // the Grant's beats take the two edges after the hold is lifted
+    grant_edge = cycle + 30;
+    store_edge = grant_edge + 1 + offset - (race_sta_to_commit + race_commit_to_vis - 3);
+    if (store_edge < grant_edge) begin
+      race_until(store_edge);
+      store.sta_hold = 0;
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+    end else begin
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+      if (store_edge > grant_edge) race_until(store_edge);
+      store.sta_hold = 0;
+    end
+    while (race_granted(a) < grant_edge && cycle < grant_edge + 20) @(posedge clk);
+    last_beat = race_granted(a);
+    while (!(proto_vis_at.exists(1) && proto_vis_at[1].exists(line_of(a)) && proto_vis_at[1][line_of(a)] > start) &&
+           waited++ < 1000)
+      @(posedge clk);
+    d1 = race_commit_at[1] + race_commit_to_vis - 3;
+    vis = waited < 1000 ? proto_vis_at[1][line_of(a)] : -1;
+    tb_info($sformatf("wake_same_cycle fill round %0d: store D1 at %0d, last Grant beat of A at %0d, GetM A at %0d, store visible at %0d",
+                      round, d1, last_beat, proto_seen(`LVL_L2REQ_GETM, a), vis));
+    if (vis < 0)
+      tb_error($sformatf("wake_same_cycle fill round %0d: the store to A is not visible 1000 cycles after its release, last Grant beat at %0d",
+                         round, last_beat));
+    // after the fill the store needs only its GetM round trip
+    else if (vis - (last_beat > d1 ? last_beat : d1) > 2 * cfg_l2_latency + 20)
+      tb_error($sformatf("wake_same_cycle fill round %0d: the store became visible %0d cycles after the last Grant beat",
+                         round, vis - last_beat));
+    else if (d1 - last_beat >= -2 && d1 - last_beat <= 1) reached[d1-last_beat+2]++;
+    dir_quiet(1);
+    dir_quiet(0);
+
+    proto_load(0, a, reload);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload of A") != value)
+      tb_error($sformatf("wake_same_cycle fill round %0d: A reads %h", round, dir_value(0, reload, "reload of A")));
+  end
+  for (int k = 0; k < 4; k++)
+  dir_require(reached[k] > 0, $sformatf("store D1 %0d cycles from the last Grant beat of a GetS of its line", k - 2));
 endtask
 
 // FILL GUARD
