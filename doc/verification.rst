@@ -646,7 +646,7 @@ lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held 
 lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
 lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
-lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 16 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 7 after it, each reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
 lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
 lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
@@ -1373,7 +1373,7 @@ P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam     
 P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
 P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        survived, weakness
-P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        survived, weakness
+P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        killed
 P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
 P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
 P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
@@ -1429,10 +1429,13 @@ They are weaknesses of these tests:
 - lvl_dir_probe_passes_putm and lvl_dir_putm_behind_busy_line send the probe
   only after the first PutM beat, so they never start the PutM while the probe
   is inside the L1D (P06, P22).
-- lvl_dir_probe_unsent_putm never starts the PutM in the cycle in which the
-  probe takes the writeback entry, nor while the probe's answer waits to
-  leave, because it holds every REQ credit until all probes are answered.
-  In both races A's data leaves twice (P07, P27).
+- lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
+  the probe of the buffered line arrives behind three probes with data, but
+  no PutM of the probed entry starts in that window, because A's answer
+  leaves right behind the others and the channel goes to the answers first.
+  Under P27 a PutM of a probed entry can start only while its answer waits
+  and the channel is free, and the test does not yet make the answer wait
+  for anything but the channel (P27).
 
 Coverage
 --------

@@ -305,6 +305,7 @@ task automatic lvl_dir_probe_unsent_putm();
                          dir_value(0, reload[k], "reload")));
   end
   dir_require(reached > 0, "probe of a writeback entry whose PutM has not started");
+  race_putm_sweeps("probe_unsent_putm");
 endtask
 
 // PROBE FREES A WRITEBACK ENTRY

@@ -914,6 +914,141 @@ task automatic lvl_dir_writer_gets_mshr();
                                      reached));
 endtask
 
+// PUTM AROUND A PROBE
+// Needs a build with one REQ credit. A is M and the least recently used way
+// of its set, whose other seven lines it has read since. With the credit kept back, a
+// load of B takes it for its GetS and evicts A, whose PutM then waits in the
+// writeback buffer. The L2 model probes A to I (with a write of A+16), in mode
+// 1 behind probes of three dirty lines of the set, whose answers with data
+// keep A's answer waiting for the request channel, and returns the credit
+// offset cycles from the probe's arrival. Either the PutM started before the
+// probe reached the entry, and the answer follows PutAck A without data, or
+// the probe took the entry and no PutM A is ever sent. A's data leaves in
+// exactly one message. Returns the credit's arrival less the probe's, and the
+// number of PutM A sent.
+longint race_req_credit_at = -1;  // first REQ credit since the test cleared it
+
+always @(posedge clk) if (!rst && s_l2req_credit[`LVL_L2_CLASS_REQ] && race_req_credit_at < 0) race_req_credit_at = cycle;
+
+task automatic race_putm_sweep(string name, int round, int mode, int offset, output longint credit_after,
+                               output int putms);
+  bit [63:0] a = RACE_BASE + 64'h0B_0000 + 64'(round) * 64'h40;
+  bit [63:0] b = a + 8 * SET_STRIDE;
+  bit [63:0] value = 64'hA500_0000 + round;
+  bit [63:0] other_value = 64'hA600_0000 + round;
+  longint start, push_edge, release_edge, probe_at, answer, put_ack, putm_at;
+  int putm0, data0, plain0, datas, plains;
+  int waited = 0;
+  lvl_uop touch, load_b, reload[2];
+
+  credit_after = -100;
+  putms = 0;
+  dir_init(0, a, value);
+  for (int k = 1; k < 8; k++)
+  if (mode == 1 && k <= 3) push(0, dir_uop(0, `LVL_OP_STORE, 8, a + 64'(k) * SET_STRIDE, 64'hA700_0000 + k));
+  else begin
+    proto_load(0, a + 64'(k) * SET_STRIDE, touch);
+    dir_wait_result(touch, "load of a line of the set");
+  end
+  dir_quiet(0);
+  while (!l2_credits_home && waited++ < 2000) @(posedge clk);
+  repeat (4) @(posedge clk);
+
+  // the GetS of B spends the only credit, so A's PutM waits
+  start = cycle;
+  putm0 = race_count(`LVL_L2REQ_PUTM, a);
+  data0 = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a);
+  plain0 = race_count(`LVL_L2REQ_PROBE_ACK, a);
+  l2_req_credit_hold = 1;
+  proto_load(0, b, load_b);
+  proto_wait_req(`LVL_L2REQ_GETS, b, start, "GetS B");
+  repeat (20) @(posedge clk);
+  race_req_credit_at = -1;
+
+  // A lone probe goes out on the edge after the push. Behind other probes its
+  // arrival depends on their answers, so the credit waits for it.
+  push_edge = cycle + 4;
+  release_edge = push_edge - 1 + offset;
+  if (mode == 0 && release_edge < push_edge) begin
+    race_until(release_edge);
+    l2_req_credit_hold = 0;
+  end
+  race_until(push_edge);
+  if (mode == 1)
+    for (int k = 1; k <= 3; k++) race_probe_queue.push_back(race_probe_write(a + 64'(k) * SET_STRIDE + 32, 0));
+  race_probe_queue.push_back(race_probe_write(a + 16, other_value));
+  if (mode == 1) begin
+    while (proto_probed(a) <= start && waited++ < 1000) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat (offset) begin
+      @(posedge clk);
+      #1;
+    end
+    l2_req_credit_hold = 0;
+  end else if (l2_req_credit_hold) begin
+    if (release_edge > push_edge) race_until(release_edge);
+    l2_req_credit_hold = 0;
+  end
+  while (race_answer(a, start) < 0 && waited++ < 3000) @(posedge clk);
+  dir_quiet(0);
+  repeat (40) @(posedge clk);
+
+  probe_at = proto_probed(a);
+  answer = race_answer(a, start);
+  put_ack = race_put_acked(a);
+  putm_at = proto_seen(`LVL_L2REQ_PUTM, a);
+  putms = race_count(`LVL_L2REQ_PUTM, a) - putm0;
+  datas = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0;
+  plains = race_count(`LVL_L2REQ_PROBE_ACK, a) - plain0;
+  credit_after = race_req_credit_at - probe_at;
+  tb_info($sformatf("%s sweep round %0d mode %0d: credit at %0d from the probe of A at %0d, PutM A %0d times (last at %0d), PutAck A at %0d, answer at %0d (%0d with data, %0d without)",
+                    name, round, mode, credit_after, probe_at, putms, putm_at, put_ack, answer, datas, plains));
+  if (probe_at <= start || answer < 0) tb_error($sformatf("%s sweep round %0d: the probe of A was not answered", name, round));
+  else if (putms + datas != 1 || datas + plains != 1)
+    tb_error($sformatf("%s sweep round %0d: A's data left in %0d PutM and %0d probe answers, with %0d answers without data",
+                       name, round, putms, datas, plains));
+  else if (putms == 1 && (putm_at > answer || put_ack < 0 || answer <= put_ack))
+    tb_error($sformatf("%s sweep round %0d: PutM A at %0d and PutAck A at %0d, but the probe was answered at %0d",
+                       name, round, putm_at, put_ack, answer));
+
+  proto_load(0, a, reload[0]);
+  proto_load(0, a + 16, reload[1]);
+  dir_quiet(0);
+  if (dir_value(0, reload[0], "reload of A") != value)
+    tb_error($sformatf("%s sweep round %0d: A reads %h", name, round, dir_value(0, reload[0], "reload of A")));
+  if (dir_value(0, reload[1], "reload of A+16") != other_value)
+    tb_error($sformatf("%s sweep round %0d: the other core's write of A is lost", name, round));
+endtask
+
+// Credit returned from 2 cycles before to 3 after the probe's arrival, then
+// from 1 to 7 after it with three probes ahead. Both outcomes must be seen.
+// A credit any earlier starts the PutM before the probe leaves, and the L2
+// model then holds the probe until PutAck.
+task automatic race_putm_sweeps(string name);
+  int reached[2][12];
+  int sent = 0;
+  int taken = 0;
+  for (int m = 0; m < 2; m++) for (int k = 0; k < 12; k++) reached[m][k] = 0;
+  for (int round = 0; round < 16; round++) begin
+    int mode = round >= 8;
+    int offset = mode ? round - 8 : round - 3;
+    longint credit_after;
+    int putms;
+    race_putm_sweep(name, round, mode, offset, credit_after, putms);
+    if (credit_after >= -3 && credit_after <= 8) reached[mode][credit_after+3]++;
+    if (putms > 0) sent++;
+    else taken++;
+  end
+  for (int k = -2; k <= 3; k++)
+  dir_require(reached[0][k+3] > 0, $sformatf("REQ credit %0d cycles from the probe of the buffered line", k));
+  for (int k = 1; k <= 7; k++)
+  dir_require(reached[1][k+3] > 0, $sformatf("REQ credit %0d cycles after the probe of the buffered line, behind three probes",
+                                             k));
+  dir_require(sent > 0 && taken > 0, $sformatf("PutM sent in %0d rounds and taken by the probe in %0d", sent, taken));
+endtask
+
 // SELECTOR
 task automatic race_dir_run(string name);
   cfg_commit_hold_pct = 0;
