@@ -648,12 +648,12 @@ lvl_dir_getm_without_data         1       a store to a line the L1D dropped sile
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
 lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 16 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 7 after it, each reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
-lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
-lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land
+lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
 lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
@@ -1372,7 +1372,7 @@ P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam     
 P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
 P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
-P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        survived, weakness
+P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        killed
 P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        killed
 P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
 P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
@@ -1388,7 +1388,7 @@ P18   14   snoop event of an eviction                   lvl_dir_evict_executed_l
 P19   19   writer's share of freed MSHRs                lvl_dir_writer_gets_mshr         killed
 P20   18   LS1 allocation held while a writer waits     lvl_dir_writer_gets_mshr         survived, rule kept
 P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_putm        killed
-P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    survived, weakness
+P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    killed
 P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         killed
@@ -1426,16 +1426,12 @@ They are weaknesses of these tests:
   tag write, but a load that waits for a free MSHR takes its victim and sends
   its request at once, so the fill-pipeline compare is its only guard.
   rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own.
-- lvl_dir_probe_passes_putm and lvl_dir_putm_behind_busy_line send the probe
-  only after the first PutM beat, so they never start the PutM while the probe
-  is inside the L1D (P06, P22).
 - lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
-  the probe of the buffered line arrives behind three probes with data, but
-  no PutM of the probed entry starts in that window, because A's answer
-  leaves right behind the others and the channel goes to the answers first.
-  Under P27 a PutM of a probed entry can start only while its answer waits
-  and the channel is free, and the test does not yet make the answer wait
-  for anything but the channel (P27).
+  the probe of the buffered line arrives behind three probes with data, and
+  A's answer then leaves about 16 cycles after the probe. Under P27 a PutM of
+  a probed entry can start only while its answer waits to leave and a REQ
+  credit is free, and no round of the test starts one there. We have not
+  found at the ports what else the answer can wait for (P27).
 
 Coverage
 --------

@@ -1588,7 +1588,8 @@ initial begin
         "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
         "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
-      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback" ||
+          test_name == "lvl_dir_probe_passes_putm")
         cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);
@@ -1596,6 +1597,7 @@ initial begin
     end
     "lvl_dir_putm_behind_busy_line", "lvl_dir_fill_in_cam", "lvl_dir_probe_lock", "lvl_dir_lock_same_cycle",
         "lvl_dir_snoop_in_pipe", "lvl_dir_wake_same_cycle", "lvl_dir_fill_guard", "lvl_dir_writer_gets_mshr": begin
+      if (test_name == "lvl_dir_putm_behind_busy_line") cfg_req_credits = 1;
       wait_reset_done();
       race_dir_run(test_name);
       finish_test();

@@ -476,6 +476,8 @@ task automatic lvl_dir_probe_passes_putm();
       tb_error($sformatf("probe_passes_putm round %0d: other core's write lost", round));
   end
   dir_require(reached > 0, "probe for A after the first PutM beat and before PutAck");
+  cfg_put_ack_delay = 20;
+  race_putm_sweeps("probe_passes_putm");
 endtask
 
 // PROBE ON A LOCKED LINE

@@ -258,6 +258,8 @@ task automatic lvl_dir_putm_behind_busy_line();
   end
   dir_require(reached > 0, $sformatf("probes of B and A queued behind PutM B while GetM A waits (%0d of 4 rounds)",
                                      reached));
+  cfg_put_ack_delay = 40;
+  race_putm_sweeps("putm_behind_busy_line");
 endtask
 
 // FILL IN THE LINE CAM
