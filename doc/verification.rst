@@ -1433,7 +1433,13 @@ show them are not yet written. They are weaknesses of these tests:
   the last Grant beat. A drain's new entry looks the line up again after the
   tag write, but a load that waits for a free MSHR takes its victim and sends
   its request at once, so the fill-pipeline compare is its only guard.
-  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own.
+  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own. Two
+  directed setups on a four-MSHR build did not reach that load, so neither
+  is in the list. A second load of A that waited behind a first for a freed
+  MSHR was always served with the first, so it had joined A's MSHR. A load
+  of A placed in LS1 from 3 cycles before to 4 after the GetM of a store to
+  A, which took the last free MSHR, either took that MSHR first or joined
+  the store's.
 - lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
   the probe of the buffered line arrives behind three probes with data, and
   A's answer then leaves about 16 cycles after the probe. Under P27 a PutM of
