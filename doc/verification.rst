@@ -235,8 +235,10 @@ Every top-level test ends in the same sequence, and it prints
    acknowledgement credits add up to those issued. No walk is outstanding.
 #. No thread has a squash request pending, and every active thread has
    ``m_disp_ready`` set.
-#. A sticky store error reads back in ``ST_ERROR`` and clears when ones are
-   written to it.
+#. A thread shows the sticky store error exactly when it lost a store to an
+   ownership or uncached-write error since the last reset, so a failed AMO or
+   SC ownership request leaves it clear. The error reads back in ``ST_ERROR``
+   and clears when ones are written to it.
 #. ``LQ_COUNT`` reads zero for every thread.
 
 Each wait in this sequence has a limit (16,000 cycles for the micro-ops,

@@ -869,6 +869,8 @@ package lvl_tso_pkg;
           rec = head(t);
         end
         expect_no_atomic(t, "end of test");
+        if (st_error_seen[t] && !st_error_expected[t])
+          tb_error($sformatf("thread %0d showed the sticky store error but lost no store", t));
         if (st_error_expected[t] && !st_error_seen[t])
           tb_error(
               $sformatf(

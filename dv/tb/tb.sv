@@ -27,6 +27,7 @@ module tb
     if (rst) begin
       model.reset();
       walk_err_at.delete();
+      st_error_seen = '{default: 0};
     end
   end
 
