@@ -547,6 +547,7 @@ dir_mdp_reset       after a store-address squash trains a store set, 54 hit load
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_err_split_store 16 misaligned 8-byte stores that cross from line A into line B, with the Grant of A or of B in error and the other line cold or owned. The part whose line failed and every later part are dropped, and the sticky store error shows
 dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 

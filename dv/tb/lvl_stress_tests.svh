@@ -530,6 +530,40 @@ task automatic dir_fwd_partial();
                     stat_hit_latency_checked - checked));
 endtask
 
+// SPLIT STORE WITH A FAILED OWNERSHIP REQUEST
+// A misaligned 8-byte store crosses from line A into line B, and the Grant of one of the two
+// lines carries an error, with the other line cold or already owned. The reference model drops
+// the part whose line failed and every later part, so a part 1 written after a failed part 0 is
+// an error, and the thread must show the sticky store error.
+localparam bit [63:0] SPLIT_BASE = 64'h8b00_0000;
+
+task automatic dir_err_split_store();
+  bit [63:0] value;
+  for (int round = 0; round < 16; round++) begin
+    bit [63:0] a = SPLIT_BASE + 64'(round) * 64'h1000;
+    bit [63:0] va = a + 64 - 1 - (round % 7);
+    bit [63:0] failed = (round & 1) ? a + 64 : a;
+    bit [63:0] other = (round & 1) ? a : a + 64;
+    int waited = 0;
+    if (round & 2) dir_init(0, other, rnd64());
+    l2_grant_error[failed[`LVL_PA_W-1:6]] = 1;
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, va, rnd64()));
+    while (!m_st_error[0] && waited++ < 2000) @(posedge clk);
+    l2_grant_error.delete(failed[`LVL_PA_W-1:6]);
+    if (!m_st_error[0]) tb_error($sformatf("dir_err_split_store round %0d: no sticky store error", round));
+
+    // a younger store becomes visible, so the model drops the lost part here
+    push(0, dir_uop(0, `LVL_OP_STORE, 8, a + 64'h800, rnd64()));
+    push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 56));
+    push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64));
+    dir_quiet(0);
+    model.end_check();
+    csr_write_reg(8'h40, 64'h1);
+    wait_cycles(2);
+    st_error_seen[0] = 0;
+  end
+endtask
+
 // SELECTOR
 task automatic verif_run(string name);
   case (name)
@@ -539,6 +573,7 @@ task automatic verif_run(string name);
     "dir_park", "dir_park_ready": dir_park();
     "dir_sfence_pte": dir_sfence_pte();
     "dir_fwd_partial": dir_fwd_partial();
+    "dir_err_split_store": dir_err_split_store();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
