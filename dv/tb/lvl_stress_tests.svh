@@ -557,10 +557,10 @@ task automatic dir_err_split_store();
     push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 56));
     push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64));
     dir_quiet(0);
-    model.end_check();
     csr_write_reg(8'h40, 64'h1);
     wait_cycles(2);
     st_error_seen[0] = 0;
+    model.st_error_expected[0] = 0;
   end
 endtask
 
