@@ -532,6 +532,7 @@ rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and 
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
+rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
 rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
 rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
 ============================ ====================================================================

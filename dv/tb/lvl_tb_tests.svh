@@ -526,6 +526,15 @@ task automatic setup_random();
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
     "rnd_mix": setup_mix();
+    "rnd_overlap": begin
+      // stores and loads of every size and offset over four lines, so most loads overlap stores
+      regions.delete();
+      add_region(HOT_BASE, 4, 64, 1);
+      mix_store = 45;
+      mix_misalign = 15;
+      cfg_flush_per_mille = 5;
+      cfg_ext_per_mille = 10;
+    end
     "rnd_mix_sv39": begin
       set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
       setup_mix();
