@@ -236,8 +236,10 @@ Every top-level test ends in the same sequence, and it prints
    acknowledgement credits add up to those issued. No walk is outstanding.
 #. No thread has a squash request pending, and every active thread has
    ``m_disp_ready`` set.
-#. A sticky store error reads back in ``ST_ERROR`` and clears when ones are
-   written to it.
+#. A thread shows the sticky store error exactly when it lost a store to an
+   ownership or uncached-write error since the last reset, so a failed AMO or
+   SC ownership request leaves it clear. The error reads back in ``ST_ERROR``
+   and clears when ones are written to it.
 #. ``LQ_COUNT`` reads zero for every thread.
 
 Each wait in this sequence has a limit (16,000 cycles for the micro-ops,
@@ -532,6 +534,7 @@ rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and 
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
+rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
 rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
 rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
 ============================ ====================================================================
@@ -548,6 +551,7 @@ dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predict
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_err_split_store 16 misaligned 8-byte stores that cross from line A into line B, with the Grant of A or of B in error and the other line cold or owned. The part whose line failed and every later part are dropped, and the sticky store error shows
 dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 
