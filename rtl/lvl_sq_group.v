@@ -377,7 +377,6 @@ module lvl_sq_group #(
   reg rd_valid;
   reg [2:0] rd_slot;
   reg rd_clear;
-  reg rd_granted;
   reg [2:0] rd1_slot;
   reg [2:0] rd2_slot;
   always @(*) begin
@@ -414,8 +413,12 @@ module lvl_sq_group #(
     // group that holds its line writes the halves it reads, so none of their writes is pending.
     rd_clear = (sl_rdneed_reg[rd_slot] & m_drb_wr_halves) == {HALVES{1'b0}};
     m_drb_rd_halves = (rd_valid && rd_clear) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
-    rd_granted = rd_valid && rd_clear && ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
   end
+
+  // The grant is read outside the request block, so that no simulator sees a loop through the
+  // bank arbiter.
+  wire rd_granted = rd_valid && rd_clear &&
+      ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
 
   // Merge of the old word under the group's bytes
   reg [UNITS*XLEN-1:0] merged;
@@ -436,7 +439,6 @@ module lvl_sq_group #(
   reg [2:0] calc_slot;
   reg [XLEN-1:0] calc_old;
   reg [XLEN-1:0] calc_result;
-  reg [XLEN-1:0] calc_new_lanes;
   always @(*) begin
     calc_slot = 3'd0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
@@ -451,8 +453,10 @@ module lvl_sq_group #(
     m_alu_opnd = sl_data_reg[calc_slot][XLEN-1:0] >> {sl_offset_reg[calc_slot], 3'b000};
     if (sl_size_reg[calc_slot] == `LVL_SIZE_D) calc_result = calc_old;
     else calc_result = {{32{calc_old[31]}}, calc_old[31:0]};
-    calc_new_lanes = s_alu_new << {sl_offset_reg[calc_slot], 3'b000};
   end
+
+  // Outside the operand block for the same reason, through the AMO ALU.
+  wire [XLEN-1:0] calc_new_lanes = s_alu_new << {sl_offset_reg[calc_slot], 3'b000};
 
   // ---------------------------------------------------------------------------
   // WRITE STAGE

@@ -205,6 +205,11 @@ module lvl_sq_write #(
     wrb_same = sl_tid_reg[wrb_slot] == sl_tid_reg[wr_slot];
 
     m_drb_wr_halves = ((wr_valid && !wr_fail) ? (wr_h0 | wr_h1) : {HALVES{1'b0}}) | wrb_want;
+  end
+
+  // The grants are read outside the request block, so that no simulator sees a loop through the
+  // bank arbiter.
+  always @(*) begin
     wr_go0 = wr_valid && !wr_fail && ((wr_h0 & ~s_drg_gnt) == {HALVES{1'b0}});
     wr_go1 = wr_go0 && wr_has1 && ((wr_h1 & ~s_drg_gnt) == {HALVES{1'b0}});
     if (sl_pair_reg[wr_slot] && !wr_go1) wr_go0 = 1'b0;
