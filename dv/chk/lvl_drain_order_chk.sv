@@ -81,13 +81,14 @@ module lvl_drain_order_chk #(
   end
 
   // An entry leaves only while allocated, and a store owes no record then
-  // unless its write was dropped for an ownership error.
+  // unless its write was dropped for an ownership error. An AMO or SC whose
+  // ownership failed reports on the load result port and sets no error bit.
   logic [N-1:0] owed;
   logic [THREADS-1:0] dropped;
   always_comb begin
     dropped = '0;
     for (int e = 0; e < N; e++) begin
-      owed[e] = s_ent_valid[e] && writes(e) && s_ent_op[e*`LVL_OP_W+:`LVL_OP_W] != `LVL_OP_SC
+      owed[e] = s_ent_valid[e] && writes(e) && s_ent_op[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE
           && seen_reg[e] + seen_add[e] < (s_ent_split[e] ? 2'd2 : 2'd1);
       if (m_free[e] && owed[e]) dropped[s_ent_tid[e*`LVL_TID_W+:`LVL_TID_W]] = 1'b1;
     end
