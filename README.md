@@ -106,12 +106,12 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 52 ps | `make synth` |
-| cells, flip-flops, area | | 569,210 cells, 69,151 flip-flops, 77,814 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 35 ps | `make synth` |
+| cells, flip-flops, area | | 569,445 cells, 69,199 flip-flops, 77,964 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 
 The design meets 2.5 ns by the synthesis estimate of layout, and its worst
-path runs within the store queue's drain. The verification note lists what
+path runs within the load queue, from an entry's thread to the MMIO offer. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
