@@ -183,6 +183,7 @@ module lvl_sq_fwd #(
   reg [          N-1:0] ls2_cover0_reg;
   reg [          N-1:0] ls2_fence_reg;
   reg [ `LVL_TID_W-1:0] ls2_tid_reg;
+  reg [`LVL_MASK_W-1:0] ls2_mask_reg;
   reg [      POS_W-1:0] ls2_tail_reg;
   reg                   ls2_pred_valid_reg;
   reg [      POS_W-1:0] ls2_pred_pos_reg;
@@ -209,29 +210,11 @@ module lvl_sq_fwd #(
     ls2_cover0_reg     <= ls1_cover0_reg;
     ls2_fence_reg      <= ls1_fence_reg;
     ls2_tid_reg        <= ls1_tid_reg;
+    ls2_mask_reg       <= ls1_mask_reg;
     ls2_tail_reg       <= ls1_tail_reg;
     ls2_pred_valid_reg <= ls1_pred_valid_reg;
     ls2_pred_pos_reg   <= ls1_pred_pos_reg;
   end
-
-  // ---------------------------------------------------------------------------
-  // LS1 BYTES OF ALL CANDIDATES
-  // ---------------------------------------------------------------------------
-  // The union counts the LS0 candidates before the upper-PA compare and whether they have since
-  // drained. It can only be wider than the true one, which makes a partial cover wait, and it
-  // keeps the LS2 compare free of extra load.
-  reg [`LVL_MASK_W-1:0] ls1_hit_bytes;
-  always @(*) begin
-    ls1_hit_bytes = {`LVL_MASK_W{1'b0}};
-    for (e = 0; e < N; e = e + 1) begin
-      ls1_hit_bytes = ls1_hit_bytes |
-          ({`LVL_MASK_W{ls1_match0_reg[e]}} & s_ent_mask0[e*`LVL_MASK_W+:`LVL_MASK_W]) |
-          ({`LVL_MASK_W{ls1_match1_reg[e]}} & s_ent_mask1[e*`LVL_MASK_W+:`LVL_MASK_W]);
-    end
-  end
-
-  reg [`LVL_MASK_W-1:0] ls2_hit_bytes_reg;
-  always @(posedge clk) ls2_hit_bytes_reg <= ls1_hit_bytes & ls1_mask_reg;
 
   // ---------------------------------------------------------------------------
   // LS2 HIGH-ADDRESS COMPARE AND YOUNGEST-OLDER SELECT
@@ -245,6 +228,21 @@ module lvl_sq_fwd #(
                     (s_ent_word0[e*`LVL_WORD_W+IDX_W+:`LVL_TAG_W] == s_fwdq_pa_hi);
       ls2_hit1[e] = ls2_match1_reg[e] && s_ent_valid[e] && s_ent_part1[e] &&
                     (s_ent_word1[e*`LVL_WORD_W+IDX_W+:`LVL_TAG_W] == s_fwdq_pa_hi);
+    end
+  end
+
+  // Bytes of every candidate still in the queue, for the partial-cover check in LS3. The union
+  // is taken beside the upper-PA compare rather than behind it, so the compare drives no extra
+  // load, and an alias 4 KiB away can only make a partial cover wait.
+  reg [`LVL_MASK_W-1:0] ls2_hit_bytes;
+  always @(*) begin
+    ls2_hit_bytes = {`LVL_MASK_W{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      ls2_hit_bytes = ls2_hit_bytes |
+          ({`LVL_MASK_W{ls2_match0_reg[e] && s_ent_valid[e] && s_ent_part0[e]}} &
+           s_ent_mask0[e*`LVL_MASK_W+:`LVL_MASK_W]) |
+          ({`LVL_MASK_W{ls2_match1_reg[e] && s_ent_valid[e] && s_ent_part1[e]}} &
+           s_ent_mask1[e*`LVL_MASK_W+:`LVL_MASK_W]);
     end
   end
 
@@ -268,7 +266,7 @@ module lvl_sq_fwd #(
     ls3_sel_reg        <= ls2_sel;
     ls3_sel_part1_reg  <= |(ls2_sel & ls2_hit1);
     ls3_sel_cover_reg  <= |(ls2_sel & ls2_hit0 & ls2_cover0_reg);
-    ls3_hit_bytes_reg  <= ls2_hit_bytes_reg;
+    ls3_hit_bytes_reg  <= ls2_hit_bytes & ls2_mask_reg;
     ls3_fence_sel_reg  <= ls2_fence_sel;
     ls3_tid_reg        <= ls2_tid_reg;
     ls3_tail_reg       <= ls2_tail_reg;

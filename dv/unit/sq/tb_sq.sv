@@ -1575,8 +1575,6 @@ module tb_sq;
                 q[p][k].cand_part.push_back(part);
                 q[p][k].cand_cover.push_back((qq.mask & ~m) == 0);
                 q[p][k].cand_mask.push_back(m);
-                // Every LS0 candidate counts against a partial cover, whatever its upper address.
-                q[p][k].hit_bytes |= m & qq.mask;
                 if (sc == c) n_fwd_bypass++;
               end
             end
@@ -1594,6 +1592,9 @@ module tb_sq;
             logic [52:0] wd;
             e = qq.cand_e[j];
             if (ent[e].inst != qq.cand_inst[j] || !present(e, c)) continue;
+            // Every candidate still present counts against a partial cover, whatever its upper
+            // address.
+            q[p][k].hit_bytes |= qq.cand_mask[j] & qq.mask;
             wd = qq.cand_part[j] ? ent[e].word1 : ent[e].word0;
             if (wd[52:9] != qq.hi) continue;
             if (best < 0 || older(ent[best].wrap, best, ent[e].wrap, e)) begin
