@@ -295,15 +295,15 @@ store data or waits for the drain is specified in the interface specification
 
 - LS0 compares address bits [11:3] and the byte mask with every entry of the
   load's thread that is older than the load.
-- LS1 ORs the byte masks of every candidate into one union limited to the
-  load's bytes. It does not wait for the upper-PA compare, so an alias 4 KiB
-  away can only make a partial cover wait, and the LS2 compare drives no extra
-  load.
 - LS2 compares the upper PA of the candidates and selects the youngest.
+  Beside the compare, it ORs the byte masks of every candidate still in the
+  queue into one union limited to the load's bytes. The union does not wait
+  for the compare, so an alias 4 KiB away can only make a partial cover wait,
+  and the compare drives no extra load.
 - LS3 reads the selected entry's flags, data and byte mask. An entry whose
   mask holds every byte of the union leaves no byte of the load to another
-  older store, so it may lend the bytes it covers. This term is formed per entry and
-  then selected, so it settles with the other flags.
+  older store, so it may lend the bytes it covers. This term is formed per
+  entry and then selected, so it settles with the other flags.
 - The load pipe replaces cache bytes with store bytes lane by lane in LS3,
   where the data mux already was, and takes the lanes from the mask rather than
   from the outcome flags, so the select stays off the flag path.

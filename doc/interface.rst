@@ -652,18 +652,21 @@ Ordering where requests meet
 ----------------------------
 
 - Load and older stores of the same thread that are not yet visible, on some
-  of its bytes: the value follows the memory model. Of those stores whose
-  address has executed, the youngest one that overlaps the load is the
-  forwarding store. The load takes the forwarding store's bytes from the SQ
-  without waiting when that store has its data, is not split, is not an AMO,
-  SC or MMIO store, and either writes every byte of the load or writes every
-  byte of the load that any other such store writes. For this second case a
-  store counts when its address agrees with the load's in bits 11 to 3, even
-  if the upper bits differ. The other bytes then come from the L1D in the same
-  pass, so the load must hit, and one that misses is handled like any miss
-  and tries again after the fill. A load whose forwarding store lacks only its
-  data waits for the store-data write. Any other load waits until the
-  forwarding store has become visible and then reads the L1D.
+  of its bytes: the value follows the memory model. For a load that enters a
+  pipe in cycle ``t``, a store counts as visible when its visibility record
+  came before cycle ``t+2``, in which the load reads the L1D. Of the stores
+  not yet visible whose address has executed, the youngest one that overlaps
+  the load is the forwarding store. The load takes the forwarding store's
+  bytes from the SQ without waiting when that store has its data, is not
+  split, is not an AMO, SC or MMIO store, and either writes every byte of the
+  load or writes every byte of the load that any other such store writes. For
+  this second case a store counts when its address agrees with the load's in
+  bits 11 to 3, even if the upper bits differ. The other bytes then come from
+  the L1D in the same pass, so the load must hit, and one that misses is
+  handled like any miss and tries again after the fill. A load whose
+  forwarding store lacks only its data waits for the store-data write. Any
+  other load waits until the forwarding store has become visible and then
+  reads the L1D.
 - Load and store of another thread, same bytes: the load returns the value
   before or after the store, and which one follows from the cycle of the
   store's visibility record relative to the load's perform point. The order
