@@ -107,12 +107,13 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 35 ps | `make synth` |
-| cells, flip-flops, area | | 569,445 cells, 69,199 flip-flops, 77,964 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 14 ps | `make synth` |
+| cells, flip-flops, area | | 570,212 cells, 69,199 flip-flops, 78,211 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 
 The design meets 2.5 ns by the synthesis estimate of layout, and its worst
-path runs within the load queue, from an entry's thread to the MMIO offer. The verification note lists what
+path runs from a drain slot of the store queue to the load queue's offer of
+a waiting load to the miss pipe. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
