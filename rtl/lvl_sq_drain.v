@@ -598,8 +598,9 @@ module lvl_sq_drain #(
         dptr_reg[pick*POS_W+:POS_W] <= dptr_ahead[(thread(pick)*5+amount(g_entries))*POS_W+:POS_W];
         dpart_reg[thread(pick)] <= g_next_part;
       end
+      // A split store that loses part 0 loses part 1 as well, so the drop carries over to it.
       if (d0_drop && !s_ent_err[entry(g_e0)]) begin
-        drop_reg[thread(pick)] <= 1'b0;
+        drop_reg[thread(pick)] <= g_next_part;
         m_st_err_set[thread(pick)] <= 1'b1;
       end
       if (d0_amo_drop) begin
