@@ -724,6 +724,12 @@ UC_WR error                                ST_ERROR bit and m_st_error set
 walker fault, walker error                 page fault, access fault
 ========================================== ===================================================
 
+A store whose write is dropped by a GRANT error counts as visible, with
+nothing written, from the cycle in which its thread's ST_ERROR bit is set.
+When the bit was clear, that is the cycle in which ``m_st_error`` rises.
+Until then the thread's loads take the store's bytes like those of any store
+not yet visible, and from then on they read memory.
+
 Reset
 -----
 
