@@ -552,7 +552,7 @@ task automatic dir_err_split_store();
     l2_grant_error.delete(failed[`LVL_PA_W-1:6]);
     if (!m_st_error[0]) tb_error($sformatf("dir_err_split_store round %0d: no sticky store error", round));
 
-    // a younger store becomes visible, so the model drops the lost part here
+    // loads over the lost store read memory once the sticky error has risen
     push(0, dir_uop(0, `LVL_OP_STORE, 8, a + 64'h800, rnd64()));
     push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 56));
     push(0, dir_uop(0, `LVL_OP_LOAD, 8, a + 64));

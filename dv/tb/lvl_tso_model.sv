@@ -303,6 +303,14 @@ package lvl_tso_pkg;
               "model: thread %0d store %s dropped after an ownership error", rec.tid, rec.name));
     endfunction
 
+    // The rise of the sticky store error is the latest point at which the lost store leaves the
+    // FIFO, so the thread's later loads read memory under its bytes. Only the head store is
+    // dropped here, because a younger store to the same line can still win its own request.
+    function void st_error_rise(int tid);
+      lvl_st_rec rec = head(tid);
+      if (rec != null && drop_legal(rec)) drop(rec);
+    endfunction
+
     function void vis(int tid, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data);
       lvl_st_rec rec;
       if (mmio_open[tid])

@@ -250,6 +250,15 @@ module lvl_tso_model_test
       $error("uncached write behind a store lost to an ownership error was refused");
     end
 
+    // A store lost to an ownership error is overlaid until the sticky error rises.
+    init_a = word_at(A + 40);
+    model.commit_store(2, uop(`LVL_OP_STORE, 8, A + 40, 64'h6666), A + 40, A + 40, 0);
+    load(2, A + 40, 64'h6666, 1, "lost store before the sticky error");
+    load(2, A + 40, init_a, 0, "memory under a lost store before the sticky error");
+    model.st_error_rise(2);
+    load(2, A + 40, init_a, 1, "memory under a lost store after the sticky error", model.ev_count);
+    load(2, A + 40, 64'h6666, 0, "lost store after the sticky error", model.ev_count);
+
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
     model.commit_fence(1);

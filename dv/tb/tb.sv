@@ -591,6 +591,15 @@ module tb
     end
   end
 
+  // Sampled on the falling edge so that a load committed on the next rising edge already sees
+  // the lost store dropped.
+  logic [T-1:0] st_error_prev = 0;
+  always @(negedge clk) begin
+    if (!rst)
+      for (int t = 0; t < T; t++) if (m_st_error[t] && !st_error_prev[t]) model.st_error_rise(t);
+    st_error_prev <= rst ? '0 : m_st_error;
+  end
+
   // No port takes or offers a transfer while reset holds.
   logic rst_seen = 0;
   always @(posedge clk) begin
