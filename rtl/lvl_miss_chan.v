@@ -152,14 +152,16 @@ module lvl_miss_chan #(
 
   // CHOICE
   // Acknowledgements go first because the L2 has reserved room for them.
+  // GrantAck goes ahead of a ProbeAck that has not started, which bounds it
+  // to the cycle after the tag write, or one more behind a second beat.
   // GetS and GetM go ahead of a PutM that has not started, so a miss never
   // waits behind the writeback of its own victim. That includes a miss whose
   // victim read has just ended, which is ready one cycle after its entry.
   wire free = !beat1_reg;
   wire ack_ok = (ack_credit_reg != {CREDIT_W{1'b0}});
   wire req_ok = (req_credit_reg != {CREDIT_W{1'b0}});
-  wire pick_pack = free && ack_ok && ack_valid;
-  wire pick_gack = free && ack_ok && !pick_pack && (|gack_pend_reg);
+  wire pick_gack = free && ack_ok && (|gack_pend_reg);
+  wire pick_pack = free && ack_ok && !pick_gack && ack_valid;
   wire req_free = free && !pick_pack && !pick_gack && req_ok;
   wire pick_get = req_free && (|mshr_ready);
   wire pick_putm = req_free && !pick_get && !mshr_victim_rd && putm_found;

@@ -34,6 +34,9 @@ module lvl_miss_chk #(
     input logic                                   fillw_valid,
     input logic [             `LVL_MSHR_ID_W-1:0] fillw_id,
     input logic [               MSHR_ENTRIES-1:0] gack_pend,
+    input logic                                   tag_write,
+    input logic [             `LVL_MSHR_ID_W-1:0] tag_write_id,
+    input logic [                            5:0] ack_credit,
     input logic                                   ucr_wait,
     input logic                                   ucw_wait,
     input logic [                            2:0] snq_count,
@@ -184,6 +187,39 @@ module lvl_miss_chk #(
   a_grant_ack_once :
   assert property (fillw_valid |-> !gack_pend[fillw_id]);
 
+  // Every probe and Grant comes with an ACK credit reserved for its answer.
+  a_ack_credit_reserved :
+  assert property (ack_credits >= probes_held + $countones(unacked))
+  else l2_violation("a_ack_credit_reserved");
+
+  // GRANT ACKNOWLEDGEMENT
+  // A GrantAck is owed from the end of the fill's tag write until it is sent.
+  // It takes the first cycle after the tag write that does not carry a second
+  // beat, which is at most two cycles when the L2 keeps its ACK credits.
+  logic [N-1:0] gack_owed;
+  wire probe_ack_sent = req_first &&
+      (m_l2req_op == `LVL_L2REQ_PROBE_ACK || m_l2req_op == `LVL_L2REQ_PROBE_ACK_DATA);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gack_owed <= '0;
+    end else begin
+      if (gack_sent) gack_owed[m_l2req_id] <= 1'b0;
+      if (tag_write) gack_owed[tag_write_id] <= 1'b1;
+    end
+  end
+
+  a_grant_ack_after_tag_write :
+  assert property (gack_sent |-> m_l2req_id < N && gack_owed[m_l2req_id]);
+  a_grant_ack_per_grant :
+  assert property (tag_write |-> !gack_owed[tag_write_id]);
+  a_grant_ack_not_held :
+  assert property ((|gack_owed) && !m_l2req_beat && $past(ack_credit != '0) |-> gack_sent);
+  a_grant_ack_latest :
+  assert property ((gack_owed & $past(gack_owed) & $past(gack_owed, 2)) == '0);
+  a_probe_ack_behind_grant_ack :
+  assert property (probe_ack_sent |-> !$past((|gack_owed) && !gack_sent));
+
   // ONE PLACE PER LINE
   function automatic logic mshr_lines_unique();
     for (int i = 0; i < N; i++)
@@ -258,6 +294,9 @@ bind lvl_miss lvl_miss_chk #(
     .fillw_valid    (gack_valid),
     .fillw_id       (gack_id),
     .gack_pend      (u_chan.gack_pend_reg),
+    .tag_write      (m_fil_valid),
+    .tag_write_id   (u_fill.f2_id_reg),
+    .ack_credit     (u_chan.ack_credit_reg),
     .ucr_wait       (u_chan.ucr_wait_reg),
     .ucw_wait       (u_chan.ucw_wait_reg),
     .snq_count      (u_event.snq_count_reg),
