@@ -545,9 +545,22 @@ s_l2rsp_error       1                in
 =================== ================ ===== ===========================================
 
 Responses need no credit and are always taken. A GRANT has two beats in
-order, and the beats of different GRANTs do not interleave. The LSU sends
-GRANT_ACK for every GRANT, an erroneous one included, in the cycle after the
-fill's tag write, so the line is installed before the L2 may probe it. A GRANT with ``error`` installs
+order, and the beats of different GRANTs do not interleave.
+
+The LSU sends exactly one GRANT_ACK for every GRANT, an erroneous one
+included. When the last GRANT beat is taken in cycle L, the fill writes the
+tag in cycle L+2 and GRANT_ACK is sent in cycle L+3, so the line is installed
+before the L2 may probe it. GRANT_ACK goes ahead of every message that has
+not started, and the L2 has reserved an ACK credit for it. When cycle L+3
+carries the second beat of a PROBE_ACK_DATA or PUTM, GRANT_ACK is sent in
+cycle L+4 instead. It is never sent before L+3 or after L+4.
+
+The MSHR is free from cycle L+1 and can send its next GETS or GETM from cycle
+L+2, before this GRANT_ACK. The last beat of the next GRANT to that MSHR is
+then taken in cycle L+3 at the earliest, and its GRANT_ACK is queued in L+4
+at the earliest, after the earlier one has left the queue.
+
+A GRANT with ``error`` installs
 nothing. For a load miss the waiting loads return an access fault. For an
 ownership request of a committed store, the store's write is dropped and the
 thread's sticky store error is set. An uncached read response with error

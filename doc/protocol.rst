@@ -223,11 +223,13 @@ wait. No new
 lock can be taken on the line while the probe waits, because the line is
 still locked and the probe then wins the tag port.
 
-The fill pipeline has three stages after the last GRANT beat is accepted. The
-MSHR is free in the next cycle, the tag, state and data are written in the
-third stage, and GRANT_ACK is sent in the cycle after that, when the tag
-write is readable by the probe pipe. Until then the fill pipeline answers the
-line compares of LS1, D1 and the miss pipe.
+The fill pipeline has three stages, and stage 1 is the cycle in which the
+last GRANT beat is accepted. The MSHR is free from stage 2, and the tag,
+state and data are written in stage 3. GRANT_ACK is sent in the cycle after
+stage 3, when the tag write is readable by the probe pipe, or one cycle later
+when the request channel then carries the second beat of another message
+(interface specification, Response channel). Until the tag write the fill
+pipeline answers the line compares of LS1, D1 and the miss pipe.
 
 Settled rules
 -------------
@@ -251,11 +253,11 @@ testbench checks them.
    head of the probe pipe until PUT_ACK, and is then answered with
    PROBE_ACK. Answering at once is wrong, because the PROBE_ACK can pass the
    PUTM and the L2 would serve its stale copy.
-6. GRANT_ACK is sent for every GRANT, an error GRANT included, in the cycle
-   after the fill's tag write. The L2 sends no probe for the line between
-   GRANT and GRANT_ACK. A probe that passed the GRANT would find the line in
-   I, be answered with PROBE_ACK, and the fill would then install a second
-   writer.
+6. Exactly one GRANT_ACK is sent for every GRANT, an error GRANT included,
+   and never before the cycle after the fill's tag write. The L2 sends no
+   probe for the line between GRANT and GRANT_ACK. A probe that passed the
+   GRANT would find the line in I, be answered with PROBE_ACK, and the fill
+   would then install a second writer.
 7. A line with an MSHR keeps its way reserved, and a reserved way is never a
    victim. For a GETM from S the S copy stays readable in that way until a
    probe or the fill replaces it.

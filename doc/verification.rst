@@ -855,7 +855,8 @@ miss-handling unit testbench shows the others from internal registers.
      - race counter
    * - No probe between Grant and GrantAck (rule 6)
      - L2 models of both levels
-     - kept by the L2 models. The GrantAck timing itself is not checked
+     - kept by the L2 models. The miss-handling checker checks the GrantAck
+       cycle and one GrantAck per Grant in every test
    * - A line with an MSHR is never a victim (rule 7)
      - none
      - not reached as a case
