@@ -236,8 +236,10 @@ Every top-level test ends in the same sequence, and it prints
    acknowledgement credits add up to those issued. No walk is outstanding.
 #. No thread has a squash request pending, and every active thread has
    ``m_disp_ready`` set.
-#. A sticky store error reads back in ``ST_ERROR`` and clears when ones are
-   written to it.
+#. A thread shows the sticky store error exactly when it lost a store to an
+   ownership or uncached-write error since the last reset, so a failed AMO or
+   SC ownership request leaves it clear. The error reads back in ``ST_ERROR``
+   and clears when ones are written to it.
 #. ``LQ_COUNT`` reads zero for every thread.
 
 Each wait in this sequence has a limit (16,000 cycles for the micro-ops,
@@ -532,6 +534,7 @@ rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and 
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
 rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
+rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
 rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
 rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
 ============================ ====================================================================
@@ -548,6 +551,7 @@ dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predict
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_err_split_store 16 misaligned 8-byte stores that cross from line A into line B, with the Grant of A or of B in error and the other line cold or owned. The part whose line failed and every later part are dropped, and the sticky store error shows
 dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 
@@ -642,23 +646,23 @@ unique at the start of the test.
 ================================= ======= ====================================================================
 test                              threads checks
 ================================= ======= ====================================================================
-lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss of Y. Another core then writes Y, so Y returns the new value and the younger load must commit the other core's value of A. The Grant brings that value with the store in it
 lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
 lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
-lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 16 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 7 after it, each reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
-lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
-lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
+lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
-lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land
+lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
-lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land
+lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
-lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
+lvl_dir_wake_same_cycle           2       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two. Then thread 0's load misses on A and thread 1's store to A reaches D1 from 2 cycles before to 1 after the last beat of the Grant, which brings A in S, each reached. The store becomes visible within 100 cycles of the later of D1 and that beat
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
 lvl_dir_writer_gets_mshr          4       build with 4 MSHRs. Threads 0 to 2 stream load misses, and thread 3 commits a store to a cold line with every MSHR busy, 8 times. Its GetM must use one of the first three MSHRs freed from three cycles after its D1, and in some round a load is given a freed MSHR first
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
@@ -1373,14 +1377,14 @@ P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam     
 P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
 P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
-P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        survived, weakness
-P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        survived, weakness
-P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       survived, weakness
+P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        killed
+P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        killed
+P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
 P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
 P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
-P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          survived, weakness
+P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          killed
 P12   14   snoop compare of loads in LS1 and LS2        lvl_dir_snoop_in_pipe            killed
-P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          survived, weakness
+P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          killed
 P14   15   wake of the cycle before the drain's status  lvl_dir_wake_same_cycle          survived, rule kept
 P15   16   fill guard                                   lvl_dir_fill_guard               killed
 P16   7    reserved way never a victim                  lvl_dir_fill_guard               killed
@@ -1389,10 +1393,10 @@ P18   14   snoop event of an eviction                   lvl_dir_evict_executed_l
 P19   19   writer's share of freed MSHRs                lvl_dir_writer_gets_mshr         killed
 P20   18   LS1 allocation held while a writer waits     lvl_dir_writer_gets_mshr         survived, rule kept
 P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_putm        killed
-P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    survived, weakness
+P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    killed
 P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
-P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         survived, weakness
+P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         killed
 P26   14   snoop compare of loads in LS3                lvl_dir_snoop_in_pipe            killed
 P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, weakness
 ===== ==== ============================================ ================================ ====================
@@ -1434,25 +1438,19 @@ show them are not yet written. They are weaknesses of these tests:
   the last Grant beat. A drain's new entry looks the line up again after the
   tag write, but a load that waits for a free MSHR takes its victim and sends
   its request at once, so the fill-pipeline compare is its only guard.
-  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own.
-- lvl_dir_probe_passes_putm and lvl_dir_putm_behind_busy_line send the probe
-  only after the first PutM beat, so they never start the PutM while the probe
-  is inside the L1D (P06, P22).
-- lvl_dir_probe_unsent_putm never starts the PutM in the cycle in which the
-  probe takes the writeback entry, nor while the probe's answer waits to
-  leave, because it holds every REQ credit until all probes are answered.
-  In both races A's data leaves twice (P07, P27).
-- lvl_dir_probe_meets_getm accepts the old or the new value for the younger
-  load of A, and no other core writes Y, so a younger load that the probe
-  fails to squash still returns a value that TSO allows (P25).
-- lvl_dir_probe_passes_grant does not check the cycle of the GrantAck, which
-  leaves a cycle early under P08 without changing a value.
-- The drain rounds of lvl_dir_lock_same_cycle check only A's final value.
-  Under P11, B takes A's way while the drain holds it, A is written back with
-  its old value and fetched again.
-- lvl_dir_wake_same_cycle reaches only the PutAck wake, which comes at least
-  a cycle after the drain's status anyway. The fill wake of an MSHR that the
-  drain finds in the cycle of its last Grant beat is lost under P13.
+  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own. Two
+  directed setups on a four-MSHR build did not reach that load, so neither
+  is in the list. A second load of A that waited behind a first for a freed
+  MSHR was always served with the first, so it had joined A's MSHR. A load
+  of A placed in LS1 from 3 cycles before to 4 after the GetM of a store to
+  A, which took the last free MSHR, either took that MSHR first or joined
+  the store's.
+- lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
+  the probe of the buffered line arrives behind three probes with data, and
+  A's answer then leaves about 16 cycles after the probe. Under P27 a PutM of
+  a probed entry can start only while its answer waits to leave and a REQ
+  credit is free, and no round of the test starts one there. We have not
+  found at the ports what else the answer can wait for (P27).
 
 Coverage
 --------

@@ -526,6 +526,15 @@ task automatic setup_random();
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
     "rnd_mix": setup_mix();
+    "rnd_overlap": begin
+      // stores and loads of every size and offset over four lines, so most loads overlap stores
+      regions.delete();
+      add_region(HOT_BASE, 4, 64, 1);
+      mix_store = 45;
+      mix_misalign = 15;
+      cfg_flush_per_mille = 5;
+      cfg_ext_per_mille = 10;
+    end
     "rnd_mix_sv39": begin
       set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
       setup_mix();
@@ -1571,7 +1580,7 @@ initial begin
       finish_test();
     end
     "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready",
-        "dir_sfence_pte", "dir_fwd_partial": begin
+        "dir_sfence_pte", "dir_fwd_partial", "dir_err_split_store": begin
       wait_reset_done();
       verif_run(test_name);
       finish_test();
@@ -1588,7 +1597,8 @@ initial begin
         "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
         "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
-      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback" ||
+          test_name == "lvl_dir_probe_passes_putm")
         cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);
@@ -1596,6 +1606,7 @@ initial begin
     end
     "lvl_dir_putm_behind_busy_line", "lvl_dir_fill_in_cam", "lvl_dir_probe_lock", "lvl_dir_lock_same_cycle",
         "lvl_dir_snoop_in_pipe", "lvl_dir_wake_same_cycle", "lvl_dir_fill_guard", "lvl_dir_writer_gets_mshr": begin
+      if (test_name == "lvl_dir_putm_behind_busy_line") cfg_req_credits = 1;
       wait_reset_done();
       race_dir_run(test_name);
       finish_test();

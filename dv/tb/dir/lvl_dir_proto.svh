@@ -258,6 +258,8 @@ task automatic lvl_dir_putm_behind_busy_line();
   end
   dir_require(reached > 0, $sformatf("probes of B and A queued behind PutM B while GetM A waits (%0d of 4 rounds)",
                                      reached));
+  cfg_put_ack_delay = 40;
+  race_putm_sweeps("putm_behind_busy_line");
 endtask
 
 // FILL IN THE LINE CAM
@@ -384,7 +386,8 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
   bit [63:0] value = 64'hC100_0000 + round;
   bit [63:0] new_value = 64'hC200_0000 + round;
   longint start, event_edge, issue_edge, probe_at, answer;
-  int putm0, data0, sent = 0;
+  int putm0, data0, getm0, sent = 0;
+  int waited = 0;
   lvl_uop touch, miss, load_b, store, reload;
 
   from_event = -100;
@@ -403,6 +406,7 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
   armed = sent == 7 && proto_seen(`LVL_L2REQ_PUTM, a) < start;
   putm0 = race_count(`LVL_L2REQ_PUTM, a);
   data0 = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a);
+  getm0 = race_count(`LVL_L2REQ_GETM, a);
 
   // the store goes first, so that B's load cannot hold back its commit
   if (mode == 2) begin
@@ -465,6 +469,25 @@ task automatic race_victim(int round, int mode, int offset, output longint from_
     tb_error($sformatf("victim round %0d: A's dirty data left in %0d PutM and %0d probe answers", round,
                        race_count(`LVL_L2REQ_PUTM, a) - putm0,
                        race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0));
+  // With B's LS1 in or after the drain's D1, A keeps its way until the store
+  // has written it, so B's eviction writes back the stored value once. A
+  // lock that counts late lets B evict the old value, and the store then
+  // fetches A again, which the final value alone does not show.
+  if (mode == 2 && from_event >= 0) begin
+    longint vis_a = proto_vis_at[0].exists(line_of(a)) ? proto_vis_at[0][line_of(a)] : -1;
+    longint gets_b = proto_seen(`LVL_L2REQ_GETS, b);
+    while (race_put_acked(a) <= start && waited++ < 2000) @(posedge clk);
+    if (vis_a <= start || gets_b <= vis_a)
+      tb_error($sformatf("victim round %0d: GetS B at %0d, store to A visible at %0d", round, gets_b, vis_a));
+    if (race_count(`LVL_L2REQ_PUTM, a) - putm0 != 1 || race_count(`LVL_L2REQ_GETM, a) != getm0)
+      tb_error($sformatf("victim round %0d: %0d PutM and %0d GetM of A after the drain, expected one PutM", round,
+                         race_count(`LVL_L2REQ_PUTM, a) - putm0, race_count(`LVL_L2REQ_GETM, a) - getm0));
+    else if (waited >= 2000) tb_error($sformatf("victim round %0d: no PutAck for the PutM of A", round));
+    else if (proto_word(a) != new_value)
+      tb_error($sformatf("victim round %0d: the PutM of A wrote back %h, not the stored %h", round, proto_word(a),
+                         new_value));
+  end
+
   proto_load(0, a, reload);
   dir_quiet(0);
   if (dir_value(0, reload, "reload of A") != (mode == 2 ? new_value : value))
@@ -607,6 +630,7 @@ endfunction
 // waits for ever.
 task automatic lvl_dir_wake_same_cycle();
   int reached = 0;
+  dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_put_ack_delay = 2000;
   race_calibrate(0, RACE_BASE + 64'h0F_3000);
@@ -676,6 +700,77 @@ task automatic lvl_dir_wake_same_cycle();
       tb_error($sformatf("wake_same_cycle round %0d: A reads %h", round, dir_value(0, reload, "reload of A")));
   end
   dir_require(reached > 0, $sformatf("PutAck A in the cycle of the store's D1 (%0d of 10 rounds)", reached));
+  race_wake_on_fill();
+endtask
+
+// WAKE BY A FILL
+// Thread 0's load misses on A, and the L2 model holds the Grant, which brings
+// A in S. Thread 1's store to A is placed so that its D1 falls from two
+// cycles before to one after the last Grant beat. D1 finds the GetS and waits
+// for its fill, and a fill wake in that same cycle must still reach it.
+task automatic race_wake_on_fill();
+  int reached[4] = '{0, 0, 0, 0};
+  cfg_exclusive_pct = 0;
+  race_calibrate(1, RACE_BASE + 64'h0F_6000);
+  for (int round = 0; round < 12; round++) begin
+    int offset = round % 4 - 2;
+    bit [63:0] a = RACE_BASE + 64'h0A_0000 + 64'(round) * 64'h40;
+    bit [63:0] value = 64'hE300_0000 + round;
+    longint start, grant_edge, store_edge, last_beat, d1, vis;
+    int waited = 0;
+    lvl_uop first, store, reload;
+
+    start = cycle;
+    l2_line_hold[line_of(a)] = 1;
+    proto_load(0, a, first);
+    proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+    store = dir_uop(1, `LVL_OP_STORE, 8, a, value);
+    store.sta_hold = 1;
+    store.std_delay = 0;
+    push(1, store);
+    repeat (20) @(posedge clk);
+
+    // the Grant's beats take the two edges after the hold is lifted
+    grant_edge = cycle + 30;
+    store_edge = grant_edge + 1 + offset - (race_sta_to_commit + race_commit_to_vis - 3);
+    if (store_edge < grant_edge) begin
+      race_until(store_edge);
+      store.sta_hold = 0;
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+    end else begin
+      race_until(grant_edge);
+      l2_line_hold.delete(line_of(a));
+      if (store_edge > grant_edge) race_until(store_edge);
+      store.sta_hold = 0;
+    end
+    while (race_granted(a) < grant_edge && cycle < grant_edge + 20) @(posedge clk);
+    last_beat = race_granted(a);
+    while (!(proto_vis_at.exists(1) && proto_vis_at[1].exists(line_of(a)) && proto_vis_at[1][line_of(a)] > start) &&
+           waited++ < 1000)
+      @(posedge clk);
+    d1 = race_commit_at[1] + race_commit_to_vis - 3;
+    vis = waited < 1000 ? proto_vis_at[1][line_of(a)] : -1;
+    tb_info($sformatf("wake_same_cycle fill round %0d: store D1 at %0d, last Grant beat of A at %0d, GetM A at %0d, store visible at %0d",
+                      round, d1, last_beat, proto_seen(`LVL_L2REQ_GETM, a), vis));
+    if (vis < 0)
+      tb_error($sformatf("wake_same_cycle fill round %0d: the store to A is not visible 1000 cycles after its release, last Grant beat at %0d",
+                         round, last_beat));
+    // after the fill the store needs only its GetM round trip
+    else if (vis - (last_beat > d1 ? last_beat : d1) > 2 * cfg_l2_latency + 20)
+      tb_error($sformatf("wake_same_cycle fill round %0d: the store became visible %0d cycles after the last Grant beat",
+                         round, vis - last_beat));
+    else if (d1 - last_beat >= -2 && d1 - last_beat <= 1) reached[d1-last_beat+2]++;
+    dir_quiet(1);
+    dir_quiet(0);
+
+    proto_load(0, a, reload);
+    dir_quiet(0);
+    if (dir_value(0, reload, "reload of A") != value)
+      tb_error($sformatf("wake_same_cycle fill round %0d: A reads %h", round, dir_value(0, reload, "reload of A")));
+  end
+  for (int k = 0; k < 4; k++)
+  dir_require(reached[k] > 0, $sformatf("store D1 %0d cycles from the last Grant beat of a GetS of its line", k - 2));
 endtask
 
 // FILL GUARD
@@ -819,6 +914,141 @@ task automatic lvl_dir_writer_gets_mshr();
   dir_quiet_all();
   dir_require(reached > 0, $sformatf("committed store waiting for an MSHR while a load takes a freed one (%0d of 8 rounds)",
                                      reached));
+endtask
+
+// PUTM AROUND A PROBE
+// Needs a build with one REQ credit. A is M and the least recently used way
+// of its set, whose other seven lines it has read since. With the credit kept back, a
+// load of B takes it for its GetS and evicts A, whose PutM then waits in the
+// writeback buffer. The L2 model probes A to I (with a write of A+16), in mode
+// 1 behind probes of three dirty lines of the set, whose answers with data
+// keep A's answer waiting for the request channel, and returns the credit
+// offset cycles from the probe's arrival. Either the PutM started before the
+// probe reached the entry, and the answer follows PutAck A without data, or
+// the probe took the entry and no PutM A is ever sent. A's data leaves in
+// exactly one message. Returns the credit's arrival less the probe's, and the
+// number of PutM A sent.
+longint race_req_credit_at = -1;  // first REQ credit since the test cleared it
+
+always @(posedge clk) if (!rst && s_l2req_credit[`LVL_L2_CLASS_REQ] && race_req_credit_at < 0) race_req_credit_at = cycle;
+
+task automatic race_putm_sweep(string name, int round, int mode, int offset, output longint credit_after,
+                               output int putms);
+  bit [63:0] a = RACE_BASE + 64'h0B_0000 + 64'(round) * 64'h40;
+  bit [63:0] b = a + 8 * SET_STRIDE;
+  bit [63:0] value = 64'hA500_0000 + round;
+  bit [63:0] other_value = 64'hA600_0000 + round;
+  longint start, push_edge, release_edge, probe_at, answer, put_ack, putm_at;
+  int putm0, data0, plain0, datas, plains;
+  int waited = 0;
+  lvl_uop touch, load_b, reload[2];
+
+  credit_after = -100;
+  putms = 0;
+  dir_init(0, a, value);
+  for (int k = 1; k < 8; k++)
+  if (mode == 1 && k <= 3) push(0, dir_uop(0, `LVL_OP_STORE, 8, a + 64'(k) * SET_STRIDE, 64'hA700_0000 + k));
+  else begin
+    proto_load(0, a + 64'(k) * SET_STRIDE, touch);
+    dir_wait_result(touch, "load of a line of the set");
+  end
+  dir_quiet(0);
+  while (!l2_credits_home && waited++ < 2000) @(posedge clk);
+  repeat (4) @(posedge clk);
+
+  // the GetS of B spends the only credit, so A's PutM waits
+  start = cycle;
+  putm0 = race_count(`LVL_L2REQ_PUTM, a);
+  data0 = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a);
+  plain0 = race_count(`LVL_L2REQ_PROBE_ACK, a);
+  l2_req_credit_hold = 1;
+  proto_load(0, b, load_b);
+  proto_wait_req(`LVL_L2REQ_GETS, b, start, "GetS B");
+  repeat (20) @(posedge clk);
+  race_req_credit_at = -1;
+
+  // A lone probe goes out on the edge after the push. Behind other probes its
+  // arrival depends on their answers, so the credit waits for it.
+  push_edge = cycle + 4;
+  release_edge = push_edge - 1 + offset;
+  if (mode == 0 && release_edge < push_edge) begin
+    race_until(release_edge);
+    l2_req_credit_hold = 0;
+  end
+  race_until(push_edge);
+  if (mode == 1)
+    for (int k = 1; k <= 3; k++) race_probe_queue.push_back(race_probe_write(a + 64'(k) * SET_STRIDE + 32, 0));
+  race_probe_queue.push_back(race_probe_write(a + 16, other_value));
+  if (mode == 1) begin
+    while (proto_probed(a) <= start && waited++ < 1000) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat (offset) begin
+      @(posedge clk);
+      #1;
+    end
+    l2_req_credit_hold = 0;
+  end else if (l2_req_credit_hold) begin
+    if (release_edge > push_edge) race_until(release_edge);
+    l2_req_credit_hold = 0;
+  end
+  while (race_answer(a, start) < 0 && waited++ < 3000) @(posedge clk);
+  dir_quiet(0);
+  repeat (40) @(posedge clk);
+
+  probe_at = proto_probed(a);
+  answer = race_answer(a, start);
+  put_ack = race_put_acked(a);
+  putm_at = proto_seen(`LVL_L2REQ_PUTM, a);
+  putms = race_count(`LVL_L2REQ_PUTM, a) - putm0;
+  datas = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0;
+  plains = race_count(`LVL_L2REQ_PROBE_ACK, a) - plain0;
+  credit_after = race_req_credit_at - probe_at;
+  tb_info($sformatf("%s sweep round %0d mode %0d: credit at %0d from the probe of A at %0d, PutM A %0d times (last at %0d), PutAck A at %0d, answer at %0d (%0d with data, %0d without)",
+                    name, round, mode, credit_after, probe_at, putms, putm_at, put_ack, answer, datas, plains));
+  if (probe_at <= start || answer < 0) tb_error($sformatf("%s sweep round %0d: the probe of A was not answered", name, round));
+  else if (putms + datas != 1 || datas + plains != 1)
+    tb_error($sformatf("%s sweep round %0d: A's data left in %0d PutM and %0d probe answers, with %0d answers without data",
+                       name, round, putms, datas, plains));
+  else if (putms == 1 && (putm_at > answer || put_ack < 0 || answer <= put_ack))
+    tb_error($sformatf("%s sweep round %0d: PutM A at %0d and PutAck A at %0d, but the probe was answered at %0d",
+                       name, round, putm_at, put_ack, answer));
+
+  proto_load(0, a, reload[0]);
+  proto_load(0, a + 16, reload[1]);
+  dir_quiet(0);
+  if (dir_value(0, reload[0], "reload of A") != value)
+    tb_error($sformatf("%s sweep round %0d: A reads %h", name, round, dir_value(0, reload[0], "reload of A")));
+  if (dir_value(0, reload[1], "reload of A+16") != other_value)
+    tb_error($sformatf("%s sweep round %0d: the other core's write of A is lost", name, round));
+endtask
+
+// Credit returned from 2 cycles before to 3 after the probe's arrival, then
+// from 1 to 7 after it with three probes ahead. Both outcomes must be seen.
+// A credit any earlier starts the PutM before the probe leaves, and the L2
+// model then holds the probe until PutAck.
+task automatic race_putm_sweeps(string name);
+  int reached[2][12];
+  int sent = 0;
+  int taken = 0;
+  for (int m = 0; m < 2; m++) for (int k = 0; k < 12; k++) reached[m][k] = 0;
+  for (int round = 0; round < 16; round++) begin
+    int mode = round >= 8;
+    int offset = mode ? round - 8 : round - 3;
+    longint credit_after;
+    int putms;
+    race_putm_sweep(name, round, mode, offset, credit_after, putms);
+    if (credit_after >= -3 && credit_after <= 8) reached[mode][credit_after+3]++;
+    if (putms > 0) sent++;
+    else taken++;
+  end
+  for (int k = -2; k <= 3; k++)
+  dir_require(reached[0][k+3] > 0, $sformatf("REQ credit %0d cycles from the probe of the buffered line", k));
+  for (int k = 1; k <= 7; k++)
+  dir_require(reached[1][k+3] > 0, $sformatf("REQ credit %0d cycles after the probe of the buffered line, behind three probes",
+                                             k));
+  dir_require(sent > 0 && taken > 0, $sformatf("PutM sent in %0d rounds and taken by the probe in %0d", sent, taken));
 endtask
 
 // SELECTOR
