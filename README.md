@@ -195,14 +195,15 @@ perimeter of 144 um where the default floorplan gave 80 um. The config gives
 it a die at 10 % utilization with pins on every track, and the second run,
 in the table, passes.
 
-Both netlist checks pass on the netlist of commit 94e1134. rnd_basic ends on
-the same cycle (4,546) with the same counts of commits, grants and probes as
-the RTL run of the same seed. Outside `make pnr` we also ran seed 2, which
-matches the RTL in the same way. In both runs the only flops that are known
-when reset ends and later go unknown hold data whose valid bit stays known:
-the miss unit's answer to the store queue's ownership request, the
-predicted store position in the LQ replay record and the way of a store
-queue drain write.
+Both netlist checks pass on the netlists of commits 94e1134 and 01f1127.
+rnd_basic ends on the same cycle (4,546) with the same counts of commits,
+grants and probes as the RTL run of the same seed. Outside `make pnr` we also
+ran seed 2 on both netlists, which matches the RTL in the same way. We traced
+every flop in three of these runs (seeds 1 and 2 of 94e1134, seed 1 of
+01f1127). The only flops that are known when reset ends and later go
+unknown hold data whose valid bit stays known: the miss unit's answer to the
+store queue's ownership request, the predicted store position in the LQ
+replay record and the way of a store queue drain write.
 
 ## Verification
 
