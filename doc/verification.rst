@@ -1216,9 +1216,11 @@ Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 group                       cover points                                             read from
 =========================== ======================================================== ===========================
 load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
-squash causes               store-address check, snoop                               each LQ entry
-forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
-                            split store), behind a fence, behind a predicted store   forwarding unit
+squash causes               store-address check, snoop, and the snoop split into a   each LQ entry
+                            probe or eviction and a sibling thread's L1D write
+forwarding                  full, waits for data, partial, refused (partial cover    LS3 flags of the SQ
+                            with another overlap, AMO or SC, split store), behind a  forwarding unit
+                            fence, behind a predicted store
 probes                      an MSHR in each of its four phases, a pending            miss unit
                             GrantAck, a writeback entry in READ, DATA and ADDR
 L2 request classes          request and acknowledgement sent, and each held          L2 channel unit

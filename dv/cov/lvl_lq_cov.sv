@@ -38,22 +38,42 @@ module lvl_lq_cov (
 
 endmodule
 
-// Squash causes are told apart inside each entry.
+// Squash causes are told apart inside each entry. Snoop port 0 carries the
+// probes and evictions of the miss unit, ports 1 and 2 the L1D writes.
 module lvl_lq_entry_cov (
-    input logic clk,
-    input logic rst,
-    input logic chk_hit,
-    input logic snoop_squash,
-    input logic m_cand
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      chk_hit,
+    input logic                      snoop_squash,
+    input logic                      m_cand,
+    input logic [               2:0] s_snp_valid,
+    input logic [3*`LVL_LINE_W-1:0] s_snp_line,
+    input logic [ 3*`LVL_TID_W-1:0] s_snp_tid,
+    input logic [               2:0] s_snp_all,
+    input logic [    `LVL_TID_W-1:0] tid_reg,
+    input logic [               1:0] pa_valid_reg,
+    input logic [   `LVL_LINE_W-1:0] line0,
+    input logic [   `LVL_LINE_W-1:0] line1
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
 
+  logic [2:0] port_hit;
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      automatic logic [`LVL_LINE_W-1:0] line = s_snp_line[s*`LVL_LINE_W+:`LVL_LINE_W];
+      port_hit[s] = s_snp_valid[s] && (s_snp_all[s] || s_snp_tid[s*`LVL_TID_W+:`LVL_TID_W] != tid_reg) &&
+          (pa_valid_reg[0] && line0 == line || pa_valid_reg[1] && line1 == line);
+    end
+  end
+
   // SQUASH CAUSES
   c_squash_store_addr: cover property (m_cand && chk_hit);
   c_squash_snoop: cover property (m_cand && snoop_squash);
+  c_squash_probe_evict: cover property (m_cand && snoop_squash && port_hit[0]);
+  c_squash_sibling_write: cover property (m_cand && snoop_squash && |port_hit[2:1]);
 
 endmodule
 

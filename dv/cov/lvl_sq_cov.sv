@@ -20,14 +20,17 @@ module lvl_sq_fwd_cov (
   endclocking
   default disable iff (rst);
 
-  wire refused = ls3_valid_reg && sel_any && !m_fwdr_wait_data;
+  wire partial = ls3_valid_reg && sel_any && !sel_amosc && !sel_split && !ls3_sel_cover_reg;
 
   // FORWARDING
-  c_fwd_full: cover property (m_fwdr_hit);
+  // A partial cover is forwarded when the store's bytes merge with the cache
+  // line, and refused when another older store overlaps the rest of the load.
+  c_fwd_full: cover property (m_fwdr_hit && ls3_sel_cover_reg);
   c_fwd_wait_data: cover property (m_fwdr_wait_data);
-  c_fwd_partial: cover property (refused && !sel_amosc && !sel_split && !ls3_sel_cover_reg);
-  c_fwd_refused_amo_sc: cover property (refused && sel_amosc);
-  c_fwd_refused_split: cover property (refused && sel_split && !sel_amosc);
+  c_fwd_partial: cover property (partial && !m_fwdr_wait_drain && !m_fwdr_wait_data && !m_fwdr_pred_wait);
+  c_fwd_refused_overlap: cover property (partial && m_fwdr_wait_drain);
+  c_fwd_refused_amo_sc: cover property (ls3_valid_reg && sel_any && sel_amosc && m_fwdr_wait_drain);
+  c_fwd_refused_split: cover property (ls3_valid_reg && sel_any && sel_split && !sel_amosc && m_fwdr_wait_drain);
   c_fwd_fence: cover property (ls3_valid_reg && !sel_any && fence_wait && m_fwdr_wait_drain);
   c_fwd_predicted: cover property (m_fwdr_pred_wait);
 
