@@ -6,8 +6,11 @@ import concurrent.futures
 import os
 import re
 import resource
+import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -31,13 +34,20 @@ COVER_PARAMS = {
 }
 
 VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
-    # The compile takes far longer than the runs, so it is not optimized
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
 ]
+
+# Verilator inlines every task of the top-level testbench into the one coroutine of its
+# initial block, which lands in a single C++ file of over 10 MB. GCC's optimizer takes
+# many minutes on that function and the tests spend little time in it, so a generated
+# file past HUGE_FILE bytes is compiled at -O0 and the rest at -O1. The precompiled header
+# is built at -O1, which GCC refuses at -O0, so those files include the header itself. Both
+# settings are private, or make would also build the precompiled header at -O0.
+OPT = "-O1"
+HUGE_FILE = 8 << 20
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -64,28 +74,55 @@ def newest_source():
     return newest
 
 
-def compile_build(key, build, jobs):
+def verilate_command(key, folder):
     top, filelists, params = key
-    folder = os.path.join(build, "obj", build_name(key))
-    log_path = os.path.join(build, "obj", build_name(key) + ".log")
-    binary = os.path.join(folder, "V" + top)
-    if os.path.exists(binary) and os.path.getmtime(binary) > newest_source():
-        return binary, "(kept, newer than every source)", 0.0
-    cmd = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--top-module", top, "-Mdir", folder, "-Irtl"]
+    cmd = ["verilator"] + VERILATOR_OPTIONS + ["--top-module", top, "-Mdir", folder, "-Irtl"]
     cmd += ["-G" + p for p in params]
     for filelist in filelists:
         cmd += ["-f", filelist]
     cmd.append("dv/cov/coverage.vlt")
     for extra in COVER_FILES[top]:
         cmd += ["-f", extra] if extra.endswith(".f") else [extra]
-    start = time.time()
-    with open(log_path, "w") as log:
-        log.write(" ".join(cmd) + "\n")
-        log.flush()
-        code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    if code != 0 or not os.path.exists(binary):
-        return None, f"compile failed (log {log_path})", time.time() - start
-    return binary, "", time.time() - start
+    return cmd
+
+
+def start_builds(keys, build, jobs):
+    """Start one make that verilates and compiles every build older than a source, so that all
+    compiles share one pool of jobs. Returns the make process (or None) and binary by key; a
+    build is ready once its binary and its marker file exist."""
+    binaries, rules, goals = {}, [], []
+    newest = newest_source()
+    for key in keys:
+        name = build_name(key)
+        folder = os.path.join(build, "obj", name)
+        binary = os.path.join(folder, "V" + key[0])
+        binaries[key] = binary
+        if os.path.exists(binary + ".done") and os.path.getmtime(binary + ".done") > newest:
+            continue
+        log = os.path.join(build, "obj", name + ".log")
+        verilate = " ".join(shlex.quote(w) for w in verilate_command(key, folder))
+        prefix = "V" + key[0]
+        cache = "OBJCACHE = ccache\\n" if shutil.which("ccache") else ""
+        # a rule per build: verilate, set the optimization of each file, compile the binary
+        # with the huge files first, because they are the longest compiles
+        rules.append(f"""{name}:
+\t@rm -rf {folder}; ( cd {ROOT} && {verilate} ) > {log} 2>&1
+\t@cd {folder} && {{ printf 'OPT_FAST = {OPT}\\nOPT_SLOW = -O0\\nOPT_GLOBAL = {OPT}\\n{cache}'; \\
+\t  for f in $$(find . -maxdepth 1 -name '*.cpp' -size +{HUGE_FILE // 1024}k); do \\
+\t  o=$$(basename $$f .cpp).o; echo "$$o: private OPT_FAST = -O0"; \\
+\t  echo "$$o: private VK_PCH_I_FAST = -include {prefix}__pch.h"; \\
+\t  echo "huge: $$o"; done; \\
+\t  echo ".PHONY: huge"; echo "huge:"; }} > opt.mk
+\t+@$(MAKE) -C {folder} -f {prefix}.mk -f opt.mk huge {prefix} >> {log} 2>&1
+\t@touch {binary}.done
+""")
+        goals.append(name)
+    if not goals:
+        return None, binaries
+    makefile = os.path.join(build, "obj", "builds.mk")
+    with open(makefile, "w") as out:
+        out.write(f".PHONY: all {' '.join(goals)}\nall: {' '.join(goals)}\n\n" + "\n".join(rules))
+    return subprocess.Popen(["make", "-k", "-j", str(jobs), "-f", makefile], cwd=ROOT), binaries
 
 
 def run_one(test, binary, build, timeout):
@@ -103,20 +140,25 @@ def run_one(test, binary, build, timeout):
     with open(log_path, "w") as log:
         log.write(" ".join(cmd) + "\n")
         log.flush()
-        try:
-            code = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return False, f"timed out after {timeout} s", time.time() - start
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, proc.kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        code = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if time.time() - start >= timeout:
+        return False, f"timed out after {timeout} s", time.time() - start, cpu
     with open(log_path, errors="replace") as log:
         text = log.read()
     errors = re.findall(r"^(?:\[\d+\] )?(%(?:Error|Fatal).*|ERROR.*|FATAL.*)$", text, re.M)
     if code != 0 or errors:
-        return False, (errors[0] if errors else f"exit code {code}")[:200], time.time() - start
+        return False, (errors[0] if errors else f"exit code {code}")[:200], time.time() - start, cpu
     if test["top"] == run_tests.DEFAULT_TOP and "TEST PASSED" not in text:
-        return False, "no TEST PASSED line", time.time() - start
+        return False, "no TEST PASSED line", time.time() - start, cpu
     if not os.path.exists(data_path):
-        return False, "no coverage data written", time.time() - start
-    return True, "", time.time() - start
+        return False, "no coverage data written", time.time() - start, cpu
+    return True, "", time.time() - start, cpu
 
 
 def read_points(path):
@@ -205,15 +247,18 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "cov", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "cov"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--builds", default="", help="regular expression on build names")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep the data of earlier runs in the build folder and merge it with this run's")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     for folder in ("obj", "run"):
         os.makedirs(os.path.join(build, folder), exist_ok=True)
-    for old in os.listdir(os.path.join(build, "run")):
-        os.remove(os.path.join(build, "run", old))
+    if not args.keep:
+        for old in os.listdir(os.path.join(build, "run")):
+            os.remove(os.path.join(build, "run", old))
 
     known = run_tests.read_known(args.known)
     tests, skipped = [], []
@@ -231,43 +276,48 @@ def main():
         return 1
 
     started = time.time()
-    keys = sorted({build_key(t) for t in tests})
-    binaries, failed = {}, 0
-    # a compile runs make with a few jobs, so a few compiles share the machine
-    parallel = max(1, min(len(keys), args.jobs // 2))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = {pool.submit(compile_build, k, build, max(2, args.jobs // parallel)): k for k in keys}
-        for future in concurrent.futures.as_completed(futures):
-            binary, reason, seconds = future.result()
-            binaries[futures[future]] = binary
-            print(f"{'BUILD' if binary else 'FAIL '} {build_name(futures[future])} {seconds:.0f}s {reason}",
-                  flush=True)
-    compiled = time.time()
-    compile_cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    # builds in the order of the list, which starts with its longest tests
+    keys = list(dict.fromkeys(build_key(t) for t in tests))
+    make, binaries = start_builds(keys, build, args.jobs)
+    waiting = {key: [t for t in tests if build_key(t) == key] for key in keys}
+    passed = failed = known_failed = 0
+    run_cpu = 0.0
+    compiled = None
 
-    passed = known_failed = 0
+    # Tests of a build start as soon as it is ready, while the other builds compile.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
-        for test in tests:
-            binary = binaries[build_key(test)]
-            if binary:
-                futures[pool.submit(run_one, test, binary, build, args.timeout)] = test
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']}: its build did not compile")
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, reason, seconds = future.result()
-            if ok:
-                passed += 1
-                print(f"PASS  {test['name']} {seconds:.0f}s", flush=True)
-            elif test["name"] in known:
-                known_failed += 1
-                print(f"KNOWN {test['name']} {seconds:.0f}s: {known[test['name']]} [{reason}]", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']} {seconds:.0f}s: {reason} "
-                      f"(log {os.path.join(build, 'run', test['name'] + '.log')})", flush=True)
+        while waiting or futures:
+            make_done = make is None or make.poll() is not None
+            for key in list(waiting):
+                if os.path.exists(binaries[key] + ".done"):
+                    print(f"BUILD {build_name(key)} ready at {time.time() - started:.0f} s", flush=True)
+                    for test in waiting.pop(key):
+                        futures[pool.submit(run_one, test, binaries[key], build, args.timeout)] = test
+                elif make_done:
+                    print(f"FAIL  build {build_name(key)} (log {os.path.join(build, 'obj', build_name(key))}.log)")
+                    failed += len(waiting.pop(key))
+            if make_done and compiled is None:
+                compiled = time.time()
+            if not futures:
+                time.sleep(5)
+                continue
+            done, _ = concurrent.futures.wait(list(futures), timeout=5,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test = futures.pop(future)
+                ok, reason, seconds, cpu = future.result()
+                run_cpu += cpu
+                if ok:
+                    passed += 1
+                    print(f"PASS  {test['name']} {seconds:.0f}s, {cpu:.0f} processor seconds", flush=True)
+                elif test["name"] in known:
+                    known_failed += 1
+                    print(f"KNOWN {test['name']} {seconds:.0f}s: {known[test['name']]} [{reason}]", flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL  {test['name']} {seconds:.0f}s: {reason} "
+                          f"(log {os.path.join(build, 'run', test['name'] + '.log')})", flush=True)
 
     data = sorted(os.path.join(build, "run", f) for f in os.listdir(os.path.join(build, "run"))
                   if f.endswith(".dat"))
@@ -304,9 +354,9 @@ def main():
 
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(tests)} tests and {len(keys)} builds in {time.time() - started:.0f} s "
-          f"({compiled - started:.0f} s compiling) on {args.jobs} jobs; report {report}")
-    print(f"processor seconds: {compile_cpu.ru_utime + compile_cpu.ru_stime:.0f} compiling, "
-          f"{usage.ru_utime + usage.ru_stime - compile_cpu.ru_utime - compile_cpu.ru_stime:.0f} running")
+          f"(builds ready at {compiled - started:.0f} s) on {args.jobs} jobs; report {report}")
+    print(f"processor seconds: {usage.ru_utime + usage.ru_stime - run_cpu:.0f} compiling and merging, "
+          f"{run_cpu:.0f} running")
     print(f"TARGET line coverage of rtl/ {line_pct:.1f}% ({line_hit}/{line_total}), target {LINE_TARGET}% "
           f"{'PASS' if line_pct >= LINE_TARGET else 'FAIL'}")
     print(f"TARGET branch coverage of rtl/ {branch_pct:.1f}% ({branch_hit}/{branch_total}), target {BRANCH_TARGET}% "
