@@ -1575,6 +1575,11 @@ initial begin
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
     end
+    "cov_csr": begin
+      wait_reset_done();
+      cov_run(test_name);
+      finish_test();
+    end
     "tgt_fair": begin
       perf_setup();
       wait_reset_done();

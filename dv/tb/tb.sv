@@ -610,5 +610,6 @@ module tb
   `include "lvl_dir_miss.svh"
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
+  `include "lvl_dir_cov.svh"
 
 endmodule
