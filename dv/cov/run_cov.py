@@ -182,14 +182,31 @@ def line_set(span, first):
     return lines
 
 
+def function_lines(path, name):
+    """Lines from the header of a Verilog function to its endfunction."""
+    first = None
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            if first is None and re.match(rf"\s*function\b.*\b{name}\b", text):
+                first = number
+            elif first is not None and re.match(r"\s*endfunction\b", text):
+                return set(range(first, number + 1))
+    sys.exit(f"exclusions: no function {name} in {path}")
+
+
 def read_exclusions(path):
-    """Excluded lines by file; every line of the file names its reason."""
+    """Excluded lines by file; every line of the file names its reason. Lines are a number,
+    a range or function:NAME, which stays right when the file's lines move."""
     excluded = {}
     for number, words in run_tests.read_table(path):
         if len(words) < 3:
             sys.exit(f"{path}:{number}: need file, lines and a reason")
-        low, _, high = words[1].partition("-")
-        excluded.setdefault(words[0], set()).update(range(int(low), int(high or low) + 1))
+        if words[1].startswith("function:"):
+            lines = function_lines(words[0], words[1].split(":", 1)[1])
+        else:
+            low, _, high = words[1].partition("-")
+            lines = set(range(int(low), int(high or low) + 1))
+        excluded.setdefault(words[0], set()).update(lines)
     return excluded
 
 
