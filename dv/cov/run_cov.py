@@ -252,7 +252,8 @@ def cover_points(points):
     counts = {key: 0 for key in declared}
     for fields, count in points:
         key = (fields.get("f", ""), int(fields.get("l", "0")))
-        if fields.get("t") == "user" and key in counts:
+        # the name must match too, or data of a model built from an older cover file would count
+        if fields.get("t") == "user" and key in counts and fields.get("o") == declared[key]:
             counts[key] += count
     return declared, counts
 
