@@ -211,31 +211,31 @@ def read_exclusions(path):
 
 
 def summarize(points, excluded):
-    """Per file: lines hit and total, branches hit and total. A line is hit when every
-    block or branch arm that spans it has run, as verilator_coverage annotates it."""
-    lines = {}
-    branches = {}
+    """Per file: lines hit and total, branches hit and total. The counts of one point are
+    summed over builds and instances first, so a point is hit when any build ran it. A line
+    is hit when every block or branch arm that spans it has run, as verilator_coverage
+    annotates it."""
+    merged = {}
     for fields, count in points:
         path = fields.get("f", "")
         if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
         first = int(fields.get("l", "0"))
-        skip = excluded.get(path, set())
-        if first in skip:
+        if first in excluded.get(path, set()):
             continue
-        for line in line_set(fields.get("S"), first) - skip:
-            key = (path, line)
-            lines[key] = lines.get(key, True) and count > 0
-        if fields["t"] == "branch":
-            key = (path, first, fields.get("n"), fields.get("o"))
-            branches[key] = branches.get(key, 0) + count
+        key = (path, first, fields.get("n"), fields["t"], fields.get("o"), fields.get("S"))
+        merged[key] = merged.get(key, 0) + count
+    lines = {}
     per_file = {}
+    for (path, first, _, kind, _, span), count in merged.items():
+        for line in line_set(span, first) - excluded.get(path, set()):
+            lines[(path, line)] = lines.get((path, line), True) and count > 0
+        if kind == "branch":
+            lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
+            per_file[path] = (lh, lt, bh + (count > 0), bt + 1)
     for (path, _), hit in lines.items():
         lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
         per_file[path] = (lh + hit, lt + 1, bh, bt)
-    for (path, *_), count in branches.items():
-        lh, lt, bh, bt = per_file.get(path, (0, 0, 0, 0))
-        per_file[path] = (lh, lt, bh + (count > 0), bt + 1)
     return per_file
 
 
