@@ -620,6 +620,19 @@ dir_err_store_own                 1       a committed store whose GetM fails is 
 dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
 ================================= ======= ====================================================================
 
+Coverage holes
+~~~~~~~~~~~~~~
+
+Tests named ``cov_*`` reach RTL that the coverage run found unreached. Their
+expected values come from the specification and from events counted on the
+ports, never from the design.
+
+===================== ======= ====================================================================
+test                  threads checks
+===================== ======= ====================================================================
+cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants
+===================== ======= ====================================================================
+
 Unit tests
 ~~~~~~~~~~
 
@@ -1177,9 +1190,11 @@ Verilator with line and user coverage, once for each top and parameter set,
 and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
 with the plusargs of each line. The data files of the runs are merged with
 ``verilator_coverage``, and the script counts the lines and branches of
-``rtl/`` in the merged file. A line is covered when every block and branch
-arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
-a branch is an arm of an ``if``, a ``case`` or a conditional operator.
+``rtl/`` in the merged file. The counts of a point are summed over the builds
+and the instances of its module first. A line is then covered when every
+block and branch arm that spans it has run, as ``verilator_coverage
+--annotate`` marks it, and a branch is an arm of an ``if``, a ``case`` or a
+conditional operator.
 Continuous assignments carry no line of their own in Verilator. The targets
 are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator as it does in the simulator, and a failure fails the run unless the
@@ -1187,12 +1202,13 @@ test is a known issue. The testbench, checkers and unit testbenches are not
 instrumented (``dv/cov/coverage.vlt``).
 
 Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
-with its reason. The file holds no line today.
+with its reason, by line, by range or by the name of a function. The one entry
+is the constant function that fills the LQ share tables of the interval
+controller. It runs only at elaboration, but Verilator still counts its
+lines.
 
 Only some builds run under coverage, because each compile of the top-level
-testbench is long. Verilator places the test tasks in one generated function
-of about 110,000 lines of C++, which is why the builds are compiled without
-optimization. The builds are:
+testbench is long. The builds are:
 
 - the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
 - each unit testbench at its default sizes.
@@ -1202,15 +1218,38 @@ the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
 A random-start test randomizes every register of the build in Verilator
 (``+verilator+rand+reset+2``), not only the named module.
 
+Every build is verilated and compiled by one make, so all compiles share one
+pool of jobs, and the tests of a build start as soon as its model is linked.
+The generated C++ is compiled at -O1. Verilator inlines every task of the
+top-level testbench into the coroutine of its initial block, which lands in
+one C++ file of about 15 MB, and that file alone is compiled at -O0, because
+GCC takes many minutes to optimize the one function and the tests spend
+little time in it. The compiles go through ccache when it is installed.
+
+A profile of tgt_fair in the THREADS=4 model (``perf``, 150 s) finds the
+time spread over the generated code of the design, its checkers and the
+BFMs' always blocks. The class, queue and string functions of the Verilator
+run time take about 13% together, and none of them more than 1%. The
+testbench draws its random numbers from its own generator and calls no
+``randomize()``. The long runs seen earlier came from models compiled without
+optimization on a loaded machine, so the testbench is unchanged.
+
 Cover points
 ~~~~~~~~~~~~
 
 The cover points of the test plan are ``cover property`` statements in
 modules of ``dv/cov/`` that are bound to the units, and they count in every
 build that holds the unit. The script reads every ``c_`` label from the
-sources and fails the run when one has a count of zero over all builds.
+sources and fails the run when one has a count of zero over all builds. A
+count is taken only where both the line and the label match the source, so
+the data of a model built from an older cover file cannot count for a moved
+or renamed point.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
+The L2 sends no probe for a line between its GRANT and the GRANT_ACK
+(interface specification, L2 probes), so no point counts a probe that meets
+a pending GRANT_ACK. ``lvl_dir_probe_passes_grant`` places a probe in the
+first cycle after the GRANT_ACK instead.
 
 =========================== ======================================================== ===========================
 group                       cover points                                             read from
@@ -1221,8 +1260,8 @@ squash causes               store-address check, snoop, and the snoop split into
 forwarding                  full, waits for data, partial, refused (partial cover    LS3 flags of the SQ
                             with another overlap, AMO or SC, split store), behind a  forwarding unit
                             fence, behind a predicted store
-probes                      an MSHR in each of its four phases, a pending            miss unit
-                            GrantAck, a writeback entry in READ, DATA and ADDR
+probes                      an MSHR in each of its four phases, a writeback entry    miss unit
+                            in READ, DATA and ADDR
 L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
                             without credit
 L2 messages                 each request and response, a response error, probes      top-level ports

@@ -10,8 +10,6 @@ module lvl_miss_cov #(
     input logic [               MSHR_ENTRIES-1:0] mshr_valid,
     input logic [             MSHR_ENTRIES*2-1:0] mshr_phase,
     input logic [   MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
-    input logic [               MSHR_ENTRIES-1:0] gack_pend,
-    input logic [   MSHR_ENTRIES*`LVL_LINE_W-1:0] gack_line,
     input logic [          2*`LVL_WB_ENTRIES-1:0] wb_state,
     input logic [`LVL_WB_ENTRIES*`LVL_LINE_W-1:0] wb_line,
     input logic                                   free,
@@ -32,15 +30,12 @@ module lvl_miss_cov #(
   // PROBE AGAINST MSHR AND WRITEBACK STATE
   wire [LINE_W-1:0] probe_line = s_l2prb_addr[`LVL_PA_W-1:`LVL_LINE_OFF_W];
   logic [3:0] probe_phase;
-  logic probe_gack;
   logic [3:0] probe_wb;
   always_comb begin
     probe_phase = '0;
-    probe_gack  = 1'b0;
     probe_wb    = '0;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       if (mshr_valid[i] && mshr_line[i*LINE_W+:LINE_W] == probe_line) probe_phase[mshr_phase[i*2+:2]] = 1'b1;
-      if (gack_pend[i] && gack_line[i*LINE_W+:LINE_W] == probe_line) probe_gack = 1'b1;
     end
     for (int i = 0; i < `LVL_WB_ENTRIES; i++)
     if (wb_line[i*LINE_W+:LINE_W] == probe_line) probe_wb[wb_state[i*2+:2]] = 1'b1;
@@ -50,7 +45,6 @@ module lvl_miss_cov #(
   c_probe_mshr_wb: cover property (s_l2prb_valid && probe_phase[1]);
   c_probe_mshr_ready: cover property (s_l2prb_valid && probe_phase[2]);
   c_probe_mshr_sent: cover property (s_l2prb_valid && probe_phase[3]);
-  c_probe_grant_ack: cover property (s_l2prb_valid && probe_gack);
   c_probe_wb_read: cover property (s_l2prb_valid && probe_wb[1]);
   c_probe_wb_data: cover property (s_l2prb_valid && probe_wb[2]);
   c_probe_wb_addr: cover property (s_l2prb_valid && probe_wb[3]);
@@ -73,8 +67,6 @@ bind lvl_miss lvl_miss_cov #(
     .mshr_valid   (u_mshr.valid_reg),
     .mshr_phase   (u_mshr.phase_reg),
     .mshr_line    (u_mshr.line_reg),
-    .gack_pend    (u_chan.gack_pend_reg),
-    .gack_line    (u_chan.gack_line_reg),
     .wb_state     (wb_state),
     .wb_line      (wb_line),
     .free         (u_chan.free),
