@@ -1247,7 +1247,7 @@ or renamed point.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
 The L2 sends no probe for a line between its GRANT and the GRANT_ACK
-(interface specification, L2 probes), so no point counts a probe that meets
+(interface specification, Probe channel), so no point counts a probe that meets
 a pending GRANT_ACK. ``lvl_dir_probe_passes_grant`` places a probe in the
 first cycle after the GRANT_ACK instead.
 
