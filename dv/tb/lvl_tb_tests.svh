@@ -354,8 +354,8 @@ task automatic finish_test();
   if (errors == 0) $display("TEST PASSED %s", test_name);
   else $display("TEST FAILED %s with %0d errors", test_name, errors);
   $finish;
-  // Verilator runs the process on after $finish until it waits, so the test
-  // waits here instead of falling through to the code after its call.
+  // In Verilator the process runs on after $finish until it waits, so the
+  // test waits here instead of falling through to the code after its call.
   @(posedge clk);
 endtask
 
