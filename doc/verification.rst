@@ -1241,20 +1241,21 @@ The cover points of the test plan are ``cover property`` statements in
 modules of ``dv/cov/`` that are bound to the units, and they count in every
 build that holds the unit. The script reads every ``c_`` label from the
 sources and fails the run when one has a count of zero over all builds. A
-count is taken only where both the line and the label match the source, so
-the data of a model built from an older cover file cannot count for a moved
-or renamed point.
+count is found by the file and the label, so a model built before the lines
+of a cover file moved still counts, and a point whose meaning changes is
+given a new label.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
-The L2 sends no probe for a line between its GRANT and the GRANT_ACK
-(interface specification, Probe channel), so no point counts a probe that meets
-a pending GRANT_ACK. ``lvl_dir_probe_passes_grant`` places a probe in the
-first cycle after the GRANT_ACK instead.
+Loads read a locked line like any other, so no unit sets the LOCK wait
+reason and it has no point. The L2 sends no probe for a line between its
+GRANT and the GRANT_ACK (interface specification, Probe channel), so no point
+counts a probe that meets a pending GRANT_ACK. ``lvl_dir_probe_passes_grant``
+places a probe in the first cycle after the GRANT_ACK instead.
 
 =========================== ======================================================== ===========================
 group                       cover points                                             read from
 =========================== ======================================================== ===========================
-load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
+load wait reasons           every reason from TLB to PAIR but LOCK, and DONE         LQ update ports
 squash causes               store-address check, snoop, and the snoop split into a   each LQ entry
                             probe or eviction and a sibling thread's L1D write
 forwarding                  full, waits for data, partial, refused (partial cover    LS3 flags of the SQ

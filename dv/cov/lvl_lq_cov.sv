@@ -14,6 +14,8 @@ module lvl_lq_cov (
   default disable iff (rst);
 
   // WAIT REASONS OF A LOAD
+  // Loads read a locked line like any other, so no pipe sets the LOCK reason
+  // and it has no point.
   logic [15:0] waits;
   always_comb begin
     waits = '0;
@@ -29,7 +31,6 @@ module lvl_lq_cov (
   c_wait_st_addr: cover property (waits[`LVL_WAIT_ST_ADDR]);
   c_wait_turn: cover property (waits[`LVL_WAIT_TURN]);
   c_wait_wb: cover property (waits[`LVL_WAIT_WB]);
-  c_wait_lock: cover property (waits[`LVL_WAIT_LOCK]);
   c_wait_pair: cover property (waits[`LVL_WAIT_PAIR]);
   c_wait_done: cover property (waits[`LVL_WAIT_DONE]);
 

@@ -27,7 +27,7 @@ module lvl_sq_fwd_cov (
   // line, and refused when another older store overlaps the rest of the load.
   c_fwd_full: cover property (m_fwdr_hit && ls3_sel_cover_reg);
   c_fwd_wait_data: cover property (m_fwdr_wait_data);
-  c_fwd_partial: cover property (partial && !m_fwdr_wait_drain && !m_fwdr_wait_data && !m_fwdr_pred_wait);
+  c_fwd_partial_taken: cover property (partial && !m_fwdr_wait_drain && !m_fwdr_wait_data && !m_fwdr_pred_wait);
   c_fwd_refused_overlap: cover property (partial && m_fwdr_wait_drain);
   c_fwd_refused_amo_sc: cover property (ls3_valid_reg && sel_any && sel_amosc && m_fwdr_wait_drain);
   c_fwd_refused_split: cover property (ls3_valid_reg && sel_any && sel_split && !sel_amosc && m_fwdr_wait_drain);

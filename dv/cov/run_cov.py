@@ -249,11 +249,15 @@ def cover_points(points):
                     match = COVER_PROPERTY.match(text)
                     if match:
                         declared[("dv/cov/" + name, number)] = match.group(1)
+    # A point is found by its file and label, so a model built before the lines of its cover
+    # file moved still counts; a point whose meaning changes gets a new label.
+    by_label = {(key[0], label): key for key, label in declared.items()}
+    if len(by_label) != len(declared):
+        sys.exit("a cover label is used twice in one file of dv/cov/")
     counts = {key: 0 for key in declared}
     for fields, count in points:
-        key = (fields.get("f", ""), int(fields.get("l", "0")))
-        # the name must match too, or data of a model built from an older cover file would count
-        if fields.get("t") == "user" and key in counts and fields.get("o") == declared[key]:
+        key = by_label.get((fields.get("f", ""), fields.get("o", "")))
+        if fields.get("t") == "user" and key:
             counts[key] += count
     return declared, counts
 
