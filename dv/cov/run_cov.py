@@ -49,6 +49,7 @@ VERILATOR_OPTIONS = [
 OPT = "-O1"
 HUGE_FILE = 8 << 20
 
+WALL_LIMIT = 10  # times the processor limit
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 COVER_PROPERTY = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b")
@@ -136,19 +137,26 @@ def run_one(test, binary, build, timeout):
             cmd.append("+verilator+rand+reset+2")
         elif not word.startswith("--"):
             cmd.append(word)
+    # The limit is on processor time, which a loaded machine does not stretch. The wall-clock
+    # limit only catches a run that stops using the processor.
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
+
     start = time.time()
     with open(log_path, "w") as log:
         log.write(" ".join(cmd) + "\n")
         log.flush()
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-        timer = threading.Timer(timeout, proc.kill)
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, preexec_fn=limit)
+        timer = threading.Timer(WALL_LIMIT * timeout, proc.kill)
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
         code = os.waitstatus_to_exitcode(status)
     cpu = usage.ru_utime + usage.ru_stime
-    if time.time() - start >= timeout:
-        return False, f"timed out after {timeout} s", time.time() - start, cpu
+    if cpu >= timeout:
+        return False, f"stopped after {timeout} processor seconds", time.time() - start, cpu
+    if time.time() - start >= WALL_LIMIT * timeout:
+        return False, f"stopped after {WALL_LIMIT * timeout} s", time.time() - start, cpu
     with open(log_path, errors="replace") as log:
         text = log.read()
     errors = re.findall(r"^(?:\[\d+\] )?(%(?:Error|Fatal).*|ERROR.*|FATAL.*)$", text, re.M)
@@ -269,7 +277,7 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "cov", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "cov"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=600, help="processor seconds per test")
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--builds", default="", help="regular expression on build names")
     parser.add_argument("--keep", action="store_true",
