@@ -83,10 +83,12 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
-then calls `make lint elab formal mutants test`. `make coverage` is not yet
-in CI, because no run of it over the whole test list has finished and its
-run time on eight cores is not known. The tools that run each step are named
-in `tools/README.rst`.
+then starts `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants` side by side. Each target writes its own log,
+and the logs are printed whole, one after the other, once every target has
+ended. The proofs stop at a wall-clock limit, so the other targets run at the
+lowest priority (`nice -n 19`), which leaves the proofs their cores. The tools
+that run each step are named in `tools/README.rst`.
 
 ## Results
 
