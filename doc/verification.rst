@@ -1235,6 +1235,50 @@ testbench draws its random numbers from its own generator and calls no
 ``randomize()``. The long runs seen earlier came from models compiled without
 optimization on a loaded machine, so the testbench is unchanged.
 
+Figures
+~~~~~~~
+
+================================ ============ =====================================
+figure                           target       measured (``make coverage``)
+================================ ============ =====================================
+lines of ``rtl/``                90%          99.2% (3,521 of 3,550)
+branches of ``rtl/``             90%          99.1% (1,227 of 1,238)
+cover points hit                 every one    79 of 80
+================================ ============ =====================================
+
+The point not hit is ``c_fwd_partial_taken``, a load that takes a partial
+cover from the store queue, which the RTL measured here does not do yet (see
+Not yet verified). Of the 141 tests of the list, 116 run under coverage. 113
+of them wrote data. rnd_err_1, rnd_park_t4_2 and dir_dr9 are known issues and
+stop at their failing check. The lines and branches left are corner cases:
+in LS3 a split load whose paired part faulted and a load that loses its LS3
+grant, the drain's second uncached write and the default arms of its state
+decode, the LQ entry's second-part write, and the LOCK wait reason that no
+unit sets.
+
+The machine these figures come from carried a load of 35 to 110 from other
+work, so the run was made in pieces at 2 to 3 jobs: each build of the test
+list's commit was compiled once, and every test ran on it, with the data
+merged at the end. The processor time is the measure that carries over to
+another machine:
+
+=============================================== ================== ===========================
+step                                            processor time     wall time, loaded machine
+=============================================== ================== ===========================
+verilate one top-level build                    55 s               9 to 12 min
+compile one top-level build (169 files)         630 s              18 min at 3 jobs
+of which the test-task file at -O0              100 s              18 min
+compile one unit build                          about 200 s        10 min at 2 jobs
+run the 116 tests                               1,630 s            about 2 hours at 2 to 3 jobs
+longest test (litmus_2p2w)                      100 s              13 min
+merge and count                                 15 s               20 s
+=============================================== ================== ===========================
+
+On eight idle cores the three top-level builds compile side by side in about
+5 minutes after a minute of verilation, and the tests take about 4 more, so
+``make coverage`` should take about 10 minutes. This estimate is not
+measured.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1280,10 +1324,17 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
-- No run of ``make coverage`` has finished, so the line, branch and
-  cover-point figures are not measured, and the time of the run on eight
-  cores is not known. A run of the miss-handling testbench build alone
-  merged, counted and reported as described above.
+- The coverage figures come from a run made in pieces on a loaded machine
+  (Figures above), not from one timed run of ``make coverage``, and its time
+  on eight idle cores is an estimate. The THREADS=4 model was built before
+  the forwarding cover points were relabelled, so those points count from
+  the THREADS=1 and 2 models and the store-queue testbench only.
+- ``c_fwd_partial_taken`` counts a load that takes a partial cover from the
+  store queue, which the RTL of this branch does not do yet, so
+  ``make coverage`` fails on it until partial forwarding is merged.
+- rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
+  simulator (known issues). They stop at the failing check, so they write no
+  coverage data.
 
 - Of the formal proofs only own-thread forwarding is proved. The drain, LQ
   and MSHR proofs ran out of their time limits on a heavily loaded machine

@@ -87,8 +87,10 @@ then starts `make lint`, `make elab`, `make test`, `make coverage`,
 `make formal` and `make mutants` side by side. Each target writes its own log,
 and the logs are printed whole, one after the other, once every target has
 ended. The proofs stop at a wall-clock limit, so the other targets run at the
-lowest priority (`nice -n 19`), which leaves the proofs their cores. The tools
-that run each step are named in `tools/README.rst`.
+lowest priority (`nice -n 19`), which leaves the proofs their cores.
+`make coverage` takes about 70 processor minutes, about 10 minutes on eight
+idle cores by estimate, and CI as a whole should stay near half an hour there.
+The tools that run each step are named in `tools/README.rst`.
 
 ## Results
 
@@ -107,7 +109,7 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.2%, 99.1%, 79 of 80 (partial forwarding not yet in this RTL) | `make coverage` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -75 ps | `make synth` |
 | cells, flip-flops, area | | 569,418 cells, 69,141 flip-flops, 77,892 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
