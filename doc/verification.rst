@@ -1326,9 +1326,10 @@ Not yet verified
 
 - The coverage figures come from a run made in pieces on a loaded machine
   (Figures above), not from one timed run of ``make coverage``, and its time
-  on eight idle cores is an estimate. The THREADS=4 model was built before
-  the forwarding cover points were relabelled, so those points count from
-  the THREADS=1 and 2 models and the store-queue testbench only.
+  on eight idle cores is an estimate. The THREADS=4 model was built from the
+  earlier forwarding cover file, which had no point for a taken partial
+  forward and gave the other forwarding points the same labels and, for this
+  RTL, the same meaning.
 - ``c_fwd_partial_taken`` counts a load that takes a partial cover from the
   store queue, which the RTL of this branch does not do yet, so
   ``make coverage`` fails on it until partial forwarding is merged.
