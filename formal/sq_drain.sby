@@ -4,7 +4,7 @@ mode bmc
 depth 14
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v
@@ -16,13 +16,13 @@ delete t:$dlatch t:$adlatch
 flatten
 memory_map
 opt -fast
-techmap
 opt_clean
 setundef -undriven -anyseq
 setundef -anyseq
 
 [files]
 ../rtl/lvl_defs.vh
+../rtl/lvl_sq_halves.vh
 ../rtl/lvl_sq_drain.v
 ../rtl/lvl_sq_pick.v
 ../rtl/lvl_sq_group.v

@@ -94,8 +94,8 @@ The tools that run each step are named in `tools/README.rst`.
 
 ## Results
 
-Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise)
-and `make synth`. The test names are those of `dv/tests/tests.list`.
+Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
+`make mutants` and `make synth`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -103,21 +103,22 @@ and `make synth`. The test names are those of `dv/tests/tests.list`.
 | the same with 4-byte stores | 1.7 and 0.8 | 1.875 and 0.938 | `make test` (tgt_ld_st_bw) |
 | the same with a mix of 1-, 2-, 4- and 8-byte stores | 1.7 and 0.8 | 1.728 and 0.864 | `make test` (tgt_ld_st_bw) |
 | line fills per cycle, 40-cycle L2, independent load misses | 0.35 | 0.362 | `make test` (tgt_fill_bw) |
-| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.515 and 0.758 | `make test` (dir_dr9), missed |
+| loads and stores per cycle with 4-byte stores among the loaded words | 1.7 and 0.8 | 1.872 and 0.936 | `make test` (dir_dr9) |
 | line fills per cycle, misses mixed with hits | 0.35 | 0.362 | `make test` (dir_dr10) |
 | load-to-use on a hit, with and without forwarding | 4 cycles | 4 cycles | `make test` (dir_dr8) |
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.2%, 99.1%, 79 of 80 (partial forwarding not yet in this RTL) | `make coverage` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | -75 ps | `make synth` |
-| cells, flip-flops, area | | 569,418 cells, 69,141 flip-flops, 77,892 um2 | `make synth` |
+| formal proofs decided within 480 s each | all 5 | 3 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound), 2 undecided | `make formal` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.2%, 99.1%, 79 of 80, measured before partial forwarding was merged | `make coverage` |
+| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 14 ps | `make synth` |
+| cells, flip-flops, area | | 570,212 cells, 69,199 flip-flops, 78,211 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 
-The design misses 2.5 ns by 75 ps. The failing paths start at the L1D's LS1
-set register, read the partial tag of the way that a fill wrote while the
-load read its tags, and end at the MSHR phase, snoop line and line state
-registers. Every other path meets the clock. The verification note lists what
+The design meets 2.5 ns by the synthesis estimate of layout, and its worst
+path runs from a drain slot of the store queue to the load queue's offer of
+a waiting load to the miss pipe. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
@@ -152,10 +153,14 @@ unreadable report. One block runs with `make -C syn -f pnr.mk BLOCKS=csr`.
 
 The synthesized netlist of the default build (from `make synth`) runs two
 checks in the simulator, with the kit's cell models without timing and our
-macro models. It runs the top-level test rnd_basic (seed 1, `+ops=200`),
-and `dv/gl/lvl_reset_x_tb.sv` starts it from X, holds reset for eight
-cycles and then fails, naming each output, if a valid, ready, credit or
-store error output is unknown in the 32 cycles that follow.
+macro models. Both runs start from X. The simulation is four-state, and
+every flop and every macro word is unknown until it is written. The netlist
+does not get the two-state random start of the rinit tests.
+
+- The top-level test rnd_basic (seed 1, `+ops=200`) must pass.
+- `dv/gl/lvl_reset_x_tb.sv` holds reset for eight cycles with the inputs
+  idle and then fails, naming each output, if a valid, ready, credit or
+  store error output is unknown in the 32 cycles that follow.
 
 Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
 at a time, as `syn/block_summary.py` prints them.
@@ -175,22 +180,36 @@ from.
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
 | amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
+| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
+| lq | t2 | 96,655 | 12174.1 | 426.8 | 48.1 | 1129.8 | 29.7 | 0 | 0 | equivalent | 94e1134 |
+| dcache | default | 49,175 | 20003.6 | 130.8 | 53.6 | 978.0 | 22.0 | 0 | 0 | equivalent-x | 01f1127 |
+| miss | default | 57,523 | 7088.9 | 299.0 | 37.0 | 1050.4 | 12.4 | 0 | 0 | equivalent-x | 01f1127 |
 
-Every block that has run passes. The proofs of the atomics unit and the
-store queue are marked equivalent-x because their references hold x values
-(an x constant in the atomics unit, reads past the end of arrays in the
-store queue), which the check takes as any value. The store queue has been laid
-out at the reduced build only.
+Every block passes. The proofs of the atomics unit, the store queue, the
+L1D and the miss unit are marked equivalent-x because their references hold
+x values, which the check takes as any value. In the atomics unit, the L1D
+and the miss unit they are x constants, which in the L1D and the miss unit
+sit in the default of a selection whose result is masked. In the store queue
+they are reads past the end of arrays. The load and store queues have been laid out at the reduced build
+only. The predictor, the DTLB, the L1D and the miss unit, at 47,000 to
+58,000 cells, are laid out whole at the default build.
 
-These blocks have not run yet: dcache, miss, mdp, dtlb and lq. The
-first run of core_if stopped at pin placement, because its 1,501 ports need
-a die perimeter of 144 um where the default floorplan gave 80 um. The
-config gives it a die at 10 % utilization with pins on every track, and the
-second run, in the table, passes.
+The blocks ran one at a time at the RTL commit of their row, and no single
+run of `make pnr` has yet taken every block at one commit. The first run of
+core_if stopped at pin placement, because its 1,501 ports need a die
+perimeter of 144 um where the default floorplan gave 80 um. The config gives
+it a die at 10 % utilization with pins on every track, and the second run,
+in the table, passes.
 
-The reset check of the netlist passes. The netlist fails the top-level test
-from X, where the RTL passes it (a known issue), so `make pnr` does not pass
-yet.
+Both netlist checks pass on the netlist of commit 94e1134. rnd_basic ends on
+the same cycle (4,546) with the same counts of commits, grants and probes as
+the RTL run of the same seed. Outside `make pnr` we also ran seed 2, which
+matches the RTL in the same way. In both runs the only flops that are known
+when reset ends and later go unknown hold data whose valid bit stays known:
+the miss unit's answer to the store queue's ownership request, the
+predicted store position in the LQ replay record and the way of a store
+queue drain write.
 
 ## Verification
 
@@ -202,10 +221,11 @@ in `doc/verification.rst`. Spike traces are regenerated outside CI with
 
 `make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
 LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units,
-each with a limit of 480 s. Own-thread forwarding is proved without a bound.
-The other four proofs are set to depth 14 (store order, drain frees and
-unique writes), depth 12 (LQ frees), depth 10 (MSHR uniqueness) and no bound
-(the LQ allocation bound), and none of them has finished within its limit.
-They stand in the known issues as `formal_*` entries with the depth each
-reached, which excuse a time-out but never a counterexample.
+each with a limit of 480 s. Own-thread forwarding, the LQ frees and counts,
+and the LQ allocation bound are proved without a bound. The other two
+proofs are bounded, set to depth 14 (store order, drain frees and unique
+writes) and depth 10 (MSHR uniqueness), and reached 11 and 9 steps within
+the limit. No depth covers these properties, so they stay undecided even
+when they reach their depth. They stand in the known issues as `formal_*`
+entries, which excuse a time-out but never a counterexample.
 `doc/verification.rst` gives the table.
