@@ -1529,10 +1529,10 @@ cover points hit                 every one    79 of 80
 ================================ ============ =====================================
 
 The point not hit is ``c_fwd_partial_taken``, a load that takes a partial
-cover from the store queue, which the RTL measured here does not do yet (see
+cover from the store queue, which the RTL measured here did not do yet (see
 Not yet verified). Of the 141 tests of the list, 116 run under coverage. 113
-of them wrote data. rnd_err_1, rnd_park_t4_2 and dir_dr9 are known issues and
-stop at their failing check. The lines and branches left are corner cases:
+of them wrote data. rnd_err_1 and rnd_park_t4_2 (known issues) and dir_dr9
+(then a known issue) stopped at their failing check. The lines and branches left are corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, the LQ entry's second-part write, and the LOCK wait reason that no
@@ -1612,9 +1612,12 @@ Not yet verified
   earlier forwarding cover file, which had no point for a taken partial
   forward and gave the other forwarding points the same labels and, for this
   RTL, the same meaning.
-- ``c_fwd_partial_taken`` counts a load that takes a partial cover from the
-  store queue, which the RTL of this branch does not do yet, so
-  ``make coverage`` fails on it until partial forwarding is merged.
+- The figures were measured on the RTL before partial forwarding was
+  merged, where no load takes a partial cover, so ``c_fwd_partial_taken``
+  was never hit. The cover files elaborate against the merged RTL (Verilator
+  lint of the THREADS=4 coverage build), but no coverage run of the merged
+  RTL has finished, so neither that point nor the line and branch figures
+  of the merged RTL are measured.
 - rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
   simulator (known issues). They stop at the failing check, so they write no
   coverage data.
