@@ -1614,10 +1614,10 @@ Not yet verified
   RTL, the same meaning.
 - The figures were measured on the RTL before partial forwarding was
   merged, where no load takes a partial cover, so ``c_fwd_partial_taken``
-  was never hit. The cover files elaborate against the merged RTL (Verilator
-  lint of the THREADS=4 coverage build), but no coverage run of the merged
-  RTL has finished, so neither that point nor the line and branch figures
-  of the merged RTL are measured.
+  was never hit. On the merged RTL the store-queue testbench alone
+  (unit_sq_1 under coverage) hits every forwarding point, that one
+  included, but the line and branch figures of the merged RTL are not
+  measured.
 - rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
   simulator (known issues). They stop at the failing check, so they write no
   coverage data.
