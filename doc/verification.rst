@@ -1620,7 +1620,11 @@ Not yet verified
   measured.
 - rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
   simulator (known issues). They stop at the failing check, so they write no
-  coverage data.
+  coverage data. A start of ``make coverage`` on the merged RTL, stopped
+  before its THREADS=2 and 4 builds had linked, also failed dir_sfence_pte
+  and dir_fwd_partial on a null micro-op handle in the core model and
+  dir_err_split_store on a load value, under Verilator. Whether they pass in
+  the simulator was not checked.
 
 - Own-thread forwarding and the two LQ proofs are proved. The drain and
   MSHR proofs are bounded, ran out of their time limits on a loaded machine
