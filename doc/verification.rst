@@ -671,6 +671,19 @@ dir_err_store_own                 1       a committed store whose GetM fails is 
 dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
 ================================= ======= ====================================================================
 
+Coverage holes
+~~~~~~~~~~~~~~
+
+Tests named ``cov_*`` reach RTL that the coverage run found unreached. Their
+expected values come from the specification and from events counted on the
+ports, never from the design.
+
+===================== ======= ====================================================================
+test                  threads checks
+===================== ======= ====================================================================
+cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants
+===================== ======= ====================================================================
+
 Unit tests
 ~~~~~~~~~~
 
@@ -1460,22 +1473,26 @@ Verilator with line and user coverage, once for each top and parameter set,
 and runs the tests of ``dv/tests/tests.list`` on those binaries in parallel,
 with the plusargs of each line. The data files of the runs are merged with
 ``verilator_coverage``, and the script counts the lines and branches of
-``rtl/`` in the merged file. A line is covered when every block and branch
-arm that spans it has run, as ``verilator_coverage --annotate`` marks it, and
-a branch is an arm of an ``if``, a ``case`` or a conditional operator.
+``rtl/`` in the merged file. The counts of a point are summed over the builds
+and the instances of its module first. A line is then covered when every
+block and branch arm that spans it has run, as ``verilator_coverage
+--annotate`` marks it, and a branch is an arm of an ``if``, a ``case`` or a
+conditional operator.
 Continuous assignments carry no line of their own in Verilator. The targets
 are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator as it does in the simulator, and a failure fails the run unless the
-test is a known issue. The testbench, checkers and unit testbenches are not
-instrumented (``dv/cov/coverage.vlt``).
+test is a known issue. A test is stopped after 600 processor seconds, a
+limit that a loaded machine does not stretch. The testbench, checkers and
+unit testbenches are not instrumented (``dv/cov/coverage.vlt``).
 
 Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
-with its reason. The file holds no line today.
+with its reason, by line, by range or by the name of a function. The one entry
+is the constant function that fills the LQ share tables of the interval
+controller. It runs only at elaboration, but Verilator still counts its
+lines.
 
 Only some builds run under coverage, because each compile of the top-level
-testbench is long. Verilator places the test tasks in one generated function
-of about 110,000 lines of C++, which is why the builds are compiled without
-optimization. The builds are:
+testbench is long. The builds are:
 
 - the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
 - each unit testbench at its default sizes.
@@ -1485,25 +1502,95 @@ the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
 A random-start test randomizes every register of the build in Verilator
 (``+verilator+rand+reset+2``), not only the named module.
 
+Every build is verilated and compiled by one make, so all compiles share one
+pool of jobs, and the tests of a build start as soon as its model is linked.
+The generated C++ is compiled at -O1. Verilator inlines every task of the
+top-level testbench into the coroutine of its initial block, which lands in
+one C++ file of about 15 MB, and that file alone is compiled at -O0, because
+GCC takes many minutes to optimize the one function and the tests spend
+little time in it. The compiles go through ccache when it is installed.
+
+A profile of tgt_fair in the THREADS=4 model (``perf``, 150 s) finds the
+time spread over the generated code of the design, its checkers and the
+BFMs' always blocks. The class, queue and string functions of the Verilator
+run time take about 13% together, and none of them more than 1%. The
+testbench draws its random numbers from its own generator and calls no
+``randomize()``. The long runs seen earlier came from models compiled without
+optimization on a loaded machine, so the testbench is unchanged.
+
+Figures
+~~~~~~~
+
+================================ ============ =====================================
+figure                           target       measured (``make coverage``)
+================================ ============ =====================================
+lines of ``rtl/``                90%          99.2% (3,521 of 3,550)
+branches of ``rtl/``             90%          99.1% (1,227 of 1,238)
+cover points hit                 every one    79 of 80
+================================ ============ =====================================
+
+The point not hit is ``c_fwd_partial_taken``, a load that takes a partial
+cover from the store queue, which the RTL measured here did not do yet (see
+Not yet verified). Of the 141 tests of the list, 116 run under coverage. 113
+of them wrote data. rnd_err_1 and rnd_park_t4_2 (known issues) and dir_dr9
+(then a known issue) stopped at their failing check. The lines and branches left are corner cases:
+in LS3 a split load whose paired part faulted and a load that loses its LS3
+grant, the drain's second uncached write and the default arms of its state
+decode, the LQ entry's second-part write, and the LOCK wait reason that no
+unit sets.
+
+The machine these figures come from carried a load of 35 to 110 from other
+work, so the run was made in pieces at 2 to 3 jobs: each build of the test
+list's commit was compiled once, and every test ran on it, with the data
+merged at the end. The processor time is the measure that carries over to
+another machine:
+
+=============================================== ================== ===========================
+step                                            processor time     wall time, loaded machine
+=============================================== ================== ===========================
+verilate one top-level build                    55 s               9 to 12 min
+compile one top-level build (169 files)         630 s              18 min at 3 jobs
+of which the test-task file at -O0              100 s              18 min
+compile one unit build                          about 200 s        10 min at 2 jobs
+run the 116 tests                               1,630 s            about 2 hours at 2 to 3 jobs
+longest test (litmus_2p2w)                      100 s              13 min
+merge and count                                 15 s               20 s
+=============================================== ================== ===========================
+
+On eight idle cores the three top-level builds compile side by side in about
+5 minutes after a minute of verilation, and the tests take about 4 more, so
+``make coverage`` should take about 10 minutes. This estimate is not
+measured.
+
 Cover points
 ~~~~~~~~~~~~
 
 The cover points of the test plan are ``cover property`` statements in
 modules of ``dv/cov/`` that are bound to the units, and they count in every
 build that holds the unit. The script reads every ``c_`` label from the
-sources and fails the run when one has a count of zero over all builds.
+sources and fails the run when one has a count of zero over all builds. A
+count is found by the file and the label, so a model built before the lines
+of a cover file moved still counts, and a point whose meaning changes is
+given a new label.
 Verilator counts a plain ``cover property`` but not ``get_coverage()`` or
 ``binsof``, so no covergroup is used.
+Loads read a locked line like any other, so no unit sets the LOCK wait
+reason and it has no point. The L2 sends no probe for a line between its
+GRANT and the GRANT_ACK (interface specification, Probe channel), so no point
+counts a probe that meets a pending GRANT_ACK. ``lvl_dir_probe_passes_grant``
+places a probe in the first cycle after the GRANT_ACK instead.
 
 =========================== ======================================================== ===========================
 group                       cover points                                             read from
 =========================== ======================================================== ===========================
-load wait reasons           every reason from TLB to PAIR, and DONE                  LQ update ports
-squash causes               store-address check, snoop                               each LQ entry
-forwarding                  full, waits for data, partial, refused (AMO or SC,       LS3 flags of the SQ
-                            split store), behind a fence, behind a predicted store   forwarding unit
-probes                      an MSHR in each of its four phases, a pending            miss unit
-                            GrantAck, a writeback entry in READ, DATA and ADDR
+load wait reasons           every reason from TLB to PAIR but LOCK, and DONE         LQ update ports
+squash causes               store-address check, snoop, and the snoop split into a   each LQ entry
+                            probe or eviction and a sibling thread's L1D write
+forwarding                  full, waits for data, partial, refused (partial cover    LS3 flags of the SQ
+                            with another overlap, AMO or SC, split store), behind a  forwarding unit
+                            fence, behind a predicted store
+probes                      an MSHR in each of its four phases, a writeback entry    miss unit
+                            in READ, DATA and ADDR
 L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
                             without credit
 L2 messages                 each request and response, a response error, probes      top-level ports
@@ -1520,10 +1607,25 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
-- No run of ``make coverage`` has finished, so the line, branch and
-  cover-point figures are not measured, and the time of the run on eight
-  cores is not known. A run of the miss-handling testbench build alone
-  merged, counted and reported as described above.
+- The coverage figures come from a run made in pieces on a loaded machine
+  (Figures above), not from one timed run of ``make coverage``, and its time
+  on eight idle cores is an estimate. The THREADS=4 model was built from the
+  earlier forwarding cover file, which had no point for a taken partial
+  forward and gave the other forwarding points the same labels and, for this
+  RTL, the same meaning.
+- The figures were measured on the RTL before partial forwarding was
+  merged, where no load takes a partial cover, so ``c_fwd_partial_taken``
+  was never hit. On the merged RTL the store-queue testbench alone
+  (unit_sq_1 under coverage) hits every forwarding point, that one
+  included, but the line and branch figures of the merged RTL are not
+  measured.
+- rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
+  simulator (known issues). They stop at the failing check, so they write no
+  coverage data. A start of ``make coverage`` on the merged RTL, stopped
+  before its THREADS=2 and 4 builds had linked, also failed dir_sfence_pte
+  and dir_fwd_partial on a null micro-op handle in the core model and
+  dir_err_split_store on a load value, under Verilator. Whether they pass in
+  the simulator was not checked.
 
 - Own-thread forwarding and the two LQ proofs are proved. The drain and
   MSHR proofs are bounded, ran out of their time limits on a loaded machine
