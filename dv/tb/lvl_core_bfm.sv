@@ -980,7 +980,8 @@ module lvl_core_bfm
         ld_uop[p].issue_cycle = cycle;
         ld_uop[p].ld_pipe = p;
         if (ld_uop[p].check_fwd) begin
-          lvl_uop u = ld_uop[p];
+          lvl_uop u;
+          u = ld_uop[p];
           u.fwd_class = fwd_classify(find(u.rob));
           u.fwd_hit = u.fwd_class == FWD_FULL ||
               (u.resident && (u.fwd_class == FWD_PARTIAL || u.fwd_class == FWD_NONE));
@@ -1017,7 +1018,8 @@ module lvl_core_bfm
       end
       if (disp_gnt) apply_dispatch();
       if (sfence_enter) begin
-        lvl_uop u = pending.pop_front();
+        lvl_uop u;
+        u = pending.pop_front();
         u.rob = rob_tail++;
         u.disp_cycle = cycle;
         u.disp_ev = model.ev_count;
