@@ -164,12 +164,12 @@ from.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,001 | 216.6 | 1244.7 | 24.9 | 1507.8 | 28.0 | 0 | 0 | equivalent | de9e537 |
-| share_ctrl | default | 1,756 | 236.2 | 1505.6 | 29.8 | 1873.9 | 31.8 | 0 | 0 | equivalent | f5f4aa9 |
-| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | f5f4aa9 |
-| ld_pipe1 | default | 6,829 | 801.7 | 487.4 | 25.1 | 1161.8 | 18.3 | 0 | 0 | equivalent | f5f4aa9 |
+| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | 01f1127 |
+| share_ctrl | default | 1,755 | 235.9 | 1500.2 | 29.4 | 1875.0 | 33.6 | 0 | 0 | equivalent | 01f1127 |
+| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 01f1127 |
+| ld_pipe1 | default | 6,799 | 793.4 | 506.6 | 24.2 | 1171.0 | 15.4 | 0 | 0 | equivalent | 01f1127 |
 | ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
-| alloc | default | 5,440 | 635.0 | 568.7 | 34.4 | 1279.9 | 35.8 | 0 | 0 | equivalent | de9e537 |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 01f1127 |
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
 | amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
