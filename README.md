@@ -170,8 +170,8 @@ from.
 | ld_pipe1 | default | 6,799 | 793.4 | 506.6 | 24.2 | 1171.0 | 15.4 | 0 | 0 | equivalent | 01f1127 |
 | ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
 | alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 01f1127 |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
-| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 01f1127 |
+| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 01f1127 |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
 | mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
 | dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
@@ -189,7 +189,10 @@ only. The predictor, the DTLB, the L1D and the miss unit, at 47,000 to
 58,000 cells, are laid out whole at the default build.
 
 The blocks ran one at a time at the RTL commit of their row, and no single
-run of `make pnr` has yet taken every block at one commit. The first run of
+run of `make pnr` has yet taken every block at one commit. Commits 94e1134
+and 01f1127 differ only in the L1D, the bank arbiter and the miss unit, so
+the store queue (at c97099f) is the only block laid out from an older
+design. The first run of
 core_if stopped at pin placement, because its 1,501 ports need a die
 perimeter of 144 um where the default floorplan gave 80 um. The config gives
 it a die at 10 % utilization with pins on every track, and the second run,
