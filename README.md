@@ -168,7 +168,7 @@ from.
 | share_ctrl | default | 1,755 | 235.9 | 1500.2 | 29.4 | 1875.0 | 33.6 | 0 | 0 | equivalent | 01f1127 |
 | csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 01f1127 |
 | ld_pipe1 | default | 6,799 | 793.4 | 506.6 | 24.2 | 1171.0 | 15.4 | 0 | 0 | equivalent | 01f1127 |
-| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
+| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | 01f1127 |
 | alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 01f1127 |
 | st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 01f1127 |
 | amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 01f1127 |
