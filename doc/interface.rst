@@ -36,12 +36,14 @@ every thread at once, in the cycle in which the L1D is written with the line
 held unique. That cycle is reported on the store-visibility trace port. The
 stores of one thread become visible in program order, each exactly once.
 
-A load takes its value either from memory or from an older store of its own
-thread that has not yet become visible. It never takes a value from another
-thread's store before that store is visible, even after that store has
-committed. Loads of one thread appear to be performed in program order. The
-LSU executes them out of order and speculatively, and requests a squash when
-an executed load could break that appearance (see Squash requests).
+A load takes each of its bytes either from memory or from the youngest older
+store of its own thread that writes that byte and has not yet become visible,
+so one load can combine bytes of a store with bytes of memory. It never takes
+a value from another thread's store before that store is visible, even after
+that store has committed. Loads of one thread appear to be performed in
+program order. The LSU executes them out of order and speculatively, and
+requests a squash when an executed load could break that appearance (see
+Squash requests).
 
 A misaligned access is split at the 8-byte boundary into two parts. A load's
 two parts are performed together. A store's two parts become visible in
@@ -240,9 +242,10 @@ m_replay_tid     2*TID_W        out
 m_replay_rob     2*ROB_W        out
 ================ ============== ===== ===============================================
 
-A load issued on pipe ``p`` in cycle ``t`` and hitting the L1D, or taking all
-its bytes from an older store of its thread, returns its result on port ``p``
-in cycle ``t+4``. Every load that enters a pipe, from the core or from the
+A load issued on pipe ``p`` in cycle ``t`` that hits the L1D or takes all its
+bytes from an older store of its thread, and need not wait for a store (see
+Ordering where requests meet), returns its result on port ``p`` in cycle
+``t+4``. Every load that enters a pipe, from the core or from the
 LSU's own replay, gives a wakeup in cycle ``t+2`` on its pipe's port, and
 either a result or a replay in cycle ``t+4``. A load that replays stays in
 the LQ and is issued again by the LSU when its wait ends. Every load returns
@@ -542,9 +545,22 @@ s_l2rsp_error       1                in
 =================== ================ ===== ===========================================
 
 Responses need no credit and are always taken. A GRANT has two beats in
-order, and the beats of different GRANTs do not interleave. The LSU sends
-GRANT_ACK for every GRANT, an erroneous one included, in the cycle after the
-fill's tag write, so the line is installed before the L2 may probe it. A GRANT with ``error`` installs
+order, and the beats of different GRANTs do not interleave.
+
+The LSU sends exactly one GRANT_ACK for every GRANT, an erroneous one
+included. When the last GRANT beat is taken in cycle L, the fill writes the
+tag in cycle L+2 and GRANT_ACK is sent in cycle L+3, so the line is installed
+before the L2 may probe it. GRANT_ACK goes ahead of every message that has
+not started, and the L2 has reserved an ACK credit for it. When cycle L+3
+carries the second beat of a PROBE_ACK_DATA or PUTM, GRANT_ACK is sent in
+cycle L+4 instead. It is never sent before L+3 or after L+4.
+
+The MSHR is free from cycle L+1 and can send its next GETS or GETM from cycle
+L+2, before this GRANT_ACK. The last beat of the next GRANT to that MSHR is
+then taken in cycle L+3 at the earliest, and its GRANT_ACK is queued in L+4
+at the earliest, after the earlier one has left the queue.
+
+A GRANT with ``error`` installs
 nothing. For a load miss the waiting loads return an access fault. For an
 ownership request of a committed store, the store's write is dropped and the
 thread's sticky store error is set. An uncached read response with error
@@ -648,8 +664,22 @@ each, in program order. MMIO stores do not appear.
 Ordering where requests meet
 ----------------------------
 
-- Load and older store of the same thread, same bytes: the load returns the
-  store's data, from the SQ or from the L1D after the store is visible.
+- Load and older stores of the same thread that are not yet visible, on some
+  of its bytes: the value follows the memory model. For a load that enters a
+  pipe in cycle ``t``, a store counts as visible when its visibility record
+  came before cycle ``t+2``, in which the load reads the L1D. Of the stores
+  not yet visible whose address has executed, the youngest one that overlaps
+  the load is the forwarding store. The load takes the forwarding store's
+  bytes from the SQ without waiting when that store has its data, is not
+  split, is not an AMO, SC or MMIO store, and either writes every byte of the
+  load or writes every byte of the load that any other such store writes. For
+  this second case a store counts when its address agrees with the load's in
+  bits 11 to 3, even if the upper bits differ. The other bytes then come from
+  the L1D in the same pass, so the load must hit, and one that misses is
+  handled like any miss and tries again after the fill. A load whose
+  forwarding store lacks only its data waits for the store-data write. Any
+  other load waits until the forwarding store has become visible and then
+  reads the L1D.
 - Load and store of another thread, same bytes: the load returns the value
   before or after the store, and which one follows from the cycle of the
   store's visibility record relative to the load's perform point. The order
@@ -706,6 +736,12 @@ UC_RD error                                access fault on the MMIO load
 UC_WR error                                ST_ERROR bit and m_st_error set
 walker fault, walker error                 page fault, access fault
 ========================================== ===================================================
+
+A store whose write is dropped by a GRANT error counts as visible, with
+nothing written, from the cycle in which its thread's ST_ERROR bit is set.
+When the bit was clear, that is the cycle in which ``m_st_error`` rises.
+Until then the thread's loads take the store's bytes like those of any store
+not yet visible, and from then on they read memory.
 
 Reset
 -----

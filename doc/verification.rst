@@ -37,6 +37,7 @@ file                            contents
 ``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
 ``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
+``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
 ``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
@@ -64,6 +65,12 @@ the core's side of every core port:
 - It records the longest wait of each thread for dispatch, from the first
   cycle in which it has a group and ``m_disp_ready`` is 0 to the cycle in
   which that group is dispatched.
+- An SFENCE.VMA in the stream takes a ROB ID but is not dispatched to the
+  LSU. Younger micro-ops dispatch behind it. Once it is the oldest micro-op
+  and every store of its thread is visible (an uncached write answered), the
+  BFM gives the fence, flushes the younger micro-ops in that cycle or later
+  and dispatches nothing more until they are gone. Their exceptions are not
+  checked, because they may still use the entries that the fence removes.
 
 A thread-rotating arbiter grants one thread per port and cycle, so several
 core BFMs share the dispatch, issue, commit and flush ports as one core does.
@@ -86,6 +93,16 @@ The core BFM checks, as each event arrives:
 - a squash request is gone in the cycle after a flush at or before its ROB ID,
 - loads marked by a test return on the port of their pipe exactly four cycles
   after issue,
+- loads marked for the forwarding model are classed at issue from the older
+  stores of their thread that are not yet visible, counting an address or
+  data only once it was issued four cycles before the load. A load takes all
+  its bytes from the youngest overlapping store when that store covers them
+  and has its data. It takes that store's bytes and the rest from the L1D
+  when the store has its data, is not split, an AMO or an SC, and no other
+  older store overlaps the rest. Both, and a load over no store, return at
+  t+4 when the test keeps the line resident. Otherwise the load waits for the
+  store to drain, and it must not return at t+4 while every store it waits
+  for is uncommitted,
 - in trace replay, each load, LR, AMO and SC returns the value that Spike
   logged.
 
@@ -125,7 +142,9 @@ The L2 BFM checks the request channel:
   MMIO line,
 - each uncached read is the MMIO load of a thread that has the turn, with its
   physical address and size, issued once and only after every older store
-  of that thread is visible,
+  of that thread is visible. When two threads wait at their turns with the
+  same access, the read goes to a load that has started, else to one whose
+  stores are visible,
 - each uncached write is the oldest store of its thread, with its byte
   address, size, mask and data, and the thread writes nothing more until its
   response,
@@ -137,8 +156,13 @@ The L2 BFM checks the request channel:
 Walker BFM
 ~~~~~~~~~~
 
-The walker BFM walks the page tables that the test builds in its own memory.
-It answers after 20 to 30 cycles by default, at most one response per cycle
+The page tables lie in data memory. The walker BFM reads them at the
+request as every agent would then see them, which is the L2 copy with the
+stores already visible in the L1D on top, so a walk sees the PTEs that the
+LSU's stores wrote. New tables are cleared. A test writes tables directly
+only in lines that the LSU has not accessed since reset, and the reference
+model flags a direct write to a byte that a store has written. The walker
+answers after 20 to 30 cycles by default, at most one response per cycle
 and in any order, and returns the leaf PPN, page size and permission bits or
 a page fault. A 512 GiB Sv48 leaf is returned as the 1 GiB page that holds
 the address. Walker errors can be injected per mille, and later access
@@ -169,7 +193,10 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
   chosen for the thread's previous load, the index at the load's dispatch,
   the visibility of the stores before the thread's last committed FENCE, and
   the write of its last AMO or successful SC. The smallest legal index is
-  kept as the thread's next bound.
+  kept as the thread's next bound. A load that takes some bytes from its
+  youngest older store and the rest from the L1D is judged the same way, so
+  the rest must come from memory at one index and never from under an older
+  store of the thread that is not yet visible.
 - An AMO must find its own write in the event order, with no older store of
   its thread still waiting, and must return memory just before that write.
   Its write must be its function of that value and its operand.
@@ -209,8 +236,10 @@ Every top-level test ends in the same sequence, and it prints
    acknowledgement credits add up to those issued. No walk is outstanding.
 #. No thread has a squash request pending, and every active thread has
    ``m_disp_ready`` set.
-#. A sticky store error reads back in ``ST_ERROR`` and clears when ones are
-   written to it.
+#. A thread shows the sticky store error exactly when it lost a store to an
+   ownership or uncached-write error since the last reset, so a failed AMO or
+   SC ownership request leaves it clear. The error reads back in ``ST_ERROR``
+   and clears when ones are written to it.
 #. ``LQ_COUNT`` reads zero for every thread.
 
 Each wait in this sequence has a limit (16,000 cycles for the micro-ops,
@@ -291,8 +320,9 @@ Store queue
 banks, the third tag copy, ownership, fills, probes and LR reservations around
 it. Its queue model holds every entry in program order per thread, and its
 forwarding model gives the expected answer of each load query at LS0, LS2 and
-LS3 (youngest older store, partial overlap, AMO and SC entries that never
-forward, fences and predicted dependences). The testbench checks:
+LS3 (youngest older store, partial covers and the older stores or MMIO flag
+that refuse them, AMO and SC entries that never forward, fences and predicted
+dependences). The testbench checks:
 
 - the dispatch IDs, entry valid bits and head and tail movement,
 - forwarding flags and data of every load query,
@@ -470,7 +500,7 @@ Reference model
 ============== ====================================================================
 test           checks
 ============== ====================================================================
-tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, fence)
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence)
 ============== ====================================================================
 
 Random traffic
@@ -503,6 +533,10 @@ rnd_flush_mmio_1             random flushes with MMIO loads and atomics in fligh
 rnd_err_mmio_1               UC_RD and UC_WR errors, misaligned MMIO inside and across a word, AMO, LR and SC to MMIO, misaligned LR and SC
 rnd_small_t2                 rnd_basic on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs)
 rnd_park_t4_1 to _4          rnd_park at THREADS=4, so the SQ is repartitioned, 2,000 micro-ops per thread, seeds 1 to 4
+rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread: hot, evicting, warm and cold lines, 8% AMOs, 8% LR and SC pairs, fences, misaligned and page-crossing accesses, 5% MMIO with odd forms, other cores at 2%, random flushes, Grant and uncached-response errors, 2 to 5 request and 1 to 3 acknowledgement credits held back 25% and late by up to 12 cycles, L2 jitter up to 40, issue delays up to 6, dispatch and commit held 15%, commit 1 to 4 cycles after a result, and a reset every 1,500 to 4,000 cycles with traffic in flight
+rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
+rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
+rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
 ============================ ====================================================================
 
 Reservations, predictor, misaligned atomics and parking
@@ -513,9 +547,12 @@ test                checks
 =================== ====================================================================
 dir_lrsc            two threads run 120 LR and SC pairs on their own resident lines, some with a flush of the micro-ops after the LR, and every SC must succeed
 dir_mdp_reset       after a store-address squash trains a store set, 54 hit loads of the set return at t+4: behind 30 held store addresses of other sets, with no store in flight, and after the set's store drained
+dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predictor clear and train a store set by a squash. While the squash waits for its flush, a hit load of the set issues behind 30 to 42 held store addresses of other sets and must return at t+4
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_err_split_store 16 misaligned 8-byte stores that cross from line A into line B, with the Grant of A or of B in error and the other line cold or owned. The part whose line failed and every later part are dropped, and the sticky store error shows
+dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
 
 Design review, reset and translation
@@ -539,6 +576,7 @@ dir_reset_first   three resets, two after traffic: every ready is 1 in the first
 dir_sfence        40 rounds of remapping or unmapping a page under Sv39 and SFENCE.VMA by address, all addresses or all ASIDs, then accesses that must use the new tables
 dir_tlb_overlap   2 MiB pages filled over cached 4 KiB pages and the reverse, a 1 GiB page over both, accesses across the edges of adjacent superpages, and a global page over another ASID's entry, all with page tables changed without SFENCE.VMA but every mapping giving the same PA. A second thread shares the address space
 dir_sfence_walk   24 rounds of a page remapped while its walk is in flight and SFENCE.VMA given 8 to 1 cycles before the walk response or in its cycle. Later accesses must use the new page, and the fence must meet a response in its cycle at least once
+dir_sfence_pte    64 rounds in which the thread's own stores rewrite a leaf PTE through a page mapped onto the leaf table (another frame, invalid, read-only or unchanged), and a core SFENCE.VMA by address, all addresses or all ASIDs follows with younger accesses behind it. Accesses after the fence must use the new PTE, with a page fault where it is invalid and a store page fault where it is read-only. A third of the rounds first take the PTE line away with another core's write and slow its refill, and the fence must wait for the PTE store in some round
 dir_pair_sta      160 loads that cross an 8-byte boundary and read both words as a pair, each with an older store to the second word whose address executes 8 to 17 cycles later, so the load is squashed. The store passes through every SQ position
 dir_share         four threads: LQ_CAP after reset, with three hit streams beside a pointer chase, with SHARE_THRESH raised to 2,047, and with the chase stopped, each against the caps that the specification's rule gives for the classes the traffic makes (hit threads pressed, the chase miss-bound, then pressed), and SHARE_THRESH read back
 ================= ====================================================================
@@ -608,23 +646,23 @@ unique at the start of the test.
 ================================= ======= ====================================================================
 test                              threads checks
 ================================= ======= ====================================================================
-lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss. The load is squashed, and the Grant brings the other core's value with the store in it
+lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held S and a younger load of A executed behind a held miss of Y. Another core then writes Y, so Y returns the new value and the younger load must commit the other core's value of A. The Grant brings that value with the store in it
 lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
 lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
-lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 16 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 7 after it, each reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
-lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data
-lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land
+lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
+lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
-lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land
+lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
-lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land
+lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
-lvl_dir_wake_same_cycle           1       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two
+lvl_dir_wake_same_cycle           2       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two. Then thread 0's load misses on A and thread 1's store to A reaches D1 from 2 cycles before to 1 after the last beat of the Grant, which brings A in S, each reached. The store becomes visible within 100 cycles of the later of D1 and that beat
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
 lvl_dir_writer_gets_mshr          4       build with 4 MSHRs. Threads 0 to 2 stream load misses, and thread 3 commits a store to a cold line with every MSHR busy, 8 times. Its GetM must use one of the first three MSHRs freed from three cycles after its D1, and in some round a load is given a freed MSHR first
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
@@ -821,7 +859,8 @@ miss-handling unit testbench shows the others from internal registers.
      - race counter
    * - No probe between Grant and GrantAck (rule 6)
      - L2 models of both levels
-     - kept by the L2 models. The GrantAck timing itself is not checked
+     - kept by the L2 models. The miss-handling checker checks the GrantAck
+       cycle and one GrantAck per Grant in every test
    * - A line with an MSHR is never a victim (rule 7)
      - none
      - not reached as a case
@@ -976,14 +1015,15 @@ lifetime of an LQ entry seen so far, the age of entries still allocated
 included. The unit file lists compile ``lvl_lq_chk``, ``lvl_sq_chk``,
 ``lvl_dcache_chk`` and ``lvl_miss_chk``.
 
-Five checkers hold the formal properties below in every top-level test, on
+Six checkers hold the formal properties below in every top-level test, on
 the full design and at every size the test builds:
 
 =========================== ================ =================================================================
 checker                     bound to         assertion
 =========================== ================ =================================================================
-``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: a forwarded load's bytes are those of a store
-                                             of its thread that was older than the load in LS0
+``lvl_fwd_own_chk``         ``lvl_sq_fwd``   a_fwd_own_thread: the bytes a load takes from the queue, on a
+                                             hit or a partial cover, are those of one store of its thread
+                                             that was older than the load in LS0
 ``lvl_drain_order_chk``     ``lvl_sq_drain`` a_store_order: each record is the next part of the oldest store
                                              of its thread that owes one, with its address, mask and data;
                                              a_free_valid and a_free_recorded: an entry leaves only while
@@ -991,6 +1031,8 @@ checker                     bound to         assertion
                                              sticky store error
 ``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
                                              while allocated, and allocated only while free
+``lvl_lq_count_chk``        ``lvl_alloc``    a_lq_count: each thread's LQ count is the number of entries
+                                             it holds, a free counted until two cycles after the free mask
 ``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
                                              whose last request has had its Grant, for a line that no
                                              request holds until its GrantAck
@@ -1034,41 +1076,75 @@ target. An undecided proof or a time-out is excused only when the known
 issues list the proof as ``formal_`` and its name, with the reason. It is
 then printed as KNOWN with that reason, and a listed proof that passes is
 printed with a note that its entry can go. A counterexample always fails.
+The drain and MSHR proofs are bounded, and their depth covers no window of
+the property, so a run that reaches its depth is printed as BOUNDED and
+counts like a time-out.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding                       ``lvl_sq_fwd``         abc pdr      proved             23
-store order, drain frees, unique writes     ``lvl_sq_drain``       abc bmc3     undecided, holds   >480
-                                                                                to depth 9 of 14
-LQ entries freed once, counts               ``lvl_alloc``,         abc bmc3     undecided, holds   >480
-                                            ``lvl_lq``                          to depth 9 of 12
-LQ allocation bound                         ``lvl_alloc``          abc pdr      undecided at       >480
-                                                                                frame 19
-no two MSHRs or fills for one line          ``lvl_miss``           abc bmc3     undecided, holds   >480
-                                                                                to depth 6 of 10
+own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             121
+store order, drain frees, unique writes     ``lvl_sq_drain``       smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                11 of 14 steps
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
+                                            ``lvl_lq``             bitwuzla     2-induction
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
+                                                                   bitwuzla     2-induction
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       undecided, no      >480
+                                                                   bitwuzla     counterexample in
+                                                                                9 of 10 steps
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
 finish within about eight minutes. The table gives the wall-clock seconds and
-depths of the CI run of ``make formal`` on an otherwise idle eight-core
-machine. The bounded proofs are set to depth 14 (``sq_drain``), 12
-(``lq_alloc_noloss``) and 10 (``miss_mshr``), and none reaches its depth
-within the limit. An earlier drain run
-stopped at step 8 on the unique-write assertion. Its trace showed a gap in
-the harness and no fault of the drain. The watched line was a different free
-value at each use, so the model took the line away while a group held it.
-With the line held from reset, a bounded run with smtbmc and yices finds no
-counterexample to depth 9, and abc bmc3 given 16 minutes holds to depth 11. The four undecided proofs are listed in the known
-issues, so ``make formal`` reports them as KNOWN and does not fail on them.
+depths of one run of ``make formal`` with three proofs at a time, while the
+eight cores carried a load average near 70 from other work, so the times are
+upper figures. On an idle machine own-thread forwarding was proved in 23
+seconds before partial covers were added. The bounded proofs are set to
+depth 14 (``sq_drain``) and 10 (``miss_mshr``). They run smtbmc with
+bitwuzla on the word-level model, which gets further within the limit than
+abc bmc3 on the gate-level one (abc bmc3 reached steps 9 and 6 in earlier
+runs). An earlier drain run stopped at step 8 on the unique-write assertion.
+Its trace showed a gap in the harness and no fault of the drain. The watched
+line was a different free value at each use, so the model took the line away
+while a group held it. The line is now held from reset. The two undecided
+proofs are listed in the known issues, so ``make formal`` reports them as
+KNOWN and does not fail on them.
+
+The LQ proofs are unbounded. Their harness asserts, beside the properties,
+invariants that tie the allocator's registers to the harness's model of the
+entries, and with them the properties are 2-inductive:
+
+- every entry is in exactly one place: held by a load, in the free mask, in
+  the allocator's freed stage, in its free list, or in the pick slot of its
+  bank,
+- the allocator's owner of every entry that is held or on its way back
+  matches the model, and its per-thread counts, released counts and free
+  count match the entries held up to the stage at which a free reaches them,
+- the queue's entries are valid exactly where the model holds a load, with
+  the model's thread and ROB ID (``lq_alloc_noloss``),
+- for the bound, a thread is ready only while it holds no entry, it never
+  holds two entries of one bank, and every entry that a held thread still
+  owns is younger than its held count, so a thread held for six cycles owns
+  none and is ready in the next cycle (``lq_alloc_bound``).
+
+A cover run at the same settings reaches a held count of 6 with the other
+thread holding four entries. The proofs were also run on copies of the RTL
+with one fault each (the allocator without the reservation of the
+guarantees, and an LQ entry that ignores some flushes), and neither proof
+passes on them.
 
 Properties
 ~~~~~~~~~~
 
-- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). When a forwarding
-  pipe reports a hit, every byte of the load's mask holds the data of one
-  store that, when the load looked it up in LS0, was in the queue, belonged
-  to the load's thread and was older than the load's SQ position. The model
+- Own-thread forwarding (``sq_fwd``, over ``lvl_sq_fwd``). The bytes that a
+  load takes from the queue (every byte of its mask on a hit, and on a
+  partial cover with no wait the bytes of the selected store) hold the data
+  of one store that, when the load looked it up in LS0, was in the queue,
+  belonged to the load's thread and was older than the load's SQ position.
+  The bytes of a partial cover that come from the L1D are not checked. The
+  model
   fills every byte of a store's data with its entry number and allocation
   count, so data of another thread, of a younger store or of an earlier
   occupant of the entry cannot pass. The queue entries come from a model of
@@ -1093,7 +1169,10 @@ Properties
   freed within ``F`` = 4 cycles, counted as in the interface specification,
   and caps are free values of at least ``G`` = 4. No active thread then sees
   ``m_disp_ready`` low for more than ``2F + 8`` = 16 cycles in a row. Both
-  threads stay active, so every low ready is a wait for LQ entries.
+  threads stay active, so every low ready is a wait for LQ entries. Which
+  held entries are freed in a cycle is a free choice, which covers every
+  order of commits and flushes, so this harness keeps no ROB IDs. The proof
+  shows a tighter bound of 7 cycles at this size, as an invariant.
 - MSHRs (``miss_mshr``, over ``lvl_miss`` with four MSHRs). A GetS or GetM
   leaves only with an MSHR whose last request has had its Grant, and only for
   a line that no request holds until its GrantAck, which follows the fill's
@@ -1125,10 +1204,20 @@ interface specification or the architecture states:
   D1 to its last write (architecture, Store queue, and the protocol note).
 - Every active thread's LQ cap is at least ``G`` (LQ shares and the allocation
   bound), and the core retires or flushes every load within ``F`` cycles.
+- A load's tag read skips at most one way (``s_ldt_skip``), the way whose tag
+  a fill writes in that cycle, so both load pipes skip the same way
+  (architecture, L1D). The miss harness gives the other tag and state bits
+  free values.
 - The L2 returns credits only up to four per class, sends each Grant as two
   consecutive beats for an outstanding request, a PutAck only for a sent
   PutM, and a probe only with a probe credit and never for a line between its
   Grant and the GrantAck (L2 channels).
+- The L2 sends a Grant or a probe only while the ACK credits that the LSU
+  holds cover every acknowledgement it owes, that one included, and it
+  answers a GetM with GRANT_UNIQUE (protocol note, Credits and ordering).
+  The request channel sends a GrantAck only with an ACK credit and lets a
+  GetS or GetM go ahead of one that has none, so the first rule is what
+  keeps a line's GrantAck ahead of the next request for that line.
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1169,44 +1258,199 @@ fixed list of eleven that applies (``==`` to ``!=``, ``&&`` to ``||``,
 holds ``if`` or ``case`` or a name such as valid, ready, state, head, lock or
 miss, and data otherwise. The
 script draws the lines of each unit with ``shuf`` from a fixed random source,
-taking the larger half of the share from control lines, which gives 18
-control rows and 12 data rows. It only appends rows and never draws a line
-already in the table.
+taking the larger half of the share from control lines, which gave 18
+control rows and 12 data rows. A top-up of one row for a unit took its line
+from the control group. Four such top-ups replaced control rows, but M31
+replaced the data row M17, which moved the mix to 19 control and 11 data
+rows. A top-up now names the kind of the row it replaces with ``--kind``,
+as the draw of M36 did. The script only appends rows and never draws a
+line already in the table.
 
 ``dv/mutants/run_mutants.py`` first runs each named test on an unmutated
 copy, and stops if one fails, because its rows could not be judged. For each
 row it copies ``rtl/``, replaces the old text on the line nearest the given
 number, elaborates, and runs the test with a 15-minute limit. A row is killed
-only when the mutated design builds and its test fails. A row whose line is
-gone, that does not build or that times out is reported as not run. Any row
-not run, and any survivor that is not waived, fails the run. A waived row
-that survives is reported with its reason.
+only when the mutated design builds and its test fails. A row whose old text
+is no longer in its file, that does not build or that times out is reported
+as not run. Any row not run, and any survivor that is not waived, fails the
+run. A waived row that survives is reported with its reason.
 
-``make mutants`` runs only the rows of the units listed in ``MUTANT_UNITS`` in
-the Makefile: allocation, atomics, core interface, registers, L1D, DTLB,
-load queue, store queue and miss handling, whose rows are all killed or waived.
-The status column records the last run. M13 is waived, because it changes the
-reset value of the replay record, which no consumer reads while its valid bit
-is 0. M06 is waived for the same reason, because it changes the reset value
-of the replay ROB output. M03 is killed by dir_pair_sta. M28 (the started
-output set by reset) dies in every top-level test on the reset check of the
-valid outputs, and M30 (the MMIO0_MASK write decode) dies in rnd_mmio2_1 on
-the register read-back and on the uncached-access checks. M20 (the PLRU
-touch of one set by one port) leaves the PLRU bits unchanged, and dir_plru
-kills it because the line used last becomes the next victim. Rows M04 (pipes)
-and M19 (predictor) survived their tests and the other tests tried on them,
-so the rows of those units are not yet in CI and the survivors stand in the
-known issues. M04 sets the ready flags of the store pipe's retry
-buffer at reset. A flag is read only with its valid bit and is written when
-its slot is filled, so we found no input sequence that tells the mutant
-apart. M19 also survives dir_mdp_reset, which checks the load-to-use time
-that the specification gives for loads of a store set trained right after
-reset. No port-level effect of it has been found. Rows M17 and M21 left the
-table because their lines are gone, and M31 and M32 were drawn in their
-place. M09 left it when the DTLB match vector became an encoded entry number,
-and M33 was drawn in its place. Row M15 left it when the drain's merge read stopped waiting for a cycle without writes, and M35 was drawn in its place. M32 left it when the L1D's replay of a load
-that cannot rule out a skipped way changed its line, and M34 was drawn in its
-place.
+A row whose status begins with "equivalent" names a proof instead of a test.
+The runner calls ``make mutant-equiv ROW=<id>``, which runs
+``dv/mutants/prove_equiv.py``, and the run fails unless the proof passes. The
+script writes the mutated module under a new name, builds a miter of the
+original and the mutant with ``miter -equiv`` in Yosys, and proves it in
+SymbiYosys by k-induction with no bound. Both copies start from one
+arbitrary state and see the same inputs, reset included. Every register pair
+is asserted equal except the mutated register, which gets an invariant of its
+own in the script. Those assertions make the induction close in one step. An
+undecided or failed proof fails the run.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
+Makefile, which lists all eleven units. The status column records the
+last run:
+
+=================== ======
+result              rows
+=================== ======
+killed              27
+proved equivalent   1 (M04)
+waived              2 (M06, M13)
+survived            0
+=================== ======
+
+M13 is waived, because it changes the reset value of the replay record,
+which no consumer reads while its valid bit is 0. M06 is waived for the same
+reason, because it changes the reset value of the replay ROB output. M03 is
+killed by dir_pair_sta. M28 (the started output set by reset) dies in every
+top-level test on the reset check of the valid outputs, and M30 (the
+MMIO0_MASK write decode) dies in rnd_mmio2_1 on the register read-back and
+on the uncached-access checks. M20 (the PLRU touch of one set by one port)
+leaves the PLRU bits unchanged, and dir_plru kills it because the line used
+last becomes the next victim.
+
+M04 sets the ready flags of the store pipe's retry buffer at reset. A flag is
+written whenever its slot is filled and is read only together with the
+slot's valid bit, so the mutant cannot be seen at any port. The proof
+equiv_M04 asserts that the two copies' flags differ only in empty slots. It
+passes at the default SQ_ENTRIES of 48 in about 20 seconds.
+
+M19 sets every entry of the predictor's last-fetched-store table valid at a
+periodic clear, where the design clears them. A flush of the thread clears
+its row again, and every store-set training ends in a flush, so the mutant
+shows only between a training after a clear and the flush that follows it.
+dir_mdp_clear sets MDP_INTERVAL to 128 and runs 160 rounds, more than there
+are store-set IDs, so every ID is trained again and its table entry holds
+the SQ position of an old store. In each round a load of the new set issues
+behind 30 to 42 stores whose addresses are held, while the squash waits for
+its flush, and it must return at t+4. A store of the set follows the load,
+so that the table entry is written before the next clear. At seed 1 the
+mutant fails that check in seven rounds between 124 and 143, and at seeds 2
+and 3, run by hand, in six and fourteen rounds. The predictor checker's
+a_clear_empties fires on it at every clear.
+
+The pipes and predictor rows (M03 to M06 and M19) add 3 minutes 51 seconds
+of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
+with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
+busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
+dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
+whole ``make mutants`` with ``JOBS=2`` took 17 minutes 26 seconds of wall
+time and 12 minutes 17 seconds of processor time.
+
+Rows M17 and M21 left the table because their lines are gone, and M31 and
+M32 were drawn in their place. M09 left it when the DTLB match vector became
+an encoded entry number, and M33 was drawn in its place. Row M15 left it
+when the drain's merge read stopped waiting for a cycle without writes, and
+M35 was drawn in its place. M32 left it when the L1D's replay of a load that
+cannot rule out a skipped way changed its line, and M34 was drawn in its
+place. M16 left it when partial forwarding replaced its line in the store
+queue's forwarding select, and M36 was drawn in its place as a control row.
+
+Rule-removal probes
+-------------------
+
+``dv/mutants/probes.tsv`` checks that the protocol-race tests catch the faults
+they are named for. Each row removes one settled rule of the L1D to L2
+protocol note from a copy of the RTL, by dropping a guard term, disabling a
+compare or swapping a priority in one line, and names the lvl_dir test that
+must fail. The rows have the columns of the mutation table, with the
+operator ``rule-removal``. They are deliberate test bugs, never applied to
+the product, and they are not part of CI.
+
+The table runs with the mutation runner::
+
+    make mutants MUTANT_TABLE=dv/mutants/probes.tsv MUTANT_UNITS=dcache,miss,pipes,sq JOBS=2
+
+As in the mutation table, a row is killed only when the mutated design
+builds and its test fails or stops on the cycle watchdog. With the command
+above, each test at the seed of its line in the test list, the target found
+the 13 rows killed and 14 survived that the table below gives, and it
+exits with an error because of the survivors. The run took 6 minutes on a
+shared machine, and the results did not change when the RTL of the last merge
+came in. All 19 lvl_dir tests pass on the unmutated design.
+
+===== ==== ============================================ ================================ ====================
+probe rule removed                                      test                             result
+===== ==== ============================================ ================================ ====================
+P01   9    writeback-buffer compare of every new miss   lvl_dir_miss_on_writeback        killed
+P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              survived, weakness
+P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
+P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
+P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
+P06   5    P1 wait on a busy writeback entry            lvl_dir_probe_passes_putm        killed
+P07   4    probe take barred while its PutM starts      lvl_dir_probe_unsent_putm        killed
+P08   6    GrantAck after the tag write                 lvl_dir_probe_passes_grant       killed
+P09   10   wake on a writeback entry freed by a probe   lvl_dir_probe_frees_writeback    killed (watchdog)
+P10   12   probe lock against victim choice             lvl_dir_probe_lock               killed
+P11   13   drain lock counted in D1                     lvl_dir_lock_same_cycle          killed
+P12   14   snoop compare of loads in LS1 and LS2        lvl_dir_snoop_in_pipe            killed
+P13   15   wake in the cycle of the drain's status      lvl_dir_wake_same_cycle          killed
+P14   15   wake of the cycle before the drain's status  lvl_dir_wake_same_cycle          survived, rule kept
+P15   16   fill guard                                   lvl_dir_fill_guard               killed
+P16   7    reserved way never a victim                  lvl_dir_fill_guard               killed
+P17   17   snoop event of an eviction                   lvl_dir_evict_clears_reservation killed
+P18   14   snoop event of an eviction                   lvl_dir_evict_executed_load      killed
+P19   19   writer's share of freed MSHRs                lvl_dir_writer_gets_mshr         killed
+P20   18   LS1 allocation held while a writer waits     lvl_dir_writer_gets_mshr         survived, rule kept
+P21   21   GetS and GetM ahead of an unstarted PutM     lvl_dir_probe_unsent_putm        killed
+P22   5    P1 wait on a busy writeback entry            lvl_dir_putm_behind_busy_line    killed
+P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
+P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
+P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         killed
+P26   14   snoop compare of loads in LS3                lvl_dir_snoop_in_pipe            killed
+P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, weakness
+===== ==== ============================================ ================================ ====================
+
+Rule 1 has no probe, because the RTL keeps it by never comparing a probe with
+the MSHRs, so no line can be removed. lvl_dir_probe_meets_gets and
+lvl_dir_getm_without_data therefore have no row, and neither has the L2
+model's part of lvl_dir_putm_behind_busy_line. Rules 3, 8, 11 and 20 have no
+lvl_dir test and no row. Rows P23 and P24 remove the wait of the line-state
+table's row "locked by a drain, AMO or SC", which has no number among the
+settled rules. A survivor marked "rule kept" changes a line whose rule a
+second mechanism still enforces, which the row's status names. We found these
+by reading the RTL, not by proof:
+
+- The probe pipe checks both locks and writeback entries in P0 and again in
+  P1, so either check alone keeps the probe waiting (P05, P23).
+- A lock that appears while the probe is in P1 belongs to a drain in D1,
+  whose hit check reads the line state after the probe has written it
+  (P24).
+- No wake that can match the drain's status arrives in the cycle before the
+  status (P14).
+- The load pipes skip a freed MSHR in the cycle after its fill, and the
+  waiting writer takes it in that cycle (P20).
+
+To test these claims, every survivor was also run with the runner's
+copy-and-run steps against rnd_probe_t4_1, the "rule kept" rows also
+against rnd_probe_t4_2, and P14 and P20 also against rnd_small_t2. These
+runs are not in the table, and some of them ran on the RTL before the last
+merge. rnd_probe_t4_2 killed P02, which is listed below, and rnd_probe_t4_1
+killed P25 with an SC that succeeded after a probe should have cleared its
+reservation. Every other survivor passed these runs.
+
+The survivors marked "weakness" break their rule at the ports in a race that
+the named test does not reach or does not check. Where no random test is
+named, the effects below are read from the RTL, because the tests that would
+show them are not yet written. They are weaknesses of these tests:
+
+- lvl_dir_fill_in_cam places only a drain's lookup and a load's LS1 after
+  the last Grant beat. A drain's new entry looks the line up again after the
+  tag write, but a load that waits for a free MSHR takes its victim and sends
+  its request at once, so the fill-pipeline compare is its only guard.
+  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own. Two
+  directed setups on a four-MSHR build did not reach that load, so neither
+  is in the list. A second load of A that waited behind a first for a freed
+  MSHR was always served with the first, so it had joined A's MSHR. A load
+  of A placed in LS1 from 3 cycles before to 4 after the GetM of a store to
+  A, which took the last free MSHR, either took that MSHR first or joined
+  the store's.
+- lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
+  the probe of the buffered line arrives behind three probes with data, and
+  A's answer then leaves about 16 cycles after the probe. Under P27 a PutM of
+  a probed entry can start only while its answer waits to leave and a REQ
+  credit is free, and no round of the test starts one there. We have not
+  found at the ports what else the answer can wait for (P27).
 
 Coverage
 --------
@@ -1281,12 +1525,11 @@ Not yet verified
   cores is not known. A run of the miss-handling testbench build alone
   merged, counted and reported as described above.
 
-- Of the formal proofs only own-thread forwarding is proved. The drain, LQ
-  and MSHR proofs ran out of their time limits on a heavily loaded machine
-  and are listed as known issues (table above). The drain holds to depth 11
-  of 14 in a longer run.
-  Their depths are set to what an idle eight-core machine should reach, which
-  has not been measured. No proof runs over the top level.
+- Own-thread forwarding and the two LQ proofs are proved. The drain and
+  MSHR proofs are bounded, ran out of their time limits on a loaded machine
+  and are listed as known issues (table above). No depth covers those
+  properties, so they need invariants, as the LQ proofs have, before they
+  can be decided. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

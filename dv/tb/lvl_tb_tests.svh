@@ -35,6 +35,7 @@ int mix_misalign = 4;
 int mix_cross_page = 1;
 int mix_mmio = 0;
 int mix_mmio_odd = 0;  // of the MMIO accesses: misaligned, AMO, LR or SC
+int mix_sfence = 0;  // per mille, SFENCE.VMA of the core
 int mix_lrsc_misalign = 0;  // of the LR and SC: misaligned
 int sizes_only_d = 0;
 int mmio_regions_used = 1;  // region 1 is 8 KiB at MMIO1_BASE
@@ -145,6 +146,10 @@ function automatic void gen_random(int tid);
   bit [63:0] va;
   if (mix_mmio > 0 && rnd(100) < mix_mmio) begin
     gen_mmio(tid);
+    return;
+  end
+  if (mix_sfence > 0 && rnd(1000) < mix_sfence) begin
+    push(tid, sfence_uop(tid, pick_va(8, 1), rnd(3) == 0, rnd(3) == 0));
     return;
   end
   if (pick < mix_store) begin
@@ -387,6 +392,9 @@ task automatic report();
           stat_walks,
           stat_replays
           ));
+  if (stat_sfences > 0)
+    tb_info($sformatf("core: %0d SFENCE.VMA given, %0d of them after waiting for stores",
+                      stat_sfences, stat_sfence_waits));
 endtask
 
 function automatic void target(string name, real value, real limit);
@@ -436,6 +444,13 @@ task automatic run_random(int count);
     feed_random(count);
     disable fork;
     for (int t = 0; t < `LVL_MAX_THREADS; t++) park_req[t] = 0;
+  end else if (test_name == "rnd_mix" || test_name == "rnd_mix_sv39") begin
+    fork
+      mix_driver();
+    join_none
+    feed_random(count);
+    while (core_hold || rst) @(posedge clk);
+    disable fork;
   end else begin
     feed_random(count);
   end
@@ -510,6 +525,25 @@ task automatic setup_random();
     end
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
+    "rnd_mix": setup_mix();
+    "rnd_overlap": begin
+      // stores and loads of every size and offset over four lines, so most loads overlap stores
+      regions.delete();
+      add_region(HOT_BASE, 4, 64, 1);
+      mix_store = 45;
+      mix_misalign = 15;
+      cfg_flush_per_mille = 5;
+      cfg_ext_per_mille = 10;
+    end
+    "rnd_mix_sv39": begin
+      set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      setup_mix();
+      mix_mmio = 0;
+      mix_sfence = 5;
+      cfg_walk_ready_pct = 50;
+      cfg_walk_jitter = 40;
+      cfg_walk_err_per_mille = 5;
+    end
     "rnd_mmio2": setup_mmio2();
     "rnd_atomic": begin
       mix_amo   = 15;
@@ -1121,7 +1155,8 @@ endtask
 // SFENCE.VMA: a page is remapped (or made valid after a fault) while the DTLB may hold its old
 // translation; after the fence every access uses the new page table.
 task automatic sfence(int tid, bit [63:0] vaddr, bit all_addr, bit all_asid);
-  @(negedge clk);
+  do @(negedge clk); while (sfence_claimed == cycle);
+  sfence_claimed = cycle;
   sfence_tid = tid;
   sfence_asid = ctx_asid[tid];
   sfence_vaddr = vaddr;
@@ -1539,7 +1574,13 @@ initial begin
       litmus_run();
       finish_test();
     end
-    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready": begin
+    "dir_mdp_clear": begin
+      wait_reset_done();
+      dir_mdp_clear();
+      finish_test();
+    end
+    "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready",
+        "dir_sfence_pte", "dir_fwd_partial", "dir_err_split_store": begin
       wait_reset_done();
       verif_run(test_name);
       finish_test();
@@ -1556,7 +1597,8 @@ initial begin
         "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
         "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
-      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback")
+      if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback" ||
+          test_name == "lvl_dir_probe_passes_putm")
         cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);
@@ -1564,6 +1606,7 @@ initial begin
     end
     "lvl_dir_putm_behind_busy_line", "lvl_dir_fill_in_cam", "lvl_dir_probe_lock", "lvl_dir_lock_same_cycle",
         "lvl_dir_snoop_in_pipe", "lvl_dir_wake_same_cycle", "lvl_dir_fill_guard", "lvl_dir_writer_gets_mshr": begin
+      if (test_name == "lvl_dir_putm_behind_busy_line") cfg_req_credits = 1;
       wait_reset_done();
       race_dir_run(test_name);
       finish_test();
@@ -1599,7 +1642,8 @@ initial begin
     default: begin
       setup_random();
       wait_reset_done();
-      if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio")
+      if (test_name == "rnd_mmio" || test_name == "rnd_flush_mmio" || test_name == "rnd_err_mmio" ||
+          test_name == "rnd_mix")
         enable_mmio();
       if (test_name == "rnd_mmio2") program_mmio_regions();
       run_random(count);

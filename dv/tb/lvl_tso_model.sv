@@ -66,7 +66,7 @@ package lvl_tso_pkg;
     longint granted;  // -1 while outstanding
   endclass
 
-  class lvl_tso_model;
+  class lvl_tso_model extends lvl_mem_view;
     write_t hist[bit [`LVL_PA_W-1:0]][$];
     bit [7:0] base[bit [`LVL_PA_W-1:0]];
     bit written_lines[bit [`LVL_LINE_W-1:0]];
@@ -111,6 +111,7 @@ package lvl_tso_pkg;
         st_error_expected[t] = 0;
         mmio_open[t] = 0;
       end
+      mem_view = this;
     endfunction
 
     // MEMORY
@@ -129,6 +130,19 @@ package lvl_tso_pkg;
         for (int i = hist[pa].size() - 1; i >= 0; i--)
         if (hist[pa][i].ev <= tau) return hist[pa][i].value;
       return base_value(pa);
+    endfunction
+
+    virtual function bit [7:0] read_byte(bit [`LVL_PA_W-1:0] pa);
+      return value_now(pa);
+    endfunction
+
+    // A write by the testbench itself, such as a page table built by a test. It changes the L2
+    // copy, so the LSU must not hold the line, and no store may have written the byte before.
+    virtual function void write_byte(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+      if (hist.exists(pa))
+        tb_error($sformatf("testbench write of byte %h, which the LSU has written", pa));
+      if (base.exists(pa)) base[pa] = value;
+      mem_write_byte(pa, value);
     endfunction
 
     // Set the memory before any traffic.
@@ -289,6 +303,14 @@ package lvl_tso_pkg;
               "model: thread %0d store %s dropped after an ownership error", rec.tid, rec.name));
     endfunction
 
+    // The rise of the sticky store error is the latest point at which the lost store leaves the
+    // FIFO, so the thread's later loads read memory under its bytes. Only the head store is
+    // dropped here, because a younger store to the same line can still win its own request.
+    function void st_error_rise(int tid);
+      lvl_st_rec rec = head(tid);
+      if (rec != null && drop_legal(rec)) drop(rec);
+    endfunction
+
     function void vis(int tid, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data);
       lvl_st_rec rec;
       if (mmio_open[tid])
@@ -355,9 +377,23 @@ package lvl_tso_pkg;
     function int mmio_write(bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data, bit failed,
                             int nbytes = 0);
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
-        lvl_st_rec rec = head(t);
-        if (rec == null || !rec.mmio) continue;
+        lvl_st_rec rec = null;
+        lvl_st_rec lost[$];
+        // stores lost to an ownership error ahead of it show no visibility record
+        foreach (stores[t][i]) begin
+          lvl_st_rec next = stores[t][i];
+          if (next.done == next.nparts) continue;
+          if (next.mmio) begin
+            rec = next;
+          end else if (drop_legal(next)) begin
+            lost.push_back(next);
+            continue;
+          end
+          break;
+        end
+        if (rec == null) continue;
         if (!part_matches(rec, 0, {addr[`LVL_PA_W-1:3], 3'b0}, mask, data)) continue;
+        foreach (lost[i]) drop(lost[i]);
         if (nbytes > 0 && (addr != rec.byte_addr || nbytes != rec.nbytes))
           tb_error($sformatf(
                    "uncached write of %0d bytes at %h for thread %0d store %s of %0d bytes at %h",
@@ -841,6 +877,8 @@ package lvl_tso_pkg;
           rec = head(t);
         end
         expect_no_atomic(t, "end of test");
+        if (st_error_seen[t] && !st_error_expected[t])
+          tb_error($sformatf("thread %0d showed the sticky store error but lost no store", t));
         if (st_error_expected[t] && !st_error_seen[t])
           tb_error(
               $sformatf(
