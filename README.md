@@ -171,14 +171,14 @@ from.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,001 | 216.6 | 1244.7 | 24.9 | 1507.8 | 28.0 | 0 | 0 | equivalent | de9e537 |
-| share_ctrl | default | 1,756 | 236.2 | 1505.6 | 29.8 | 1873.9 | 31.8 | 0 | 0 | equivalent | f5f4aa9 |
-| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | f5f4aa9 |
-| ld_pipe1 | default | 6,829 | 801.7 | 487.4 | 25.1 | 1161.8 | 18.3 | 0 | 0 | equivalent | f5f4aa9 |
-| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | c97099f |
-| alloc | default | 5,440 | 635.0 | 568.7 | 34.4 | 1279.9 | 35.8 | 0 | 0 | equivalent | de9e537 |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | de9e537 |
-| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 121fa3a |
+| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | 01f1127 |
+| share_ctrl | default | 1,755 | 235.9 | 1500.2 | 29.4 | 1875.0 | 33.6 | 0 | 0 | equivalent | 01f1127 |
+| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 01f1127 |
+| ld_pipe1 | default | 6,799 | 793.4 | 506.6 | 24.2 | 1171.0 | 15.4 | 0 | 0 | equivalent | 01f1127 |
+| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | 01f1127 |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 01f1127 |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 01f1127 |
+| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 01f1127 |
 | sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
 | mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
 | dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
@@ -196,7 +196,10 @@ only. The predictor, the DTLB, the L1D and the miss unit, at 47,000 to
 58,000 cells, are laid out whole at the default build.
 
 The blocks ran one at a time at the RTL commit of their row, and no single
-run of `make pnr` has yet taken every block at one commit. The first run of
+run of `make pnr` has yet taken every block at one commit. Commits 94e1134
+and 01f1127 differ only in the L1D, the bank arbiter and the miss unit, so
+the store queue (at c97099f) is the only block laid out from an older
+design. The first run of
 core_if stopped at pin placement, because its 1,501 ports need a die
 perimeter of 144 um where the default floorplan gave 80 um. The config gives
 it a die at 10 % utilization with pins on every track, and the second run,
