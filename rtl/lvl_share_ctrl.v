@@ -86,7 +86,11 @@ module lvl_share_ctrl #(
 
   // UPDATE PIPELINE
   // The rows are snapshot, classified, looked up in the share table and
-  // turned into caps in four cycles.
+  // turned into caps in four cycles. The member and class bits move down the
+  // pipeline with the table index. Taking them from the snapshot stage would
+  // give the shares of one active set to the members of the next one when
+  // the set changes again within the four cycles, and the caps would then sum
+  // past LQ_ENTRIES.
   reg                         classify_reg;
   reg                         keep_reg;  // reuse the last classes for a new active set
   reg     [THREADS*OCC_W-1:0] occupancy_snap_reg;
@@ -97,9 +101,13 @@ module lvl_share_ctrl #(
   reg     [      THREADS-1:0] pressed_reg;
   reg     [      THREADS-1:0] member_reg;
   reg     [        IDX_W-1:0] index_reg;
+  reg     [      THREADS-1:0] class_member_reg;
   reg                         apply_reg;
   reg     [        CAP_W-1:0] bound_extra_reg;
   reg     [        CAP_W-1:0] unit_reg;
+  reg     [      THREADS-1:0] cap_member_reg;
+  reg     [      THREADS-1:0] cap_bound_reg;
+  reg     [      THREADS-1:0] cap_pressed_reg;
   reg     [THREADS*CAP_W-1:0] cap_reg;
 
   reg     [      THREADS-1:0] bound;
@@ -167,8 +175,12 @@ module lvl_share_ctrl #(
       bound_reg <= {THREADS{1'b0}};
       pressed_reg <= {THREADS{1'b0}};
       index_reg <= {IDX_W{1'b0}};
+      class_member_reg <= {THREADS{1'b0}};
       bound_extra_reg <= {CAP_W{1'b0}};
       unit_reg <= {CAP_W{1'b0}};
+      cap_member_reg <= {THREADS{1'b0}};
+      cap_bound_reg <= {THREADS{1'b0}};
+      cap_pressed_reg <= {THREADS{1'b0}};
       cap_reg <= reset_cap;
     end else begin
       active_reg <= s_active;
@@ -203,9 +215,10 @@ module lvl_share_ctrl #(
       // classify
       lookup_reg <= classify_reg;
       if (classify_reg) begin
-        bound_reg   <= bound;
+        bound_reg <= bound;
         pressed_reg <= pressed;
-        index_reg   <= index;
+        index_reg <= index;
+        class_member_reg <= member_reg;
       end
 
       // share table
@@ -213,14 +226,18 @@ module lvl_share_ctrl #(
       if (lookup_reg) begin
         bound_extra_reg <= BOUND_TABLE[index_reg*CAP_W+:CAP_W];
         unit_reg <= UNIT_TABLE[index_reg*CAP_W+:CAP_W];
+        cap_member_reg <= class_member_reg;
+        cap_bound_reg <= bound_reg;
+        cap_pressed_reg <= pressed_reg;
       end
 
       // caps
       if (apply_reg) begin
         for (t = 0; t < THREADS; t = t + 1) begin
-          if (!member_reg[t]) cap_reg[t*CAP_W+:CAP_W] <= {CAP_W{1'b0}};
-          else if (bound_reg[t]) cap_reg[t*CAP_W+:CAP_W] <= GUARANTEE[CAP_W-1:0] + bound_extra_reg;
-          else if (pressed_reg[t])
+          if (!cap_member_reg[t]) cap_reg[t*CAP_W+:CAP_W] <= {CAP_W{1'b0}};
+          else if (cap_bound_reg[t])
+            cap_reg[t*CAP_W+:CAP_W] <= GUARANTEE[CAP_W-1:0] + bound_extra_reg;
+          else if (cap_pressed_reg[t])
             cap_reg[t*CAP_W+:CAP_W] <= GUARANTEE[CAP_W-1:0] + {unit_reg[CAP_W-2:0], 1'b0};
           else cap_reg[t*CAP_W+:CAP_W] <= GUARANTEE[CAP_W-1:0] + unit_reg;
         end
