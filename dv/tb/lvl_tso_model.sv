@@ -670,6 +670,15 @@ package lvl_tso_pkg;
     // ATOMICS
     function bit take_atomic(int tid, string what, output lvl_atomic_write w);
       w = null;
+
+      // Drop the older stores lost to an ownership error first. When the sticky store error was
+      // already set, no rise marks the cycle in which such a store counts as visible.
+      foreach (stores[tid][i]) begin
+        if (stores[tid][i].done == stores[tid][i].nparts) continue;
+        if (!drop_legal(stores[tid][i])) break;
+        drop(stores[tid][i]);
+      end
+
       if (!fifo_empty(tid)) begin
         tb_error($sformatf("%s: committed while older stores are not yet visible", what));
         return 0;

@@ -259,6 +259,26 @@ module lvl_tso_model_test
     load(2, A + 40, init_a, 1, "memory under a lost store after the sticky error", model.ev_count);
     load(2, A + 40, 64'h6666, 0, "lost store after the sticky error", model.ev_count);
 
+    // A store lost while the sticky error is already set shows no rise and holds back no SC.
+    model.commit_store(2, uop(`LVL_OP_STORE, 8, A + 48, 64'h7777), A + 48, A + 48, 0);
+    seen_before   = captured;
+    error_capture = 1;
+    model.commit_sc(2, uop(`LVL_OP_SC, 8, A + 56, 64'h7f), A + 56, 1);
+    error_capture = 0;
+    if (captured != seen_before || !model.fifo_empty(2)) begin
+      failures++;
+      $error("SC behind a store lost with the sticky error already set was refused");
+    end
+
+    // A store with no ownership error on its line still holds back the SC.
+    model.commit_store(2, uop(`LVL_OP_STORE, 8, B + 16, 64'h8888), B + 16, B + 16, 0);
+    seen_before   = captured;
+    error_capture = 1;
+    model.commit_sc(2, uop(`LVL_OP_SC, 8, A + 56, 64'h80), A + 56, 1);
+    error_capture = 0;
+    expect_error("SC committed ahead of an older store not yet visible", seen_before);
+    model.vis(2, B + 16, 8'hff, 64'h8888);
+
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);
     model.commit_fence(1);
