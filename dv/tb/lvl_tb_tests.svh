@@ -1580,7 +1580,7 @@ initial begin
       finish_test();
     end
     "dir_lrsc", "dir_mdp_reset", "dir_atomic_misalign", "dir_park", "dir_park_ready",
-        "dir_sfence_pte", "dir_fwd_partial", "dir_err_split_store": begin
+        "dir_sfence_pte", "dir_fwd_partial", "dir_err_split_store", "dir_park_caps": begin
       wait_reset_done();
       verif_run(test_name);
       finish_test();
