@@ -359,6 +359,9 @@ task automatic finish_test();
   if (errors == 0) $display("TEST PASSED %s", test_name);
   else $display("TEST FAILED %s with %0d errors", test_name, errors);
   $finish;
+  // In Verilator the process runs on after $finish until it waits, so the
+  // test waits here instead of falling through to the code after its call.
+  @(posedge clk);
 endtask
 
 task automatic report();
@@ -1623,6 +1626,11 @@ initial begin
       perf_setup();
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
+    end
+    "cov_csr", "cov_ack_credit": begin
+      wait_reset_done();
+      cov_run(test_name);
+      finish_test();
     end
     "tgt_fair": begin
       perf_setup();

@@ -83,10 +83,14 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
-then calls `make lint elab formal mutants test`. `make coverage` is not yet
-in CI, because no run of it over the whole test list has finished and its
-run time on eight cores is not known. The tools that run each step are named
-in `tools/README.rst`.
+then starts `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants` side by side. Each target writes its own log,
+and the logs are printed whole, one after the other, once every target has
+ended. The proofs stop at a wall-clock limit, so the other targets run at the
+lowest priority (`nice -n 19`), which leaves the proofs their cores.
+`make coverage` takes about 70 processor minutes, about 10 minutes on eight
+idle cores by estimate, and CI as a whole should stay near half an hour there.
+The tools that run each step are named in `tools/README.rst`.
 
 ## Results
 
@@ -106,7 +110,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | formal proofs decided within 480 s each | all 5 | 3 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound), 2 undecided | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | not yet measured | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.2%, 99.1%, 79 of 80, measured before partial forwarding was merged | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 14 ps | `make synth` |
 | cells, flip-flops, area | | 570,212 cells, 69,199 flip-flops, 78,211 um2 | `make synth` |
