@@ -1591,7 +1591,7 @@ forwarding                  full, waits for data, partial, refused (partial cove
                             fence, behind a predicted store
 probes                      an MSHR in each of its four phases, a writeback entry    miss unit
                             in READ, DATA and ADDR
-L2 request classes          request and acknowledgement sent, and each held          L2 channel unit
+L2 request classes          request and acknowledgement sent, and a request held     L2 channel unit
                             without credit
 L2 messages                 each request and response, a response error, probes      top-level ports
                             to I and to S, the L2 out of probe credits

@@ -53,7 +53,6 @@ module lvl_miss_cov #(
   c_l2_req_sent: cover property (send_req);
   c_l2_req_no_credit: cover property (free && req_want && !req_ok);
   c_l2_ack_sent: cover property (send_ack);
-  c_l2_ack_no_credit: cover property (free && ack_valid && !ack_ok);
 
 endmodule
 

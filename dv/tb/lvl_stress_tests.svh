@@ -565,26 +565,29 @@ task automatic dir_err_split_store();
 endtask
 
 // PARK WITHIN A CAP UPDATE
-// Park or rejoin every thread but thread 0 at once and return the cycle of the change.
-task automatic park_others(bit park, ref longint changes[$], output longint changed_at);
+// Park or rejoin every thread but thread 0 at once and return the cycle of the change. The
+// cycles of the active-set changes are kept in the testbench, because a queue passed by
+// reference keeps Verilator from compiling the task.
+longint park_changes[$];
+
+task automatic park_others(bit park, output longint changed_at);
   int waited = 0;
-  int seen = changes.size();
+  int seen = park_changes.size();
   for (int t = 1; t < T; t++) park_req[t] = park;
-  while (changes.size() == seen || (park ? !parked[T-1] : (parked[T-1] || !m_disp_ready[T-1]))) begin
+  while (park_changes.size() == seen || (park ? !parked[T-1] : (parked[T-1] || !m_disp_ready[T-1]))) begin
     @(posedge clk);
     if (++waited > 20000) begin
       tb_error($sformatf("dir_park_caps: threads did not %s", park ? "park" : "rejoin"));
       break;
     end
   end
-  changed_at = changes.size() > seen ? changes[$] : cycle;
+  changed_at = park_changes.size() > seen ? park_changes[$] : cycle;
   wait_cycles(10);
 endtask
 
 // The active set changes again while the caps of an interval end or of an earlier change are
 // being worked out. a_caps_total judges every cycle.
 task automatic dir_park_caps();
-  longint changes[$];
   bit interval_gap[int];
   bit change_gap[int];
   longint parked_at, rejoined_at, second_at;
@@ -594,26 +597,26 @@ task automatic dir_park_caps();
       logic [T-1:0] previous;
       previous = s_active;
       @(posedge clk);
-      if (s_active != previous) changes.push_back(cycle);
+      if (s_active != previous) park_changes.push_back(cycle);
     end
   join_none
 
   // rejoin around the end of the interval that the park started
   for (int offset = 1018; offset <= 1032; offset++) begin
-    park_others(1, changes, parked_at);
+    park_others(1, parked_at);
     while (cycle < parked_at + offset) @(posedge clk);
-    park_others(0, changes, rejoined_at);
+    park_others(0, rejoined_at);
     interval_gap[int'(rejoined_at - parked_at)] = 1;
   end
 
   // rejoin thread 1 first, then the others a few cycles later
   for (int delay = 0; delay <= 5; delay++) begin
-    park_others(1, changes, parked_at);
+    park_others(1, parked_at);
     park_req[1] = 0;
     while (parked[1]) @(posedge clk);
     wait_cycles(delay);
-    park_others(0, changes, second_at);
-    if (changes.size() >= 2) change_gap[int'(changes[$] - changes[$-1])] = 1;
+    park_others(0, second_at);
+    if (park_changes.size() >= 2) change_gap[int'(park_changes[$] - park_changes[$-1])] = 1;
   end
   disable fork;
 

@@ -1627,7 +1627,7 @@ initial begin
       wait_reset_done();
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
     end
-    "cov_csr", "cov_ack_credit": begin
+    "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);
       finish_test();

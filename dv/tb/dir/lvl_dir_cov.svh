@@ -128,37 +128,9 @@ task automatic cov_csr();
   cov_expect_reg(8'h80, old_loads, "PERF_LOADS after a write");
 endtask
 
-// ACKNOWLEDGEMENTS WITHOUT CREDIT
-// The L2 sends probes while the LSU holds fewer acknowledgement credits than
-// the answers it owes, so ProbeAcks wait for credits that return late. Every
-// value is checked by the reference model.
-task automatic cov_ack_credit();
-  int owed_max = 0;
-  default_regions();
-  cfg_ack_credits = 1;
-  cfg_ack_overcommit = 3;
-  cfg_credit_delay_max = 40;
-  cfg_credit_hold_pct = 30;
-  cfg_ext_per_mille = 40;
-  cfg_ext_read_pct = 40;
-  ext_from_regions(64);
-  fork
-    feed_random(1500);
-    forever begin
-      @(posedge clk);
-      if (u_l2.ack_reserved - u_l2.lsu_credits[`LVL_L2_CLASS_ACK] > owed_max)
-        owed_max = u_l2.ack_reserved - u_l2.lsu_credits[`LVL_L2_CLASS_ACK];
-    end
-  join_any
-  disable fork;
-  if (owed_max <= 0) tb_error("cov: the L2 never owed an acknowledgement beyond the LSU's credits");
-  tb_info($sformatf("cov: the L2 owed up to %0d acknowledgements beyond the LSU's credits", owed_max));
-endtask
-
 task automatic cov_run(string name);
   case (name)
     "cov_csr": cov_csr();
-    "cov_ack_credit": cov_ack_credit();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -83,11 +83,13 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
-then starts `make lint`, `make elab`, `make test`, `make coverage`,
-`make formal` and `make mutants` side by side. Each target writes its own log,
-and the logs are printed whole, one after the other, once every target has
-ended. The proofs stop at a wall-clock limit, so the other targets run at the
-lowest priority (`nice -n 19`), which leaves the proofs their cores.
+then starts `make lint`, `make elab`, `make test`, `make coverage` and
+`make formal` side by side, and `make mutants` once they have ended. Each
+target writes its own log, and the logs are printed whole, one after the
+other, at the end. The proofs stop at a wall-clock limit, so the other
+targets beside them run at the lowest priority (`nice -n 19`), which leaves
+the proofs their cores. The mutants run alone because their tests also have
+a wall-clock limit.
 `make coverage` takes about 70 processor minutes, about 10 minutes on eight
 idle cores by estimate, and CI as a whole should stay near half an hour there.
 The tools that run each step are named in `tools/README.rst`.
