@@ -551,6 +551,7 @@ dir_mdp_clear       with MDP_INTERVAL at 128, 160 rounds each wait out a predict
 dir_atomic_misalign all 30 misaligned AMO, LR and SC forms (W and D, every offset) raise address-misaligned and write nothing
 dir_park_t2, _t4    the active set goes 4 to 3 to 2 to 1 and back, twice (2 to 1 and back at THREADS=2), with committed stores draining to slow lines in every thread, an AMO on a slow line with a sibling store behind it, and loads waiting on misses. It requires each of these to be pending at some change, and prints the longest time dispatch stays not ready once every partition is empty
 dir_park_ready_t4   dir_park_t4, and that time must stay within the bound of the specification (``+park_bound=6``)
+dir_park_caps_t4    with no traffic, threads 1 to 3 rejoin 1,018 to 1,032 cycles after they parked, across the end of the interval that the park started, and then rejoin one after another 0 to 5 cycles apart. The cap total assertion judges every cycle, and the test requires rejoins 1,024 to 1,027 cycles after the park and second changes 1 to 3 cycles after the first
 dir_err_split_store 16 misaligned 8-byte stores that cross from line A into line B, with the Grant of A or of B in error and the other line cold or owned. The part whose line failed and every later part are dropped, and the sticky store error shows
 dir_fwd_partial     400 rounds of one to three stores of random sizes around a resident word, some split or with late data, then a load in the word, mostly behind a held older load that keeps the stores uncommitted. Loads that the forwarding model classes as full, partial or no overlap return at t+4, and loads that must wait for an uncommitted store do not. At least 20 loads of each of the four classes
 =================== ====================================================================
@@ -1532,8 +1533,8 @@ cover points hit                 every one    79 of 80
 The point not hit is ``c_fwd_partial_taken``, a load that takes a partial
 cover from the store queue, which the RTL measured here did not do yet (see
 Not yet verified). Of the 141 tests of the list, 116 run under coverage. 113
-of them wrote data. rnd_err_1 and rnd_park_t4_2 (known issues) and dir_dr9
-(then a known issue) stopped at their failing check. The lines and branches left are corner cases:
+of them wrote data. rnd_err_1, rnd_park_t4_2 and dir_dr9 (then known
+issues) stopped at their failing check. The lines and branches left are corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, the LQ entry's second-part write, and the LOCK wait reason that no
@@ -1619,10 +1620,8 @@ Not yet verified
   (unit_sq_1 under coverage) hits every forwarding point, that one
   included, but the line and branch figures of the merged RTL are not
   measured.
-- rnd_err_1 and rnd_park_t4_2 fail under Verilator and pass in the
-  simulator (known issues). They stop at the failing check, so they write no
-  coverage data. A start of ``make coverage`` on the merged RTL, stopped
-  before its THREADS=2 and 4 builds had linked, also failed dir_sfence_pte
+- A start of ``make coverage`` on the merged RTL, stopped before its
+  THREADS=2 and 4 builds had linked, failed dir_sfence_pte
   and dir_fwd_partial on a null micro-op handle in the core model and
   dir_err_split_store on a load value, under Verilator. Whether they pass in
   the simulator was not checked.
@@ -1643,8 +1642,8 @@ Not yet verified
   seed each. Store-queue repartitioning is reached by rnd_park_t4_1 to _4
   and the dir_park tests.
 - The interval controller's caps are checked only by dir_share, in four
-  states whose classes the traffic makes plain, and by the cap floor and
-  total assertions. No model follows the occupancy, miss-wait and refusal
+  states whose classes the traffic makes plain, by dir_park_caps_t4 for the
+  total, and by the cap floor and total assertions. No model follows the occupancy, miss-wait and refusal
   counts of random traffic, and the classes kept over a change of the active
   set are not checked.
 - Of the registers, only ``ID``, the four MMIO region registers (read back in
