@@ -114,13 +114,13 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | formal proofs decided within 480 s each | all 5 | 3 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound), 2 undecided | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.2%, 99.1%, 79 of 80, measured before partial forwarding was merged | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 14 ps | `make synth` |
-| cells, flip-flops, area | | 570,212 cells, 69,199 flip-flops, 78,211 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.7 ps | `make synth` |
+| cells, flip-flops, area | | 572,205 cells, 69,215 flip-flops, 78,205 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 
-The design meets 2.5 ns by the synthesis estimate of layout, and its worst
-path runs from a drain slot of the store queue to the load queue's offer of
-a waiting load to the miss pipe. The verification note lists what
+The design meets 2.5 ns by the synthesis estimate of layout, with 2.7 ps to
+spare, and its worst path runs between the slot state registers of the store
+queue's drain group. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
