@@ -207,7 +207,8 @@ perimeter of 144 um where the default floorplan gave 80 um. The config gives
 it a die at 10 % utilization with pins on every track, and the second run,
 in the table, passes.
 
-Both netlist checks pass on the netlists of commits 94e1134 and 01f1127.
+Both netlist checks pass on the netlists of commits 94e1134, 01f1127 and
+bb8494d, the RTL of the synthesis figures above.
 rnd_basic ends on the same cycle (4,546) with the same counts of commits,
 grants and probes as the RTL run of the same seed. Outside `make pnr` we also
 ran seed 2 on both netlists, which matches the RTL in the same way. We traced
