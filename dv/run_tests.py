@@ -134,9 +134,10 @@ def main():
     every = read_tests(args.list)
     tests = [t for t in every if re.search(args.filter, t["name"])]
     known = read_known(args.known)
-    # entries named formal_* belong to the proofs of formal/run_formal.py
+    # entries named formal_* belong to the proofs of formal/run_formal.py, and
+    # entries named cover_* to the cover points of dv/cov/run_cov.py
     for name in sorted(set(known) - {t["name"] for t in every}):
-        if name.startswith("formal_"):
+        if name.startswith(("formal_", "cover_")):
             continue
         print(f"known issue {name} names no test of the list; the entry can go")
     os.makedirs(args.build, exist_ok=True)

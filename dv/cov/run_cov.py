@@ -391,12 +391,19 @@ def main():
           f"{'PASS' if line_pct >= LINE_TARGET else 'FAIL'}")
     print(f"TARGET branch coverage of rtl/ {branch_pct:.1f}% ({branch_hit}/{branch_total}), target {BRANCH_TARGET}% "
           f"{'PASS' if branch_pct >= BRANCH_TARGET else 'FAIL'}")
+    # A point that is never hit fails the run unless the known issues list it as
+    # cover_<point> with its reason.
+    missed_known = [name for name in missed if "cover_" + name.split()[0] in known]
+    missed_new = [name for name in missed if name not in missed_known]
     print(f"TARGET cover points hit {len(declared) - len(missed)}/{len(declared)} "
-          f"{'PASS' if not missed and declared else 'FAIL'}")
-    for name in missed:
+          f"{'PASS' if not missed_new and declared else 'FAIL'}")
+    for name in missed_new:
         print(f"  never hit: {name}")
+    for name in missed_known:
+        known_failed += 1
+        print(f"KNOWN cover point {name} never hit: {known['cover_' + name.split()[0]]}")
     print(f"{known_failed} known failures")
-    goals = [line_pct >= LINE_TARGET, branch_pct >= BRANCH_TARGET, not missed and bool(declared)]
+    goals = [line_pct >= LINE_TARGET, branch_pct >= BRANCH_TARGET, not missed_new and bool(declared)]
     print(f"{passed + sum(goals)} passed, {failed + goals.count(False)} failed")
     return 1 if failed or not all(goals) else 0
 
