@@ -1525,16 +1525,20 @@ Figures
 ================================ ============ =====================================
 figure                           target       measured (``make coverage``)
 ================================ ============ =====================================
-lines of ``rtl/``                90%          99.2% (3,521 of 3,550)
-branches of ``rtl/``             90%          99.1% (1,227 of 1,238)
-cover points hit                 every one    79 of 80
+lines of ``rtl/``                90%          99.4% (3,555 of 3,577)
+branches of ``rtl/``             90%          99.2% (1,238 of 1,248)
+cover points hit                 every one    78 of 79
 ================================ ============ =====================================
 
-The point not hit is ``c_fwd_partial_taken``, a load that takes a partial
-cover from the store queue, which the RTL measured here did not do yet (see
-Not yet verified). Of the 141 tests of the list, 116 run under coverage. 113
-of them wrote data. rnd_err_1, rnd_park_t4_2 and dir_dr9 (then known
-issues) stopped at their failing check. The lines and branches left are corner cases:
+These figures come from one run of ``make coverage`` inside ``.ci/run`` on
+the final RTL: 131 tests on 6 builds in 1,416 s on eight cores beside the
+other checks, 2,332 processor seconds compiling and merging and 1,523
+running. The point not hit is ``c_probe_mshr_ready``, a probe for a line
+whose MSHR waits with its GET ready to send. An earlier run hit it while the
+list still held cov_ack_credit, a test removed because its L2 model sent
+probes without reserving acknowledgement credits. The point is listed in
+the known issues as ``cover_c_probe_mshr_ready``, which lets the run pass
+while it stays unhit. The lines and branches left are corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, the LQ entry's second-part write, and the LOCK wait reason that no
@@ -1608,23 +1612,7 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
-- The coverage figures come from a run made in pieces on a loaded machine
-  (Figures above), not from one timed run of ``make coverage``, and its time
-  on eight idle cores is an estimate. The THREADS=4 model was built from the
-  earlier forwarding cover file, which had no point for a taken partial
-  forward and gave the other forwarding points the same labels and, for this
-  RTL, the same meaning.
-- The figures were measured on the RTL before partial forwarding was
-  merged, where no load takes a partial cover, so ``c_fwd_partial_taken``
-  was never hit. On the merged RTL the store-queue testbench alone
-  (unit_sq_1 under coverage) hits every forwarding point, that one
-  included, but the line and branch figures of the merged RTL are not
-  measured.
-- A start of ``make coverage`` on the merged RTL, stopped before its
-  THREADS=2 and 4 builds had linked, failed dir_sfence_pte
-  and dir_fwd_partial on a null micro-op handle in the core model and
-  dir_err_split_store on a load value, under Verilator. Whether they pass in
-  the simulator was not checked.
+- No test of the list reaches ``c_probe_mshr_ready`` (Figures above).
 
 - Own-thread forwarding and the two LQ proofs are proved. The drain and
   MSHR proofs are bounded, ran out of their time limits on a loaded machine
