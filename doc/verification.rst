@@ -1544,11 +1544,9 @@ grant, the drain's second uncached write and the default arms of its state
 decode, the LQ entry's second-part write, and the LOCK wait reason that no
 unit sets.
 
-The machine these figures come from carried a load of 35 to 110 from other
-work, so the run was made in pieces at 2 to 3 jobs: each build of the test
-list's commit was compiled once, and every test ran on it, with the data
-merged at the end. The processor time is the measure that carries over to
-another machine:
+An earlier run on a loaded machine was made in pieces at 2 to 3 jobs, and
+its step times are kept below. The processor time is the measure that
+carries over to another machine:
 
 =============================================== ================== ===========================
 step                                            processor time     wall time, loaded machine
