@@ -306,6 +306,12 @@ module lvl_sq #(
   reg [N*`LVL_MASK_W-1:0] ent_mask1_reg;
   reg [N*`LVL_XLEN-1:0] ent_data_reg;  // memory lanes once part 0 is known, tval after an exception
 
+  // An AMO or SC is never split, so the part 1 word of its entry holds the virtual address bits
+  // PA_W to 12 for the access fault of a Grant error. The page offset comes from the part 0 word,
+  // and every bit above PA_W repeats bit PA_W once the address has translated.
+  localparam VA_LOW_W = `LVL_PAGE_OFF_W;
+  localparam VA_KEEP_W = `LVL_PA_W + 1 - VA_LOW_W;
+
   reg [N-1:0] done_pending;
   reg [N-1:0] exc_pending;
   reg done_take;
@@ -551,6 +557,8 @@ module lvl_sq #(
             ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(
                 saw_old_data, saw_offset
             );
+          if (ent_is_amosc[entry(s_saw_sq_id)])
+            ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:VA_KEEP_W] <= s_saw_tval[VA_LOW_W+:VA_KEEP_W];
         end else begin
           ent_part1_reg[entry(s_saw_sq_id)] <= 1'b1;
           ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
@@ -648,13 +656,34 @@ module lvl_sq #(
   wire                  drain_res_exc;
   wire [     RES_W-1:0] res_head = res_queue_reg[RES_W-1:0];
 
+  // The started AMO or SC is its thread's head until its result frees it. A faulting one carries
+  // its virtual address in the data field.
+  reg  [      ID_W-1:0] res_idx;
+  reg  [ VA_KEEP_W-1:0] res_va_high;
+  reg  [ `LVL_XLEN-1:0] res_value;
+  always @(*) begin
+    res_idx     = head[drain_res_tid*POS_W+:ID_W];
+    res_va_high = ent_word1_reg[res_idx*`LVL_WORD_W+:VA_KEEP_W];
+    if (drain_res_exc)
+      res_value = {
+        {(`LVL_XLEN - VA_LOW_W - VA_KEEP_W) {res_va_high[VA_KEEP_W-1]}},
+        res_va_high,
+        ent_word0_reg[res_idx*`LVL_WORD_W+:VA_LOW_W-3],
+        ent_offset_reg[res_idx*3+:3]
+      };
+    else res_value = drain_res_data;
+  end
+
+  wire [`LVL_XLEN-1:0] res_head_value = res_head[`LVL_TID_W+`LVL_ROB_W+:`LVL_XLEN];
+  wire [`LVL_XLEN-1:0] res_head_tval = res_head[RES_W-1] ? res_head_value : {`LVL_XLEN{1'b0}};
+
   always @(posedge clk) begin
     if (rst) res_count_reg <= 3'd0;
     else res_count_reg <= res_count_reg + {2'b00, drain_res_valid} - {2'b00, res_take};
     if (res_take) res_queue_reg <= {{RES_W{1'b0}}, res_queue_reg[RES_DEPTH*RES_W-1:RES_W]};
     if (drain_res_valid)
       res_queue_reg[res_fill*RES_W+:RES_W] <= {
-        drain_res_exc, drain_res_data, drain_res_rob, drain_res_tid
+        drain_res_exc, res_value, drain_res_rob, drain_res_tid
       };
   end
 
@@ -664,10 +693,10 @@ module lvl_sq #(
     if (res_take) begin
       m_amores_tid   <= res_head[`LVL_TID_W-1:0];
       m_amores_rob   <= res_head[`LVL_TID_W+:`LVL_ROB_W];
-      m_amores_data  <= res_head[`LVL_TID_W+`LVL_ROB_W+:`LVL_XLEN];
+      m_amores_data  <= res_head_value;
       m_amores_exc   <= res_head[RES_W-1];
       m_amores_cause <= `LVL_EXC_ST_ACCESS;
-      m_amores_tval  <= {`LVL_XLEN{1'b0}};
+      m_amores_tval  <= res_head_tval;
     end else begin
       m_amores_tid   <= ent_tid_reg[exc_idx*`LVL_TID_W+:`LVL_TID_W];
       m_amores_rob   <= ent_rob_reg[exc_idx*`LVL_ROB_W+:`LVL_ROB_W];

@@ -53,7 +53,14 @@ module lvl_sq_chk #(
     input logic                 s_amores_ready,
     input logic [          2:0] res_count_reg,
     input logic                 m_stdone_valid,
-    input logic                 m_own_valid
+    input logic                 m_own_valid,
+
+    input logic                             drain_res_valid,
+    input logic [           `LVL_TID_W-1:0] drain_res_tid,
+    input logic [           `LVL_ROB_W-1:0] drain_res_rob,
+    input logic [           SQ_ENTRIES-1:0] drain_free,
+    input logic [           SQ_ENTRIES-1:0] ent_is_amosc,
+    input logic [SQ_ENTRIES*`LVL_ROB_W-1:0] ent_rob_reg
 );
 
   localparam N = SQ_ENTRIES;
@@ -186,6 +193,18 @@ module lvl_sq_chk #(
   a_res_depth :
   assert property (res_count_reg <= 3'd4)
   else $error("atomic result queue overflow");
+
+  // ATOMIC RESULTS
+  // The access fault of a Grant error rebuilds the virtual address from the thread's head entry,
+  // which must be the AMO or SC whose result this is, freed in the same cycle.
+  wire [ID_W-1:0] res_idx = m_sq_head[drain_res_tid*POS_W+:ID_W];
+
+  a_res_head :
+  assert property (drain_res_valid |-> ent_valid_reg[res_idx] && ent_is_amosc[res_idx] &&
+                   ent_tid_reg[res_idx*`LVL_TID_W+:`LVL_TID_W] == drain_res_tid &&
+                   ent_rob_reg[res_idx*`LVL_ROB_W+:`LVL_ROB_W] == drain_res_rob &&
+                   drain_free[res_idx])
+  else $error("atomic result of thread %0d is not its head entry %0d", drain_res_tid, res_idx);
 
   // COVERAGE
   c_two_vis :

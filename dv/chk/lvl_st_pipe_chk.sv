@@ -24,6 +24,9 @@ module lvl_st_pipe_chk #(
     input logic                                 m_saw_exc,
     input logic                                 m_saw_mmio,
     input logic                                 m_saw_last,
+    input logic [              `LVL_WORD_W-1:0] m_saw_word,
+    input logic [              `LVL_MASK_W-1:0] m_saw_mask,
+    input logic [                `LVL_XLEN-1:0] m_saw_tval,
     input logic                                 m_chk_valid,
     input logic                                 m_pf_valid,
     input logic                                 m_sdw_valid,
@@ -129,6 +132,27 @@ module lvl_st_pipe_chk #(
   a_data_wake :
   assert property (m_wk_valid[0] == m_sdw_valid);
 
+  // ADDRESS OF A TRANSLATED PART
+  // The SQ keeps only the virtual address bits PA_W to 12 of an AMO or SC, and takes the rest from
+  // the physical address or from bit PA_W.
+  function automatic logic [2:0] first_byte(input logic [`LVL_MASK_W-1:0] mask);
+    first_byte = 3'd0;
+    for (int b = `LVL_MASK_W - 1; b >= 0; b--) if (mask[b]) first_byte = 3'(b);
+  endfunction
+
+  wire [2:0] saw_offset = first_byte(m_saw_mask);
+  wire saw_offset_fits = m_saw_tval[`LVL_PAGE_OFF_W-1:3] == m_saw_word[`LVL_PAGE_OFF_W-4:0] &&
+      m_saw_tval[2:0] == saw_offset;
+  wire saw_high_fits = m_saw_tval[`LVL_XLEN-1:`LVL_PA_W] == '0 ||
+      m_saw_tval[`LVL_XLEN-1:`LVL_PA_W] == '1;
+
+  a_va_shape :
+  assert property (m_saw_valid && !m_saw_exc |-> saw_offset_fits && saw_high_fits)
+  else
+    $error(
+        "translated address %h does not fit word %h mask %h", m_saw_tval, m_saw_word, m_saw_mask
+    );
+
 endmodule
 
 bind lvl_st_pipe lvl_st_pipe_chk #(
@@ -154,6 +178,9 @@ bind lvl_st_pipe lvl_st_pipe_chk #(
     .m_saw_exc         (m_saw_exc),
     .m_saw_mmio        (m_saw_mmio),
     .m_saw_last        (m_saw_last),
+    .m_saw_word        (m_saw_word),
+    .m_saw_mask        (m_saw_mask),
+    .m_saw_tval        (m_saw_tval),
     .m_chk_valid       (m_chk_valid),
     .m_pf_valid        (m_pf_valid),
     .m_sdw_valid       (m_sdw_valid),
