@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/lvl_sq.v
+rtl/lvl_sq_fwd.v
+rtl/lvl_sq_group.v
+rtl/lvl_sq_drain.v
+rtl/lvl_sq_write.v
+rtl/lvl_sq_pick.v
+dv/chk/lvl_sq_chk.sv
+dv/unit/sq/tb_sq_tval.sv
