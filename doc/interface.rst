@@ -704,9 +704,11 @@ Ordering where requests meet
   SC's result. An SC therefore succeeds when an older LR of its thread, with
   no SC between them, set the reservation on the SC's line and, from that LR's
   dispatch to the SC's result, the line saw no probe, no write by another
-  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
-  of the thread, and no miss of another line of the set was outstanding then
-  or later.
+  thread or agent, no PUTM and no failed GRANT of another request, no flush
+  killed an issued LR of the thread, and no miss of another line of the set
+  was outstanding then or later. An SC whose own ownership request gets a
+  GRANT error neither succeeds nor fails. It raises the access fault given
+  under Errors.
 - A committed store, an AMO or an SC that needs an MSHR while loads keep every
   MSHR busy takes one of the next five MSHRs that are freed.
 - Store-address port and load port in the same cycle, overlapping bytes of
