@@ -241,8 +241,11 @@ module lvl_amo #(
     else begin
       case (mm_state_reg)
         M_IDLE:  if (mm_accept) mm_state_reg <= M_PEND;
-        M_PEND:  if (mm_drop) mm_state_reg <= M_IDLE;
- else if (mm_report) mm_state_reg <= M_REQ;
+        M_PEND: begin
+          if (mm_drop) mm_state_reg <= M_IDLE;
+          else if (mm_report) mm_state_reg <= M_REQ;
+          else mm_state_reg <= M_PEND;
+        end
         M_REQ:   if (s_ucr_ready) mm_state_reg <= M_RSP;
         M_RSP:   if (s_ucr_rsp_valid) mm_state_reg <= M_IDLE;
         default: mm_state_reg <= M_IDLE;
