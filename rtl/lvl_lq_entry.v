@@ -313,7 +313,6 @@ module lvl_lq_entry #(
           `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && wid == cur_id) event_wake = 1'b1;
           `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && wid == cur_id) event_wake = 1'b1;
           `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && wid == cur_id) event_wake = 1'b1;
-          `LVL_WAIT_LOCK: if (kind == `LVL_WAKE_UNLOCK) event_wake = 1'b1;
           default: ;
         endcase
       end
@@ -364,7 +363,7 @@ module lvl_lq_entry #(
   wire older_than_pending = !pending || !`LVL_ROB_YOUNGER_EQ(rob_reg, pending_rob);
 
   // WAIT STATE
-  wire waiting = wait_reg >= `LVL_WAIT_TLB && wait_reg <= `LVL_WAIT_LOCK;
+  wire waiting = wait_reg >= `LVL_WAIT_TLB && wait_reg <= `LVL_WAIT_WB;
   wire snoop_reexec = waiting && wait_reg != `LVL_WAIT_TURN && snoop_hit;
   wire wake = (event_wake || drain_wake) && (lqu_hit || (waiting && wait_reg != `LVL_WAIT_TURN));
   wire mg_hit = s_mg_valid && s_mg_lq_id == MY_ID && wait_reg == `LVL_WAIT_MSHR_FULL;

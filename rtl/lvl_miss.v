@@ -534,8 +534,7 @@ module lvl_miss #(
 
   // EVENTS
   lvl_miss_event #(
-      .MSHR_ENTRIES(MSHR_ENTRIES),
-      .LOCKS       (LOCKS)
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_event (
       .clk           (clk),
       .rst           (rst),
@@ -549,8 +548,6 @@ module lvl_miss #(
       .retry_valid   (retry_valid),
       .retry_id      (retry_id),
       .wb_freed      (wb_freed),
-      .lk_valid      (s_lk_valid),
-      .lk_line       (s_lk_line),
       .m_wk_valid    (m_wk_valid),
       .m_wk_kind     (m_wk_kind),
       .m_wk_id       (m_wk_id),

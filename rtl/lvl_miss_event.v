@@ -2,25 +2,22 @@
 `include "lvl_defs.vh"
 
 module lvl_miss_event #(
-    parameter MSHR_ENTRIES = 16,
-    parameter LOCKS = 6
+    parameter MSHR_ENTRIES = 16
 ) (
     input clk,
     input rst,
 
     // WAKE SOURCES
-    input                         fillw_valid,
-    input [   `LVL_MSHR_ID_W-1:0] fillw_id,
-    input                         fillw_err,
-    input                         done_valid,
-    input [   `LVL_MSHR_ID_W-1:0] done_id,
-    input                         free_valid,
-    input [   `LVL_MSHR_ID_W-1:0] free_id,
-    input                         retry_valid,
-    input [   `LVL_MSHR_ID_W-1:0] retry_id,
-    input [  `LVL_WB_ENTRIES-1:0] wb_freed,
-    input [            LOCKS-1:0] lk_valid,
-    input [LOCKS*`LVL_LINE_W-1:0] lk_line,
+    input                       fillw_valid,
+    input [ `LVL_MSHR_ID_W-1:0] fillw_id,
+    input                       fillw_err,
+    input                       done_valid,
+    input [ `LVL_MSHR_ID_W-1:0] done_id,
+    input                       free_valid,
+    input [ `LVL_MSHR_ID_W-1:0] free_id,
+    input                       retry_valid,
+    input [ `LVL_MSHR_ID_W-1:0] retry_id,
+    input [`LVL_WB_ENTRIES-1:0] wb_freed,
 
     // WAKE SLOT
     output reg                      m_wk_valid,
@@ -71,28 +68,12 @@ module lvl_miss_event #(
   reg     [              N-1:0] fill_err_reg;
   reg     [              N-1:0] free_pend_reg;
   reg     [`LVL_WB_ENTRIES-1:0] putack_pend_reg;
-  reg                           unlock_pend_reg;
-  reg     [          LOCKS-1:0] lk_valid_prev_reg;
-  reg     [   LOCKS*LINE_W-1:0] lk_line_prev_reg;
-
-  // UNLOCK
-  reg                           unlocked;
   integer                       i;
 
-  always @* begin
-    unlocked = 1'b0;
-    for (i = 0; i < LOCKS; i = i + 1) begin
-      if (lk_valid_prev_reg[i] &&
-          (!lk_valid[i] || (lk_line[i*LINE_W+:LINE_W] != lk_line_prev_reg[i*LINE_W+:LINE_W]))) begin
-        unlocked = 1'b1;
-      end
-    end
-  end
-
-  // CHOICE: fill, MSHR free, PutAck, unlock
-  reg [ID_W-1:0] fill_id;
-  reg [ID_W-1:0] free_pick;
-  reg [`LVL_WB_ID_W-1:0] putack_id;
+  // CHOICE: fill, MSHR free, PutAck
+  reg     [           ID_W-1:0] fill_id;
+  reg     [           ID_W-1:0] free_pick;
+  reg     [   `LVL_WB_ID_W-1:0] putack_id;
 
   always @* begin
     fill_id   = {ID_W{1'b0}};
@@ -121,7 +102,6 @@ module lvl_miss_event #(
 
   wire send_free = !send_fill && (|free_pend_reg);
   wire send_putack = !send_fill && !send_free && (|putack_pend_reg);
-  wire send_unlock = !send_fill && !send_free && !send_putack && unlock_pend_reg;
 
   wire [N-1:0] fill_clear = (send_fill && !fill_direct) ? entry_bit(fill_id) : {N{1'b0}};
   wire [N-1:0] fill_queue = (fillw_valid && !fill_direct) ? entry_bit(fillw_id) : {N{1'b0}};
@@ -134,13 +114,11 @@ module lvl_miss_event #(
 
   always @(posedge clk) begin
     if (rst) begin
-      fill_pend_reg     <= {N{1'b0}};
-      fill_err_reg      <= {N{1'b0}};
-      free_pend_reg     <= {N{1'b0}};
-      putack_pend_reg   <= {`LVL_WB_ENTRIES{1'b0}};
-      unlock_pend_reg   <= 1'b0;
-      lk_valid_prev_reg <= {LOCKS{1'b0}};
-      m_wk_valid        <= 1'b0;
+      fill_pend_reg   <= {N{1'b0}};
+      fill_err_reg    <= {N{1'b0}};
+      free_pend_reg   <= {N{1'b0}};
+      putack_pend_reg <= {`LVL_WB_ENTRIES{1'b0}};
+      m_wk_valid      <= 1'b0;
     end else begin
       fill_pend_reg <= (fill_pend_reg & ~fill_clear) | fill_queue | fill_done;
       fill_err_reg  <= (fill_err_reg & ~fill_clear & ~fill_queue & ~fill_done) |
@@ -148,18 +126,11 @@ module lvl_miss_event #(
       free_pend_reg <= (free_pend_reg & ~free_clear) | free_set;
       putack_pend_reg <= (putack_pend_reg & ~({{(`LVL_WB_ENTRIES - 1) {1'b0}}, send_putack} << putack_id)) |
                          wb_freed;
-      if (unlocked) begin
-        unlock_pend_reg <= 1'b1;
-      end else if (send_unlock) begin
-        unlock_pend_reg <= 1'b0;
-      end
-      lk_valid_prev_reg <= lk_valid;
-      m_wk_valid <= send_fill || send_free || send_putack || send_unlock;
+      m_wk_valid <= send_fill || send_free || send_putack;
     end
   end
 
   always @(posedge clk) begin
-    lk_line_prev_reg <= lk_line;
     m_wk_err <= send_fill && fill_out_err;
     if (send_fill) begin
       m_wk_kind <= `LVL_WAKE_FILL;
@@ -167,12 +138,9 @@ module lvl_miss_event #(
     end else if (send_free) begin
       m_wk_kind <= `LVL_WAKE_MSHR_FREE;
       m_wk_id   <= {{(`LVL_WAKE_ID_W - ID_W) {1'b0}}, free_pick};
-    end else if (send_putack) begin
+    end else begin
       m_wk_kind <= `LVL_WAKE_PUT_ACK;
       m_wk_id   <= {{(`LVL_WAKE_ID_W - `LVL_WB_ID_W) {1'b0}}, putack_id};
-    end else begin
-      m_wk_kind <= `LVL_WAKE_UNLOCK;
-      m_wk_id   <= {`LVL_WAKE_ID_W{1'b0}};
     end
   end
 

@@ -171,7 +171,7 @@ package lq_ref_pkg;
   endfunction
 
   function automatic bit is_waiting(int reason);
-    return reason >= `LVL_WAIT_TLB && reason <= `LVL_WAIT_LOCK;
+    return reason >= `LVL_WAIT_TLB && reason <= `LVL_WAIT_WB;
   endfunction
 
   function automatic entry_t blank_entry();
@@ -379,7 +379,6 @@ package lq_ref_pkg;
           `LVL_WAIT_ST_DATA: hit |= in.wk_kind[s] == `LVL_WAKE_ST_DATA && in.wk_id[s] == id;
           `LVL_WAIT_ST_ADDR: hit |= in.wk_kind[s] == `LVL_WAKE_ST_ADDR && in.wk_id[s] == id;
           `LVL_WAIT_WB: hit |= in.wk_kind[s] == `LVL_WAKE_PUT_ACK && in.wk_id[s] == id;
-          `LVL_WAIT_LOCK: hit |= in.wk_kind[s] == `LVL_WAKE_UNLOCK;
           default: ;
         endcase
       end

@@ -615,10 +615,10 @@ module tb_lq;
           end else if (r < 92) begin
             w   = r < 84 ? `LVL_WAIT_ST_DATA : (r < 88 ? `LVL_WAIT_ST_DRAIN : `LVL_WAIT_ST_ADDR);
             wid = fwd >= 0 ? fwd : pos_add(t, sq_tail_pos[t], 0);
-          end else if (r < 95) begin
+          end else begin
             w   = `LVL_WAIT_WB;
             wid = $urandom_range(0, 3);
-          end else w = `LVL_WAIT_LOCK;
+          end
         end
         in.lqu_valid[p] = 1;
         in.lqu_id[p] = id;
@@ -937,10 +937,9 @@ module tb_lq;
     end
     // Wakes, one kind family per slot
     if ($urandom_range(0, 3) == 0) begin
-      int r = $urandom_range(0, 3);
+      int r = $urandom_range(0, 2);
       in.wk_valid[0] = 1;
-      in.wk_kind[0] = r == 0 ? `LVL_WAKE_FILL : r == 1 ? `LVL_WAKE_MSHR_FREE :
-          r == 2 ? `LVL_WAKE_PUT_ACK : `LVL_WAKE_UNLOCK;
+      in.wk_kind[0] = r == 0 ? `LVL_WAKE_FILL : r == 1 ? `LVL_WAKE_MSHR_FREE : `LVL_WAKE_PUT_ACK;
       in.wk_id[0] = r == 1 ? $urandom_range(0, N - 1) : $urandom_range(0, 15);
       in.wk_err[0] = r == 0 && $urandom_range(0, 9) == 0;
     end
