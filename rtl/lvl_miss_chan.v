@@ -295,18 +295,14 @@ module lvl_miss_chan #(
       m_ucr_rsp_valid <= 1'b0;
       m_ucw_rsp_valid <= 1'b0;
     end else begin
-      if (s_ucr_valid && m_ucr_ready) begin
-        ucr_pend_reg <= 1'b1;
-      end else if (pick_ucr) begin
-        ucr_pend_reg <= 1'b0;
+      ucr_pend_reg <= ucr_pend_reg ? !pick_ucr : (s_ucr_valid && m_ucr_ready);
+      if (pick_ucr) begin
         ucr_wait_reg <= 1'b1;
       end else if (rsp_ucr) begin
         ucr_wait_reg <= 1'b0;
       end
-      if (s_ucw_valid && m_ucw_ready) begin
-        ucw_pend_reg <= 1'b1;
-      end else if (pick_ucw) begin
-        ucw_pend_reg <= 1'b0;
+      ucw_pend_reg <= ucw_pend_reg ? !pick_ucw : (s_ucw_valid && m_ucw_ready);
+      if (pick_ucw) begin
         ucw_wait_reg <= 1'b1;
       end else if (rsp_ucw) begin
         ucw_wait_reg <= 1'b0;

@@ -761,11 +761,7 @@ module lvl_miss_mshr #(
         own_grants_reg <= ((own_grants_reg + load_grants) > OWN_LOAD_GRANTS) ? OWN_LOAD_GRANTS[2:0] :
                           (own_grants_reg + load_grants);
       end
-      if (pf_valid && !pf_pend_reg) begin
-        pf_pend_reg <= 1'b1;
-      end else if (side_pf || (v1_pf && pf_owned)) begin
-        pf_pend_reg <= 1'b0;
-      end
+      pf_pend_reg <= pf_pend_reg ? !(side_pf || (v1_pf && pf_owned)) : pf_valid;
     end
   end
 

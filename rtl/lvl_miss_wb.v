@@ -157,16 +157,11 @@ module lvl_miss_wb (
       prd_set_reg <= prd_set;
       prd_way_reg <= prd_way;
     end
-    if (start_probe) begin
+    if (start_probe || start_victim) begin
       job_part_reg <= 1'b0;
-      job_slot_reg <= PROBE_SLOT;
-      job_set_reg  <= prd_set_reg;
-      job_way_reg  <= prd_way_reg;
-    end else if (start_victim) begin
-      job_part_reg <= 1'b0;
-      job_slot_reg <= {1'b0, victim_id};
-      job_set_reg  <= line_reg[victim_id*LINE_W+:SET_W];
-      job_way_reg  <= way_reg[victim_id*WAY_W+:WAY_W];
+      job_slot_reg <= prd_pend_reg ? PROBE_SLOT : {1'b0, victim_id};
+      job_set_reg  <= prd_pend_reg ? prd_set_reg : line_reg[victim_id*LINE_W+:SET_W];
+      job_way_reg  <= prd_pend_reg ? prd_way_reg : way_reg[victim_id*WAY_W+:WAY_W];
     end else if (job_valid_reg && mrd_gnt) begin
       job_part_reg <= 1'b1;
     end
