@@ -1588,6 +1588,11 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
+    "rv_amo_grant_err": begin
+      wait_reset_done();
+      rv_run(test_name);
+      finish_test();
+    end
     "dir_sibling_drain", "dir_half_cover", "dir_flush_amo_lock", "dir_mdp_late", "dir_split_tlb_probe",
         "dir_wb_refetch", "dir_squash_replace", "dir_sc_amo_forward", "dir_mshr_starve", "dir_sta_ls0": begin
       wait_reset_done();

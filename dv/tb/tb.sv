@@ -644,5 +644,6 @@ module tb
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
+  `include "rv_tests.sv"
 
 endmodule
