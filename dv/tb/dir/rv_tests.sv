@@ -40,10 +40,58 @@ task automatic rv_amo_grant_err();
   end
 endtask
 
+// MISALIGNED LOAD OVER TWO STORES
+// An 8-byte load at W+4 has part 0 in word W and part 1 in word W+8. A younger store writes
+// some or all of part 0, and an older 8-byte store writes all of part 1. The forwarding store of
+// the load is the younger store, which does not write the bytes of the older one, so the load
+// must wait until the younger store is visible. A held load older than both keeps them
+// uncommitted for HOLD cycles, and the load must not return before then. Values are left to
+// the reference model.
+task automatic rv_fwd_split_parts();
+  localparam int HOLD = 80;
+  bit [63:0] base = RV_BASE + 64'h1_0000;
+  int early = 0;
+  warm_lines(base, 9);
+  for (int round = 0; round < 8; round++) begin
+    bit [63:0] w = base + 64 * (round % 8) + 8 * ((round * 3) % 8);
+    int young_bytes = (round & 1) ? 4 : 2;
+    lvl_uop blocker, older, younger, load;
+    longint released;
+
+    blocker = dir_uop(0, `LVL_OP_LOAD, 8, base + 64 * 8);
+    blocker.ld_hold = 1;
+    push(0, blocker);
+    older = dir_uop(0, `LVL_OP_STORE, 8, w + 8, rnd64());
+    older.sta_delay = 0;
+    older.std_delay = 0;
+    push(0, older);
+    younger = dir_uop(0, `LVL_OP_STORE, young_bytes, w + 4, rnd64());
+    younger.sta_delay = 0;
+    younger.std_delay = 0;
+    push(0, younger);
+    load = dir_uop(0, `LVL_OP_LOAD, 8, w + 4);
+    load.ld_delay = 8;
+    push(0, load);
+
+    wait_cycles(HOLD);
+    released = cycle;
+    blocker.ld_hold = 0;
+    dir_quiet(0);
+    if (load.res_valid && load.res_cycle < released) begin
+      early++;
+      tb_error($sformatf(
+               "rv_fwd_split_parts round %0d: load at %h returned at %0d while its younger store to %h was held uncommitted until %0d",
+               round, w + 4, load.res_cycle, w + 4, released));
+    end
+  end
+  dir_require(1, $sformatf("%0d of 8 misaligned loads returned before their forwarding store was visible", early));
+endtask
+
 // SELECTOR
 task automatic rv_run(string name);
   case (name)
     "rv_amo_grant_err": rv_amo_grant_err();
+    "rv_fwd_split_parts": rv_fwd_split_parts();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
