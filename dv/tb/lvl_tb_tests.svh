@@ -1588,7 +1588,7 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
-    "rv_amo_grant_err", "rv_fwd_split_parts": begin
+    "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err": begin
       wait_reset_done();
       rv_run(test_name);
       finish_test();

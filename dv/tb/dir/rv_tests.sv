@@ -87,11 +87,55 @@ task automatic rv_fwd_split_parts();
   dir_require(1, $sformatf("%0d of 8 misaligned loads returned before their forwarding store was visible", early));
 endtask
 
+// SC WITH A FAILED OWNERSHIP REQUEST
+// An LR takes its line shared, so the SC that follows must ask for ownership, and that Grant
+// carries an error. The SC takes a store/AMO access fault with its address as tval, writes
+// nothing and leaves ST_ERROR unchanged.
+task automatic rv_sc_grant_err();
+  bit [63:0] value;
+  int faults = 0;
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] a = RV_BASE + 64'h2_0000 + 64'(round) * 64'h40 + 8 * round;
+    lvl_uop lr, sc;
+    bit sticky = 0;
+
+    lr = dir_uop(0, `LVL_OP_LR, 8, a);
+    push(0, lr);
+    dir_wait_result(lr, "LR");
+    l2_grant_error[a[`LVL_PA_W-1:6]] = 1;
+    sc = dir_uop(0, `LVL_OP_SC, 8, a, 64'h5C00 + round);
+    push(0, sc);
+    dir_wait_result(sc, "SC with a failed Grant");
+    repeat (4) begin
+      @(posedge clk);
+      if (m_st_error[0]) sticky = 1;
+    end
+    l2_grant_error.delete(a[`LVL_PA_W-1:6]);
+    if (sc.res_exc && sc.res_cause == `LVL_EXC_ST_ACCESS) faults++;
+    else
+      tb_error($sformatf(
+               "rv_sc_grant_err round %0d: SC with a failed Grant gave exception %0d cause %0d result %h, expected a store/AMO access fault",
+               round, sc.res_exc, sc.res_cause, sc.res_data));
+    if (sticky) tb_error($sformatf("rv_sc_grant_err round %0d: m_st_error rose for an SC", round));
+    dir_quiet(0);
+    csr_read_reg(8'h40, value);
+    if (value[0]) begin
+      tb_error($sformatf("rv_sc_grant_err round %0d: ST_ERROR reads %h", round, value));
+      csr_write_reg(8'h40, 64'h1);
+      repeat (2) @(posedge clk);
+    end
+  end
+  dir_require(grant_err_at.size() > 0, "Grant errors on the lines of the SCs");
+endtask
+
 // SELECTOR
 task automatic rv_run(string name);
   case (name)
     "rv_amo_grant_err": rv_amo_grant_err();
     "rv_fwd_split_parts": rv_fwd_split_parts();
+    "rv_sc_grant_err": rv_sc_grant_err();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
