@@ -1588,7 +1588,8 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
-    "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err": begin
+    "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",
+        "rv_fwd_drain_window": begin
       wait_reset_done();
       rv_run(test_name);
       finish_test();

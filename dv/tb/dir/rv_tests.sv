@@ -130,12 +130,60 @@ task automatic rv_sc_grant_err();
   dir_require(grant_err_at.size() > 0, "Grant errors on the lines of the SCs");
 endtask
 
+// PARTIAL COVER BESIDE A DRAINING OLDER STORE
+// An older store O writes one half of word W and a younger store Y the other half, both with
+// address and data at once, and an 8-byte load of W follows at a delay swept over the cycles in
+// which O drains. Whether O counts in the partial-cover union at LS2 decides whether its bytes
+// come from the L1D, so a load that misses O's write returns a stale half. A third form has O
+// cover the whole word and Y one half, and a fourth has a split O that ends in W. Values are
+// checked by the reference model, and the forwarding model checks each load's latency class.
+task automatic rv_fwd_drain_window();
+  bit [63:0] base = RV_BASE + 64'h3_0000;
+  longint partial = stat_fwd_class[FWD_PARTIAL];
+  longint wait_class = stat_fwd_class[FWD_WAIT];
+  longint none = stat_fwd_class[FWD_NONE];
+  warm_lines(base, 17);
+  for (int form = 0; form < 4; form++) begin
+    for (int delay = 0; delay < 24; delay++) begin
+      bit [63:0] w = base + 64 * (1 + (delay % 16)) + 8 * ((form * 3 + delay) % 8);
+      bit low_first = delay[0];
+      lvl_uop older, younger, load;
+      case (form)
+        0: older = dir_uop(0, `LVL_OP_STORE, 4, low_first ? w : w + 4, rnd64());
+        1: older = dir_uop(0, `LVL_OP_STORE, 2, low_first ? w + 1 : w + 5, rnd64());
+        2: older = dir_uop(0, `LVL_OP_STORE, 8, w, rnd64());
+        default: older = dir_uop(0, `LVL_OP_STORE, 8, w - 4, rnd64());
+      endcase
+      younger = dir_uop(0, `LVL_OP_STORE, 4, low_first ? w + 4 : w, rnd64());
+      older.sta_delay = 0;
+      older.std_delay = 0;
+      younger.sta_delay = delay % 3;
+      younger.std_delay = 0;
+      push(0, older);
+      push(0, younger);
+      load = dir_uop(0, `LVL_OP_LOAD, 8, w);
+      load.ld_delay = delay;
+      load.check_fwd = 1;
+      load.resident = 1;
+      push(0, load);
+      dir_quiet(0);
+    end
+  end
+  tb_info($sformatf("rv_fwd_drain_window: classes partial %0d, wait %0d, none %0d",
+                    stat_fwd_class[FWD_PARTIAL] - partial, stat_fwd_class[FWD_WAIT] - wait_class,
+                    stat_fwd_class[FWD_NONE] - none));
+  dir_require(stat_fwd_class[FWD_PARTIAL] - partial >= 10, "loads that take part of the younger store");
+  dir_require(stat_fwd_class[FWD_WAIT] - wait_class >= 1, "loads that wait for the older store");
+  dir_require(stat_fwd_class[FWD_NONE] - none >= 10, "loads issued after both stores drained");
+endtask
+
 // SELECTOR
 task automatic rv_run(string name);
   case (name)
     "rv_amo_grant_err": rv_amo_grant_err();
     "rv_fwd_split_parts": rv_fwd_split_parts();
     "rv_sc_grant_err": rv_sc_grant_err();
+    "rv_fwd_drain_window": rv_fwd_drain_window();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
