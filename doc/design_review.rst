@@ -169,3 +169,97 @@ match was reviewed in the same way. The rows below are its findings.
      - low
      - The LS0 and LS1 rows name the encoder and the payload read. LS1 zeroes the payload without a registered hit.
      - rnd_rinit_1
+
+Review of partial forwarding and the store-queue changes
+--------------------------------------------------------
+
+Partial store-to-load forwarding and the later store-queue changes were
+reviewed against the specification and TSO after they were written. We
+worked concrete cases through the RTL: every size and offset of the lane
+merge, split stores and loads across 8-byte, line and page boundaries, stores
+of other threads, stores waiting for their address or data, flushes and
+squashes during the merge, the youngest older store per byte, drains and
+probes beside the load, reset values, indexes past the end of a vector, and
+the shared bank-half include. Each fault below has a directed test that runs
+at the top level and is checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - ID
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-1
+     - An AMO to a cold line whose Grant carries an error takes its access fault, but the drain also sets the thread's sticky store error, which the Errors table leaves unchanged for an AMO.
+     - medium
+     - Open. The drain must not set the store error when it drops an AMO. Removing that one term was tried on a copy of the RTL and leaves only the known tval fault of the same AMOs.
+     - rv_amo_grant_err
+   * - RV-2
+     - A misaligned load whose part 0 is written by a younger store and part 1 by an older one returns at once, because each pipe picks the youngest store over its own part. The specification names one forwarding store per load, which here does not write the older store's bytes, so the load must wait. The values returned are correct.
+     - low
+     - Open. Either the specification judges each part of a misaligned load on its own, which keeps the latency and changes the test's expectation, or pipe 0 must compare both parts' selected stores in LS3.
+     - rv_fwd_split_parts
+   * - RV-3
+     - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
+     - medium
+     - Open. Either the write stage reports the dropped SC as an access fault, or the specification states that such an SC fails. The SC success rule of the specification already lists a failed Grant among the events that make an SC fail, so the two places must be made to agree.
+     - rv_sc_grant_err
+
+One further test covers the union of candidate bytes at LS2 and passes.
+rv_fwd_drain_window sweeps a load that is partly covered by a younger store
+over the cycles in which an older store of the other half drains. On copies
+of the RTL it fails when the union is formed in LS1 as before (loads wait that
+may forward) and when the older candidates are left out of the union (the
+reference model rejects the stale half).
+
+The following points are weaknesses found by reasoning. They are not faults:
+
+- A store that covers the whole load forwards without a check of the MMIO
+  flag, which only the partial cover tests. No cacheable load can match an
+  MMIO store, because MMIO regions change only while no access to them is in
+  flight.
+- A load that takes part of its bytes from a store is recorded as a cache
+  read, so a later store-address check squashes it even for an older store
+  that overlaps only the forwarded bytes. The architecture accepts this.
+- The union counts candidates whose upper address bits differ, so an alias
+  4 KiB away makes a partial cover wait. The specification allows this.
+- The forwarding CAM's stage registers other than the valid bits are not
+  reset. The mask and the outcome flags are gated by the valid bits, and the
+  selected data and position are read only with them.
+- The predicted store position indexes the entry vectors without a range
+  check. It relies on the predictor holding only positions given at dispatch.
+- The bank-half include has no guard and relies on the including module's
+  HALVES and on an 8-byte mask. It is included once in each of the two drain
+  stages, and its functions are the ones they held before.
+- After a Grant error the drain drops the whole group that it forms again at
+  the head, which could take in a store committed after the error. The
+  reference model allows only stores dispatched before the error. The group
+  is formed again within two cycles of the failed fill, which is too early
+  for such a store to commit, so we found no case that reaches it.
+- Removing the bank arbiter's tag-busy input changes no logic, because the
+  input was tied low.
+
+What was read, and what was not:
+
+- Read in full: ``lvl_sq_fwd.v``, ``lvl_ld_pipe_ls3.v``, ``lvl_sq_halves.vh``,
+  ``lvl_sq_write.v`` and ``lvl_bank_arb.v``, and the changes of the reviewed
+  work to ``lvl_sq_group.v``, ``lvl_sq_drain.v``, ``lvl_sq.v`` and
+  ``lvl_ld_pipe.v``.
+- Read in part: ``lvl_sq.v`` (entry state and update, flush, commit and the
+  forwarding instance), ``lvl_sq_drain.v`` (thread state, frees, drops and
+  the uncached sequence), ``lvl_sq_pick.v`` (eligibility and group
+  formation), ``lvl_sq_group.v`` (slot fill and merge masks, read request),
+  ``lvl_dcache.v`` (stage registers and the data access), ``lvl_alloc.v``
+  (repartition), ``lvl_lq_entry.v`` (forwarding sources) and the forwarding
+  signals of ``lvl_ld_pipe.v``.
+- Specification read in full: Ordering where requests meet, Errors, Reset,
+  the SQ partitions and the misaligned-access paragraph of the interface
+  specification, and the load pipe, store pipe and drain, load queue, and
+  store queue and forwarding sections of the architecture.
+- Not reviewed: the drain's slot state machine, line locks and writer
+  choice beyond the changed lines, the AMO ALU, the miss unit, the timing of
+  the LS2 union (no synthesis was run for this review), and the formal
+  proofs.
