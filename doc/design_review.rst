@@ -208,12 +208,14 @@ at the top level and is checked by the reference model.
      - Open. Either the write stage reports the dropped SC as an access fault, or the specification states that such an SC fails. The SC success rule of the specification already lists a failed Grant among the events that make an SC fail, so the two places must be made to agree.
      - rv_sc_grant_err
 
-One further test covers the union of candidate bytes at LS2 and passes.
-rv_fwd_drain_window sweeps a load that is partly covered by a younger store
+Two further tests pass. rv_fwd_drain_window covers the union of candidate
+bytes at LS2. It sweeps a load that is partly covered by a younger store
 over the cycles in which an older store of the other half drains. On copies
 of the RTL it fails when the union is formed in LS1 as before (loads wait that
 may forward) and when the older candidates are left out of the union (the
-reference model rejects the stale half).
+reference model rejects the stale half). rv_fwd_flush flushes a partly
+forwarding load zero to five cycles after its issue while a sibling thread
+stores to the other half of the word and loads it.
 
 The following points are weaknesses found by reasoning. They are not faults:
 

@@ -177,6 +177,55 @@ task automatic rv_fwd_drain_window();
   dir_require(stat_fwd_class[FWD_NONE] - none >= 10, "loads issued after both stores drained");
 endtask
 
+// PARTIAL COVER UNDER A FLUSH AND A SIBLING'S STORES
+// Thread 0 stores one half of word W and loads the whole word, so the load takes that half from
+// its store and the other half from the L1D. A held older load keeps it from committing, and the
+// load is flushed 0 to 5 cycles after its issue, while it is still in the pipe or has just
+// returned. It executes again after the flush.
+// Thread 1 stores to the other half of the same word and loads it in the same rounds, so its
+// drains meet thread 0's merge. The reference model checks every value.
+task automatic rv_fwd_flush();
+  bit [63:0] base = RV_BASE + 64'h4_0000;
+  int flushed = 0;
+  dir_need_threads(2);
+  warm_lines(base, 16);
+  for (int round = 0; round < 96; round++) begin
+    bit [63:0] w = base + 64 * (round % 16) + 8 * ((round / 16) % 8);
+    bit low = round[0];
+    int wait_after = round % 6;
+    longint flushes = stat_flushes[0];
+    lvl_uop blocker, own, load, sibling;
+
+    sibling = dir_uop(1, `LVL_OP_STORE, 4, low ? w + 4 : w, rnd64());
+    sibling.sta_delay = rnd(3);
+    sibling.std_delay = rnd(3);
+    push(1, sibling);
+    push(1, dir_uop(1, `LVL_OP_LOAD, 8, w));
+    blocker = dir_uop(0, `LVL_OP_LOAD, 8, base + 64 * ((round + 8) % 16));
+    blocker.ld_hold = 1;
+    push(0, blocker);
+    own = dir_uop(0, `LVL_OP_STORE, 4, low ? w : w + 4, rnd64());
+    own.sta_delay = 0;
+    own.std_delay = 0;
+    push(0, own);
+    load = dir_uop(0, `LVL_OP_LOAD, 8, w);
+    load.ld_delay = 4 + rnd(4);
+    push(0, load);
+    push(0, dir_uop(0, `LVL_OP_LOAD, 8, w + 64));
+
+    while (!load.ld_issued) @(posedge clk);
+    wait_cycles(wait_after);
+    flush_at_seq[0] = load.seq;
+    while (flush_at_seq[0] >= 0 && stat_flushes[0] == flushes) @(posedge clk);
+    blocker.ld_hold = 0;
+    dir_quiet(0);
+    dir_quiet(1);
+    flush_at_seq[0] = -1;
+    if (stat_flushes[0] != flushes) flushed++;
+  end
+  dir_require(flushed >= 48, $sformatf("%0d of 96 loads flushed after their issue", flushed));
+endtask
+
 // SELECTOR
 task automatic rv_run(string name);
   case (name)
@@ -184,6 +233,7 @@ task automatic rv_run(string name);
     "rv_fwd_split_parts": rv_fwd_split_parts();
     "rv_sc_grant_err": rv_sc_grant_err();
     "rv_fwd_drain_window": rv_fwd_drain_window();
+    "rv_fwd_flush": rv_fwd_flush();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
