@@ -200,12 +200,12 @@ at the top level and is checked by the reference model.
    * - RV-2
      - A misaligned load whose part 0 is written by a younger store and part 1 by an older one returns at once, because each pipe picks the youngest store over its own part. The specification names one forwarding store per load, which here does not write the older store's bytes, so the load must wait. The values returned are correct.
      - low
-     - Open. Either the specification judges each part of a misaligned load on its own, which keeps the latency and changes the test's expectation, or pipe 0 must compare both parts' selected stores in LS3.
+     - Open. A misaligned load whose two parts each find an overlapping older store of its thread does not forward and waits as for a partial cover. One split store never forwards, and two different stores cannot both write every byte of the load.
      - rv_fwd_split_parts
    * - RV-3
      - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
      - medium
-     - Open. Either the write stage reports the dropped SC as an access fault, or the specification states that such an SC fails. The SC success rule of the specification already lists a failed Grant among the events that make an SC fail, so the two places must be made to agree.
+     - Open. The write stage reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure.
      - rv_sc_grant_err
 
 Two further tests pass. rv_fwd_drain_window covers the union of candidate
