@@ -45,15 +45,16 @@ endtask
 // some or all of part 0, and an older 8-byte store writes all of part 1. The forwarding store of
 // the load is the younger store, which does not write the bytes of the older one, so the load
 // must wait until the younger store is visible. A held load older than both keeps them
-// uncommitted for HOLD cycles, and the load must not return before then. Values are left to
-// the reference model.
+// uncommitted for HOLD cycles, and the load must not return before then. Part 1 lies in the next
+// line in one round and in the next page in two. Values are left to the reference model.
 task automatic rv_fwd_split_parts();
   localparam int HOLD = 80;
   bit [63:0] base = RV_BASE + 64'h1_0000;
   int early = 0;
   warm_lines(base, 9);
-  for (int round = 0; round < 8; round++) begin
-    bit [63:0] w = base + 64 * (round % 8) + 8 * ((round * 3) % 8);
+  warm_lines(base + 64'h1000 - 64, 2);
+  for (int round = 0; round < 10; round++) begin
+    bit [63:0] w = round < 8 ? base + 64 * (round % 8) + 8 * ((round * 3) % 8) : base + 64'h1000 - 8;
     int young_bytes = (round & 1) ? 4 : 2;
     lvl_uop blocker, older, younger, load;
     longint released;
@@ -84,7 +85,7 @@ task automatic rv_fwd_split_parts();
                round, w + 4, load.res_cycle, w + 4, released));
     end
   end
-  dir_require(1, $sformatf("%0d of 8 misaligned loads returned before their forwarding store was visible", early));
+  dir_require(1, $sformatf("%0d of 10 misaligned loads returned before their forwarding store was visible", early));
 endtask
 
 // SC WITH A FAILED OWNERSHIP REQUEST
