@@ -1481,8 +1481,8 @@ block and branch arm that spans it has run, as ``verilator_coverage
 conditional operator.
 Continuous assignments carry no line of their own in Verilator. The targets
 are 90% of lines and 90% of branches over the whole RTL. A test must pass under
-Verilator as it does in the simulator, and a failure fails the run unless the
-test is a known issue. A test is stopped after 600 processor seconds, a
+Verilator by the rules of ``make test`` and write its coverage data, and a
+failure fails the run unless the test is a known issue. A test is stopped after 600 processor seconds, a
 limit that a loaded machine does not stretch. The testbench, checkers and
 unit testbenches are not instrumented (``dv/cov/coverage.vlt``).
 

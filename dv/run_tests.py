@@ -48,6 +48,12 @@ def read_tests(path):
     return tests
 
 
+def known_entry(kind, name):
+    """Entry of the known issues for a test, a proof of formal/run_formal.py or a
+    cover point of dv/cov/run_cov.py."""
+    return {"test": "", "proof": "formal_", "cover": "cover_"}[kind] + name
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -108,10 +114,10 @@ def run(test, build, timeout):
 def judge(test, code, text):
     """Pass or fail of one finished run from its exit code and log; returns (passed, reason, targets)."""
     targets = re.findall(r"^TARGET .*$", text, re.M)
-    # an assertion failure names its assertion on the next line
+    # an assertion failure names its assertion on the next line; Verilator puts the time first
     errors = [m.group(1) + (" " + m.group(2) if m.group(2) and "Assert" in m.group(1) else "")
-              for m in re.finditer(r"^((?:ERROR|FATAL|%Error|%Fatal).*)$(?:\n\s*Time:.*Scope: (\S+))?",
-                                   text, re.M)]
+              for m in re.finditer(r"^(?:\[\d+\] )?((?:ERROR|FATAL|%Error|%Fatal).*)$"
+                                   r"(?:\n\s*Time:.*Scope: (\S+))?", text, re.M)]
     if code != 0 or errors:
         reason = errors[0] if errors else f"simulator exit code {code}"
         return False, reason[:200], targets
@@ -120,6 +126,33 @@ def judge(test, code, text):
     if any(t.endswith("FAIL") for t in targets):
         return False, "target missed", targets
     return True, "", targets
+
+
+class Results:
+    """Counts of finished tests, each judged against the known issues and printed on one line."""
+
+    def __init__(self, known):
+        self.known = known
+        self.passed = self.failed = self.known_failed = 0
+
+    def add(self, name, ok, reason, timing, log):
+        entry = known_entry("test", name)
+        if ok:
+            self.passed += 1
+            note = " (listed as a known issue; the entry can go)" if entry in self.known else ""
+            print(f"PASS  {name} {timing}{note}", flush=True)
+        elif entry in self.known:
+            self.known_failed += 1
+            print(f"KNOWN {name} {timing}: {self.known[entry]} [{reason}]", flush=True)
+        else:
+            self.failed += 1
+            print(f"FAIL  {name} {timing}: {reason} (log {log})", flush=True)
+
+    def summary(self):
+        print(f"{self.known_failed} known failures")
+        print(f"{self.passed} passed, {self.failed} failed")
+        return 1 if self.failed else 0
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -134,10 +167,9 @@ def main():
     every = read_tests(args.list)
     tests = [t for t in every if re.search(args.filter, t["name"])]
     known = read_known(args.known)
-    # entries named formal_* belong to the proofs of formal/run_formal.py, and
-    # entries named cover_* to the cover points of dv/cov/run_cov.py
-    for name in sorted(set(known) - {t["name"] for t in every}):
-        if name.startswith(("formal_", "cover_")):
+    others = tuple(known_entry(kind, "") for kind in ("proof", "cover"))
+    for name in sorted(set(known) - {known_entry("test", t["name"]) for t in every}):
+        if name.startswith(others):
             continue
         print(f"known issue {name} names no test of the list; the entry can go")
     os.makedirs(args.build, exist_ok=True)
@@ -146,7 +178,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    passed = failed = known_failed = 0
+    results = Results(known)
     started = time.time()
     busy = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -157,23 +189,11 @@ def main():
             busy += seconds
             for line in targets:
                 print("  " + line)
-            name = test["name"]
-            if ok:
-                passed += 1
-                note = " (listed as a known issue; the entry can go)" if name in known else ""
-                print(f"PASS  {name} {seconds:.0f}s{note}", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN {name} {seconds:.0f}s: {known[name]} [{reason}]", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {name} {seconds:.0f}s: {reason} (log {os.path.join(args.build, name + '.log')})",
-                      flush=True)
+            results.add(test["name"], ok, reason, f"{seconds:.0f}s",
+                        os.path.join(args.build, test["name"] + ".log"))
     print(f"{len(tests)} tests in {time.time() - started:.0f} s on {args.jobs} jobs, "
           f"{busy:.0f} processor seconds")
-    print(f"{known_failed} known failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return results.summary()
 
 
 if __name__ == "__main__":

@@ -158,12 +158,9 @@ def run_one(test, binary, build, timeout):
     if time.time() - start >= WALL_LIMIT * timeout:
         return False, f"stopped after {WALL_LIMIT * timeout} s", time.time() - start, cpu
     with open(log_path, errors="replace") as log:
-        text = log.read()
-    errors = re.findall(r"^(?:\[\d+\] )?(%(?:Error|Fatal).*|ERROR.*|FATAL.*)$", text, re.M)
-    if code != 0 or errors:
-        return False, (errors[0] if errors else f"exit code {code}")[:200], time.time() - start, cpu
-    if test["top"] == run_tests.DEFAULT_TOP and "TEST PASSED" not in text:
-        return False, "no TEST PASSED line", time.time() - start, cpu
+        passed, reason, _ = run_tests.judge(test, code, log.read())
+    if not passed:
+        return False, reason, time.time() - start, cpu
     if not os.path.exists(data_path):
         return False, "no coverage data written", time.time() - start, cpu
     return True, "", time.time() - start, cpu
@@ -310,7 +307,7 @@ def main():
     keys = list(dict.fromkeys(build_key(t) for t in tests))
     make, binaries = start_builds(keys, build, args.jobs)
     waiting = {key: [t for t in tests if build_key(t) == key] for key in keys}
-    passed = failed = known_failed = 0
+    results = run_tests.Results(known)
     run_cpu = 0.0
     compiled = None
 
@@ -326,7 +323,7 @@ def main():
                         futures[pool.submit(run_one, test, binaries[key], build, args.timeout)] = test
                 elif make_done:
                     print(f"FAIL  build {build_name(key)} (log {os.path.join(build, 'obj', build_name(key))}.log)")
-                    failed += len(waiting.pop(key))
+                    results.failed += len(waiting.pop(key))
             if make_done and compiled is None:
                 compiled = time.time()
             if not futures:
@@ -338,24 +335,16 @@ def main():
                 test = futures.pop(future)
                 ok, reason, seconds, cpu = future.result()
                 run_cpu += cpu
-                if ok:
-                    passed += 1
-                    print(f"PASS  {test['name']} {seconds:.0f}s, {cpu:.0f} processor seconds", flush=True)
-                elif test["name"] in known:
-                    known_failed += 1
-                    print(f"KNOWN {test['name']} {seconds:.0f}s: {known[test['name']]} [{reason}]", flush=True)
-                else:
-                    failed += 1
-                    print(f"FAIL  {test['name']} {seconds:.0f}s: {reason} "
-                          f"(log {os.path.join(build, 'run', test['name'] + '.log')})", flush=True)
+                results.add(test["name"], ok, reason, f"{seconds:.0f}s, {cpu:.0f} processor seconds",
+                            os.path.join(build, "run", test["name"] + ".log"))
 
     data = sorted(os.path.join(build, "run", f) for f in os.listdir(os.path.join(build, "run"))
                   if f.endswith(".dat"))
     merged = os.path.join(build, "merged.dat")
     if not data or subprocess.call(["verilator_coverage", "--write", merged] + data, cwd=ROOT) != 0:
         print("no coverage data to merge")
-        print(f"{passed} passed, {failed + 1} failed")
-        return 1
+        results.failed += 1
+        return results.summary()
     annotate = os.path.join(build, "annotated")
     subprocess.call(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged], cwd=ROOT,
                     stdout=subprocess.DEVNULL)
@@ -393,19 +382,19 @@ def main():
           f"{'PASS' if branch_pct >= BRANCH_TARGET else 'FAIL'}")
     # A point that is never hit fails the run unless the known issues list it as
     # cover_<point> with its reason.
-    missed_known = [name for name in missed if "cover_" + name.split()[0] in known]
+    missed_known = [name for name in missed if run_tests.known_entry("cover", name.split()[0]) in known]
     missed_new = [name for name in missed if name not in missed_known]
     print(f"TARGET cover points hit {len(declared) - len(missed)}/{len(declared)} "
           f"{'PASS' if not missed_new and declared else 'FAIL'}")
     for name in missed_new:
         print(f"  never hit: {name}")
     for name in missed_known:
-        known_failed += 1
-        print(f"KNOWN cover point {name} never hit: {known['cover_' + name.split()[0]]}")
-    print(f"{known_failed} known failures")
+        results.known_failed += 1
+        print(f"KNOWN cover point {name} never hit: {known[run_tests.known_entry('cover', name.split()[0])]}")
     goals = [line_pct >= LINE_TARGET, branch_pct >= BRANCH_TARGET, not missed_new and bool(declared)]
-    print(f"{passed + sum(goals)} passed, {failed + goals.count(False)} failed")
-    return 1 if failed or not all(goals) else 0
+    results.passed += sum(goals)
+    results.failed += goals.count(False)
+    return results.summary()
 
 
 if __name__ == "__main__":
