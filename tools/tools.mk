@@ -24,8 +24,9 @@ endef
 
 # TOOL CHECK
 # The simulator, synthesis, equivalence and layout tools are not packaged, so a
-# missing one stops the run here with its name.
-TOOLS_OPEN := verilator verilator_coverage slang yosys sby
+# missing one stops the run here with its name. The proofs need a Yosys with
+# read_slang, which Debian's package lacks.
+TOOLS_OPEN := verilator verilator_coverage slang yosys sby bitwuzla
 TOOLS_CLOSED := poppy gatesyn eqcheck
 
 saved_goal := $(.DEFAULT_GOAL)
@@ -35,6 +36,7 @@ check-tools:
 	@missing=""; for tool in $(TOOLS_OPEN) $(TOOLS_CLOSED); do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; done; \
 	[ -z "$$missing" ] || { echo "missing tools:$$missing"; exit 1; }; \
-	test -x $(PNR_EXE) || { echo "missing tool: $(PNR_EXE)"; exit 1; }
+	test -x $(PNR_EXE) || { echo "missing tool: $(PNR_EXE)"; exit 1; }; \
+	yosys -h read_slang 2>&1 | grep -q '^ *read_slang \[' || { echo "yosys has no read_slang"; exit 1; }
 
 .DEFAULT_GOAL := $(saved_goal)
