@@ -89,7 +89,9 @@ target writes its own log, and the logs are printed whole, one after the
 other, at the end. The proofs stop at a wall-clock limit, so the other
 targets beside them run at the lowest priority (`nice -n 19`), which leaves
 the proofs their cores. The mutants run alone because their tests also have
-a wall-clock limit.
+a wall-clock limit. A target that exits non-zero or ends without writing its
+status fails the run, and so does `make test` or `make coverage` unless its
+last line reads `N passed, 0 failed`.
 `make coverage` takes about 70 processor minutes, about 10 minutes on eight
 idle cores by estimate, and CI as a whole should stay near half an hour there.
 The tools that run each step are named in `tools/README.rst`.
