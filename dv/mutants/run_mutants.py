@@ -89,7 +89,10 @@ def main():
     args.build = os.path.abspath(args.build)
 
     units = set(u for u in args.units.split(",") if u)
-    rows = [r for r in read_rows(args.table) if not units or r["unit"] in units]
+    every = read_rows(args.table)
+    rows = [r for r in every if not units or r["unit"] in units]
+    skipped = [r["id"] for r in every if r not in rows]
+    print(f"rows of other units, not run: {' '.join(skipped) or 'none'}")
     proved = [r for r in rows if r["status"].startswith("equivalent")]
     rows = [r for r in rows if not r["status"].startswith("equivalent")]
     tests = {t["name"]: t for t in run_tests.read_tests(os.path.join(ROOT, "dv", "tests", "tests.list"))}
