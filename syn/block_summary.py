@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print one line of layout figures per block and fail on any miss."""
 
+import hashlib
 import os
 import re
 import sys
@@ -16,6 +17,7 @@ LINE_FORMS = [
     (re.compile(r"drc (\d+)$"), lambda m: {"drc": int(m[1])}),
 ]
 EQ_RESULTS = ("equivalent", "equivalent-x", "different", "undecided", "failed")
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
 def read_figures(path):
@@ -46,10 +48,32 @@ def read_equivalence(path):
     return words[0]
 
 
+def read_rtl_record(path):
+    """Give the commit of the layout and the recorded files that differ now."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    match = re.match(r"commit (\S+)$", lines[0]) if lines else None
+    if not match or len(lines) < 2:
+        raise ValueError(f"{path}: no commit or no file")
+    changed = []
+    for number, line in enumerate(lines[1:], 2):
+        entry = re.match(r"([0-9a-f]{64})  (\S+)$", line)
+        if not entry:
+            raise ValueError(f"{path}:{number}: unparsed line: {line}")
+        try:
+            with open(os.path.join(ROOT, entry[2]), "rb") as handle:
+                same = hashlib.sha256(handle.read()).hexdigest() == entry[1]
+        except FileNotFoundError:
+            same = False
+        if not same:
+            changed.append(entry[2])
+    return match[1], changed
+
+
 def main(folders):
     header = ["block", "size", "cells", "area um2"]
     header += [f"{check} {corner} ps" for corner in CORNERS for check in ("setup", "hold")]
-    header += ["drc", "unrouted", "equivalence", "result"]
+    header += ["drc", "unrouted", "equivalence", "laid out at", "rtl", "result"]
     rows = [header]
     notes = []
     failed = 0
@@ -58,17 +82,21 @@ def main(folders):
         try:
             figures = read_figures(os.path.join(folder, "figures.txt"))
             equivalence = read_equivalence(os.path.join(folder, "eq", "result.txt"))
+            commit, changed = read_rtl_record(os.path.join(folder, "rtl.sha256"))
         except (OSError, ValueError) as error:
             notes.append(f"{name}: missing or unreadable report: {error}")
             failed += 1
             continue
         slacks = [figures[f"{check} {corner}"] for corner in CORNERS for check in ("setup", "hold")]
         passed = (min(slacks) >= 0 and figures["drc"] == 0 and figures["unrouted"] == 0
-                  and equivalence.startswith("equivalent"))
+                  and equivalence.startswith("equivalent") and not changed)
+        if changed:
+            notes.append(f"{name}: RTL changed since the layout: {', '.join(changed)}")
         failed += not passed
         row = [figures["block"], figures["size"], str(figures["cells"]), f"{figures['area']:.1f}"]
         row += [f"{slack:.1f}" for slack in slacks]
-        row += [str(figures["drc"]), str(figures["unrouted"]), equivalence]
+        row += [str(figures["drc"]), str(figures["unrouted"]), equivalence, commit]
+        row.append("changed" if changed else "same")
         row.append("pass" if passed else "FAIL")
         rows.append(row)
     widths = [max(len(row[column]) for row in rows) for column in range(len(header))]

@@ -9,10 +9,19 @@ include $(ROOT_DIR)/tools/pnr.mk
 # Small blocks come first, so that a broken flow shows early.
 BLOCKS ?= core_if share_ctrl csr ld_pipe1 ld_pipe0 alloc st_pipe amo dcache miss mdp dtlb sq lq
 
-.PHONY: all blocks $(BLOCKS) summary netlist netlist-test netlist-reset
+# Blocks laid out side by side, each on the config's NUM_CORES threads.
+PNR_JOBS ?= 1
+
+.PHONY: all layout blocks $(BLOCKS) summary netlist netlist-test netlist-reset
 
 all:
-	$(MAKE) -f pnr.mk -k blocks netlist; status=$$?; \
+	$(MAKE) -f pnr.mk -k -j $(PNR_JOBS) -O blocks; status=$$?; \
+	  $(MAKE) -f pnr.mk netlist || status=1; \
+	  $(MAKE) -f pnr.mk summary || status=1; exit $$status
+
+# the blocks alone, with their figures
+layout:
+	$(MAKE) -f pnr.mk -k -j $(PNR_JOBS) -O blocks; status=$$?; \
 	  $(MAKE) -f pnr.mk summary || status=1; exit $$status
 
 blocks: $(BLOCKS)
@@ -22,7 +31,9 @@ summary:
 
 # ONE BLOCK
 # Each step logs to the block's folder. The block's earlier results are
-# removed first, so that a failed step leaves no old figures behind.
+# removed first, so that a failed step leaves no old figures behind. The RTL
+# record (rtl.sha256) lists the files of the modules that the block's
+# reference elaborated, and their includes, with the sums that synthesis read.
 $(BLOCKS):
 	@echo "block $@"
 	@dir=$(BUILD)/blocks/$@; size=$(call flow_variable,$@,FLOW_VARIANT); \
@@ -30,6 +41,7 @@ $(BLOCKS):
 	  mkdir -p $$dir; set -e; \
 	  $(call block_synth,$@,$$dir/netlist.v,$$dir/stages) > $$dir/synth.log 2>&1; \
 	  $(call block_reference,$@,$$dir/reference.v) > $$dir/reference.log 2>&1; \
+	  $(call block_rtl,$$dir,$(BUILD)/reports/asap7/$@/$$size); \
 	  $(call block_layout,$@,$$dir/netlist.v) > $$dir/layout.log 2>&1 \
 	    || { tail -20 $$dir/layout.log; exit 1; }; \
 	  $(call block_script,$@,$(SYN_DIR)/block_report.tcl) > $$dir/report.log 2>&1; \
