@@ -395,7 +395,14 @@ store of the thread has drained. The LSU then reports that it has started the
 micro-op, and from then on the core must commit it. An AMO or SC runs through
 the drain: it takes the line unique, locks it, reads, computes and writes,
 and returns its result on a load result port. An AMO or SC that faulted in
-translation reports its exception at its turn too. LR sets a per-thread
+translation reports its exception at its turn too. When the ownership request
+of an AMO or SC gets a Grant error, the access fault needs the virtual
+address, which the SQ entry no longer holds once the address has executed.
+An AMO or SC is never split, so its entry keeps virtual address bits 56 to 12
+in the unused part 1 word, and no flip-flop is added. The page offset is the
+part 0 word's, and the bits above 56 repeat bit 56 for every address that
+has translated. The started AMO or SC is the head of its thread until its
+result frees it, so the result reads that head entry. LR sets a per-thread
 reservation that keeps the LR's ROB ID. Probes, evictions, other threads' L1D
 writes, the thread's own SC and a flush that kills the LR clear it, and an SC
 uses only a reservation set by an older LR. A FENCE is an SQ marker that holds the younger loads

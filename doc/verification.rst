@@ -341,6 +341,17 @@ fails if fewer than one store in twenty cycles became visible. The
 testbench also has a drain-rate mode (``+perf``), which no test in the list
 runs.
 
+``dv/unit/sq/tb_sq_tval.sv`` checks the exceptions of AMOs and SCs against
+the specification's Errors table. Each thread dispatches groups of one to four
+AMOs and SCs and executes their addresses in any order, each with a bare, Sv39
+or Sv48 virtual address drawn apart from its physical address. About one in
+six faults at translation. Every ownership request gets a Grant with an error.
+The testbench checks that each result is an exception with the cause and
+``tval`` of its case, that nothing is written, and, with ``+st_error``, that
+ST_ERROR is not set. With ``+sc`` a third of the operations are SCs. A run
+fails if it saw no Grant error, no translation fault or no address executed
+ahead of an older one.
+
 Miss handling and L1D
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -699,6 +710,12 @@ unit_lq_rinit    THREADS 4, LQ 72                             10,000 cycles from
 unit_sq_1        THREADS 4, SQ 48                             20,000 cycles, seed 1
 unit_sq_t1       THREADS 1, SQ 16                             20,000 cycles, seed 2
 unit_sq_t2       THREADS 2, SQ 64                             20,000 cycles, seed 3
+unit_sq_tval     THREADS 4, SQ 48                             60 groups per thread, seed 1
+unit_sq_tval_t1  THREADS 1, SQ 16                             60 groups, seed 2
+unit_sq_tval_t2  THREADS 2, SQ 64                             60 groups per thread, seed 3
+unit_sq_tval_s16 THREADS 4, SQ 16                             60 groups per thread, seed 4
+unit_sq_tval_sc  THREADS 4, SQ 48                             with SCs, seed 5
+unit_sq_tval_err THREADS 4, SQ 48                             ST_ERROR checked, seed 6
 unit_miss_1      16 MSHRs                                     20,000 cycles, seed 1
 unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
@@ -971,6 +988,9 @@ Errors
    * - Grant error for a load miss and for an ownership request
      - rnd_err_1, _2, unit_miss_1
      - values only. A dropped store needs its error, and the sticky error must then be seen
+   * - Grant error for an AMO or SC, and AMO or SC translation faults
+     - unit_sq_tval, _t1, _t2, _s16, _sc, _err
+     - values only (cause and tval)
    * - UC_RD and UC_WR errors
      - unit_sq_1 (UC_WR only)
      - not reached at the top level, because no test sets an uncached error rate
