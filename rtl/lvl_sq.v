@@ -510,6 +510,11 @@ module lvl_sq #(
   wire [`LVL_XLEN-1:0] saw_old_data = ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN];
   wire [2:0] sdw_offset = ent_offset_reg[s_sdw_sq_id*3+:3];
 
+  // Both writers of a part 1 word share one data input, so no entry gets a second input mux.
+  wire saw_word1_write = s_saw_part || ent_is_amosc[entry(s_saw_sq_id)];
+  wire [`LVL_WORD_W-1:0] saw_word1 = s_saw_part ? s_saw_word :
+      {{(`LVL_WORD_W - VA_KEEP_W) {1'b0}}, s_saw_tval[VA_LOW_W+:VA_KEEP_W]};
+
   always @(posedge clk) begin
     if (rst) begin
       ent_valid_reg <= {N{1'b0}};
@@ -557,13 +562,12 @@ module lvl_sq #(
             ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(
                 saw_old_data, saw_offset
             );
-          if (ent_is_amosc[entry(s_saw_sq_id)])
-            ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:VA_KEEP_W] <= s_saw_tval[VA_LOW_W+:VA_KEEP_W];
         end else begin
           ent_part1_reg[entry(s_saw_sq_id)] <= 1'b1;
-          ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
           ent_mask1_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
         end
+        if (!s_saw_exc && saw_word1_write)
+          ent_word1_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= saw_word1;
       end
 
       // Commit, start and completion flags
