@@ -363,19 +363,56 @@ module lvl_sq #(
   end
 
   // ---------------------------------------------------------------------------
+  // PADDED READS
+  // ---------------------------------------------------------------------------
+  // A read by entry or thread number takes its vector padded with zeros to every value of the
+  // number, so that no read past the end gives x.
+  localparam IDS = 1 << ID_W;
+  localparam TIDS = 1 << `LVL_TID_W;
+  localparam PAD = IDS - N;
+  localparam TPAD = TIDS - THREADS;
+
+  wire    [              IDS-1:0] valid_rd = {{PAD{1'b0}}, ent_valid_reg};
+  wire    [              IDS-1:0] wrap_rd = {{PAD{1'b0}}, ent_wrap_reg};
+  wire    [              IDS-1:0] err_rd = {{PAD{1'b0}}, ent_err_reg};
+  wire    [              IDS-1:0] part0_rd = {{PAD{1'b0}}, ent_part0_reg};
+  wire    [              IDS-1:0] data_ready_rd = {{PAD{1'b0}}, ent_data_ready_reg};
+  wire    [              IDS-1:0] mmio_rd = {{PAD{1'b0}}, ent_mmio_reg};
+  wire    [              IDS-1:0] amosc_rd = {{PAD{1'b0}}, ent_is_amosc};
+  wire    [   IDS*`LVL_TID_W-1:0] tid_rd = {{(PAD * `LVL_TID_W) {1'b0}}, ent_tid_reg};
+  wire    [    IDS*`LVL_OP_W-1:0] op_rd = {{(PAD * `LVL_OP_W) {1'b0}}, ent_op_reg};
+  wire    [  IDS*`LVL_SIZE_W-1:0] size_rd = {{(PAD * `LVL_SIZE_W) {1'b0}}, ent_size_reg};
+  wire    [   IDS*`LVL_PCH_W-1:0] pch_rd = {{(PAD * `LVL_PCH_W) {1'b0}}, ent_pch_reg};
+  wire    [   IDS*`LVL_ROB_W-1:0] rob_rd = {{(PAD * `LVL_ROB_W) {1'b0}}, ent_rob_reg};
+  wire    [   IDS*`LVL_EXC_W-1:0] cause_rd = {{(PAD * `LVL_EXC_W) {1'b0}}, ent_cause_reg};
+  wire    [    IDS*`LVL_XLEN-1:0] data_rd = {{(PAD * `LVL_XLEN) {1'b0}}, ent_data_reg};
+  wire    [            IDS*3-1:0] offset_rd = {{(PAD * 3) {1'b0}}, ent_offset_reg};
+  wire    [  IDS*`LVL_WORD_W-1:0] word0_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word0_reg};
+  wire    [  IDS*`LVL_WORD_W-1:0] word1_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word1_reg};
+
+  wire    [       TIDS*POS_W-1:0] tail_rd = {{(TPAD * POS_W) {1'b0}}, tail_cur};
+  wire    [       TIDS*POS_W-1:0] commit_rd = {{(TPAD * POS_W) {1'b0}}, commit_cur};
+  wire    [       TIDS*POS_W-1:0] head_rd = {{(TPAD * POS_W) {1'b0}}, head};
+  wire    [        TIDS*ID_W-1:0] base_rd = {{(TPAD * ID_W) {1'b0}}, part_base};
+  wire    [           TIDS*7-1:0] size_part_rd = {{(TPAD * 7) {1'b0}}, part_size};
+  wire    [             TIDS-1:0] ahead_rd = {{TPAD{1'b0}}, ahead_reg};
+  wire    [             TIDS-1:0] turn_valid_rd = {{TPAD{1'b0}}, s_turn_valid};
+  wire    [  TIDS*`LVL_ROB_W-1:0] turn_rob_rd = {{(TPAD * `LVL_ROB_W) {1'b0}}, s_turn_rob};
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
-  reg [`LVL_DISP_W-1:0] disp_sq;
-  reg [`LVL_DISP_W*POS_W-1:0] disp_pos;
-  reg [2:0] disp_count;
-  reg [POS_W-1:0] disp_tail;
-  reg [ID_W-1:0] disp_base;
-  reg [6:0] disp_size;
-  integer k;
+  reg     [      `LVL_DISP_W-1:0] disp_sq;
+  reg     [`LVL_DISP_W*POS_W-1:0] disp_pos;
+  reg     [                  2:0] disp_count;
+  reg     [            POS_W-1:0] disp_tail;
+  reg     [             ID_W-1:0] disp_base;
+  reg     [                  6:0] disp_size;
+  integer                         k;
   always @(*) begin
-    disp_tail  = tail_cur[s_disp_tid*POS_W+:POS_W];
-    disp_base  = part_base[s_disp_tid*ID_W+:ID_W];
-    disp_size  = part_size[s_disp_tid*7+:7];
+    disp_tail  = tail_rd[s_disp_tid*POS_W+:POS_W];
+    disp_base  = base_rd[s_disp_tid*ID_W+:ID_W];
+    disp_size  = size_part_rd[s_disp_tid*7+:7];
     disp_count = 3'd0;
     disp_pos   = {`LVL_DISP_W * POS_W{1'b0}};
     for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
@@ -415,13 +452,13 @@ module lvl_sq #(
   always @(*) begin
     commit_set   = {N{1'b0}};
     commit_count = 3'd0;
-    commit_pos   = commit_cur[s_commit_tid*POS_W+:POS_W];
+    commit_pos   = commit_rd[s_commit_tid*POS_W+:POS_W];
     if (s_commit_valid && (s_commit_sq_count != 3'd0))
-      commit_count = s_commit_sq_count - {2'b00, ahead_reg[thread(s_commit_tid)]};
+      commit_count = s_commit_sq_count - {2'b00, ahead_rd[s_commit_tid]};
     for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
-      commit_at = pos_add(commit_pos, k[6:0], part_base[s_commit_tid*ID_W+:ID_W],
-                          part_size[s_commit_tid*7+:7]);
-      if (k < commit_count && ent_wrap_reg[entry(commit_at[ID_W-1:0])] == commit_at[ID_W])
+      commit_at = pos_add(commit_pos, k[6:0], base_rd[s_commit_tid*ID_W+:ID_W],
+                          size_part_rd[s_commit_tid*7+:7]);
+      if (k < commit_count && wrap_rd[commit_at[ID_W-1:0]] == commit_at[ID_W])
         commit_set[entry(commit_at[ID_W-1:0])] = 1'b1;
     end
   end
@@ -505,13 +542,13 @@ module lvl_sq #(
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
   wire [2:0] saw_offset = first_byte(s_saw_mask);
-  wire saw_hit = s_saw_valid && ent_valid_reg[entry(s_saw_sq_id)];
-  wire sdw_hit = s_sdw_valid && ent_valid_reg[entry(s_sdw_sq_id)];
-  wire [`LVL_XLEN-1:0] saw_old_data = ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN];
-  wire [2:0] sdw_offset = ent_offset_reg[s_sdw_sq_id*3+:3];
+  wire saw_hit = s_saw_valid && valid_rd[s_saw_sq_id];
+  wire sdw_hit = s_sdw_valid && valid_rd[s_sdw_sq_id];
+  wire [`LVL_XLEN-1:0] saw_old_data = data_rd[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN];
+  wire [2:0] sdw_offset = offset_rd[s_sdw_sq_id*3+:3];
 
   // Both writers of a part 1 word share one data input, so no entry gets a second input mux.
-  wire saw_word1_write = s_saw_part || ent_is_amosc[entry(s_saw_sq_id)];
+  wire saw_word1_write = s_saw_part || amosc_rd[s_saw_sq_id];
   wire [`LVL_WORD_W-1:0] saw_word1 = s_saw_part ? s_saw_word :
       {{(`LVL_WORD_W - VA_KEEP_W) {1'b0}}, s_saw_tval[VA_LOW_W+:VA_KEEP_W]};
 
@@ -535,10 +572,10 @@ module lvl_sq #(
       // Store data
       if (sdw_hit) begin
         ent_data_ready_reg[entry(s_sdw_sq_id)] <= 1'b1;
-        if (!ent_err_reg[entry(s_sdw_sq_id)]) begin
+        if (!err_rd[s_sdw_sq_id]) begin
           if (saw_hit && s_saw_sq_id == s_sdw_sq_id && !s_saw_part)
             ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(s_sdw_data, saw_offset);
-          else if (ent_part0_reg[entry(s_sdw_sq_id)])
+          else if (part0_rd[s_sdw_sq_id])
             ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(s_sdw_data, sdw_offset);
           else ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= s_sdw_data;
         end
@@ -547,7 +584,7 @@ module lvl_sq #(
       // Store address
       if (saw_hit) begin
         ent_addr_done_reg[entry(s_saw_sq_id)] <= s_saw_last || s_saw_exc;
-        ent_mmio_reg[entry(s_saw_sq_id)] <= ent_mmio_reg[entry(s_saw_sq_id)] | s_saw_mmio;
+        ent_mmio_reg[entry(s_saw_sq_id)] <= mmio_rd[s_saw_sq_id] | s_saw_mmio;
         if (s_saw_part || !s_saw_last) ent_split_reg[entry(s_saw_sq_id)] <= 1'b1;
         if (s_saw_exc) begin
           ent_err_reg[entry(s_saw_sq_id)] <= 1'b1;
@@ -558,7 +595,7 @@ module lvl_sq #(
           ent_word0_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
           ent_mask0_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
           ent_offset_reg[s_saw_sq_id*3+:3] <= saw_offset;
-          if (ent_data_ready_reg[entry(s_saw_sq_id)] && !ent_err_reg[entry(s_saw_sq_id)])
+          if (data_ready_rd[s_saw_sq_id] && !err_rd[s_saw_sq_id])
             ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(
                 saw_old_data, saw_offset
             );
@@ -609,11 +646,11 @@ module lvl_sq #(
   // ---------------------------------------------------------------------------
   // ENTRY READ PORT
   // ---------------------------------------------------------------------------
-  assign m_sqe_tid  = ent_tid_reg[s_sqe_sq_id*`LVL_TID_W+:`LVL_TID_W];
-  assign m_sqe_pos  = {ent_wrap_reg[entry(s_sqe_sq_id)], s_sqe_sq_id};
-  assign m_sqe_op   = ent_op_reg[s_sqe_sq_id*`LVL_OP_W+:`LVL_OP_W];
-  assign m_sqe_size = ent_size_reg[s_sqe_sq_id*`LVL_SIZE_W+:`LVL_SIZE_W];
-  assign m_sqe_pch  = ent_pch_reg[s_sqe_sq_id*`LVL_PCH_W+:`LVL_PCH_W];
+  assign m_sqe_tid  = tid_rd[s_sqe_sq_id*`LVL_TID_W+:`LVL_TID_W];
+  assign m_sqe_pos  = {wrap_rd[s_sqe_sq_id], s_sqe_sq_id};
+  assign m_sqe_op   = op_rd[s_sqe_sq_id*`LVL_OP_W+:`LVL_OP_W];
+  assign m_sqe_size = size_rd[s_sqe_sq_id*`LVL_SIZE_W+:`LVL_SIZE_W];
+  assign m_sqe_pch  = pch_rd[s_sqe_sq_id*`LVL_PCH_W+:`LVL_PCH_W];
 
   // ---------------------------------------------------------------------------
   // STORE COMPLETION
@@ -624,8 +661,8 @@ module lvl_sq #(
                         (ent_err_reg[e] || (ent_addr_done_reg[e] && ent_data_ready_reg[e]));
       // A faulting AMO or SC reports at its turn, where no flush can take it back any more.
       exc_pending[e] = ent_valid_reg[e] && ent_is_amosc[e] && !ent_reported_reg[e] && ent_err_reg[e] &&
-                       s_turn_valid[thread(ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W])] &&
-          (s_turn_rob[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]*`LVL_ROB_W+:`LVL_ROB_W] ==
+                       turn_valid_rd[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]] &&
+          (turn_rob_rd[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]*`LVL_ROB_W+:`LVL_ROB_W] ==
            ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W]);
     end
     done_take = |(done_pending & ~flush_kill);
@@ -642,11 +679,11 @@ module lvl_sq #(
   always @(posedge clk) begin
     if (rst) m_stdone_valid <= 1'b0;
     else m_stdone_valid <= done_take;
-    m_stdone_tid   <= ent_tid_reg[done_idx*`LVL_TID_W+:`LVL_TID_W];
-    m_stdone_rob   <= ent_rob_reg[done_idx*`LVL_ROB_W+:`LVL_ROB_W];
-    m_stdone_exc   <= ent_err_reg[entry(done_idx)];
-    m_stdone_cause <= ent_cause_reg[done_idx*`LVL_EXC_W+:`LVL_EXC_W];
-    m_stdone_tval  <= ent_data_reg[done_idx*`LVL_XLEN+:`LVL_XLEN];
+    m_stdone_tid   <= tid_rd[done_idx*`LVL_TID_W+:`LVL_TID_W];
+    m_stdone_rob   <= rob_rd[done_idx*`LVL_ROB_W+:`LVL_ROB_W];
+    m_stdone_exc   <= err_rd[done_idx];
+    m_stdone_cause <= cause_rd[done_idx*`LVL_EXC_W+:`LVL_EXC_W];
+    m_stdone_tval  <= data_rd[done_idx*`LVL_XLEN+:`LVL_XLEN];
   end
 
   // ---------------------------------------------------------------------------
@@ -666,14 +703,14 @@ module lvl_sq #(
   reg  [ VA_KEEP_W-1:0] res_va_high;
   reg  [ `LVL_XLEN-1:0] res_value;
   always @(*) begin
-    res_idx     = head[drain_res_tid*POS_W+:ID_W];
-    res_va_high = ent_word1_reg[res_idx*`LVL_WORD_W+:VA_KEEP_W];
+    res_idx     = head_rd[drain_res_tid*POS_W+:ID_W];
+    res_va_high = word1_rd[res_idx*`LVL_WORD_W+:VA_KEEP_W];
     if (drain_res_exc)
       res_value = {
         {(`LVL_XLEN - VA_LOW_W - VA_KEEP_W) {res_va_high[VA_KEEP_W-1]}},
         res_va_high,
-        ent_word0_reg[res_idx*`LVL_WORD_W+:VA_LOW_W-3],
-        ent_offset_reg[res_idx*3+:3]
+        word0_rd[res_idx*`LVL_WORD_W+:VA_LOW_W-3],
+        offset_rd[res_idx*3+:3]
       };
     else res_value = drain_res_data;
   end
@@ -702,12 +739,12 @@ module lvl_sq #(
       m_amores_cause <= `LVL_EXC_ST_ACCESS;
       m_amores_tval  <= res_head_tval;
     end else begin
-      m_amores_tid   <= ent_tid_reg[exc_idx*`LVL_TID_W+:`LVL_TID_W];
-      m_amores_rob   <= ent_rob_reg[exc_idx*`LVL_ROB_W+:`LVL_ROB_W];
+      m_amores_tid   <= tid_rd[exc_idx*`LVL_TID_W+:`LVL_TID_W];
+      m_amores_rob   <= rob_rd[exc_idx*`LVL_ROB_W+:`LVL_ROB_W];
       m_amores_data  <= {`LVL_XLEN{1'b0}};
       m_amores_exc   <= 1'b1;
-      m_amores_cause <= ent_cause_reg[exc_idx*`LVL_EXC_W+:`LVL_EXC_W];
-      m_amores_tval  <= ent_data_reg[exc_idx*`LVL_XLEN+:`LVL_XLEN];
+      m_amores_cause <= cause_rd[exc_idx*`LVL_EXC_W+:`LVL_EXC_W];
+      m_amores_tval  <= data_rd[exc_idx*`LVL_XLEN+:`LVL_XLEN];
     end
   end
 
