@@ -70,8 +70,9 @@ def main():
                 passed += 1
                 if entry in known:
                     line += " (listed as a known issue; the entry can go)"
-            elif entry in known and status != "FAIL":
-                # A listed time-out excuses no counterexample.
+            elif entry in known and status in ("TIMEOUT", "UNKNOWN", "BOUNDED"):
+                # A listed entry excuses an undecided proof only, never a
+                # counterexample or a run that failed to start.
                 known_failed += 1
                 line = f"KNOWN {line}: {known[entry]}"
             else:
