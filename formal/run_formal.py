@@ -9,7 +9,7 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known  # noqa: E402
+from run_tests import known_entry, read_known  # noqa: E402
 
 # (sby file, task or None, bounded). A bounded run that passes has only
 # checked its depth, so it counts as undecided like a time-out.
@@ -65,7 +65,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             job, status, seconds = future.result()
             line = f"{job:20s} {status:8s} {seconds:7.1f} s"
-            entry = f"formal_{job}"
+            entry = known_entry("proof", job)
             if status == "PASS":
                 passed += 1
                 if entry in known:
