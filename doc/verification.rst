@@ -1090,9 +1090,9 @@ target. An undecided proof or a time-out is excused only when the known
 issues list the proof as ``formal_`` and its name, with the reason. It is
 then printed as KNOWN with that reason, and a listed proof that passes is
 printed with a note that its entry can go. A counterexample always fails.
-The drain and MSHR proofs are bounded, and their depth covers no window of
-the property, so a run that reaches its depth is printed as BOUNDED and
-counts like a time-out.
+The drain proof is bounded, and its depth covers no window of the property,
+so a run that reaches its depth is printed as BOUNDED and counts like a
+time-out.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
@@ -1105,9 +1105,10 @@ LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
                                                                    bitwuzla     2-induction
-no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       undecided, no      >480
-                                                                   bitwuzla     counterexample in
-                                                                                9 of 10 steps
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          145
+                                                                   bitwuzla     1-induction
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        78
+                                                                   bitwuzla
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds, so the proofs running side by side
@@ -1115,16 +1116,19 @@ finish within about eight minutes. The table gives the wall-clock seconds and
 depths of one run of ``make formal`` with three proofs at a time, while the
 eight cores carried a load average near 70 from other work, so the times are
 upper figures. On an idle machine own-thread forwarding was proved in 23
-seconds before partial covers were added. The bounded proofs are set to
-depth 14 (``sq_drain``) and 10 (``miss_mshr``). They run smtbmc with
-bitwuzla on the word-level model, which gets further within the limit than
-abc bmc3 on the gate-level one (abc bmc3 reached steps 9 and 6 in earlier
-runs). An earlier drain run stopped at step 8 on the unique-write assertion.
+seconds before partial covers were added. The MSHR proof and its cover
+task were timed in a later run of the same script over those two alone, at
+a load average near 40, with the list of proofs set as the MSHR proof now
+needs (an unbounded proof and a cover task). The bounded drain proof is set
+to depth 14. It runs smtbmc with bitwuzla on the word-level model, which
+gets further within the limit than abc bmc3 on the gate-level one (abc bmc3
+reached steps 9 and 6 in earlier runs of the drain and MSHR proofs). An
+earlier drain run stopped at step 8 on the unique-write assertion.
 Its trace showed a gap in the harness and no fault of the drain. The watched
 line was a different free value at each use, so the model took the line away
-while a group held it. The line is now held from reset. The two undecided
-proofs are listed in the known issues, so ``make formal`` reports them as
-KNOWN and does not fail on them.
+while a group held it. The line is now held from reset. The undecided drain
+proof is listed in the known issues, so ``make formal`` reports it as KNOWN
+and does not fail on it.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1148,6 +1152,43 @@ thread holding four entries. The proofs were also run on copies of the RTL
 with one fault each (the allocator without the reservation of the
 guarantees, and an LQ entry that ignores some flushes), and neither proof
 passes on them.
+
+The MSHR proof is unbounded too. Its model of the L2 keeps the busy lines
+per MSHR ID, as the line of the outstanding GetS or GetM and, from the last
+Grant beat to the GrantAck, as the line of the Grant, because its L2 grants
+an ID again only after its GrantAck (see below). Beside the properties the
+harness asserts these invariants, and with them the properties are
+1-inductive:
+
+- the credits that the request channel counts are those that the model has
+  handed out, less a first beat in the output register, and the
+  acknowledgements that the model is owed are the Grant in flight, the
+  Grants not yet acknowledged and the probes in the probe buffer, in its
+  acknowledgement register or in the output register,
+- the probe credits held by the model and those in the probe unit add up to
+  the probe credits of the interface,
+- an ID with an outstanding GetS or GetM has a valid MSHR in the sent phase
+  with that line, a sent MSHR has an outstanding request, a request in the
+  output register or a failed fill whose error event waits, and the valid
+  MSHRs hold distinct lines,
+- the busy lines of the model are distinct,
+- every Grant not yet acknowledged is in exactly one place (the fill stage
+  F1, the channel's pending GrantAcks or the output register) with its line,
+- an MSHR holds the line of a Grant not yet acknowledged only while that
+  GrantAck is pending in the channel or leaving, and never in the sent
+  phase, because a pending GrantAck leaves ahead of every GetS or GetM,
+- the miss pipe's V1 stage names a valid MSHR that still needs a victim,
+  and the channel holds no uncached access, which this harness never sends.
+
+The cover task of the same file reaches, within 10 steps, two outstanding
+requests, a GrantAck, a request while another ID waits for its GrantAck, a
+request on an ID whose last Grant failed, and a request for the line whose
+GrantAck left in the cycle before. The proof was also run on copies of the
+RTL with one fault each. With the line CAM ignored for load pipe 1,
+induction fails and bounded model checking stops at step 3 on two MSHRs
+that hold one line. With GetS and GetM sent ahead of pending GrantAcks,
+induction fails, and bounded model checking stops at step 9 on the property
+itself, with a GetS or GetM for the line of a Grant whose GrantAck waits.
 
 Properties
 ~~~~~~~~~~
@@ -1192,7 +1233,8 @@ Properties
   a line that no request holds until its GrantAck, which follows the fill's
   tag write. So no two MSHRs or fills hold one line. An MSHR may be reused
   before the GrantAck of its previous line, as the interface specification
-  allows.
+  allows. A GrantAck names an MSHR whose Grant waits for it, with the line of
+  that Grant.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1247,7 +1289,10 @@ What the harnesses leave out
 - The LQ harness issues no load into a pipe, so the queue frees entries
   only by commit and flush. The bound proof takes the queue's frees from its
   model, one cycle after the commit or flush.
-- The miss harness sends no uncached access and returns zero data.
+- The miss harness sends no uncached access and returns zero data. Its L2
+  grants an MSHR again only after the GrantAck of the MSHR's previous Grant,
+  although the interface specification allows the next Grant's last beat in
+  the cycle before a GrantAck that a second beat has delayed.
 - In the LQ harnesses an undefined value (a read past the end of an array)
   is taken as zero, and in the others as a free value.
 - "Exactly once" is proved as "never twice and never skipped". That every
@@ -1612,10 +1657,10 @@ Not yet verified
 
 - No test of the list reaches ``c_probe_mshr_ready`` (Figures above).
 
-- Own-thread forwarding and the two LQ proofs are proved. The drain and
-  MSHR proofs are bounded, ran out of their time limits on a loaded machine
-  and are listed as known issues (table above). No depth covers those
-  properties, so they need invariants, as the LQ proofs have, before they
+- Own-thread forwarding, the two LQ proofs and the MSHR proof are proved.
+  The drain proof is bounded, ran out of its time limit on a loaded machine
+  and is listed as a known issue (table above). No depth covers that
+  property, so it needs invariants, as the LQ and MSHR proofs have, before it
   can be decided. No proof runs over the top level.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.

@@ -60,15 +60,16 @@ module lvl_miss_formal (
   // ---------------------------------------------------------------------------
   // L2 MODEL
   // ---------------------------------------------------------------------------
+  // A line is busy from its GET until its GRANT_ACK, first as the GET of
+  // its MSHR ID and then, from the last GRANT beat, as the GRANT of that ID.
+  // The L2 grants an ID again only after its GRANT_ACK, so one record of each
+  // kind per ID covers every busy line.
   logic [M-1:0] get_out_reg;  // GET sent, last GRANT beat not yet given
   logic [M*LINE_W-1:0] get_line_reg;
-  logic [2*M-1:0] line_busy_reg;  // GET sent, GRANT_ACK not yet sent
-  logic [2*M-1:0] line_granted_reg;  // its GRANT has arrived
-  logic [2*M*LINE_W-1:0] busy_line_reg;
-  logic [3*M-1:0] slot_of_reg;
-  logic get_ok;
-  int free_slot;
   logic [M-1:0] granted_reg;  // both beats received, GRANT_ACK not yet sent
+  logic [M*LINE_W-1:0] ack_line_reg;
+  logic get_ok;
+  logic gack_ok;
   logic [3:0] put_out_reg;  // PUTM sent, PUT_ACK not yet given
   logic beat1_reg;
   logic [1:0] beat1_id_reg;
@@ -269,11 +270,9 @@ module lvl_miss_formal (
   // lines between their GRANT and the GRANT_ACK take no probe
   logic probe_blocked;
   always_comb begin
-    probe_blocked = 1'b0;
-    for (int s = 0; s < 2 * M; s++)
-      if (line_busy_reg[s] && (line_granted_reg[s] || (beat1_reg && slot_of_reg[beat1_id_reg*3+:3] == 3'(s)))
-          && busy_line_reg[s*LINE_W+:LINE_W] == line_of(probe_line))
-        probe_blocked = 1'b1;
+    probe_blocked = beat1_reg && get_line_reg[beat1_id_reg*LINE_W+:LINE_W] == line_of(probe_line);
+    for (int i = 0; i < M; i++)
+      if (granted_reg[i] && ack_line_reg[i*LINE_W+:LINE_W] == line_of(probe_line)) probe_blocked = 1'b1;
   end
 
   always_comb begin
@@ -300,7 +299,6 @@ module lvl_miss_formal (
   always_ff @(posedge clk) begin
     if (init) begin
       get_out_reg <= '0;
-      line_busy_reg <= '0;
       granted_reg <= '0;
       put_out_reg <= '0;
       beat1_reg <= 1'b0;
@@ -312,25 +310,15 @@ module lvl_miss_formal (
       for (int c = 0; c < 2; c++) held_reg[c] <= held_reg[c] + 4'(credit[c]) - 4'(req_class[c]);
       owed_reg <= owed_reg + 4'(grant_go && !beat1_reg) + 4'(probe_go) - 4'(req_class[`LVL_L2_CLASS_ACK]);
       probe_credit_reg <= probe_credit_reg - 2'(probe_go) + 2'(prb_credit);
-      if (send_gack) begin
-        granted_reg[l2req_id[1:0]] <= 1'b0;
-        for (int s = 0; s < 2 * M; s++)
-          if (line_busy_reg[s] && busy_line_reg[s*LINE_W+:LINE_W] == req_line) line_busy_reg[s] <= 1'b0;
-      end
+      if (send_gack) granted_reg[l2req_id[1:0]] <= 1'b0;
       if (beat1_reg) begin
         get_out_reg[beat1_id_reg] <= 1'b0;
-        line_granted_reg[slot_of_reg[beat1_id_reg*3+:3]] <= 1'b1;
+        ack_line_reg[beat1_id_reg*LINE_W+:LINE_W] <= get_line_reg[beat1_id_reg*LINE_W+:LINE_W];
       end
       if (send_get) begin
         get_out_reg[l2req_id[1:0]] <= 1'b1;
         get_line_reg[l2req_id[1:0]*LINE_W+:LINE_W] <= req_line;
         getm_reg[l2req_id[1:0]] <= l2req_op == `LVL_L2REQ_GETM;
-        if (free_slot < 2 * M) begin
-          line_busy_reg[free_slot] <= 1'b1;
-          line_granted_reg[free_slot] <= 1'b0;
-          busy_line_reg[free_slot*LINE_W+:LINE_W] <= req_line;
-          slot_of_reg[l2req_id[1:0]*3+:3] <= 3'(free_slot);
-        end
       end
       if (send_putm) put_out_reg[l2req_id[1:0]] <= 1'b1;
       beat1_reg <= !beat1_reg && grant_go;
@@ -348,16 +336,162 @@ module lvl_miss_formal (
   // PROPERTY
   // ---------------------------------------------------------------------------
   // A GET leaves only with an MSHR ID whose last request has its GRANT, and
-  // for a line that no request holds until its GRANT_ACK.
+  // for a line that no request holds until its GRANT_ACK. A GRANT_ACK names
+  // an ID that holds a GRANT, and the line of that GRANT.
   always_comb begin
     get_ok = l2req_id < `LVL_L2_ID_W'(M) && !get_out_reg[l2req_id[1:0]];
-    free_slot = 2 * M;
-    for (int s = 2 * M - 1; s >= 0; s--) begin
-      if (line_busy_reg[s] && busy_line_reg[s*LINE_W+:LINE_W] == req_line) get_ok = 1'b0;
-      if (!line_busy_reg[s]) free_slot = s;
+    for (int i = 0; i < M; i++) begin
+      if (get_out_reg[i] && get_line_reg[i*LINE_W+:LINE_W] == req_line) get_ok = 1'b0;
+      if (granted_reg[i] && ack_line_reg[i*LINE_W+:LINE_W] == req_line) get_ok = 1'b0;
     end
-    if (free_slot == 2 * M) get_ok = 1'b0;
+    gack_ok = l2req_id < `LVL_L2_ID_W'(M) && granted_reg[l2req_id[1:0]] &&
+        ack_line_reg[l2req_id[1:0]*LINE_W+:LINE_W] == req_line;
     if (!init && send_get) assert (get_ok);
+    if (!init && send_gack) assert (gack_ok);
+  end
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  logic gack_last_reg;  // a GRANT_ACK was sent in the last cycle
+  logic [LINE_W-1:0] gack_last_line_reg;
+  logic [M-1:0] failed_reg;  // the last GRANT of the ID failed
+  always_ff @(posedge clk) begin
+    gack_last_reg <= !init && send_gack;
+    gack_last_line_reg <= req_line;
+    if (init) failed_reg <= '0;
+    else if (beat1_reg) failed_reg[beat1_id_reg] <= beat1_error_reg;
+  end
+
+  always_comb begin
+    if (!init) begin
+      cover (send_gack);
+      cover (get_out_reg[0] && get_out_reg[1]);
+      cover (send_get && granted_reg != '0);
+      cover (send_get && failed_reg[l2req_id[1:0]]);
+      cover (send_get && gack_last_reg && gack_last_line_reg == req_line);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS
+  // ---------------------------------------------------------------------------
+  // They tie the MSHRs, the fill pipeline, the request channel and the probe
+  // buffer to the model of the L2, so that the properties are inductive.
+  localparam [1:0] PHASE_VICTIM = 2'd0;
+  localparam [1:0] PHASE_SENT = 2'd3;
+  localparam REQ = `LVL_L2_CLASS_REQ;
+  localparam ACK = `LVL_L2_CLASS_ACK;
+
+  logic [M-1:0] mshr_valid;
+  logic [2*M-1:0] mshr_phase;
+  logic [M*LINE_W-1:0] mshr_line;
+  logic [M-1:0] error_pend;  // failed fill, error event not yet out
+  logic [M-1:0] gack_pend;
+  logic [M*LINE_W-1:0] gack_line;
+  logic f1_last;
+  logic [`LVL_MSHR_ID_W-1:0] f1_id;
+  logic [LINE_W-1:0] f1_line;
+  logic [1:0] probe_fifo;
+  logic probe_ack;
+  logic send_pack;
+  assign mshr_valid = u_miss.u_mshr.valid_reg;
+  assign mshr_phase = u_miss.u_mshr.phase_reg;
+  assign mshr_line = u_miss.u_mshr.line_reg;
+  assign error_pend = u_miss.u_event.fill_pend_reg & u_miss.u_event.fill_err_reg;
+  assign gack_pend = u_miss.u_chan.gack_pend_reg;
+  assign gack_line = u_miss.u_chan.gack_line_reg;
+  assign f1_last = u_miss.u_fill.f1_valid_reg && u_miss.u_fill.f1_last_reg;
+  assign f1_id = u_miss.u_fill.f1_id_reg;
+  assign f1_line = u_miss.u_fill.f1_line_reg;
+  assign probe_fifo = u_miss.u_probe.fifo_valid_reg;
+  assign probe_ack = u_miss.u_probe.ack_valid_reg;
+  assign send_pack = first_beat &&
+      (l2req_op == `LVL_L2REQ_PROBE_ACK || l2req_op == `LVL_L2REQ_PROBE_ACK_DATA);
+
+  function automatic [3:0] count(input [M-1:0] bits);
+    count = '0;
+    for (int i = 0; i < M; i++) count += 4'(bits[i]);
+  endfunction
+
+  always_comb begin
+    if (!init) begin
+      // credits held and acknowledgements owed
+      for (int c = 0; c < 2; c++)
+        assert (7'(held_reg[c]) == 7'(c == REQ ? u_miss.u_chan.req_credit_reg : u_miss.u_chan.ack_credit_reg)
+                + 7'(req_class[c]) && held_reg[c] <= 4'(CREDITS));
+      assert (owed_reg == 4'(beat1_reg) + count(granted_reg) + 4'(probe_fifo[0]) + 4'(probe_fifo[1])
+              + 4'(probe_ack) + 4'(send_pack));
+      assert (3'(probe_credit_reg) + 3'(probe_fifo[0]) + 3'(probe_fifo[1]) + 3'(probe_ack) + 3'(prb_credit)
+              == 3'(`LVL_PROBE_CREDITS));
+      assert (!probe_fifo[1] || probe_fifo[0]);
+      assert (!u_miss.u_probe.p1_valid_reg || (probe_fifo[0] && !probe_ack));
+
+      // request channel: no uncached access in this harness, and a second
+      // beat follows the first beat of a PUTM or PROBE_ACK_DATA
+      assert (!u_miss.u_chan.ucr_pend_reg && !u_miss.u_chan.ucr_wait_reg);
+      assert (!u_miss.u_chan.ucw_pend_reg && !u_miss.u_chan.ucw_wait_reg);
+      if (l2req_valid) assert (l2req_op != `LVL_L2REQ_UC_RD && l2req_op != `LVL_L2REQ_UC_WR);
+      if (u_miss.u_chan.beat1_reg)
+        assert (first_beat && (l2req_op == `LVL_L2REQ_PUTM || l2req_op == `LVL_L2REQ_PROBE_ACK_DATA));
+
+      // busy lines of the model
+      assert (!beat1_reg || (get_out_reg[beat1_id_reg] && !granted_reg[beat1_id_reg]));
+      for (int i = 0; i < M; i++)
+        for (int j = 0; j < M; j++) begin
+          if (i != j && get_out_reg[i] && get_out_reg[j])
+            assert (get_line_reg[i*LINE_W+:LINE_W] != get_line_reg[j*LINE_W+:LINE_W]);
+          if (i != j && granted_reg[i] && granted_reg[j])
+            assert (ack_line_reg[i*LINE_W+:LINE_W] != ack_line_reg[j*LINE_W+:LINE_W]);
+          if (get_out_reg[i] && granted_reg[j])
+            assert (get_line_reg[i*LINE_W+:LINE_W] != ack_line_reg[j*LINE_W+:LINE_W]);
+        end
+
+      // MSHRs against the GETs of the model
+      assert ((u_miss.u_event.fill_err_reg & ~u_miss.u_event.fill_pend_reg) == '0);
+      if (send_get)
+        assert (l2req_id < `LVL_L2_ID_W'(M) && mshr_valid[l2req_id[1:0]] && !error_pend[l2req_id[1:0]] &&
+                mshr_phase[l2req_id[1:0]*2+:2] == PHASE_SENT &&
+                mshr_line[l2req_id[1:0]*LINE_W+:LINE_W] == req_line);
+      if (u_miss.u_mshr.v1_valid_reg && !u_miss.u_mshr.v1_mw_reg)
+        assert (u_miss.u_mshr.v1_id_reg < `LVL_MSHR_ID_W'(M) && mshr_valid[u_miss.u_mshr.v1_id_reg[1:0]] &&
+                mshr_phase[u_miss.u_mshr.v1_id_reg[1:0]*2+:2] == PHASE_VICTIM);
+      for (int i = 0; i < M; i++) begin
+        if (get_out_reg[i])
+          assert (mshr_valid[i] && mshr_phase[i*2+:2] == PHASE_SENT && !error_pend[i] &&
+                  mshr_line[i*LINE_W+:LINE_W] == get_line_reg[i*LINE_W+:LINE_W]);
+        if (error_pend[i]) assert (mshr_valid[i] && mshr_phase[i*2+:2] == PHASE_SENT);
+        if (mshr_valid[i] && mshr_phase[i*2+:2] == PHASE_SENT)
+          assert (get_out_reg[i] || error_pend[i] || (send_get && l2req_id == `LVL_L2_ID_W'(i)));
+        for (int j = 0; j < M; j++)
+          if (i != j && mshr_valid[i] && mshr_valid[j])
+            assert (mshr_line[i*LINE_W+:LINE_W] != mshr_line[j*LINE_W+:LINE_W]);
+      end
+
+      // GRANTs on their way to the GRANT_ACK: F1, then pending in the
+      // channel, then in its output register
+      if (f1_last)
+        assert (f1_id < `LVL_MSHR_ID_W'(M) && granted_reg[f1_id[1:0]] && !gack_pend[f1_id[1:0]] &&
+                f1_line == ack_line_reg[f1_id[1:0]*LINE_W+:LINE_W] &&
+                !(send_gack && l2req_id == `LVL_L2_ID_W'(f1_id)));
+      for (int j = 0; j < M; j++) begin
+        if (gack_pend[j])
+          assert (granted_reg[j] && gack_line[j*LINE_W+:LINE_W] == ack_line_reg[j*LINE_W+:LINE_W] &&
+                  !(send_gack && l2req_id == `LVL_L2_ID_W'(j)));
+        if (granted_reg[j])
+          assert ((f1_last && f1_id == `LVL_MSHR_ID_W'(j)) || gack_pend[j] ||
+                  (send_gack && l2req_id == `LVL_L2_ID_W'(j)));
+      end
+
+      // An MSHR may take the line of a GRANT only once the GRANT_ACK is
+      // queued, and then the GRANT_ACK leaves before its GET.
+      for (int i = 0; i < M; i++)
+        for (int j = 0; j < M; j++)
+          if (mshr_valid[i] && !error_pend[i] && granted_reg[j] &&
+              mshr_line[i*LINE_W+:LINE_W] == ack_line_reg[j*LINE_W+:LINE_W])
+            assert (mshr_phase[i*2+:2] != PHASE_SENT &&
+                    (gack_pend[j] || (send_gack && l2req_id == `LVL_L2_ID_W'(j))));
+    end
   end
 
 endmodule

@@ -1,10 +1,14 @@
 [tasks]
 mshr
+cover
 
 [options]
 timeout 480
-mode bmc
-depth 10
+mshr: mode prove
+mshr: depth 1
+cover: mode cover
+cover: depth 10
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
