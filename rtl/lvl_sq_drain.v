@@ -175,6 +175,24 @@ module lvl_sq_drain #(
   localparam [1:0] UC_RSP = 2'd2;
 
   // ---------------------------------------------------------------------------
+  // ENTRY FIELDS OVER THE WHOLE INDEX RANGE
+  // ---------------------------------------------------------------------------
+  // Entry numbers past the queue read zeros, so that a pointer of any value reads a defined field.
+  localparam ENTRY_IDS = 1 << ID_W;
+  localparam PAD = ENTRY_IDS - SQ_ENTRIES;
+  wire [ENTRY_IDS*`LVL_SIZE_W-1:0] ent_size = {{PAD * `LVL_SIZE_W{1'b0}}, s_ent_size};
+  wire [ENTRY_IDS*`LVL_AMO_W-1:0] ent_amo = {{PAD * `LVL_AMO_W{1'b0}}, s_ent_amo};
+  wire [ENTRY_IDS*`LVL_ROB_W-1:0] ent_rob = {{PAD * `LVL_ROB_W{1'b0}}, s_ent_rob};
+  wire [ENTRY_IDS-1:0] ent_started = {{PAD{1'b0}}, s_ent_started};
+  wire [ENTRY_IDS-1:0] ent_split = {{PAD{1'b0}}, s_ent_split};
+  wire [ENTRY_IDS-1:0] ent_err = {{PAD{1'b0}}, s_ent_err};
+  wire [ENTRY_IDS*`LVL_WORD_W-1:0] ent_word0 = {{PAD * `LVL_WORD_W{1'b0}}, s_ent_word0};
+  wire [ENTRY_IDS*`LVL_WORD_W-1:0] ent_word1 = {{PAD * `LVL_WORD_W{1'b0}}, s_ent_word1};
+  wire [ENTRY_IDS*`LVL_MASK_W-1:0] ent_mask0 = {{PAD * `LVL_MASK_W{1'b0}}, s_ent_mask0};
+  wire [ENTRY_IDS*`LVL_MASK_W-1:0] ent_mask1 = {{PAD * `LVL_MASK_W{1'b0}}, s_ent_mask1};
+  wire [ENTRY_IDS*3-1:0] ent_offset = {{PAD * 3{1'b0}}, s_ent_offset};
+  wire [ENTRY_IDS*`LVL_XLEN-1:0] ent_data = {{PAD * `LVL_XLEN{1'b0}}, s_ent_data};
+  // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
   // Position k entries on, from registered partition bounds
@@ -240,6 +258,12 @@ module lvl_sq_drain #(
     end
   end
 
+  // Thread numbers past the last thread, and steps past four entries, read zero positions.
+  localparam THREAD_IDS = 1 << `LVL_TID_W;
+  wire [(THREAD_IDS*5+3)*POS_W-1:0] dptr_step = {
+    {((THREAD_IDS - THREADS) * 5 + 3) * POS_W{1'b0}}, dptr_ahead
+  };
+
   // ---------------------------------------------------------------------------
   // UNCACHED WRITE
   // ---------------------------------------------------------------------------
@@ -248,18 +272,18 @@ module lvl_sq_drain #(
   reg [ID_W-1:0] uc_idx_reg;
   reg uc_part_reg;
   wire uc_busy = uc_state_reg != UC_IDLE;
-  wire [`LVL_MASK_W-1:0] uc_mask = uc_part_reg ? s_ent_mask1[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W] :
-                                                s_ent_mask0[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W];
-  wire [`LVL_WORD_W-1:0] uc_word = uc_part_reg ? s_ent_word1[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W] :
-                                                s_ent_word0[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W];
-  wire uc_more = !uc_part_reg && s_ent_split[entry(uc_idx_reg)];
+  wire [`LVL_MASK_W-1:0] uc_mask = uc_part_reg ? ent_mask1[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W] :
+                                                ent_mask0[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W];
+  wire [`LVL_WORD_W-1:0] uc_word = uc_part_reg ? ent_word1[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W] :
+                                                ent_word0[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W];
+  wire uc_more = !uc_part_reg && ent_split[entry(uc_idx_reg)];
   wire uc_done = (uc_state_reg == UC_RSP) && s_ucw_rsp_valid && !uc_more;
 
   assign m_ucw_valid = uc_state_reg == UC_REQ;
   assign m_ucw_addr  = {uc_word, first_byte(uc_mask)};
-  assign m_ucw_size  = s_ent_size[uc_idx_reg*`LVL_SIZE_W+:`LVL_SIZE_W];
+  assign m_ucw_size  = ent_size[uc_idx_reg*`LVL_SIZE_W+:`LVL_SIZE_W];
   assign m_ucw_mask  = uc_mask;
-  assign m_ucw_data  = s_ent_data[uc_idx_reg*XLEN+:XLEN];
+  assign m_ucw_data  = ent_data[uc_idx_reg*XLEN+:XLEN];
 
   // ---------------------------------------------------------------------------
   // D0 PICK
@@ -356,9 +380,9 @@ module lvl_sq_drain #(
   wire d0_slot = d0_group || d0_amo || d0_amo_drop;
 
   // Start report, seen by the core one cycle later together with the started flag
-  assign m_sqst_valid = d0_amo && !s_ent_started[entry(g_e0)];
+  assign m_sqst_valid = d0_amo && !ent_started[entry(g_e0)];
   assign m_sqst_tid   = pick;
-  assign m_sqst_rob   = s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
+  assign m_sqst_rob   = ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
 
   // ---------------------------------------------------------------------------
   // GROUPS IN FLIGHT
@@ -388,10 +412,10 @@ module lvl_sq_drain #(
       .s_new_last         (g_last),
       .s_new_start        (g_dp),
       .s_new_start_part   (g_dpart),
-      .s_new_rob          (s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W]),
-      .s_new_func         (s_ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
-      .s_new_size         (s_ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
-      .s_new_offset       (s_ent_offset[g_e0*3+:3]),
+      .s_new_rob          (ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W]),
+      .s_new_func         (ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
+      .s_new_size         (ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
+      .s_new_offset       (ent_offset[g_e0*3+:3]),
       .m_slot_free        (slot_free_any),
       .m_busy             (thread_busy),
       .m_cancel           (cancel_thread),
@@ -463,31 +487,29 @@ module lvl_sq_drain #(
 
     // Write access cycle
     for (j = 0; j < 2; j = j + 1) begin
-      if (wf_valid[j]) begin
-        m_free[entry(wf_idx[j*ID_W+:ID_W])] = 1'b1;
-        free_count[wf_tid[j*`LVL_TID_W+:`LVL_TID_W]*3+:3] =
-            free_count[wf_tid[j*`LVL_TID_W+:`LVL_TID_W]*3+:3] + 3'd1;
-      end
+      if (wf_valid[j]) m_free[entry(wf_idx[j*ID_W+:ID_W])] = 1'b1;
+      for (t = 0; t < THREADS; t = t + 1)
+      if (wf_valid[j] && wf_tid[j*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0])
+        free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
     end
     if (m_res_valid) m_ahead_set[thread(m_res_tid)] = 1'b1;
 
     // Entries leaving at D0 without a write
-    if (d0_fence) begin
-      m_free[entry(g_e0)]   = 1'b1;
-      free_count[pick*3+:3] = free_count[pick*3+:3] + 3'd1;
-    end
+    if (d0_fence) m_free[entry(g_e0)] = 1'b1;
     if (d0_drop) begin
       for (u = 0; u < UNITS; u = u + 1)
       if (g_last[u] && u < g_count) m_free[entry(g_idx_all[u*ID_W+:ID_W])] = 1'b1;
-      free_count[pick*3+:3] = free_count[pick*3+:3] + g_entries;
+    end
+    for (t = 0; t < THREADS; t = t + 1) begin
+      if (d0_fence && pick == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
+      if (d0_drop && pick == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + g_entries;
     end
     if (d0_amo || d0_amo_drop) m_start[entry(g_e0)] = 1'b1;
 
     // Uncached write response
-    if (uc_done) begin
-      m_free[entry(uc_idx_reg)]   = 1'b1;
-      free_count[uc_tid_reg*3+:3] = free_count[uc_tid_reg*3+:3] + 3'd1;
-    end
+    if (uc_done) m_free[entry(uc_idx_reg)] = 1'b1;
+    for (t = 0; t < THREADS; t = t + 1)
+    if (uc_done && uc_tid_reg == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
   end
 
   // ---------------------------------------------------------------------------
@@ -595,11 +617,11 @@ module lvl_sq_drain #(
 
       // D0 pointer advance
       if (d0_group || d0_drop || d0_fence || d0_amo || d0_amo_drop) begin
-        dptr_reg[pick*POS_W+:POS_W] <= dptr_ahead[(thread(pick)*5+amount(g_entries))*POS_W+:POS_W];
+        dptr_reg[pick*POS_W+:POS_W] <= dptr_step[(thread(pick)*5+amount(g_entries))*POS_W+:POS_W];
         dpart_reg[thread(pick)] <= g_next_part;
       end
       // A split store that loses part 0 loses part 1 as well, so the drop carries over to it.
-      if (d0_drop && !s_ent_err[entry(g_e0)]) begin
+      if (d0_drop && !ent_err[entry(g_e0)]) begin
         drop_reg[thread(pick)] <= g_next_part;
         m_st_err_set[thread(pick)] <= 1'b1;
       end
@@ -608,7 +630,7 @@ module lvl_sq_drain #(
         m_st_err_set[thread(pick)] <= 1'b1;
       end
       if (uc_done)
-        dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_ahead[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
+        dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_step[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
     end
     own_tid_reg <= m_own_tid;
     last_wk_kind_reg <= s_wk_kind;

@@ -150,6 +150,13 @@ module lvl_sq_group #(
     end
   endfunction
 
+  // Entry and thread numbers past the queue read zeros, so that an index of any value reads a
+  // defined field.
+  localparam ENTRY_IDS = 1 << ID_W;
+  localparam THREAD_IDS = 1 << `LVL_TID_W;
+  wire [ENTRY_IDS*XLEN-1:0] ent_data = {{(ENTRY_IDS - SQ_ENTRIES) * XLEN{1'b0}}, s_ent_data};
+  wire [THREAD_IDS-1:0] cancel_all = {{(THREAD_IDS - THREADS) {1'b0}}, m_cancel};
+
   integer s;
   integer j;
   integer u;
@@ -226,13 +233,28 @@ module lvl_sq_group #(
   reg [XLEN-1:0] unit_data;
   reg [XLEN-1:0] cum;
   reg [`LVL_MASK_W-1:0] cmask;
+  reg [1:0] fill_kind;
+  reg [2:0] fill_count;
+  reg [UNITS*3-1:0] fill_bank;
+  reg [UNITS*`LVL_MASK_W-1:0] fill_mask;
+  reg [UNITS*ID_W-1:0] fill_idx;
   always @(*) begin
     fill_valid = 1'b0;
     fill_slot  = 3'd0;
+    fill_kind  = K_STORE;
+    fill_count = 3'd0;
+    fill_bank  = {UNITS * 3{1'b0}};
+    fill_mask  = {UNITS * `LVL_MASK_W{1'b0}};
+    fill_idx   = {UNITS * ID_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (sl_busy[s] && sl_fresh_reg[s]) begin
         fill_valid = 1'b1;
         fill_slot  = s[2:0];
+        fill_kind  = sl_kind_reg[s];
+        fill_count = sl_count_reg[s];
+        fill_bank  = sl_bank_reg[s];
+        fill_mask  = sl_mask_reg[s];
+        fill_idx   = sl_idx_reg[s];
       end
     end
     fill_data = {UNITS * XLEN{1'b0}};
@@ -243,25 +265,24 @@ module lvl_sq_group #(
       cum   = {XLEN{1'b0}};
       cmask = {`LVL_MASK_W{1'b0}};
       for (j = 0; j <= u; j = j + 1) begin
-        unit_data = s_ent_data[sl_idx_reg[fill_slot][j*ID_W+:ID_W]*XLEN+:XLEN];
-        if (j < sl_count_reg[fill_slot] && sl_bank_reg[fill_slot][j*3+:3] == sl_bank_reg[fill_slot][u*3+:3]) begin
-          cum = (cum & ~byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W])) |
-              (unit_data & byte_mask(sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W]));
-          cmask = cmask | sl_mask_reg[fill_slot][j*`LVL_MASK_W+:`LVL_MASK_W];
+        unit_data = ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
+        if (j < fill_count && fill_bank[j*3+:3] == fill_bank[u*3+:3]) begin
+          cum = (cum & ~byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W])) |
+              (unit_data & byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W]));
+          cmask = cmask | fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W];
         end
       end
       fill_data[u*XLEN+:XLEN] = cum;
       fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
-      if (u < sl_count_reg[fill_slot]) begin
-        fill_wrhalves = fill_wrhalves | unit_halves(
-            sl_bank_reg[fill_slot][u*3+:3], sl_mask_reg[fill_slot][u*`LVL_MASK_W+:`LVL_MASK_W]);
-        if (sl_kind_reg[fill_slot] == K_AMO)
-          fill_rdneed = fill_rdneed | unit_halves(sl_bank_reg[fill_slot][u*3+:3], cmask);
-        else if (sl_kind_reg[fill_slot] == K_STORE)
+      if (u < fill_count) begin
+        fill_wrhalves = fill_wrhalves |
+            unit_halves(fill_bank[u*3+:3], fill_mask[u*`LVL_MASK_W+:`LVL_MASK_W]);
+        if (fill_kind == K_AMO) fill_rdneed = fill_rdneed | unit_halves(fill_bank[u*3+:3], cmask);
+        else if (fill_kind == K_STORE)
           fill_rdneed = fill_rdneed | unit_halves(
-            sl_bank_reg[fill_slot][u*3+:3],
-            {{4{cmask[7:4] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+4+:4] != 4'h0}},
-                                                    {4{cmask[3:0] != 4'hf && sl_mask_reg[fill_slot][u*`LVL_MASK_W+:4] != 4'h0}}}
+            fill_bank[u*3+:3],
+            {{4{cmask[7:4] != 4'hf && fill_mask[u*`LVL_MASK_W+4+:4] != 4'h0}},
+                                                    {4{cmask[3:0] != 4'hf && fill_mask[u*`LVL_MASK_W+:4] != 4'h0}}}
           );
       end
     end
@@ -294,9 +315,14 @@ module lvl_sq_group #(
     end
     look_valid = |look_ok;
     look_slot  = 3'd0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) if (look_ok[s]) look_slot = s[2:0];
+    m_t3q_set  = {`LVL_SET_W{1'b0}};
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (look_ok[s]) begin
+        look_slot = s[2:0];
+        m_t3q_set = sl_line_reg[s][`LVL_SET_W-1:0];
+      end
+    end
     m_t3q_valid = look_valid;
-    m_t3q_set   = sl_line_reg[look_slot][`LVL_SET_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -309,13 +335,40 @@ module lvl_sq_group #(
   reg [`LVL_MESI_W-1:0] way_state;
   reg tag_sc_fail;
   reg tag_miss;
+  reg [`LVL_TID_W-1:0] tag_tid;
+  reg [1:0] tag_kind;
+  reg [LINE_W-1:0] tag_line;
+  reg tag_drop;
+  reg [HALVES-1:0] tag_rdneed;
+  reg [`LVL_ROB_W-1:0] tag_rob;
+  reg [POS_W-1:0] tag_start;
+  reg tag_start_part;
+  reg [SLOTS-1:0] tag_older;  // [s]: the group in D2 is older than slot s
   always @(*) begin
     tag_valid = 1'b0;
-    tag_slot  = 3'd0;
+    tag_slot = 3'd0;
+    tag_tid = {`LVL_TID_W{1'b0}};
+    tag_kind = K_STORE;
+    tag_line = {LINE_W{1'b0}};
+    tag_drop = 1'b0;
+    tag_rdneed = {HALVES{1'b0}};
+    tag_rob = {`LVL_ROB_W{1'b0}};
+    tag_start = {POS_W{1'b0}};
+    tag_start_part = 1'b0;
+    tag_older = {SLOTS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (sl_state_reg[s] == S_TAG) begin
         tag_valid = 1'b1;
-        tag_slot  = s[2:0];
+        tag_slot = s[2:0];
+        tag_tid = sl_tid_reg[s];
+        tag_kind = sl_kind_reg[s];
+        tag_line = sl_line_reg[s];
+        tag_drop = sl_drop_reg[s];
+        tag_rdneed = sl_rdneed_reg[s];
+        tag_rob = sl_rob_reg[s];
+        tag_start = sl_start_reg[s];
+        tag_start_part = sl_start_part_reg[s];
+        tag_older = older_reg[s*SLOTS+:SLOTS];
       end
     end
   end
@@ -325,37 +378,37 @@ module lvl_sq_group #(
     tag_way = {`LVL_WAY_W{1'b0}};
     for (j = 0; j < `LVL_WAYS; j = j + 1) begin
       way_state = s_t3r_state[j*`LVL_MESI_W+:`LVL_MESI_W];
-      if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == sl_line_reg[tag_slot][LINE_W-1:`LVL_SET_W] &&
+      if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == tag_line[LINE_W-1:`LVL_SET_W] &&
           (way_state == `LVL_MESI_E || way_state == `LVL_MESI_M)) begin
         tag_unique = 1'b1;
         tag_way = j[`LVL_WAY_W-1:0];
       end
     end
-    tag_sc_fail = tag_valid && sl_kind_reg[tag_slot] == K_SC && !s_sc_ok;
+    tag_sc_fail = tag_valid && tag_kind == K_SC && !s_sc_ok;
     tag_miss = tag_valid && !tag_sc_fail && !tag_unique;
 
-    m_scq_valid = tag_valid && sl_kind_reg[tag_slot] == K_SC && (tag_sc_fail || tag_unique);
+    m_scq_valid = tag_valid && tag_kind == K_SC && (tag_sc_fail || tag_unique);
 
     m_own_valid = tag_miss;
-    m_own_line = sl_line_reg[tag_slot];
-    m_own_set = sl_line_reg[tag_slot][`LVL_SET_W-1:0];
-    m_own_tid = sl_tid_reg[tag_slot];
+    m_own_line = tag_line;
+    m_own_set = tag_line[`LVL_SET_W-1:0];
+    m_own_tid = tag_tid;
 
     // A miss cancels the group and every younger group of its thread, none of which has written.
     cancel_slot = {SLOTS{1'b0}};
     m_cancel = {THREADS{1'b0}};
     if (tag_miss) begin
-      m_cancel[thread(sl_tid_reg[tag_slot])] = 1'b1;
+      for (s = 0; s < THREADS; s = s + 1) if (tag_tid == s[`LVL_TID_W-1:0]) m_cancel[s] = 1'b1;
       for (s = 0; s < SLOTS; s = s + 1)
-      if (sl_busy[s] && sl_tid_reg[s] == sl_tid_reg[tag_slot] && (s[2:0] == tag_slot || older_reg[tag_slot*SLOTS+s]))
+      if (sl_busy[s] && sl_tid_reg[s] == tag_tid && (s[2:0] == tag_slot || tag_older[s]))
         cancel_slot[s] = 1'b1;
     end
   end
 
   // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
-  assign m_scq_tid  = sl_tid_reg[tag_slot];
-  assign m_scq_line = sl_line_reg[tag_slot];
-  assign m_scq_rob  = sl_rob_reg[tag_slot];
+  assign m_scq_tid  = tag_tid;
+  assign m_scq_line = tag_line;
+  assign m_scq_rob  = tag_rob;
 
   // ---------------------------------------------------------------------------
   // LOCK LIST
@@ -377,13 +430,21 @@ module lvl_sq_group #(
   reg rd_valid;
   reg [2:0] rd_slot;
   reg rd_clear;
-  reg [2:0] rd1_slot;
-  reg [2:0] rd2_slot;
+  reg [HALVES-1:0] rd_need;
+  reg [`LVL_SET_W-1:0] rd1_set;
+  reg [`LVL_WAY_W-1:0] rd1_way;
+  reg [UNITS*3-1:0] rd2_bank;
+  reg [UNITS*`LVL_MASK_W-1:0] rd2_cmask;
+  reg [UNITS*XLEN-1:0] rd2_data;
   always @(*) begin
-    rd_valid = 1'b0;
-    rd_slot  = 3'd0;
-    rd1_slot = 3'd0;
-    rd2_slot = 3'd0;
+    rd_valid  = 1'b0;
+    rd_slot   = 3'd0;
+    rd_need   = {HALVES{1'b0}};
+    rd1_set   = {`LVL_SET_W{1'b0}};
+    rd1_way   = {`LVL_WAY_W{1'b0}};
+    rd2_bank  = {UNITS * 3{1'b0}};
+    rd2_cmask = {UNITS * `LVL_MASK_W{1'b0}};
+    rd2_data  = {UNITS * XLEN{1'b0}};
     // The oldest waiting read of a thread goes first, because the writes follow in its order.
     for (s = 0; s < SLOTS; s = s + 1) begin
       rd_ok[s] = sl_state_reg[s] == S_RDREQ;
@@ -394,69 +455,83 @@ module lvl_sq_group #(
       if (rd_ok[s]) begin
         rd_valid = 1'b1;
         rd_slot  = s[2:0];
+        rd_need  = sl_rdneed_reg[s];
       end
       if (sl_state_reg[s] == S_RD1) begin
-        rd1_slot = s[2:0];
+        rd1_set = sl_line_reg[s][`LVL_SET_W-1:0];
+        rd1_way = sl_way_reg[s];
       end
       if (sl_state_reg[s] == S_RD2) begin
-        rd2_slot = s[2:0];
+        rd2_bank  = sl_bank_reg[s];
+        rd2_cmask = sl_cmask_reg[s];
+        rd2_data  = sl_data_reg[s];
       end
     end
 
     // The group in its hit check asks for its read at once and drops it if the line misses.
-    if (!rd_valid && tag_valid && sl_rdneed_reg[tag_slot] != {HALVES{1'b0}}) begin
+    if (!rd_valid && tag_valid && tag_rdneed != {HALVES{1'b0}}) begin
       rd_valid = 1'b1;
       rd_slot  = tag_slot;
+      rd_need  = tag_rdneed;
     end
 
     // A merge read goes beside the writes of other groups in halves they do not use. No older
     // group that holds its line writes the halves it reads, so none of their writes is pending.
-    rd_clear = (sl_rdneed_reg[rd_slot] & m_drb_wr_halves) == {HALVES{1'b0}};
-    m_drb_rd_halves = (rd_valid && rd_clear) ? sl_rdneed_reg[rd_slot] : {HALVES{1'b0}};
+    rd_clear = (rd_need & m_drb_wr_halves) == {HALVES{1'b0}};
+    m_drb_rd_halves = (rd_valid && rd_clear) ? rd_need : {HALVES{1'b0}};
   end
 
   // The grant is read outside the request block, so that no simulator sees a loop through the
   // bank arbiter.
-  wire rd_granted = rd_valid && rd_clear &&
-      ((sl_rdneed_reg[rd_slot] & ~s_drg_gnt) == {HALVES{1'b0}});
+  wire rd_granted = rd_valid && rd_clear && ((rd_need & ~s_drg_gnt) == {HALVES{1'b0}});
 
   // Merge of the old word under the group's bytes
   reg [UNITS*XLEN-1:0] merged;
   reg [XLEN-1:0] old_word;
   always @(*) begin
     for (u = 0; u < UNITS; u = u + 1) begin
-      old_word = s_drr_data[sl_bank_reg[rd2_slot][u*3+:3]*XLEN+:XLEN];
-      merged[u*XLEN+:XLEN] =
-          (old_word & ~byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W])) |
-          (sl_data_reg[rd2_slot][u*XLEN+:XLEN] &
-           byte_mask(sl_cmask_reg[rd2_slot][u*`LVL_MASK_W+:`LVL_MASK_W]));
+      old_word = s_drr_data[rd2_bank[u*3+:3]*XLEN+:XLEN];
+      merged[u*XLEN+:XLEN] = (old_word & ~byte_mask(rd2_cmask[u*`LVL_MASK_W+:`LVL_MASK_W])) |
+          (rd2_data[u*XLEN+:XLEN] & byte_mask(rd2_cmask[u*`LVL_MASK_W+:`LVL_MASK_W]));
     end
   end
 
   // ---------------------------------------------------------------------------
   // AMO COMPUTE
   // ---------------------------------------------------------------------------
-  reg [2:0] calc_slot;
+  reg [XLEN-1:0] calc_word;
+  reg [XLEN-1:0] calc_opnd;
+  reg [2:0] calc_offset;
+  reg [`LVL_AMO_W-1:0] calc_func;
+  reg [`LVL_SIZE_W-1:0] calc_size;
   reg [XLEN-1:0] calc_old;
   reg [XLEN-1:0] calc_result;
   always @(*) begin
-    calc_slot = 3'd0;
+    calc_word   = {XLEN{1'b0}};
+    calc_opnd   = {XLEN{1'b0}};
+    calc_offset = 3'd0;
+    calc_func   = {`LVL_AMO_W{1'b0}};
+    calc_size   = {`LVL_SIZE_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
       if (sl_state_reg[s] == S_CALC) begin
-        calc_slot = s[2:0];
+        calc_word   = sl_old_reg[s];
+        calc_opnd   = sl_data_reg[s][XLEN-1:0];
+        calc_offset = sl_offset_reg[s];
+        calc_func   = sl_func_reg[s];
+        calc_size   = sl_size_reg[s];
       end
     end
-    calc_old   = sl_old_reg[calc_slot] >> {sl_offset_reg[calc_slot], 3'b000};
-    m_alu_func = sl_func_reg[calc_slot];
-    m_alu_size = sl_size_reg[calc_slot];
+    calc_old   = calc_word >> {calc_offset, 3'b000};
+    m_alu_func = calc_func;
+    m_alu_size = calc_size;
     m_alu_old  = calc_old;
-    m_alu_opnd = sl_data_reg[calc_slot][XLEN-1:0] >> {sl_offset_reg[calc_slot], 3'b000};
-    if (sl_size_reg[calc_slot] == `LVL_SIZE_D) calc_result = calc_old;
+    m_alu_opnd = calc_opnd >> {calc_offset, 3'b000};
+    if (calc_size == `LVL_SIZE_D) calc_result = calc_old;
     else calc_result = {{32{calc_old[31]}}, calc_old[31:0]};
   end
 
   // Outside the operand block for the same reason, through the AMO ALU.
-  wire [XLEN-1:0] calc_new_lanes = s_alu_new << {sl_offset_reg[calc_slot], 3'b000};
+  wire [XLEN-1:0] calc_new_lanes = s_alu_new << {calc_offset, 3'b000};
 
   // ---------------------------------------------------------------------------
   // WRITE STAGE
@@ -567,8 +642,8 @@ module lvl_sq_group #(
   );
 
   // Merge read address
-  assign m_drb_set = sl_line_reg[rd1_slot][`LVL_SET_W-1:0];
-  assign m_drb_way = sl_way_reg[rd1_slot];
+  assign m_drb_set = rd1_set;
+  assign m_drb_way = rd1_way;
 
   // Line state E to M in the cycle after a successful lookup, because the write that follows is
   // certain and two lines can be written in one cycle.
@@ -577,8 +652,8 @@ module lvl_sq_group #(
   reg [`LVL_WAY_W-1:0] dsw_way_reg;
   always @(posedge clk) begin
     if (rst) dsw_valid_reg <= 1'b0;
-    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !sl_drop_reg[tag_slot];
-    dsw_set_reg <= sl_line_reg[tag_slot][`LVL_SET_W-1:0];
+    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !tag_drop;
+    dsw_set_reg <= tag_line[`LVL_SET_W-1:0];
     dsw_way_reg <= tag_way;
   end
   assign m_dsw_valid         = dsw_valid_reg;
@@ -586,8 +661,8 @@ module lvl_sq_group #(
   assign m_dsw_way           = dsw_way_reg;
 
   // Restart point of a cancelled thread
-  assign m_cancel_start      = sl_start_reg[tag_slot];
-  assign m_cancel_start_part = sl_start_part_reg[tag_slot];
+  assign m_cancel_start      = tag_start;
+  assign m_cancel_start_part = tag_start_part;
 
   // ---------------------------------------------------------------------------
   // SLOT UPDATE
@@ -656,7 +731,7 @@ module lvl_sq_group #(
       end
 
       // Slot allocation from D0
-      if (s_new_valid && !m_cancel[thread(s_new_tid)]) begin
+      if (s_new_valid && !cancel_all[thread(s_new_tid)]) begin
         sl_state_reg[free_slot] <= s_new_fail ? S_FAIL : S_LOOK;
         sl_fresh_reg[free_slot] <= !s_new_fail;
         sl_tid_reg[free_slot] <= s_new_tid;

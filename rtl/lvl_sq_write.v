@@ -85,28 +85,35 @@ module lvl_sq_write #(
 
   `include "lvl_sq_halves.vh"
 
+  // Thread numbers past the last thread read zeros.
+  localparam THREAD_IDS = 1 << `LVL_TID_W;
+  wire [THREAD_IDS*7-1:0] part_free_all = {{(THREAD_IDS - THREADS) * 7{1'b0}}, s_part_free};
+
   integer s;
   integer j;
 
   // ---------------------------------------------------------------------------
   // SLOT FIELDS
   // ---------------------------------------------------------------------------
-  reg [3:0] sl_state_reg[0:SLOTS-1];
-  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOTS-1];
-  reg [1:0] sl_kind_reg[0:SLOTS-1];
-  reg [LINE_W-1:0] sl_line_reg[0:SLOTS-1];
-  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOTS-1];
-  reg [2:0] sl_count_reg[0:SLOTS-1];
-  reg [2:0] sl_wptr_reg[0:SLOTS-1];
-  reg sl_pair_reg[0:SLOTS-1];
-  reg sl_drop_reg[0:SLOTS-1];
-  reg [UNITS*3-1:0] sl_bank_reg[0:SLOTS-1];
-  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOTS-1];
-  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOTS-1];
-  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOTS-1];
-  reg [UNITS-1:0] sl_last_reg[0:SLOTS-1];
-  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOTS-1];
-  reg [XLEN-1:0] sl_old_reg[0:SLOTS-1];
+  // Slot numbers past the last slot read zeros, so that a slot number of any value reads a defined
+  // field.
+  localparam SLOT_IDS = 8;
+  reg [3:0] sl_state_reg[0:SLOT_IDS-1];
+  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOT_IDS-1];
+  reg [1:0] sl_kind_reg[0:SLOT_IDS-1];
+  reg [LINE_W-1:0] sl_line_reg[0:SLOT_IDS-1];
+  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOT_IDS-1];
+  reg [2:0] sl_count_reg[0:SLOT_IDS-1];
+  reg [2:0] sl_wptr_reg[0:SLOT_IDS-1];
+  reg sl_pair_reg[0:SLOT_IDS-1];
+  reg sl_drop_reg[0:SLOT_IDS-1];
+  reg [UNITS*3-1:0] sl_bank_reg[0:SLOT_IDS-1];
+  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOT_IDS-1];
+  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOT_IDS-1];
+  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOT_IDS-1];
+  reg [UNITS-1:0] sl_last_reg[0:SLOT_IDS-1];
+  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOT_IDS-1];
+  reg [XLEN-1:0] sl_old_reg[0:SLOT_IDS-1];
   wire [SLOTS-1:0] sl_busy = s_busy;
   wire [SLOTS*SLOTS-1:0] older_reg = s_older;
   always @(*) begin
@@ -128,6 +135,24 @@ module lvl_sq_write #(
       sl_rob_reg[s]   = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
       sl_old_reg[s]   = s_old[s*XLEN+:XLEN];
     end
+    for (s = SLOTS; s < SLOT_IDS; s = s + 1) begin
+      sl_state_reg[s] = 4'd0;
+      sl_tid_reg[s]   = {`LVL_TID_W{1'b0}};
+      sl_kind_reg[s]  = 2'd0;
+      sl_line_reg[s]  = {LINE_W{1'b0}};
+      sl_way_reg[s]   = {`LVL_WAY_W{1'b0}};
+      sl_count_reg[s] = 3'd0;
+      sl_wptr_reg[s]  = 3'd0;
+      sl_pair_reg[s]  = 1'b0;
+      sl_drop_reg[s]  = 1'b0;
+      sl_bank_reg[s]  = {UNITS * 3{1'b0}};
+      sl_mask_reg[s]  = {UNITS * `LVL_MASK_W{1'b0}};
+      sl_data_reg[s]  = {UNITS * XLEN{1'b0}};
+      sl_idx_reg[s]   = {UNITS * ID_W{1'b0}};
+      sl_last_reg[s]  = {UNITS{1'b0}};
+      sl_rob_reg[s]   = {`LVL_ROB_W{1'b0}};
+      sl_old_reg[s]   = {XLEN{1'b0}};
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -137,12 +162,17 @@ module lvl_sq_write #(
   // writes one or two units. A second store group (B) writes one unit in the same cycle when A
   // writes only one, in another bank. B of A's thread must be A's next group and goes only with A.
   reg [SLOTS-1:0] wr_ok;
+  reg [SLOTS-1:0] wr_pick;
   reg [SLOTS-1:0] wrb_ok;
+  reg [SLOTS-1:0] wrb_pick;
+  reg wr_seen;
+  reg wrb_seen;
   reg wr_valid;
   reg [2:0] wr_slot;
-  reg [2:0] wr_u0;
-  reg [2:0] wr_u1;
+  reg [1:0] wr_u0;
+  reg [1:0] wr_u1;
   reg wr_has1;
+  reg wr_pair;
   reg [HALVES-1:0] wr_h0;
   reg [HALVES-1:0] wr_h1;
   reg wr_go0;
@@ -150,61 +180,98 @@ module lvl_sq_write #(
   reg wr_fail;
   reg wrb_valid;
   reg [2:0] wrb_slot;
-  reg [2:0] wrb_u;
+  reg [1:0] wrb_u;
   reg [HALVES-1:0] wrb_h;
-  reg [HALVES-1:0] wrb_want;
   reg wrb_same;
   reg wrb_go;
+
+  // Next units per slot
+  // Every slot's next one or two units are decoded ahead of the choice, which then only selects
+  // them, because the bank requests feed the arbiter in the same cycle.
+  reg [SLOTS*HALVES-1:0] next_h0;  // halves of the unit at the write pointer
+  reg [SLOTS*HALVES-1:0] next_h1;  // halves of the unit after it, when the group has one
+  reg [SLOTS-1:0] next_has1;
+  reg [SLOTS-1:0] next_done0;  // the unit at the write pointer is the group's last
+  reg [SLOTS-1:0] next_done1;  // the unit after it is the group's last
+  reg [SLOTS*3-1:0] next_bank;
+  reg [SLOTS-1:0] slot_fail;
+  reg [SLOTS-1:0] slot_full;  // partition of the slot's thread has no free entry
+  reg [SLOTS*SLOTS-1:0] held;  // [s*SLOTS+j]: unfinished older group j holds slot s back
+  reg [SLOTS*SLOTS-1:0] other_bank;  // [s*SLOTS+j]: slots s and j write different banks next
+  reg [2:0] pos0;
+  reg [2:0] pos1;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      wr_ok[s] = (sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
-                 (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE);
+      pos0 = sl_wptr_reg[s];
+      pos1 = sl_wptr_reg[s] + 3'd1;
+      next_has1[s] = pos1 < sl_count_reg[s];
+      next_done0[s] = pos0 == sl_count_reg[s] - 3'd1;
+      next_done1[s] = pos1 == sl_count_reg[s] - 3'd1;
+      next_bank[s*3+:3] = sl_bank_reg[s][pos0[1:0]*3+:3];
+      next_h0[s*HALVES+:HALVES] = unit_halves(sl_bank_reg[s][pos0[1:0]*3+:3],
+                                              sl_mask_reg[s][pos0[1:0]*`LVL_MASK_W+:`LVL_MASK_W]);
+      next_h1[s*HALVES+:HALVES] = next_has1[s] ?
+          unit_halves(sl_bank_reg[s][pos1[1:0]*3+:3],
+                      sl_mask_reg[s][pos1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]) : {HALVES{1'b0}};
+      slot_fail[s] = sl_state_reg[s] == S_FAIL;
+      slot_full[s] = part_free_all[sl_tid_reg[s]*7+:7] == 7'd0;
       // A slot in its last access cycle has finished writing and no longer holds the next one back.
       for (j = 0; j < SLOTS; j = j + 1)
-      if (j != s && sl_busy[j] && sl_state_reg[j] != S_LAST && sl_tid_reg[j] == sl_tid_reg[s] &&
-            older_reg[j*SLOTS+s])
-        wr_ok[s] = 1'b0;
+      held[s*SLOTS+j] = j != s && sl_busy[j] && sl_state_reg[j] != S_LAST &&
+                        sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s];
+    end
+    for (s = 0; s < SLOTS; s = s + 1)
+    for (j = 0; j < SLOTS; j = j + 1)
+    other_bank[s*SLOTS+j] = next_bank[s*3+:3] != next_bank[j*3+:3];
+  end
+
+  // Writer A
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1)
+    wr_ok[s] = ((sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
+                (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE)) &&
+               (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}});
+    wr_seen = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      wr_pick[s] = wr_ok[s] && !wr_seen;
+      wr_seen = wr_seen || wr_ok[s];
     end
     wr_valid = |wr_ok;
     wr_slot  = 3'd0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) if (wr_ok[s]) wr_slot = s[2:0];
-    wr_fail = wr_valid && sl_state_reg[wr_slot] == S_FAIL;
-    wr_u0 = sl_wptr_reg[wr_slot];
-    wr_u1 = sl_wptr_reg[wr_slot] + 3'd1;
-    wr_has1 = wr_u1 < sl_count_reg[wr_slot];
-    wr_h0 = unit_halves(
-      sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3],
-      sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    );
-    wr_h1 = wr_has1 ? unit_halves(
-      sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3],
-      sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    ) : {HALVES{1'b0}};
+    wr_fail = |(wr_pick & slot_fail);
+    wr_has1 = |(wr_pick & next_has1);
+    wr_pair = |(wr_pick & s_pair);
+    wr_h0   = {HALVES{1'b0}};
+    wr_h1   = {HALVES{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (wr_pick[s]) wr_h0 = wr_h0 | next_h0[s*HALVES+:HALVES];
+      if (wr_pick[s]) wr_h1 = wr_h1 | next_h1[s*HALVES+:HALVES];
+    end
+    wr_u0 = sl_wptr_reg[wr_slot][1:0];
+    wr_u1 = sl_wptr_reg[wr_slot][1:0] + 2'd1;
 
     // Second writer
+    for (s = 0; s < SLOTS; s = s + 1)
+    wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && !wr_pick[s] &&
+                (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
+                sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
+                ((wr_pick & other_bank[s*SLOTS+:SLOTS]) != {SLOTS{1'b0}}) &&
+                ((held[s*SLOTS+:SLOTS] & ~wr_pick) == {SLOTS{1'b0}});
+    wrb_seen = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
-      wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && (s[2:0] != wr_slot) &&
-                  (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
-                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
-                  (sl_bank_reg[s][sl_wptr_reg[s][1:0]*3+:3] !=
-                   sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]);
-      for (j = 0; j < SLOTS; j = j + 1)
-      if (j != s && j[2:0] != wr_slot && sl_busy[j] && sl_state_reg[j] != S_LAST &&
-            sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
-        wrb_ok[s] = 1'b0;
+      wrb_pick[s] = wrb_ok[s] && !wrb_seen;
+      wrb_seen = wrb_seen || wrb_ok[s];
     end
     wrb_valid = |wrb_ok;
     wrb_slot  = 3'd0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) if (wrb_ok[s]) wrb_slot = s[2:0];
-    wrb_u = sl_wptr_reg[wrb_slot];
-    wrb_h = unit_halves(
-      sl_bank_reg[wrb_slot][wrb_u[1:0]*3+:3],
-      sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W]
-    );
-    wrb_want = wrb_valid ? wrb_h : {HALVES{1'b0}};
+    wrb_h = {HALVES{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) if (wrb_pick[s]) wrb_h = wrb_h | next_h0[s*HALVES+:HALVES];
+    wrb_u = sl_wptr_reg[wrb_slot][1:0];
     wrb_same = sl_tid_reg[wrb_slot] == sl_tid_reg[wr_slot];
 
-    m_drb_wr_halves = ((wr_valid && !wr_fail) ? (wr_h0 | wr_h1) : {HALVES{1'b0}}) | wrb_want;
+    m_drb_wr_halves = (wr_fail ? {HALVES{1'b0}} : (wr_h0 | wr_h1)) | wrb_h;
   end
 
   // The grants are read outside the request block, so that no simulator sees a loop through the
@@ -212,7 +279,7 @@ module lvl_sq_write #(
   always @(*) begin
     wr_go0 = wr_valid && !wr_fail && ((wr_h0 & ~s_drg_gnt) == {HALVES{1'b0}});
     wr_go1 = wr_go0 && wr_has1 && ((wr_h1 & ~s_drg_gnt) == {HALVES{1'b0}});
-    if (sl_pair_reg[wr_slot] && !wr_go1) wr_go0 = 1'b0;
+    if (wr_pair && !wr_go1) wr_go0 = 1'b0;
     wrb_go = wrb_valid && ((wrb_h & ~s_drg_gnt) == {HALVES{1'b0}}) && (wr_go0 || !wrb_same);
   end
 
@@ -221,11 +288,11 @@ module lvl_sq_write #(
     m_a_slot = wr_slot;
     m_a_go   = wr_go0;
     m_a_two  = wr_go1;
-    m_a_done = (wr_go1 ? wr_u1 : wr_u0) == sl_count_reg[wr_slot] - 3'd1;
+    m_a_done = |(wr_pick & (wr_go1 ? next_done1 : next_done0));
     m_a_fail = wr_fail;
     m_b_slot = wrb_slot;
     m_b_go   = wrb_go;
-    m_b_done = wrb_u == sl_count_reg[wrb_slot] - 3'd1;
+    m_b_done = |(wrb_pick & next_done0);
   end
 
   // ---------------------------------------------------------------------------
@@ -366,8 +433,7 @@ module lvl_sq_write #(
   // Urgent drain after a long wait or with a full partition
   reg [4:0] urgent_reg;
   wire drain_denied = (m_drb_wr_halves != {HALVES{1'b0}} && !wr_go0 && !wrb_go) || s_rd_denied;
-  assign m_drb_urgent = (urgent_reg >= URGENT_WAIT[4:0]) ||
-                        (wr_valid && s_part_free[sl_tid_reg[wr_slot]*7+:7] == 7'd0);
+  assign m_drb_urgent = (urgent_reg >= URGENT_WAIT[4:0]) || ((wr_pick & slot_full) != {SLOTS{1'b0}});
   always @(posedge clk) begin
     if (rst) urgent_reg <= 5'd0;
     else if (!drain_denied) urgent_reg <= 5'd0;
