@@ -625,10 +625,8 @@ module lvl_sq_drain #(
         drop_reg[thread(pick)] <= g_next_part;
         m_st_err_set[thread(pick)] <= 1'b1;
       end
-      if (d0_amo_drop) begin
-        drop_reg[thread(pick)] <= 1'b0;
-        m_st_err_set[thread(pick)] <= 1'b1;
-      end
+      // An AMO or SC whose own ownership request failed faults on its result and loses no store.
+      if (d0_amo_drop) drop_reg[thread(pick)] <= 1'b0;
       if (uc_done)
         dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_step[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
     end

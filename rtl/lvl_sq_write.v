@@ -393,7 +393,8 @@ module lvl_sq_write #(
     // AMO and SC result, from A only
     w1_res_tid_reg <= sl_tid_reg[wr_slot];
     w1_rob_reg <= sl_rob_reg[wr_slot];
-    w1_res_exc_reg <= sl_drop_reg[wr_slot] && sl_kind_reg[wr_slot] == K_AMO;
+    w1_res_exc_reg <= sl_drop_reg[wr_slot] &&
+        (sl_kind_reg[wr_slot] == K_AMO || sl_kind_reg[wr_slot] == K_SC);
     if (sl_kind_reg[wr_slot] == K_SC) w1_res_data_reg <= {{(XLEN - 1) {1'b0}}, wr_fail};
     else w1_res_data_reg <= sl_old_reg[wr_slot];
   end
