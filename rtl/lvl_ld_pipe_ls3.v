@@ -100,6 +100,8 @@ module lvl_ld_pipe_ls3 #(
     output wire [`LVL_WAKE_ID_W-1:0] m_pr_wait_id,
     output wire [    `LVL_EXC_W-1:0] m_pr_cause,
     output wire [     `LVL_XLEN-1:0] m_pr_tval,
+    output wire                      m_pr_fwd,
+    output wire [ `LVL_SQ_POS_W-1:0] m_pr_fwd_pos,
     input  wire                      s_pr_valid,
     input  wire [     `LVL_XLEN-1:0] s_pr_data,
     input  wire                      s_pr_ok,
@@ -109,6 +111,8 @@ module lvl_ld_pipe_ls3 #(
     input  wire [`LVL_WAKE_ID_W-1:0] s_pr_wait_id,
     input  wire [    `LVL_EXC_W-1:0] s_pr_cause,
     input  wire [     `LVL_XLEN-1:0] s_pr_tval,
+    input  wire                      s_pr_fwd,
+    input  wire [ `LVL_SQ_POS_W-1:0] s_pr_fwd_pos,
 
     // EVENTS
     input wire                        s_chk_valid,
@@ -505,6 +509,17 @@ module lvl_ld_pipe_ls3 #(
   assign m_pr_wait_id = own_wait_id;
   assign m_pr_cause = own_cause;
   assign m_pr_tval = ls3_va_reg;
+  // A misaligned load whose two parts both take bytes of older stores has two forwarding
+  // candidates, and the younger writes none of the other's bytes, so the load waits until the
+  // younger drains. One split store seen by both parts already waits in the forwarding check.
+  wire own_took = s_fwdr_mask != {MASK_W{1'b0}};
+  wire pair_two_stores = ls3_pair_reg && own_took && s_pr_fwd;
+  wire pr_pos_younger = (s_pr_fwd_pos[POS_W-1] == s_fwdr_pos[POS_W-1]) ?
+      (s_pr_fwd_pos[POS_W-2:0] > s_fwdr_pos[POS_W-2:0]) :
+      (s_pr_fwd_pos[POS_W-2:0] < s_fwdr_pos[POS_W-2:0]);
+  wire [POS_W-1:0] pair_drain_pos = pr_pos_younger ? s_pr_fwd_pos : s_fwdr_pos;
+  assign m_pr_fwd = own_took;
+  assign m_pr_fwd_pos = s_fwdr_pos;
 
   // LOAD OUTCOME
   // Pipe 0 decides for a pair. Part 0 faults and TLB waits come first so
@@ -544,6 +559,9 @@ module lvl_ld_pipe_ls3 #(
     end else if (ls3_merge && !s_pr_ok) begin
       out_wait    = s_pr_wait;
       out_wait_id = s_pr_wait_id;
+    end else if (ls3_merge && pair_two_stores) begin
+      out_wait    = `LVL_WAIT_ST_DRAIN;
+      out_wait_id = pair_drain_pos;
     end else begin
       out_done = 1'b1;
     end
@@ -563,7 +581,8 @@ module lvl_ld_pipe_ls3 #(
   assign m_lqu_lq_id = ls3_lq_id_reg;
   assign m_lqu_wait = out_wait;
   assign m_lqu_wait_id = out_wait_id;
-  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok) : (own_fwd && out_done && !out_exc);
+  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok && !pair_two_stores) :
+      (own_fwd && out_done && !out_exc);
   assign m_lqu_fwd_pos = s_fwdr_pos;
   assign m_lqu_exc = out_exc;
   assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;

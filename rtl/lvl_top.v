@@ -357,6 +357,10 @@ module lvl_top #(
   wire pr1_valid;
   wire [`LVL_WAIT_W-1:0] pr1_wait;
   wire [`LVL_WAKE_ID_W-1:0] pr1_wait_id;
+  wire pr0_fwd;
+  wire [`LVL_SQ_POS_W-1:0] pr0_fwd_pos;
+  wire pr1_fwd;
+  wire [`LVL_SQ_POS_W-1:0] pr1_fwd_pos;
   wire [`LVL_SET_W-1:0] psw_set;
   wire [`LVL_MESI_W-1:0] psw_state;
   wire psw_valid;
@@ -831,6 +835,8 @@ module lvl_top #(
       .m_pr_wait_id(pr0_wait_id),
       .m_pr_cause(pr0_cause),
       .m_pr_tval(pr0_tval),
+      .m_pr_fwd(pr0_fwd),
+      .m_pr_fwd_pos(pr0_fwd_pos),
       .s_pr_valid(pr1_valid),
       .s_pr_data(pr1_data),
       .s_pr_ok(pr1_ok),
@@ -840,6 +846,8 @@ module lvl_top #(
       .s_pr_wait_id(pr1_wait_id),
       .s_pr_cause(pr1_cause),
       .s_pr_tval(pr1_tval),
+      .s_pr_fwd(pr1_fwd),
+      .s_pr_fwd_pos(pr1_fwd_pos),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
@@ -982,6 +990,8 @@ module lvl_top #(
       .m_pr_wait_id(pr1_wait_id),
       .m_pr_cause(pr1_cause),
       .m_pr_tval(pr1_tval),
+      .m_pr_fwd(pr1_fwd),
+      .m_pr_fwd_pos(pr1_fwd_pos),
       .s_pr_valid(pr0_valid),
       .s_pr_data(pr0_data),
       .s_pr_ok(pr0_ok),
@@ -991,6 +1001,8 @@ module lvl_top #(
       .s_pr_wait_id(pr0_wait_id),
       .s_pr_cause(pr0_cause),
       .s_pr_tval(pr0_tval),
+      .s_pr_fwd(pr0_fwd),
+      .s_pr_fwd_pos(pr0_fwd_pos),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
