@@ -499,16 +499,7 @@ module lvl_ld_pipe_ls3 #(
     end
   end
 
-  // PAIR EXCHANGE
-  assign m_pr_valid = ls3_alive && ls3_pair_reg;
-  assign m_pr_data = ls3_own_data;
-  assign m_pr_ok = own_ok;
-  assign m_pr_exc = own_exc;
-  assign m_pr_tlb = own_tlb;
-  assign m_pr_wait = own_wait;
-  assign m_pr_wait_id = own_wait_id;
-  assign m_pr_cause = own_cause;
-  assign m_pr_tval = ls3_va_reg;
+  // TWO FORWARDING STORES
   // A misaligned load whose two parts both take bytes of older stores has two forwarding
   // candidates, and the younger writes none of the other's bytes, so the load waits until the
   // younger drains. One split store seen by both parts already waits in the forwarding check.
@@ -518,8 +509,22 @@ module lvl_ld_pipe_ls3 #(
       (s_pr_fwd_pos[POS_W-2:0] > s_fwdr_pos[POS_W-2:0]) :
       (s_pr_fwd_pos[POS_W-2:0] < s_fwdr_pos[POS_W-2:0]);
   wire [POS_W-1:0] pair_drain_pos = pr_pos_younger ? s_pr_fwd_pos : s_fwdr_pos;
+
+  // PAIR EXCHANGE
+  assign m_pr_valid = ls3_alive && ls3_pair_reg;
+  assign m_pr_data = ls3_own_data;
+  assign m_pr_exc = own_exc;
+  assign m_pr_tlb = own_tlb;
+  assign m_pr_wait = own_wait;
+  assign m_pr_wait_id = own_wait_id;
+  assign m_pr_cause = own_cause;
+  assign m_pr_tval = ls3_va_reg;
   assign m_pr_fwd = own_took;
   assign m_pr_fwd_pos = s_fwdr_pos;
+
+  // Part 0 reports its part as done only when the whole load is, because part 1 then names its
+  // forwarding store to the LQ.
+  assign m_pr_ok = own_ok && !(!IS_PIPE1 && pair_two_stores);
 
   // LOAD OUTCOME
   // Pipe 0 decides for a pair. Part 0 faults and TLB waits come first so
@@ -581,8 +586,7 @@ module lvl_ld_pipe_ls3 #(
   assign m_lqu_lq_id = ls3_lq_id_reg;
   assign m_lqu_wait = out_wait;
   assign m_lqu_wait_id = out_wait_id;
-  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok && !pair_two_stores) :
-      (own_fwd && out_done && !out_exc);
+  assign m_lqu_fwd_valid = ls3_part1_reg ? (own_fwd && s_pr_ok) : (own_fwd && out_done && !out_exc);
   assign m_lqu_fwd_pos = s_fwdr_pos;
   assign m_lqu_exc = out_exc;
   assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;
