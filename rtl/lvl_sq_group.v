@@ -223,9 +223,9 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // FRESH SLOT FILL
   // ---------------------------------------------------------------------------
-  // The slot allocated last cycle reads its store data and works out the merge masks.
-  reg fill_valid;
-  reg [2:0] fill_slot;
+  // The slot allocated last cycle reads its store data and works out the merge masks. Its fields
+  // are selected by an OR over the slots, because at most one slot is fresh: one group is
+  // allocated per cycle, and a fresh slot is busy the cycle after.
   reg [UNITS*XLEN-1:0] fill_data;
   reg [UNITS*`LVL_MASK_W-1:0] fill_cmask;
   reg [HALVES-1:0] fill_rdneed;
@@ -239,23 +239,17 @@ module lvl_sq_group #(
   reg [UNITS*`LVL_MASK_W-1:0] fill_mask;
   reg [UNITS*ID_W-1:0] fill_idx;
   always @(*) begin
-    fill_valid = 1'b0;
-    fill_slot  = 3'd0;
     fill_kind  = K_STORE;
     fill_count = 3'd0;
     fill_bank  = {UNITS * 3{1'b0}};
     fill_mask  = {UNITS * `LVL_MASK_W{1'b0}};
     fill_idx   = {UNITS * ID_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (sl_busy[s] && sl_fresh_reg[s]) begin
-        fill_valid = 1'b1;
-        fill_slot  = s[2:0];
-        fill_kind  = sl_kind_reg[s];
-        fill_count = sl_count_reg[s];
-        fill_bank  = sl_bank_reg[s];
-        fill_mask  = sl_mask_reg[s];
-        fill_idx   = sl_idx_reg[s];
-      end
+      fill_kind  = fill_kind | ({2{sl_fresh_reg[s]}} & sl_kind_reg[s]);
+      fill_count = fill_count | ({3{sl_fresh_reg[s]}} & sl_count_reg[s]);
+      fill_bank  = fill_bank | ({UNITS * 3{sl_fresh_reg[s]}} & sl_bank_reg[s]);
+      fill_mask  = fill_mask | ({UNITS * `LVL_MASK_W{sl_fresh_reg[s]}} & sl_mask_reg[s]);
+      fill_idx   = fill_idx | ({UNITS * ID_W{sl_fresh_reg[s]}} & sl_idx_reg[s]);
     end
     fill_data = {UNITS * XLEN{1'b0}};
     fill_cmask = {UNITS * `LVL_MASK_W{1'b0}};
@@ -720,7 +714,7 @@ module lvl_sq_group #(
         endcase
 
         // Fresh slot fill
-        if (fill_valid && fill_slot == s[2:0]) begin
+        if (sl_fresh_reg[s]) begin
           sl_data_reg[s] <= fill_data;
           sl_cmask_reg[s] <= fill_cmask;
           sl_rdneed_reg[s] <= fill_rdneed;
