@@ -1359,6 +1359,8 @@ M35 was drawn in its place. M32 left it when the L1D's replay of a load that
 cannot rule out a skipped way changed its line, and M34 was drawn in its
 place. M16 left it when partial forwarding replaced its line in the store
 queue's forwarding select, and M36 was drawn in its place as a control row.
+M35 left it when the drain's hit check began to read the fields of its slot
+in the search for that slot, and no row has been drawn in its place yet.
 
 Rule-removal probes
 -------------------
