@@ -208,14 +208,15 @@ at the top level and is checked by the reference model.
      - Open. The write stage reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure.
      - rv_sc_grant_err
 
-Two further tests pass. rv_fwd_drain_window covers the union of candidate
+Three further tests pass. rv_fwd_drain_window covers the union of candidate
 bytes at LS2. It sweeps a load that is partly covered by a younger store
 over the cycles in which an older store of the other half drains. On copies
 of the RTL it fails when the union is formed in LS1 as before (loads wait that
 may forward) and when the older candidates are left out of the union (the
 reference model rejects the stale half). rv_fwd_flush flushes a partly
 forwarding load zero to five cycles after its issue while a sibling thread
-stores to the other half of the word and loads it.
+stores to the other half of the word and loads it. rv_fwd_probe has another
+core write the other half while the load reads the L1D or has just returned.
 
 The following points are weaknesses found by reasoning. They are not faults:
 

@@ -1589,7 +1589,7 @@ initial begin
       finish_test();
     end
     "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",
-        "rv_fwd_drain_window", "rv_fwd_flush": begin
+        "rv_fwd_drain_window", "rv_fwd_flush", "rv_fwd_probe": begin
       wait_reset_done();
       rv_run(test_name);
       finish_test();

@@ -227,6 +227,40 @@ task automatic rv_fwd_flush();
   dir_require(flushed >= 48, $sformatf("%0d of 96 loads flushed after their issue", flushed));
 endtask
 
+// PARTIAL COVER BESIDE A PROBE
+// Thread 0 stores one half of word W and loads the whole word, so the load takes that half from
+// its store and the other half from the L1D. Another core writes the other half, and its probe
+// reaches the line 0 to 7 cycles after the load issues, while the load reads the L1D or has just
+// returned. The load must return that half from before or after the write, and the reference
+// model checks which values are allowed.
+task automatic rv_fwd_probe();
+  bit [63:0] base = RV_BASE + 64'h5_0000;
+  int served = 0;
+  for (int round = 0; round < 64; round++) begin
+    bit [63:0] w = base + 64 * (round % 16) + 8 * ((round / 16) % 8);
+    bit low = round[0];
+    lvl_uop own, load;
+    int done0;
+
+    dir_init(0, w, rnd64());
+    own = dir_uop(0, `LVL_OP_STORE, 4, low ? w : w + 4, rnd64());
+    own.sta_delay = 0;
+    own.std_delay = 0;
+    push(0, own);
+    load = dir_uop(0, `LVL_OP_LOAD, 8, w);
+    load.ld_delay = 4;
+    push(0, load);
+    while (!load.ld_issued) @(posedge clk);
+    wait_cycles(round % 8);
+    done0 = ext_done;
+    dir_ext_write(low ? w + 4 : w, 4, rnd64());
+    for (int k = 0; k < 5000 && ext_done == done0; k++) @(posedge clk);
+    dir_quiet(0);
+    if (ext_done != done0) served++;
+  end
+  dir_require(served == 64, $sformatf("%0d of 64 writes of another core served", served));
+endtask
+
 // SELECTOR
 task automatic rv_run(string name);
   case (name)
@@ -235,6 +269,7 @@ task automatic rv_run(string name);
     "rv_sc_grant_err": rv_sc_grant_err();
     "rv_fwd_drain_window": rv_fwd_drain_window();
     "rv_fwd_flush": rv_fwd_flush();
+    "rv_fwd_probe": rv_fwd_probe();
     default: $fatal(1, "unknown test %s", name);
   endcase
   cfg_keep_retired = 0;
