@@ -247,8 +247,7 @@ The following points are weaknesses found by reasoning. They are not faults:
 - A store or AMO whose ownership Grant fails on the MSHR of its own
   store-address prefetch asks again instead of dropping its write, because
   the drain attached to that MSHR. The specification does not say whether
-  the prefetch's request counts as the store's ownership request. A store
-  written after such a retry is legal for the reference model.
+  the prefetch's request counts as the store's ownership request.
 
 What was read, and what was not:
 
