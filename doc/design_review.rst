@@ -205,17 +205,18 @@ at the top level and is checked by the reference model.
    * - RV-3
      - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
      - medium
-     - Open. The write stage reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure.
+     - Open. The write stage reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure. That alone does not reach the test's case. There the Grant that fails answers the GetM of the SC's own store-address prefetch, the drain's ownership request attached to that MSHR, and the drain drops only after a request it allocated itself. The SC is then picked again without a drop and fails on the reservation that the failed Grant cleared.
      - rv_sc_grant_err
 
-Two further tests pass. rv_fwd_drain_window covers the union of candidate
+Three further tests pass. rv_fwd_drain_window covers the union of candidate
 bytes at LS2. It sweeps a load that is partly covered by a younger store
 over the cycles in which an older store of the other half drains. On copies
 of the RTL it fails when the union is formed in LS1 as before (loads wait that
 may forward) and when the older candidates are left out of the union (the
 reference model rejects the stale half). rv_fwd_flush flushes a partly
 forwarding load zero to five cycles after its issue while a sibling thread
-stores to the other half of the word and loads it.
+stores to the other half of the word and loads it. rv_fwd_probe has another
+core write the other half while the load reads the L1D or has just returned.
 
 The following points are weaknesses found by reasoning. They are not faults:
 
@@ -243,6 +244,10 @@ The following points are weaknesses found by reasoning. They are not faults:
   for such a store to commit, so we found no case that reaches it.
 - Removing the bank arbiter's tag-busy input changes no logic, because the
   input was tied low.
+- A store or AMO whose ownership Grant fails on the MSHR of its own
+  store-address prefetch asks again instead of dropping its write, because
+  the drain attached to that MSHR. The specification does not say whether
+  the prefetch's request counts as the store's ownership request.
 
 What was read, and what was not:
 
