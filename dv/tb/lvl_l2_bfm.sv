@@ -99,7 +99,6 @@ module lvl_l2_bfm
   int lsu_credits[2];
   bit [1:0] credit_pulse;
   int ack_reserved;
-  int grants_unacked;  // Grants scheduled whose GrantAck has not arrived
   int probe_credits;
   bit uc_busy[int];
   int uc_tid[int];  // thread of each uncached write
@@ -316,7 +315,6 @@ module lvl_l2_bfm
                state.grant_id
                ));
     ack_reserved--;
-    grants_unacked--;
     state.busy = BUSY_NONE;
     state.grant_state = 0;
   endfunction
@@ -456,7 +454,6 @@ module lvl_l2_bfm
       state.busy = BUSY_GRANT;
       state.grant_state = 1;
       ack_reserved++;
-      grants_unacked++;
     end
   endfunction
 
@@ -562,12 +559,8 @@ module lvl_l2_bfm
     lvl_l2_line state;
     bit [63:0] mask = 0;
     bit [511:0] data = 0;
-    // A GRANT_ACK leaves in the cycle after the tag write (protocol note, rule
-    // 6), so a Grant always has a credit for its answer. A probe may be sent
-    // without one, up to cfg_ack_overcommit of them, while no GrantAck is owed,
-    // because a ProbeAck that waits for a credit holds back the acks behind it.
-    bit can_probe = probe_credits > 0 && (ack_free() > 0 ||
-                                          grants_unacked == 0 && ack_free() + cfg_ack_overcommit > 0);
+    // Every probe and Grant reserves the ACK credit of its answer.
+    bit can_probe = probe_credits > 0 && ack_free() > 0;
     if (l2_drain) begin
       if (!can_probe) return;
       foreach (lines[candidate])
@@ -691,7 +684,6 @@ module lvl_l2_bfm
       credits_issued[REQ] = cfg_req_credits;
       credits_issued[ACK] = cfg_ack_credits;
       ack_reserved = 0;
-      grants_unacked = 0;
       probe_credits = PROBE_CREDITS;
       pending_ext = 0;
     end else begin

@@ -212,7 +212,6 @@ package lvl_tb_pkg;
   int cfg_ack_credits = 4;
   int cfg_credit_hold_pct = 0;
   int cfg_credit_delay_max = 2;
-  int cfg_ack_overcommit = 0;  // probes the L2 may send beyond the LSU's acknowledgement credits
   int cfg_grant_err_per_mille = 0;
   int cfg_uc_err_per_mille = 0;
   int cfg_exclusive_pct = 50;
