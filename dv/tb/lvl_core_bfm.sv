@@ -168,35 +168,46 @@ module lvl_core_bfm
     end
   endfunction
 
-  // An access fault that error injection explains.
-  function automatic bit injected_fault(lvl_uop u, bit [63:0] tval);
+  // The parts of an access, a bit each, whose access fault error injection explains.
+  function automatic bit [1:0] injected_fault(lvl_uop u);
     bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
     bit [`LVL_VPN_W+1:0] key0 = {TID[1:0], u.va[47:12]};
     bit [`LVL_VPN_W+1:0] key1 = {TID[1:0], part1_va(u.va) [47:12]};
+    bit split = is_split(u.va, u.bytes());
+    bit [1:0] parts = 0;
     access_pa(u, pa0, pa1, pa);
     // a walk error leaves a faulting DTLB entry until SFENCE.VMA or replacement
-    if (walk_err_at.exists(key0) || walk_err_at.exists(key1)) return 1;
+    if (walk_err_at.exists(key0)) parts[0] = 1;
+    if (split && walk_err_at.exists(key1)) parts[1] = 1;
     if (grant_err_at.exists(pa0[`LVL_PA_W-1:6]) && grant_err_at[pa0[`LVL_PA_W-1:6]] >= u.disp_cycle)
-      return 1;
-    if (grant_err_at.exists(pa1[`LVL_PA_W-1:6]) && grant_err_at[pa1[`LVL_PA_W-1:6]] >= u.disp_cycle)
-      return 1;
+      parts[0] = 1;
+    if (split && grant_err_at.exists(pa1[`LVL_PA_W-1:6]) &&
+        grant_err_at[pa1[`LVL_PA_W-1:6]] >= u.disp_cycle)
+      parts[1] = 1;
     if (uc_err_at.exists(
             {pa0[`LVL_PA_W-1:3], 3'b0}
         ) && uc_err_at[{pa0[`LVL_PA_W-1:3], 3'b0}] >= u.disp_cycle)
-      return 1;
-    return 0;
+      parts[0] = 1;
+    return parts;
   endfunction
 
   function automatic void check_exception(lvl_uop u, bit [`LVL_EXC_W-1:0] cause, bit [63:0] tval);
     bit exp_exc;
     bit [`LVL_EXC_W-1:0] exp_cause;
     bit [63:0] exp_tval;
-    bit access = cause == `LVL_EXC_LD_ACCESS || cause == `LVL_EXC_ST_ACCESS;
+    bit [`LVL_EXC_W-1:0] access = u.op == `LVL_OP_LOAD || u.op == `LVL_OP_LR ?
+        `LVL_EXC_LD_ACCESS : `LVL_EXC_ST_ACCESS;
+    bit [1:0] parts = injected_fault(u);
     expected_exception(u, exp_exc, exp_cause, exp_tval);
     stat_exceptions[TID]++;
     if (exp_exc && cause == exp_cause && tval == exp_tval) return;
-    if (access && injected_fault(u, tval) && (tval == u.va || tval == part1_va(u.va))) return;
-    if (exp_exc)
+    // an AMO or SC whose ownership request fails raises a store/AMO access fault at its VA
+    if (cause == access && (parts[0] && tval == u.va || parts[1] && tval == part1_va(u.va))) return;
+    if (parts != 0)
+      tb_error($sformatf(
+               "%s: exception cause %0d tval %h, an injected error gives cause %0d tval %h",
+               who(u), cause, tval, access, parts[0] ? u.va : part1_va(u.va)));
+    else if (exp_exc)
       tb_error($sformatf(
                "%s: exception cause %0d tval %h, expected cause %0d tval %h",
                who(
@@ -353,15 +364,11 @@ module lvl_core_bfm
       end
       `LVL_OP_FENCE: model.commit_fence(TID);
       `LVL_OP_AMO:
-      if (u.res_exc) model.expect_no_atomic(TID, who(u));
+      if (u.res_exc) model.commit_atomic_fault(TID, u, who(u));
       else model.commit_amo(TID, u, pa0, u.res_data);
       `LVL_OP_SC:
-      if (u.res_exc) begin
-        model.expect_no_atomic(TID, who(u));
-        model.sc_exception(TID);
-      end else begin
-        model.commit_sc(TID, u, pa0, u.res_data);
-      end
+      if (u.res_exc) model.commit_atomic_fault(TID, u, who(u));
+      else model.commit_sc(TID, u, pa0, u.res_data);
       default: ;
     endcase
     if (u.has_expect && u.op != `LVL_OP_STORE && u.op != `LVL_OP_FENCE && u.res_data != u.expect_value)

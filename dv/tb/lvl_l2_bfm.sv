@@ -466,7 +466,7 @@ module lvl_l2_bfm
     stat_grants++;
     model.miss_granted(rsp.line);
     if (rsp.err) begin
-      grant_err_at[rsp.line] = cycle;
+      model.grant_error(rsp.line);
       data = 0;
     end else begin
       void'(model.check_line(rsp.line, data, "Grant data"));

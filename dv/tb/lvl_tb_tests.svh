@@ -1632,6 +1632,15 @@ initial begin
       cov_run(test_name);
       finish_test();
     end
+    "dir_err_atomic_grant", "dir_err_atomic_grant_sv39": begin
+      if (test_name == "dir_err_atomic_grant_sv39") begin
+        set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+        err_map_lines(T);
+      end
+      wait_reset_done();
+      err_dir_run(test_name);
+      finish_test();
+    end
     "tgt_fair": begin
       perf_setup();
       wait_reset_done();

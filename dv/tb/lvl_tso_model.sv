@@ -36,6 +36,7 @@ package lvl_tso_pkg;
     int done;
     bit dropped;
     longint disp_cycle;
+    longint drain_cycle = -1;  // last part visible, or the store counted visible after its loss
     string name;
   endclass
 
@@ -93,7 +94,11 @@ package lvl_tso_pkg;
     int sc_fail_causes[string];
 
     bit st_error_expected[`LVL_MAX_THREADS];
+    longint st_error_rises[`LVL_MAX_THREADS][$];  // cycles in which m_st_error rose
+    longint st_error_falls[`LVL_MAX_THREADS][$];
+    longint grant_errs[bit [`LVL_LINE_W-1:0]][$];  // cycles of the first beat of failed Grants
     bit mmio_open[`LVL_MAX_THREADS];  // an uncached write awaits its response
+    bit mmio_failed[`LVL_MAX_THREADS];  // an uncached write failed since the last rise
     longint loads_checked = 0;
     longint stores_checked = 0;
     longint atomics_checked = 0;
@@ -110,6 +115,7 @@ package lvl_tso_pkg;
         lr_kill_result[t] = -1;
         st_error_expected[t] = 0;
         mmio_open[t] = 0;
+        mmio_failed[t] = 0;
       end
       mem_view = this;
     endfunction
@@ -291,7 +297,50 @@ package lvl_tso_pkg;
       return 0;
     endfunction
 
+    // A store lost to a Grant error counts as visible once its thread's ST_ERROR bit is set by that
+    // error: at the rise of m_st_error, or after the error itself when the bit was already set.
+    // This gives the earliest such cycle for the store's lines, or -1.
+    function longint lost_point(lvl_st_rec rec);
+      longint best = -1;
+      for (int p = rec.done; p < rec.nparts; p++) begin
+        bit [`LVL_LINE_W-1:0] line = rec.addr[p][`LVL_PA_W-1:6];
+        if (rec.mmio || !grant_errs.exists(line)) continue;
+        foreach (grant_errs[line][k]) begin
+          longint error = grant_errs[line][k];
+          longint point = -1;
+          if (error < rec.disp_cycle) continue;
+          if (st_error_set(rec.tid, error)) begin
+            point = error + 1;
+          end else begin
+            foreach (st_error_rises[rec.tid][r])
+            if (st_error_rises[rec.tid][r] >= error) begin
+              point = st_error_rises[rec.tid][r];
+              break;
+            end
+          end
+          if (point >= 0 && (best < 0 || point < best)) best = point;
+        end
+      end
+      return best;
+    endfunction
+
+    function bit st_error_set(int tid, longint at);
+      longint rise = -1;
+      foreach (st_error_rises[tid][r]) if (st_error_rises[tid][r] <= at) rise = st_error_rises[tid][r];
+      if (rise < 0) return 0;
+      foreach (st_error_falls[tid][f])
+      if (st_error_falls[tid][f] > rise && st_error_falls[tid][f] <= at) return 0;
+      return 1;
+    endfunction
+
+    function void grant_error(bit [`LVL_LINE_W-1:0] line);
+      grant_err_at[line] = cycle;
+      grant_errs[line].push_back(cycle);
+    endfunction
+
     function void drop(lvl_st_rec rec);
+      longint point = lost_point(rec);
+      rec.drain_cycle = point >= 0 ? point : cycle;
       for (int p = rec.done; p < rec.nparts; p++) begin
         rec.visible[p] = 1;
         rec.vis_ev[p]  = ev_count;
@@ -306,9 +355,19 @@ package lvl_tso_pkg;
     // The rise of the sticky store error is the latest point at which the lost store leaves the
     // FIFO, so the thread's later loads read memory under its bytes. Only the head store is
     // dropped here, because a younger store to the same line can still win its own request.
+    function void st_error_fall(int tid);
+      st_error_falls[tid].push_back(cycle);
+    endfunction
+
+    // A rise needs a lost store: the head store after a Grant error on its line, or an MMIO
+    // store whose uncached write failed. An AMO or SC never sets the bit.
     function void st_error_rise(int tid);
       lvl_st_rec rec = head(tid);
+      st_error_rises[tid].push_back(cycle);
       if (rec != null && drop_legal(rec)) drop(rec);
+      else if (!mmio_failed[tid])
+        tb_error($sformatf("thread %0d: m_st_error rose with no store lost to an error", tid));
+      mmio_failed[tid] = 0;
     endfunction
 
     function void vis(int tid, bit [`LVL_PA_W-1:0] addr, bit [7:0] mask, bit [63:0] data);
@@ -340,6 +399,7 @@ package lvl_tso_pkg;
           rec.vis_ev[rec.done]  = write_word(addr, mask, data, tid);
           rec.visible[rec.done] = 1;
           rec.done++;
+          rec.drain_cycle = cycle;
           return;
         end
         if (drop_legal(rec)) begin
@@ -365,6 +425,7 @@ package lvl_tso_pkg;
           rec.vis_ev[rec.done]  = write_word(addr, mask, data, tid);
           rec.visible[rec.done] = 1;
           rec.done++;
+          rec.drain_cycle = cycle;
         end else begin
           void'(write_word(addr, mask, data, tid));
         end
@@ -410,10 +471,12 @@ package lvl_tso_pkg;
         mmio_open[t] = 1;
         if (failed) begin
           drop(rec);
+          mmio_failed[t] = 1;
         end else begin
           rec.vis_ev[0] = write_word({addr[`LVL_PA_W-1:3], 3'b0}, mask, data, t);
           rec.visible[0] = 1;
           rec.done = 1;
+          rec.drain_cycle = cycle;
         end
         return t;
       end
@@ -632,7 +695,8 @@ package lvl_tso_pkg;
 
     // The first event between the LR's dispatch and the SC's result that may have cleared the
     // reservation, or an empty string when there is none and the SC must succeed.
-    function string sc_fail_reason(int tid, bit [`LVL_LINE_W-1:0] line, longint upto);
+    function string sc_fail_reason(int tid, bit [`LVL_LINE_W-1:0] line, longint upto,
+                                   longint start);
       longint from = resv_disp[tid];
       if (!resv_valid[tid]) return "no LR reservation since the last SC";
       if (resv_line[tid] != line) return "the SC is outside the reserved line";
@@ -659,8 +723,11 @@ package lvl_tso_pkg;
         for (int i = 0; i < putms[line].size(); i++)
         if (putms[line][i] >= from && putms[line][i] <= upto)
           return $sformatf("writeback of the line at %0d", putms[line][i]);
-      if (grant_err_at.exists(line) && grant_err_at[line] >= from)
-        return $sformatf("Grant error at %0d", grant_err_at[line]);
+      // a failed Grant after the start answers the SC's own request, which must fault instead
+      if (grant_errs.exists(line))
+        foreach (grant_errs[line][k])
+        if (grant_errs[line][k] >= from && grant_errs[line][k] < start)
+          return $sformatf("Grant error at %0d", grant_errs[line][k]);
       for (int i = 0; i < lr_kills[tid].size(); i++)
       if (lr_kills[tid][i] >= from && lr_kills[tid][i] <= upto)
         return $sformatf("flush of an issued LR at %0d", lr_kills[tid][i]);
@@ -668,21 +735,47 @@ package lvl_tso_pkg;
     endfunction
 
     // ATOMICS
-    function bit take_atomic(int tid, string what, output lvl_atomic_write w);
-      w = null;
+    // The cycle in which an AMO or SC started, or its result cycle when no start was reported.
+    function longint start_of(lvl_uop u);
+      if (u.started) return u.start_cycle;
+      return u.res_valid ? u.res_cycle : cycle;
+    endfunction
 
-      // Drop the older stores lost to an ownership error first. When the sticky store error was
-      // already set, no rise marks the cycle in which such a store counts as visible.
+    // Every older store of the thread must have drained by the start. A store lost to a Grant
+    // error that is still in the FIFO is dropped here when it counted as visible by then.
+    function bit check_start(int tid, longint start, string what);
       foreach (stores[tid][i]) begin
-        if (stores[tid][i].done == stores[tid][i].nparts) continue;
-        if (!drop_legal(stores[tid][i])) break;
-        drop(stores[tid][i]);
+        lvl_st_rec rec = stores[tid][i];
+        if (rec.done < rec.nparts) begin
+          longint point = lost_point(rec);
+          if (point < 0 || point > start) begin
+            tb_error($sformatf(
+                     "%s: started at %0d while the older store %s was not yet visible%s",
+                     what,
+                     start,
+                     rec.name,
+                     point < 0 ? "" : $sformatf(" (lost to a Grant error, visible from %0d)", point)
+                     ));
+            return 0;
+          end
+          drop(rec);
+        end else if (rec.drain_cycle > start) begin
+          tb_error($sformatf(
+                   "%s: started at %0d, before the older store %s became visible at %0d",
+                   what,
+                   start,
+                   rec.name,
+                   rec.drain_cycle
+                   ));
+          return 0;
+        end
       end
+      return 1;
+    endfunction
 
-      if (!fifo_empty(tid)) begin
-        tb_error($sformatf("%s: committed while older stores are not yet visible", what));
-        return 0;
-      end
+    function bit take_atomic(int tid, string what, longint start, output lvl_atomic_write w);
+      w = null;
+      if (!check_start(tid, start, what)) return 0;
       if (stash[tid].size() == 0) return 0;
       w = stash[tid].pop_front();
       return 1;
@@ -705,6 +798,14 @@ package lvl_tso_pkg;
       resv_valid[tid] = 0;
     endfunction
 
+    // An AMO or SC whose exception came after its start, such as an access fault from a Grant
+    // error, writes nothing and started behind its older stores like any other.
+    function void commit_atomic_fault(int tid, lvl_uop u, string what);
+      if (u.started) void'(check_start(tid, u.start_cycle, what));
+      expect_no_atomic(tid, what);
+      if (u.op == `LVL_OP_SC) sc_exception(tid);
+    endfunction
+
     function bit [7:0] size_mask(bit [`LVL_PA_W-1:0] pa, int nbytes);
       bit [7:0] mask = 0;
       for (int b = 0; b < nbytes; b++) mask[pa[2:0]+b] = 1;
@@ -717,7 +818,7 @@ package lvl_tso_pkg;
       bit [63:0] old, expected;
       string what = $sformatf("thread %0d %s", tid, u.name());
       atomics_checked++;
-      if (!take_atomic(tid, what, w)) begin
+      if (!take_atomic(tid, what, start_of(u), w)) begin
         tb_error($sformatf("%s: committed without an L1D write", what));
         return;
       end
@@ -768,12 +869,12 @@ package lvl_tso_pkg;
       lvl_atomic_write w;
       int nbytes = u.bytes();
       string what = $sformatf("thread %0d %s", tid, u.name());
-      bit had = take_atomic(tid, what, w);
+      bit had = take_atomic(tid, what, start_of(u), w);
       bit [`LVL_LINE_W-1:0] line = pa[`LVL_PA_W-1:6];
       longint judged;
       atomics_checked++;
       if (result == 1) begin
-        string reason = sc_fail_reason(tid, line, u.res_valid ? u.res_cycle : cycle);
+        string reason = sc_fail_reason(tid, line, u.res_valid ? u.res_cycle : cycle, start_of(u));
         stat_sc_fail++;
         sc_fail_checked++;
         if (had) tb_error($sformatf("%s: failed but wrote the L1D", what));
@@ -868,7 +969,11 @@ package lvl_tso_pkg;
         lr_kills[t].delete();
         st_error_expected[t] = 0;
         mmio_open[t] = 0;
+        mmio_failed[t] = 0;
+        st_error_rises[t].delete();
+        st_error_falls[t].delete();
       end
+      grant_errs.delete();
     endfunction
 
     // END OF TEST

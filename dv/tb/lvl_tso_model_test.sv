@@ -65,6 +65,7 @@ module lvl_tso_model_test
     longint lo, hi;
     int seen_before;
     lvl_uop amo;
+    lvl_uop sc;
     model  = new();
     init_a = word_at(A);
     init_b = word_at(B);
@@ -238,7 +239,8 @@ module lvl_tso_model_test
     // A store lost to an ownership error does not hold back the uncached write behind it.
     cycle = 400;
     model.commit_store(3, uop(`LVL_OP_STORE, 8, A + 24, 64'hdd), A + 24, A + 24, 0);
-    grant_err_at[A[55:6]] = 401;
+    cycle = 401;
+    model.grant_error(A[55:6]);
     model.commit_store(3, uop(`LVL_OP_STORE, 8, D, 64'hee), D, D, 1);
     seen_before   = captured;
     error_capture = 1;
@@ -259,11 +261,25 @@ module lvl_tso_model_test
     load(2, A + 40, init_a, 1, "memory under a lost store after the sticky error", model.ev_count);
     load(2, A + 40, 64'h6666, 0, "lost store after the sticky error", model.ev_count);
 
-    // A store lost while the sticky error is already set shows no rise and holds back no SC.
+    // A store lost while the sticky error is already set shows no rise. It counts as visible
+    // after its Grant error, so it holds back an SC that started before that error and no other.
+    cycle = 410;
     model.commit_store(2, uop(`LVL_OP_STORE, 8, A + 48, 64'h7777), A + 48, A + 48, 0);
+    sc = uop(`LVL_OP_SC, 8, A + 56, 64'h7f);
+    sc.started = 1;
+    sc.start_cycle = 412;
+    cycle = 415;
+    model.grant_error(A[55:6]);
+    cycle = 420;
     seen_before   = captured;
     error_capture = 1;
-    model.commit_sc(2, uop(`LVL_OP_SC, 8, A + 56, 64'h7f), A + 56, 1);
+    model.commit_sc(2, sc, A + 56, 1);
+    error_capture = 0;
+    expect_error("SC started before the Grant error of an older store", seen_before);
+    sc.start_cycle = 418;
+    seen_before   = captured;
+    error_capture = 1;
+    model.commit_sc(2, sc, A + 56, 1);
     error_capture = 0;
     if (captured != seen_before || !model.fifo_empty(2)) begin
       failures++;
@@ -278,6 +294,31 @@ module lvl_tso_model_test
     error_capture = 0;
     expect_error("SC committed ahead of an older store not yet visible", seen_before);
     model.vis(2, B + 16, 8'hff, 64'h8888);
+
+    // With the sticky error clear, a lost store counts as visible only from the rise.
+    cycle = 450;
+    model.st_error_fall(2);
+    model.commit_store(2, uop(`LVL_OP_STORE, 8, A + 48, 64'h9999), A + 48, A + 48, 0);
+    cycle = 460;
+    model.grant_error(A[55:6]);
+    sc.start_cycle = 465;
+    cycle = 470;
+    model.st_error_rise(2);
+    cycle = 475;
+    seen_before   = captured;
+    error_capture = 1;
+    model.commit_sc(2, sc, A + 56, 1);
+    error_capture = 0;
+    expect_error("SC started between a Grant error and the rise of the sticky error", seen_before);
+    sc.start_cycle = 470;
+    seen_before   = captured;
+    error_capture = 1;
+    model.commit_sc(2, sc, A + 56, 1);
+    error_capture = 0;
+    if (captured != seen_before || !model.fifo_empty(2)) begin
+      failures++;
+      $error("SC started at the rise of the sticky error was refused");
+    end
 
     // A fence orders later loads after the visibility of earlier stores.
     model.commit_store(1, uop(`LVL_OP_STORE, 8, B + 8, 64'haa), B + 8, B + 8, 0);

@@ -597,6 +597,8 @@ module tb
   always @(negedge clk) begin
     if (!rst)
       for (int t = 0; t < T; t++) if (m_st_error[t] && !st_error_prev[t]) model.st_error_rise(t);
+    if (!rst)
+      for (int t = 0; t < T; t++) if (!m_st_error[t] && st_error_prev[t]) model.st_error_fall(t);
     st_error_prev <= rst ? '0 : m_st_error;
   end
 
@@ -644,5 +646,6 @@ module tb
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
+  `include "lvl_dir_err.svh"
 
 endmodule
