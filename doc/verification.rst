@@ -83,8 +83,9 @@ The core BFM checks, as each event arrives:
   on its port, and no replay or pipe result comes without that wakeup (MMIO
   loads excepted),
 - every exception has the cause and ``tval`` that the specification gives for
-  the access under the thread's page tables, or is explained by an injected
-  error,
+  the access under the thread's page tables, or is an access fault of the
+  access's kind (load, or store/AMO) with the VA of a part whose injected
+  error explains it,
 - ``m_started`` comes only for the oldest micro-op after its turn, never for
   a STORE, FENCE or LR, never with an unknown thread or for a thread that
   runs nothing, and a started micro-op is never squashed or flushed,
@@ -200,15 +201,26 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
 - An AMO must find its own write in the event order, with no older store of
   its thread still waiting, and must return memory just before that write.
   Its write must be its function of that value and its operand.
+- An AMO or SC, with or without an exception, must have started after every
+  older store of its thread became visible. A store lost to a Grant error
+  counts as visible from the cycle in which that error sets its thread's
+  ST_ERROR bit (interface specification, section Errors). When the bit was
+  clear, that is the rise of ``m_st_error``. When it was already set, the
+  ports do not show the cycle, and the model takes the cycle after the first
+  Grant beat, the earliest one possible.
+- ``m_st_error`` may rise only when the oldest store of its thread that is
+  not yet visible was lost to a Grant error on its line, or when an uncached
+  write of the thread has failed. A failed AMO or SC never sets it.
 - An SC may succeed only while its LR's reservation stands. A probe of the
   line, a write of the line by another agent, or a flush that kills the LR
   makes success an error, as the interface specification (section Ordering
   where requests meet) states.
 - An SC may fail only when some event between its LR's dispatch and its
   result may have cleared the reservation (same section): no reservation, an
-  SC outside the reserved line, a probe, another agent's write, a PUTM or
-  failed Grant of the line, a flush of an issued LR, or a miss of another
-  line of the same set. Because a miss can leave after the SC's result, a
+  SC outside the reserved line, a probe, another agent's write, a PUTM of the
+  line, a failed Grant of the line before the SC started, a flush of an
+  issued LR, or a miss of another line of the same set. A failed Grant after
+  the start answers the SC's own request, which must give an access fault. Because a miss can leave after the SC's result, a
   failure that nothing explains yet is judged again at the end of the test
   or at the next reset.
 
@@ -651,7 +663,7 @@ lvl_dir_probe_meets_getm          1       a probe to I meets GetM A with A held 
 lvl_dir_probe_meets_gets          1       a probe to I meets GetS A with A in I. The load returns the value written after the probe
 lvl_dir_getm_without_data         1       a store to a line the L1D dropped silently from S. The Grant carries the whole line and the store lands in it
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
-lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 16 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 7 after it, each reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message
+lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 32 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 24 after it, each of -2 to 3 and 1 to 7 reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message. Some round must return the credit between the probe's arrival and its answer while the probe takes the entry
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
 lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
@@ -659,7 +671,7 @@ lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lo
 lvl_dir_evict_clears_reservation  2       thread 1's loads evict thread 0's reserved S line, then another core writes it. The SC fails
 lvl_dir_evict_executed_load       2       thread 1's loads evict a line read by thread 0's younger load behind a held miss. The eviction squashes the load before any probe
 lvl_dir_putm_behind_busy_line     1       GetM A held with A S, PutM B behind it, then the L2 model probes B and A to I in the next two cycles. The probe of B is answered after PutAck B and without data, and the probe of A after it. The L2 model grants A only after both answers, and both stores and both other-core writes land. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
-lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value
+lvl_dir_fill_in_cam               2       thread 0's load misses on A, which comes in S. Thread 1's store to A reaches D1, or its load of A LS1, 1, 2 and 3 cycles after the last Grant beat, each reached. No second GetS, no GetM before the fill's tag write, and after another core's write both threads read its value. Then 12 rounds start thread 1's AMO to A from 5 cycles before to 6 after the last beat of the Grant of GetS A, with 0, 1 and 2 cycles after it each reached. GetM A leaves once and never before the fill's tag write
 lvl_dir_probe_lock                2       A is M with the other seven ways of its set reserved by thread 1's held misses, and thread 0's load miss on B, whose only victim is A, reaches LS1 0 to 9 cycles after another core's read of A is probed. A's data reaches the L2 exactly once, the read returns the stored value, and A then reads it too
 lvl_dir_lock_same_cycle           2       as above, with B's LS1 in the cycle a probe to I of A arrives and in the next cycle, and then in the cycle of the D1 of thread 0's store to A. The other core's write and the store both land. When B's LS1 is in or after the D1, GetS B leaves after the store is visible, and A is written back once, with the stored value and no GetM A
 lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 model while its younger load of A reaches LS2 from 2 cycles before to 2 after thread 1's write of A, and in the write cycle in some round. Another core then writes Y, and the younger load must commit thread 1's value
@@ -670,6 +682,8 @@ dir_plru                          1       24 rounds of loading the line installe
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
 dir_err_uc_read                   1       an MMIO load whose uncached read fails takes an access fault, and the next read does not
+dir_err_atomic_grant              4       every thread at once runs each AMO function and SC on W and D to a line of its own, absent or held S, whose Grants fail. Each returns a store/AMO access fault with its VA as tval, writes nothing, and leaves ST_ERROR and m_st_error clear. The same atomic then runs without the error
+dir_err_atomic_grant_sv39         2       the same under Sv39 in S mode, with tval the virtual address
 ================================= ======= ====================================================================
 
 Coverage holes
@@ -1387,7 +1401,7 @@ came in. All 19 lvl_dir tests pass on the unmutated design.
 probe rule removed                                      test                             result
 ===== ==== ============================================ ================================ ====================
 P01   9    writeback-buffer compare of every new miss   lvl_dir_miss_on_writeback        killed
-P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              survived, weakness
+P02   9    fill-pipeline compare of D1 and miss pipe    lvl_dir_fill_in_cam              killed
 P03   9    fill-pipeline compare of LS1 (first stage)   lvl_dir_fill_in_cam              killed
 P04   9    LS1 compare with the tag write of a fill     lvl_dir_fill_in_cam              killed
 P05   5    P0 hold on a started PutM                    lvl_dir_probe_passes_putm        survived, rule kept
@@ -1412,7 +1426,7 @@ P23   lock P0 hold on a locked line                     lvl_dir_probe_on_lock   
 P24   lock P1 hold on a locked line                     lvl_dir_probe_on_lock            survived, rule kept
 P25   2    snoop event of a probe on an S copy          lvl_dir_probe_meets_getm         killed
 P26   14   snoop compare of loads in LS3                lvl_dir_snoop_in_pipe            killed
-P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, weakness
+P27   4    no PutM for a probed writeback entry         lvl_dir_probe_unsent_putm        survived, unreached
 ===== ==== ============================================ ================================ ====================
 
 Rule 1 has no probe, because the RTL keeps it by never comparing a probe with
@@ -1443,28 +1457,30 @@ merge. rnd_probe_t4_2 killed P02, which is listed below, and rnd_probe_t4_1
 killed P25 with an SC that succeeded after a probe should have cleared its
 reservation. Every other survivor passed these runs.
 
-The survivors marked "weakness" break their rule at the ports in a race that
-the named test does not reach or does not check. Where no random test is
-named, the effects below are read from the RTL, because the tests that would
-show them are not yet written. They are weaknesses of these tests:
+P02 and P27 were run again alone, with the same command and a table of just
+those two rows, after lvl_dir_fill_in_cam gained its AMO rounds and the
+credit sweep its later credits. P02 is killed in the round whose AMO starts
+one cycle after the last beat of the Grant of GetS A. The AMO's GetM then
+leaves in the next cycle, before the tag write, and the MSHR checker flags
+the second request for a line whose GrantAck is still to come. Two other
+setups on the full build did not kill it and are not in the list. In both,
+every MSHR was held busy and a load of A, or a committed store to A, waited
+for a free one when the Grant of A arrived. No second request for A
+followed, so the load had joined an MSHR or the fill of A, and the store's
+GetM left 9 cycles after the last Grant beat, once it had looked A up again
+after the tag write.
 
-- lvl_dir_fill_in_cam places only a drain's lookup and a load's LS1 after
-  the last Grant beat. A drain's new entry looks the line up again after the
-  tag write, but a load that waits for a free MSHR takes its victim and sends
-  its request at once, so the fill-pipeline compare is its only guard.
-  rnd_probe_t4_2 kills P02 with a PutM of a line the L1D does not own. Two
-  directed setups on a four-MSHR build did not reach that load, so neither
-  is in the list. A second load of A that waited behind a first for a freed
-  MSHR was always served with the first, so it had joined A's MSHR. A load
-  of A placed in LS1 from 3 cycles before to 4 after the GetM of a store to
-  A, which took the last free MSHR, either took that MSHR first or joined
-  the store's.
-- lvl_dir_probe_unsent_putm returns the REQ credit from 1 to 7 cycles after
-  the probe of the buffered line arrives behind three probes with data, and
-  A's answer then leaves about 16 cycles after the probe. Under P27 a PutM of
-  a probed entry can start only while its answer waits to leave and a REQ
-  credit is free, and no round of the test starts one there. We have not
-  found at the ports what else the answer can wait for (P27).
+P27 survives and is marked "unreached". The credit sweep of
+lvl_dir_probe_unsent_putm now returns the REQ credit at every cycle from 1 to
+24 after the probe of the buffered line, behind three probes whose answers
+carry data. The answer of the buffered line leaves about 16 cycles after its
+probe, so 17 rounds return the credit between the probe's arrival and its
+answer while the probe takes the entry, and no PutM starts under P27 in any
+of them. By the
+protocol note (section Pipelines and rule 4), the probe lock holds off the
+first PutM beat from P0 to P1 and the take frees the entry, which would keep
+the rule without the removed term. This is read from the specification, not
+shown at the ports, so the row stays in the known issues.
 
 Coverage
 --------

@@ -269,7 +269,9 @@ endtask
 // readable, and in other rounds thread 1's load of A is placed so in LS1. The
 // fill pipeline must answer both lookups: no request for A may leave before
 // the tag write, the load asks for nothing, and A is in one way, so a later
-// probe leaves no stale copy.
+// probe leaves no stale copy. Then thread 1's AMO to A starts from five cycles
+// before to six after the last Grant beat, so that its ownership request meets
+// the fill pipeline too.
 task automatic lvl_dir_fill_in_cam();
   int reached[2][4];
   dir_need_threads(2);
@@ -363,6 +365,67 @@ task automatic lvl_dir_fill_in_cam();
     dir_require(reached[0][k] > 0, $sformatf("store D1 %0d cycles after the last Grant beat", k));
     dir_require(reached[1][k] > 0, $sformatf("load LS1 %0d cycles after the last Grant beat", k));
   end
+  begin
+    bit amo_at[longint];
+    for (int round = 0; round < 12; round++) begin
+      longint after;
+      race_amo_on_fill(round, round - 8, after);
+      amo_at[after] = 1;
+    end
+    for (int k = 0; k <= 2; k++)
+    dir_require(amo_at.exists(k), $sformatf("AMO started %0d cycles after the last beat of the Grant of GetS A", k));
+  end
+endtask
+
+// AMO ON A LINE IN THE FILL PIPELINE
+// Thread 0's load misses on A, and the L2 model holds the Grant, which brings A
+// in S. Thread 1's AMO to A has its address issued at the given offset from the
+// edge that releases the Grant, so that it starts around the fill and asks for
+// ownership while A is still in the fill pipeline. GetM A must not leave
+// before the fill's tag write, and only once. Returns the AMO's start less the
+// last Grant beat.
+task automatic race_amo_on_fill(int round, int offset, output longint start_after);
+  bit [63:0] a = RACE_BASE + 64'h0C_0000 + 64'(round) * 64'h40;
+  longint start, grant_edge, op_edge, last_beat, getm_at;
+  int getm0;
+  lvl_uop first, amo;
+
+  start = cycle;
+  l2_line_hold[line_of(a)] = 1;
+  proto_load(0, a, first);
+  proto_wait_req(`LVL_L2REQ_GETS, a, start, "GetS A");
+  getm0 = race_count(`LVL_L2REQ_GETM, a);
+  amo = dir_amo(1, `LVL_AMO_ADD, 8, a, 64'h1);
+  amo.sta_hold = 1;
+  amo.std_delay = 0;
+  push(1, amo);
+  repeat (20) @(posedge clk);
+  grant_edge = cycle + 30;
+  op_edge = grant_edge + offset;
+  if (op_edge < grant_edge) begin
+    race_until(op_edge);
+    amo.sta_hold = 0;
+    race_until(grant_edge);
+    l2_line_hold.delete(line_of(a));
+  end else begin
+    race_until(grant_edge);
+    l2_line_hold.delete(line_of(a));
+    if (op_edge > grant_edge) race_until(op_edge);
+    amo.sta_hold = 0;
+  end
+  while (race_granted(a) < grant_edge && cycle < grant_edge + 20) @(posedge clk);
+  last_beat = race_granted(a);
+  dir_quiet(1);
+  dir_quiet(0);
+  getm_at = proto_seen(`LVL_L2REQ_GETM, a);
+  start_after = amo.started ? amo.start_cycle - last_beat : -100;
+  tb_info($sformatf("fill_in_cam AMO round %0d: address at %0d, started at %0d, last beat of the Grant of GetS A at %0d, GetM A %0d at %0d",
+                    round, op_edge, amo.start_cycle, last_beat, race_count(`LVL_L2REQ_GETM, a) - getm0, getm_at));
+  if (getm_at > start && getm_at <= last_beat + 3)
+    tb_error($sformatf("fill_in_cam AMO round %0d: GetM A at %0d, before the tag write of the fill whose last beat was at %0d",
+                       round, getm_at, last_beat));
+  if (race_count(`LVL_L2REQ_GETM, a) - getm0 > 1)
+    tb_error($sformatf("fill_in_cam AMO round %0d: %0d GetM for A", round, race_count(`LVL_L2REQ_GETM, a) - getm0));
 endtask
 
 // ONE VICTIM LEFT
@@ -933,7 +996,7 @@ longint race_req_credit_at = -1;  // first REQ credit since the test cleared it
 always @(posedge clk) if (!rst && s_l2req_credit[`LVL_L2_CLASS_REQ] && race_req_credit_at < 0) race_req_credit_at = cycle;
 
 task automatic race_putm_sweep(string name, int round, int mode, int offset, output longint credit_after,
-                               output int putms);
+                               output int putms, output longint answer_after);
   bit [63:0] a = RACE_BASE + 64'h0B_0000 + 64'(round) * 64'h40;
   bit [63:0] b = a + 8 * SET_STRIDE;
   bit [63:0] value = 64'hA500_0000 + round;
@@ -944,6 +1007,7 @@ task automatic race_putm_sweep(string name, int round, int mode, int offset, out
   lvl_uop touch, load_b, reload[2];
 
   credit_after = -100;
+  answer_after = -100;
   putms = 0;
   dir_init(0, a, value);
   for (int k = 1; k < 8; k++)
@@ -1005,6 +1069,7 @@ task automatic race_putm_sweep(string name, int round, int mode, int offset, out
   datas = race_count(`LVL_L2REQ_PROBE_ACK_DATA, a) - data0;
   plains = race_count(`LVL_L2REQ_PROBE_ACK, a) - plain0;
   credit_after = race_req_credit_at - probe_at;
+  answer_after = answer - probe_at;
   tb_info($sformatf("%s sweep round %0d mode %0d: credit at %0d from the probe of A at %0d, PutM A %0d times (last at %0d), PutAck A at %0d, answer at %0d (%0d with data, %0d without)",
                     name, round, mode, credit_after, probe_at, putms, putm_at, put_ack, answer, datas, plains));
   if (probe_at <= start || answer < 0) tb_error($sformatf("%s sweep round %0d: the probe of A was not answered", name, round));
@@ -1025,23 +1090,28 @@ task automatic race_putm_sweep(string name, int round, int mode, int offset, out
 endtask
 
 // Credit returned from 2 cycles before to 3 after the probe's arrival, then
-// from 1 to 7 after it with three probes ahead. Both outcomes must be seen.
+// from 1 to 24 after it with three probes ahead. Both outcomes must be seen,
+// and some round must return the credit between the probe's arrival and its
+// answer while the probe takes the entry, when only the rule against a PutM of
+// a probed entry keeps the PutM back.
 // A credit any earlier starts the PutM before the probe leaves, and the L2
 // model then holds the probe until PutAck.
 task automatic race_putm_sweeps(string name);
-  int reached[2][12];
+  int reached[2][32];
   int sent = 0;
   int taken = 0;
-  for (int m = 0; m < 2; m++) for (int k = 0; k < 12; k++) reached[m][k] = 0;
-  for (int round = 0; round < 16; round++) begin
+  int taken_early = 0;
+  for (int m = 0; m < 2; m++) for (int k = 0; k < 32; k++) reached[m][k] = 0;
+  for (int round = 0; round < 32; round++) begin
     int mode = round >= 8;
     int offset = mode ? round - 8 : round - 3;
-    longint credit_after;
+    longint credit_after, answer_after;
     int putms;
-    race_putm_sweep(name, round, mode, offset, credit_after, putms);
-    if (credit_after >= -3 && credit_after <= 8) reached[mode][credit_after+3]++;
+    race_putm_sweep(name, round, mode, offset, credit_after, putms, answer_after);
+    if (credit_after >= -3 && credit_after <= 28) reached[mode][credit_after+3]++;
     if (putms > 0) sent++;
     else taken++;
+    if (putms == 0 && credit_after >= 0 && credit_after < answer_after) taken_early++;
   end
   for (int k = -2; k <= 3; k++)
   dir_require(reached[0][k+3] > 0, $sformatf("REQ credit %0d cycles from the probe of the buffered line", k));
@@ -1049,6 +1119,8 @@ task automatic race_putm_sweeps(string name);
   dir_require(reached[1][k+3] > 0, $sformatf("REQ credit %0d cycles after the probe of the buffered line, behind three probes",
                                              k));
   dir_require(sent > 0 && taken > 0, $sformatf("PutM sent in %0d rounds and taken by the probe in %0d", sent, taken));
+  dir_require(taken_early > 0, $sformatf("REQ credit between the probe's arrival and its answer, entry taken by the probe (%0d rounds)",
+                                         taken_early));
 endtask
 
 // SELECTOR
