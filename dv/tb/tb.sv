@@ -647,5 +647,6 @@ module tb
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
+  `include "rv_tests.sv"
 
 endmodule
