@@ -665,6 +665,7 @@ lvl_dir_getm_without_data         1       a store to a line the L1D dropped sile
 lvl_dir_miss_on_writeback         1       a load of a line whose PutM waits for a late PutAck sends no GetS before the PutAck and returns the stored value
 lvl_dir_probe_unsent_putm         1       with one request credit, a GetM holds back its victim's PutM, and every line of the set is probed. All eight answers carry data, and no PutM is sent. Then 32 rounds place the return of the one credit around the probe of a line whose PutM waits, from 2 cycles before to 3 after its arrival and, behind three probes of dirty lines of the set, from 1 to 24 after it, each of -2 to 3 and 1 to 7 reached. Either the PutM started first and the answer follows PutAck without data, or the probe takes the entry and no PutM follows. The line's data leaves in exactly one message. Some round must return the credit between the probe's arrival and its answer while the probe takes the entry
 lvl_dir_probe_frees_writeback     1       as above, with a load waiting on the writeback entry when another core reads the line. The load is woken and returns the stored value
+lvl_dir_probe_unsent_get          1       with one request credit kept back after a GetS of another line, a store to A in S waits with its GetM unsent, and in odd rounds a load of A, dropped silently from S, with its GetS unsent. Another core's write of A is probed 60 cycles later, in all 8 rounds. The answer has no data, the request leaves only after the credit returns, the Grant brings the other core's value, and the store lands over it
 lvl_dir_probe_passes_putm         1       a probe sent after the first PutM beat with PutAck held back is answered only after PutAck, without data. The build has one request credit, and the credit sweep of lvl_dir_probe_unsent_putm follows
 lvl_dir_probe_passes_grant        2       a probe to I sent 1 to 4 cycles after the GrantAck of a store's GetM is answered, and the store and the other core's write both land. GrantAck leaves no earlier than 3 cycles after the last Grant beat, the cycle after the tag write when the accept cycle counts as the first fill stage
 lvl_dir_probe_on_lock             1       probes meet an AMO lock and a drain lock. The answer carries the locked write and comes at most 8 (AMO) or 4 (drain) cycles, plus one for the banks, after an unlocked probe's

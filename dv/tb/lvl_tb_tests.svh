@@ -1604,10 +1604,11 @@ initial begin
         "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
         "lvl_dir_probe_meets_gets", "lvl_dir_getm_without_data", "lvl_dir_miss_on_writeback",
         "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
-        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
+        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read",
+        "lvl_dir_probe_unsent_get": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
       if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback" ||
-          test_name == "lvl_dir_probe_passes_putm")
+          test_name == "lvl_dir_probe_passes_putm" || test_name == "lvl_dir_probe_unsent_get")
         cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);

@@ -308,6 +308,84 @@ task automatic lvl_dir_probe_unsent_putm();
   race_putm_sweeps("probe_unsent_putm");
 endtask
 
+// PROBE MEETS AN UNSENT GET
+// Needs a build with one REQ credit. The L2 model keeps that credit back once
+// a GetS of another line has spent it, so a store to A, which is S, waits with
+// its GetM ready to send, and in odd rounds a load of A, which was S and has
+// been dropped, waits with its GetS. Another core then writes A, so the probe
+// meets the MSHR before its request has left. The answer carries no data and
+// the MSHR keeps waiting. Once the credit is back, the request leaves and its
+// Grant brings the other core's value, under the store's bytes in even rounds.
+task automatic lvl_dir_probe_unsent_get();
+  int reached = 0;
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int round = 0; round < 8; round++) begin
+    bit is_load = round % 2;
+    bit [63:0] a = PROTO_BASE + 64'h10_0000 + 64'(round) * 64'h40;
+    bit [63:0] b = PROTO_BASE + 64'h13_0800 + 64'(round) * 64'h40;  // outside A's set
+    bit [63:0] store_value = 64'hC500_0000 + round;
+    bit [63:0] other_value = 64'hC600_0000 + round;
+    int op = is_load ? `LVL_L2REQ_GETS : `LVL_L2REQ_GETM;
+    longint start, asked, probe_at, answer_at, request_at;
+    int waited = 0;
+    lvl_uop first, spend, access, reload, reload8;
+
+    if (is_load) proto_drop_shared(a);
+    else begin
+      proto_load(0, a, first);
+      dir_quiet(0);
+    end
+    while (!l2_credits_home && waited++ < 2000) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // GetS B spends the only REQ credit, which the L2 model then keeps
+    start = cycle;
+    l2_req_credit_hold = 1;
+    proto_load(0, b, spend);
+    proto_wait_req(`LVL_L2REQ_GETS, b, start, "GetS B");
+    dir_wait_result(spend, "load of B");
+
+    asked = cycle;
+    if (is_load) proto_load(0, a, access);
+    else push(0, dir_uop(0, `LVL_OP_STORE, 8, a, store_value));
+    repeat (60) @(posedge clk);
+    dir_ext_write(a + 8, 8, other_value);
+    while (proto_seen(`LVL_L2REQ_PROBE_ACK, a) <= asked && waited++ < 3000) @(posedge clk);
+    probe_at = proto_probed(a);
+    answer_at = proto_seen(`LVL_L2REQ_PROBE_ACK, a);
+    if (probe_at >= asked + 60 && answer_at > probe_at && proto_seen(op, a) <= asked &&
+        proto_seen(`LVL_L2REQ_PROBE_ACK_DATA, a) <= asked)
+      reached++;
+    repeat (20) @(posedge clk);
+    if (proto_seen(op, a) > asked)
+      tb_error($sformatf("probe_unsent_get round %0d: %s A left at %0d with no REQ credit", round,
+                         is_load ? "GetS" : "GetM", proto_seen(op, a)));
+    l2_req_credit_hold = 0;
+    proto_wait_req(op, a, asked, is_load ? "GetS A after the credit" : "GetM A after the credit");
+    request_at = proto_seen(op, a);
+    dir_quiet(0);
+    tb_info($sformatf("probe_unsent_get round %0d: %s at %0d, probe of A at %0d, answered at %0d, %s A at %0d",
+                      round, is_load ? "load" : "store", asked, probe_at, answer_at,
+                      is_load ? "GetS" : "GetM", request_at));
+
+    proto_load(0, a, reload);
+    proto_load(0, a + 8, reload8);
+    dir_quiet(0);
+    if (is_load && dir_value(0, access, "load of A") != proto_word(a))
+      tb_error($sformatf("probe_unsent_get round %0d: load of A returned %h, A holds %h", round,
+                         dir_value(0, access, "load of A"), proto_word(a)));
+    if (!is_load && dir_value(0, reload, "reload of A") != store_value)
+      tb_error($sformatf("probe_unsent_get round %0d: store lost, A reads %h", round,
+                         dir_value(0, reload, "reload of A")));
+    if (dir_value(0, reload8, "reload of A+8") != other_value)
+      tb_error($sformatf("probe_unsent_get round %0d: the other core's write is lost, A+8 reads %h", round,
+                         dir_value(0, reload8, "reload of A+8")));
+  end
+  dir_require(reached == 8, $sformatf("probe of A while its MSHR waits with the request unsent (%0d of 8 rounds)",
+                                      reached));
+endtask
+
 // PROBE FREES A WRITEBACK ENTRY
 // As above, a victim waits in the writeback buffer with its PutM not started.
 // A load of the victim waits on the entry. Another core reads the line, and
@@ -873,6 +951,7 @@ task automatic miss_dir_run(string name);
     "lvl_dir_getm_without_data": lvl_dir_getm_without_data();
     "lvl_dir_miss_on_writeback": lvl_dir_miss_on_writeback();
     "lvl_dir_probe_unsent_putm": lvl_dir_probe_unsent_putm();
+    "lvl_dir_probe_unsent_get": lvl_dir_probe_unsent_get();
     "lvl_dir_probe_passes_putm": lvl_dir_probe_passes_putm();
     "lvl_dir_probe_on_lock": lvl_dir_probe_on_lock();
     "lvl_dir_evict_clears_reservation": lvl_dir_evict_clears_reservation();
