@@ -1482,9 +1482,10 @@ conditional operator.
 Continuous assignments carry no line of their own in Verilator. The targets
 are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator by the rules of ``make test`` and write its coverage data, and a
-failure fails the run unless the test is a known issue. A test is stopped after 600 processor seconds, a
-limit that a loaded machine does not stretch. The testbench, checkers and
-unit testbenches are not instrumented (``dv/cov/coverage.vlt``).
+failure fails the run unless the test is a known issue. A test is stopped
+after 600 processor seconds, a limit that a loaded machine does not stretch.
+The testbench, checkers and unit testbenches are not instrumented
+(``dv/cov/coverage.vlt``).
 
 Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
 with its reason, by line, by range or by the name of a function. The one entry
