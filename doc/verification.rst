@@ -487,8 +487,9 @@ simulator exits with 0, the log has no error or fatal line, a top-level test
 printed ``TEST PASSED``, and no ``TARGET`` line reports a miss. A test that
 runs past 30 minutes fails. A failing test named in
 ``dv/tests/known_issues.txt`` is reported as a known failure and does not fail
-the run. A known-issue test that passes is reported so its entry can be
-removed. Every test in the list runs in CI.
+the run, but a listed test that cannot start (its file list or the simulator
+is missing) still fails. A known-issue test that passes is reported so its
+entry can be removed. Every test in the list runs in CI.
 
 Unless a table says otherwise, a test uses seed 1 and a THREADS=1 build with
 the default queue sizes (LQ 72, SQ 48, 16 MSHRs). In a random test name, the

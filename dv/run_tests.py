@@ -80,11 +80,11 @@ def command(test):
 
 
 def run(test, build, timeout):
-    """Run one test; returns (passed, reason, targets, processor seconds)."""
+    """Run one test; returns (passed, ran, reason, targets, processor seconds)."""
     log_path = os.path.join(build, test["name"] + ".log")
     missing = [f for f in test["filelists"] if not os.path.exists(os.path.join(ROOT, f))]
     if missing:
-        return False, "missing file list " + " ".join(missing), [], 0.0
+        return False, False, "missing file list " + " ".join(missing), [], 0.0
     start = time.time()
     cmd = command(test)
     with open(log_path, "w") as log:
@@ -94,7 +94,7 @@ def run(test, build, timeout):
             proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                     start_new_session=True)
         except OSError as error:
-            return False, f"cannot run the simulator: {error}", [], 0.0
+            return False, False, f"cannot run the simulator: {error}", [], 0.0
         # wait4 gives the processor time, which on a loaded machine says more than the wall time
         timer = threading.Timer(timeout, os.killpg, (proc.pid, signal.SIGKILL))
         timer.start()
@@ -104,11 +104,12 @@ def run(test, build, timeout):
         code = proc.returncode
         seconds = usage.ru_utime + usage.ru_stime
         if time.time() - start >= timeout:
-            return False, f"timed out after {timeout} s", [], seconds
+            return False, True, f"timed out after {timeout} s", [], seconds
     with open(log_path, errors="replace") as log:
         text = log.read()
     passed, reason, targets = judge(test, code, text)
-    return passed, reason, targets, seconds
+    # the shell's codes for a command it cannot find or start
+    return passed, code not in (126, 127), reason, targets, seconds
 
 
 def judge(test, code, text):
@@ -135,13 +136,14 @@ class Results:
         self.known = known
         self.passed = self.failed = self.known_failed = 0
 
-    def add(self, name, ok, reason, timing, log):
+    def add(self, name, ok, reason, timing, log, ran=True):
+        """A known issue excuses a test that ran and failed, never one that could not run."""
         entry = known_entry("test", name)
         if ok:
             self.passed += 1
             note = " (listed as a known issue; the entry can go)" if entry in self.known else ""
             print(f"PASS  {name} {timing}{note}", flush=True)
-        elif entry in self.known:
+        elif entry in self.known and ran:
             self.known_failed += 1
             print(f"KNOWN {name} {timing}: {self.known[entry]} [{reason}]", flush=True)
         else:
@@ -185,12 +187,12 @@ def main():
         futures = {pool.submit(run, t, args.build, args.timeout): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            ok, reason, targets, seconds = future.result()
+            ok, ran, reason, targets, seconds = future.result()
             busy += seconds
             for line in targets:
                 print("  " + line)
             results.add(test["name"], ok, reason, f"{seconds:.0f}s",
-                        os.path.join(args.build, test["name"] + ".log"))
+                        os.path.join(args.build, test["name"] + ".log"), ran)
     print(f"{len(tests)} tests in {time.time() - started:.0f} s on {args.jobs} jobs, "
           f"{busy:.0f} processor seconds")
     return results.summary()
