@@ -499,8 +499,9 @@ simulator exits with 0, the log has no error or fatal line, a top-level test
 printed ``TEST PASSED``, and no ``TARGET`` line reports a miss. A test that
 runs past 30 minutes fails. A failing test named in
 ``dv/tests/known_issues.txt`` is reported as a known failure and does not fail
-the run. A known-issue test that passes is reported so its entry can be
-removed. Every test in the list runs in CI.
+the run, but a listed test that cannot start (its file list or the simulator
+is missing) still fails. A known-issue test that passes is reported so its
+entry can be removed. Every test in the list runs in CI.
 
 Unless a table says otherwise, a test uses seed 1 and a THREADS=1 build with
 the default queue sizes (LQ 72, SQ 48, 16 MSHRs). In a random test name, the
@@ -1546,9 +1547,10 @@ conditional operator.
 Continuous assignments carry no line of their own in Verilator. The targets
 are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator by the rules of ``make test`` and write its coverage data, and a
-failure fails the run unless the test is a known issue. A test is stopped after 600 processor seconds, a
-limit that a loaded machine does not stretch. The testbench, checkers and
-unit testbenches are not instrumented (``dv/cov/coverage.vlt``).
+failure fails the run unless the test is a known issue. A test is stopped
+after 600 processor seconds, a limit that a loaded machine does not stretch.
+The testbench, checkers and unit testbenches are not instrumented
+(``dv/cov/coverage.vlt``).
 
 Lines left out of the figures are listed in ``dv/cov/exclusions.txt``, each
 with its reason, by line, by range or by the name of a function. The one entry
