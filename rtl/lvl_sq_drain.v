@@ -230,7 +230,7 @@ module lvl_sq_drain #(
   reg     [               THREADS-1:0] dpart_reg;  // part 0 of a split entry already written
   reg     [             THREADS*3-1:0] wait_reg;
   reg     [THREADS*`LVL_MSHR_ID_W-1:0] wait_id_reg;
-  reg     [               THREADS-1:0] own_alloc_reg;
+  reg     [               THREADS-1:0] own_drop_reg;  // a failed fill drops the group
   reg     [               THREADS-1:0] drop_reg;  // ownership failed: drop the next group
   reg     [               THREADS-1:0] rr_reg;
   reg     [         THREADS*POS_W-1:0] head_cur;
@@ -289,6 +289,7 @@ module lvl_sq_drain #(
   // D0 PICK
   // ---------------------------------------------------------------------------
   wire [THREADS-1:0] cancel_thread;
+  wire own_atomic;
   wire slot_free_any;
   wire [THREADS-1:0] thread_busy;
   reg [THREADS-1:0] thread_waiting;
@@ -446,6 +447,7 @@ module lvl_sq_drain #(
       .m_own_line         (m_own_line),
       .m_own_set          (m_own_set),
       .m_own_tid          (m_own_tid),
+      .m_own_atomic       (own_atomic),
       .m_lk_valid         (m_lk_valid),
       .m_lk_line          (m_lk_line),
       .m_lk_set           (m_lk_set),
@@ -517,6 +519,7 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   reg own_pending_reg;
   reg [`LVL_TID_W-1:0] own_tid_reg;
+  reg own_atomic_reg;
   reg last_wk_valid_reg;
   reg [`LVL_WAKE_W-1:0] last_wk_kind_reg;
   reg [`LVL_WAKE_ID_W-1:0] last_wk_id_reg;
@@ -551,7 +554,7 @@ module lvl_sq_drain #(
       dptr_reg <= {THREADS * POS_W{1'b0}};
       dpart_reg <= {THREADS{1'b0}};
       wait_reg <= {THREADS * 3{1'b0}};
-      own_alloc_reg <= {THREADS{1'b0}};
+      own_drop_reg <= {THREADS{1'b0}};
       drop_reg <= {THREADS{1'b0}};
       rr_reg <= RR_FIRST;
       own_pending_reg <= 1'b0;
@@ -576,7 +579,9 @@ module lvl_sq_drain #(
           W_STATUS: begin
             if (own_pending_reg && own_tid_reg == t[`LVL_TID_W-1:0]) begin
               wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W] <= s_own_id;
-              own_alloc_reg[t] <= s_own_status == OWN_ALLOC;
+              // A store drops only after a Grant error of its own request. An AMO or SC also
+              // faults when the MSHR it joined fails, or software would retry it for ever.
+              own_drop_reg[t] <= s_own_status == OWN_ALLOC || own_atomic_reg;
               if (wake_match(
                       s_wk_valid, s_wk_kind, s_wk_id, status_wait, s_own_id
                   ) || wake_match(
@@ -595,7 +600,7 @@ module lvl_sq_drain #(
                     wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W]
                 )) begin
               wait_reg[t*3+:3] <= W_NONE;
-              if (wait_reg[t*3+:3] == W_FILL && s_wk_err && own_alloc_reg[t]) drop_reg[t] <= 1'b1;
+              if (wait_reg[t*3+:3] == W_FILL && s_wk_err && own_drop_reg[t]) drop_reg[t] <= 1'b1;
             end
           end
           default: ;
@@ -625,12 +630,13 @@ module lvl_sq_drain #(
         drop_reg[thread(pick)] <= g_next_part;
         m_st_err_set[thread(pick)] <= 1'b1;
       end
-      // An AMO or SC whose own ownership request failed faults on its result and loses no store.
+      // An AMO or SC whose ownership failed faults on its result and loses no store.
       if (d0_amo_drop) drop_reg[thread(pick)] <= 1'b0;
       if (uc_done)
         dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_step[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
     end
     own_tid_reg <= m_own_tid;
+    own_atomic_reg <= own_atomic;
     last_wk_kind_reg <= s_wk_kind;
     last_wk_id_reg <= s_wk_id;
   end

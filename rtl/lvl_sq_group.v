@@ -68,6 +68,7 @@ module lvl_sq_group #(
     output reg [`LVL_LINE_W-1:0] m_own_line,
     output reg [ `LVL_SET_W-1:0] m_own_set,
     output reg [ `LVL_TID_W-1:0] m_own_tid,
+    output reg                   m_own_atomic,
 
     // lock list
     output reg [            6-1:0] m_lk_valid,
@@ -387,6 +388,7 @@ module lvl_sq_group #(
     m_own_line = tag_line;
     m_own_set = tag_line[`LVL_SET_W-1:0];
     m_own_tid = tag_tid;
+    m_own_atomic = tag_kind != K_STORE;
 
     // A miss cancels the group and every younger group of its thread, none of which has written.
     cancel_slot = {SLOTS{1'b0}};
