@@ -357,12 +357,13 @@ runs.
 the specification's Errors table. Each thread dispatches groups of one to four
 AMOs and SCs and executes their addresses in any order, each with a bare, Sv39
 or Sv48 virtual address drawn apart from its physical address. About one in
-six faults at translation. Every ownership request gets a Grant with an error.
-The testbench checks that each result is an exception with the cause and
-``tval`` of its case, that nothing is written, and, with ``+st_error``, that
-ST_ERROR is not set. With ``+sc`` a third of the operations are SCs. A run
-fails if it saw no Grant error, no translation fault or no address executed
-ahead of an older one.
+six faults at translation. Every ownership request gets a Grant with an error,
+and half of them join an MSHR that is already filling the line. The testbench
+checks that each result is an exception with the cause and ``tval`` of its
+case, that no AMO or SC asks for ownership a second time, that nothing is
+written, and, with ``+st_error``, that ST_ERROR is not set. With ``+sc`` a third of the operations are SCs. A run
+fails if it saw no Grant error, no request that joined a filling MSHR, no
+translation fault or no address executed ahead of an older one.
 
 Miss handling and L1D
 ~~~~~~~~~~~~~~~~~~~~~

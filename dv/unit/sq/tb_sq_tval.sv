@@ -455,6 +455,8 @@ module tb_sq_tval;
   // ---------------------------------------------------------------------------
   // L2 SIDE: every ownership request gets a Grant with an error
   // ---------------------------------------------------------------------------
+  // Half the requests join an MSHR that is already filling the line (attach) instead of
+  // allocating one. Either way the fill's Grant carries the error.
   typedef struct {
     int id;
     int at;
@@ -462,6 +464,8 @@ module tb_sq_tval;
   wake_t wakes[$];
   bit own_pend = 0;
   int own_next_id = 0;
+  bit own_seen[T];  // the waiting AMO or SC of the thread has asked for ownership
+  int n_attach = 0;
 
   assign t3_gnt = t3q_valid;
   always @(posedge clk) begin
@@ -476,7 +480,8 @@ module tb_sq_tval;
     own_id = 4'($urandom);
     if (own_pend) begin
       own_pend = 0;
-      own_status = 2'd1;
+      own_status = $urandom_range(0, 1) ? 2'd1 : 2'd0;
+      if (own_status == 2'd0) n_attach++;
       own_id = 4'(own_next_id);
       wakes.push_back('{id: own_next_id, at: cycle + $urandom_range(2, 12)});
       own_next_id = (own_next_id + 1) % 16;
@@ -505,6 +510,9 @@ module tb_sq_tval;
     if (own_valid) begin
       n_grant++;
       own_pend = 1;
+      if (own_seen[own_tid])
+        fail($sformatf("thread %0d asks for ownership again after a Grant error", own_tid));
+      own_seen[own_tid] = 1;
     end
     if (vis_valid != 0) fail("a store write became visible, but every AMO and SC faults");
     if (ucw_valid) fail("uncached write without an MMIO store");
@@ -533,6 +541,7 @@ module tb_sq_tval;
         if (op.fault) n_fault++;
         if (op.sc) n_sc++;
         ops[t][0].result = 1;
+        own_seen[t] = 0;
       end
     end
   endtask
@@ -601,7 +610,8 @@ module tb_sq_tval;
              cycle, n_grant, n_fault, n_sc, n_st_err);
     $display("sq_tval: addresses bare %0d Sv39 %0d Sv48 %0d, %0d store addresses ahead of an older one",
              n_bare, n_sv39, n_sv48, n_early);
-    if (n_grant == 0 || n_fault == 0 || n_early == 0) fail("a case was not reached");
+    $display("sq_tval: %0d ownership requests attached to a filling MSHR", n_attach);
+    if (n_grant == 0 || n_attach == 0 || n_fault == 0 || n_early == 0) fail("a case was not reached");
     if (use_sc && n_sc == 0) fail("no SC was checked");
     if (errors != 0) $fatal(1, "sq_tval: %0d errors", errors);
     $display("sq_tval: PASS");
