@@ -704,11 +704,10 @@ Ordering where requests meet
   SC's result. An SC therefore succeeds when an older LR of its thread, with
   no SC between them, set the reservation on the SC's line and, from that LR's
   dispatch to the SC's result, the line saw no probe, no write by another
-  thread or agent, no PUTM and no failed GRANT of another request, no flush
-  killed an issued LR of the thread, and no miss of another line of the set
-  was outstanding then or later. An SC whose own ownership request gets a
-  GRANT error neither succeeds nor fails. It raises the access fault given
-  under Errors.
+  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
+  of the thread, and no miss of another line of the set was outstanding then
+  or later. An SC whose ownership request gets a GRANT error neither succeeds
+  nor fails. It raises the access fault given under Errors.
 - A committed store, an AMO or an SC that needs an MSHR while loads keep every
   MSHR busy takes one of the next five MSHRs that are freed.
 - Store-address port and load port in the same cycle, overlapping bytes of
@@ -738,6 +737,10 @@ UC_RD error                                access fault on the MMIO load
 UC_WR error                                ST_ERROR bit and m_st_error set
 walker fault, walker error                 page fault, access fault
 ========================================== ===================================================
+
+An AMO or SC whose ownership request joins a miss of its line that is
+already outstanding takes a GRANT error of that miss as its own. A store
+instead requests the line again.
 
 A store whose write is dropped by a GRANT error counts as visible, with
 nothing written, from the cycle in which its thread's ST_ERROR bit is set.
