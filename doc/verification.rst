@@ -1049,7 +1049,9 @@ checker                     bound to         assertion
                                              it holds, a free counted until two cycles after the free mask
 ``lvl_mshr_unique_chk``     ``lvl_miss``     a_mshr_id_unique, a_mshr_line_unique: a GET leaves on an MSHR
                                              whose last request has had its Grant, for a line that no
-                                             request holds until its GrantAck
+                                             request holds until its GrantAck; a_gack_match, a_gack_depth:
+                                             a GrantAck answers the oldest Grant of its MSHR still waiting,
+                                             with that Grant's line, and no MSHR has three Grants waiting
 ``lvl_write_unique_chk``    ``lvl_dcache``   a_write_unique: a drain write lands only in a way whose line
                                              is held E or M
 =========================== ================ =================================================================

@@ -34,6 +34,15 @@ module lvl_mshr_unique_chk #(
   logic id_clash;
   logic line_clash;
   int free_slot;
+
+  // A GRANT_ACK answers the oldest GRANT of its ID whose last beat has come,
+  // with that GRANT's line. The next GRANT of an MSHR can end before the
+  // GRANT_ACK of the previous one, so two are kept per ID.
+  logic [LINE_W-1:0] get_line_reg[MSHR_ENTRIES];
+  logic [1:0] ack_count_reg[MSHR_ENTRIES];
+  logic [LINE_W-1:0] ack_line_reg[MSHR_ENTRIES][2];
+  logic ack_pop;
+  logic [1:0] ack_left;
   assign first = m_l2req_valid && !m_l2req_beat;
   assign get = first && (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM);
   assign gack = first && m_l2req_op == `LVL_L2REQ_GRANT_ACK;
@@ -47,6 +56,25 @@ module lvl_mshr_unique_chk #(
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (line_busy_reg[s] && line_reg[s] == line) line_clash = 1'b1;
       if (!line_busy_reg[s]) free_slot = s;
+    end
+  end
+
+  assign ack_pop = gack && m_l2req_id < MSHR_ENTRIES && ack_count_reg[m_l2req_id] != 2'd0;
+  assign ack_left = ack_count_reg[s_l2rsp_id] - 2'(ack_pop && m_l2req_id == s_l2rsp_id);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < MSHR_ENTRIES; i++) ack_count_reg[i] <= 2'd0;
+    end else begin
+      if (ack_pop) begin
+        ack_count_reg[m_l2req_id] <= ack_count_reg[m_l2req_id] - 2'd1;
+        ack_line_reg[m_l2req_id][0] <= ack_line_reg[m_l2req_id][1];
+      end
+      if (last_beat && s_l2rsp_id < MSHR_ENTRIES && ack_left != 2'd2) begin
+        ack_count_reg[s_l2rsp_id] <= ack_left + 2'd1;
+        ack_line_reg[s_l2rsp_id][ack_left[0]] <= get_line_reg[s_l2rsp_id];
+      end
+      if (get && m_l2req_id < MSHR_ENTRIES) get_line_reg[m_l2req_id] <= line;
     end
   end
 
@@ -73,6 +101,16 @@ module lvl_mshr_unique_chk #(
   a_mshr_line_unique :
   assert property (@(posedge clk) disable iff (rst) get |-> !line_clash && free_slot < SLOTS)
   else $error("GET of line %h while a request for it awaits its GRANT_ACK", m_l2req_addr);
+  a_gack_match :
+  assert property (@(posedge clk) disable iff (rst)
+      gack |-> m_l2req_id < MSHR_ENTRIES && ack_count_reg[m_l2req_id] != 2'd0 &&
+               ack_line_reg[m_l2req_id][0] == line)
+  else $error("GRANT_ACK on MSHR %0d of line %h without a GRANT of that line waiting", m_l2req_id,
+              m_l2req_addr);
+  a_gack_depth :
+  assert property (@(posedge clk) disable iff (rst)
+      last_beat && s_l2rsp_id < MSHR_ENTRIES |-> ack_left != 2'd2)
+  else $error("third GRANT on MSHR %0d before a GRANT_ACK", s_l2rsp_id);
 
 endmodule
 
