@@ -1107,9 +1107,9 @@ LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
                                                                    bitwuzla     2-induction
-no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          145
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          54
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        78
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        51
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
@@ -1120,7 +1120,7 @@ eight cores carried a load average near 70 from other work, so the times are
 upper figures. On an idle machine own-thread forwarding was proved in 23
 seconds before partial covers were added. The MSHR proof and its cover
 task were timed in a later run of the same script over those two alone, at
-a load average near 40, with the list of proofs set as the MSHR proof now
+a load average near 30, with the list of proofs set as the MSHR proof now
 needs (an unbounded proof and a cover task). The bounded drain proof is set
 to depth 14. It runs smtbmc with bitwuzla on the word-level model, which
 gets further within the limit than abc bmc3 on the gate-level one (abc bmc3
@@ -1157,10 +1157,12 @@ passes on them.
 
 The MSHR proof is unbounded too. Its model of the L2 keeps the busy lines
 per MSHR ID, as the line of the outstanding GetS or GetM and, from the last
-Grant beat to the GrantAck, as the line of the Grant, because its L2 grants
-an ID again only after its GrantAck (see below). Beside the properties the
-harness asserts these invariants, and with them the properties are
-1-inductive:
+Grant beat to the GrantAck, as the line of the Grant. The L2 may grant an
+MSHR again before the GrantAck of its previous Grant has left, as the
+interface specification allows. One record per ID is still enough, because
+that GrantAck leaves by the cycle of the new Grant's last beat, which the
+harness asserts. Beside the properties the harness asserts these
+invariants, and with them the properties are 1-inductive:
 
 - the credits that the request channel counts are those that the model has
   handed out, less a first beat in the output register, and the
@@ -1174,6 +1176,10 @@ harness asserts these invariants, and with them the properties are
   output register or a failed fill whose error event waits, and the valid
   MSHRs hold distinct lines,
 - the busy lines of the model are distinct,
+- a request in the output register finds no second beat due in the channel
+  and at most one GrantAck pending, its own ID's if that ID still has a Grant
+  waiting, and an ID with both an outstanding request and a waiting Grant
+  has that Grant's GrantAck in the output register,
 - every Grant not yet acknowledged is in exactly one place (the fill stage
   F1, the channel's pending GrantAcks or the output register) with its line,
 - an MSHR holds the line of a Grant not yet acknowledged only while that
@@ -1184,8 +1190,9 @@ harness asserts these invariants, and with them the properties are
 
 The cover task of the same file reaches, within 10 steps, two outstanding
 requests, a GrantAck, a request while another ID waits for its GrantAck, a
-request on an ID whose last Grant failed, and a request for the line whose
-GrantAck left in the cycle before. The proof was also run on copies of the
+request on an ID whose last Grant failed, a request for the line whose
+GrantAck left in the cycle before, and a Grant to an MSHR whose previous
+GrantAck has not left. The proof was also run on copies of the
 RTL with one fault each. With the line CAM ignored for load pipe 1,
 induction fails and bounded model checking stops at step 3 on two MSHRs
 that hold one line. With GetS and GetM sent ahead of pending GrantAcks,
@@ -1291,10 +1298,7 @@ What the harnesses leave out
 - The LQ harness issues no load into a pipe, so the queue frees entries
   only by commit and flush. The bound proof takes the queue's frees from its
   model, one cycle after the commit or flush.
-- The miss harness sends no uncached access and returns zero data. Its L2
-  grants an MSHR again only after the GrantAck of the MSHR's previous Grant,
-  although the interface specification allows the next Grant's last beat in
-  the cycle before a GrantAck that a second beat has delayed.
+- The miss harness sends no uncached access and returns zero data.
 - In the LQ harnesses an undefined value (a read past the end of an array)
   is taken as zero, and in the others as a free value.
 - "Exactly once" is proved as "never twice and never skipped". That every

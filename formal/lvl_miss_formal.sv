@@ -286,7 +286,7 @@ module lvl_miss_formal (
       end
       if (ldt_skip[0+:`LVL_WAYS] != '0 && ldt_skip[`LVL_WAYS+:`LVL_WAYS] != '0)
         assume (ldt_skip[0+:`LVL_WAYS] == ldt_skip[`LVL_WAYS+:`LVL_WAYS]);
-      assume (!grant_go || beat1_reg || (get_out_reg[grant_id] && !granted_reg[grant_id]));
+      assume (!grant_go || beat1_reg || get_out_reg[grant_id]);
       assume (!grant_go || beat1_reg || !getm_reg[grant_id] || grant_state == `LVL_GRANT_UNIQUE);
 
       // a GRANT or a probe comes only with an ACK credit reserved for its answer
@@ -370,6 +370,7 @@ module lvl_miss_formal (
       cover (send_get && granted_reg != '0);
       cover (send_get && failed_reg[l2req_id[1:0]]);
       cover (send_get && gack_last_reg && gack_last_line_reg == req_line);
+      cover (grant_go && !beat1_reg && granted_reg[grant_id]);
     end
   end
 
@@ -381,7 +382,6 @@ module lvl_miss_formal (
   localparam [1:0] PHASE_VICTIM = 2'd0;
   localparam [1:0] PHASE_SENT = 2'd3;
   localparam REQ = `LVL_L2_CLASS_REQ;
-  localparam ACK = `LVL_L2_CLASS_ACK;
 
   logic [M-1:0] mshr_valid;
   logic [2*M-1:0] mshr_phase;
@@ -437,6 +437,11 @@ module lvl_miss_formal (
 
       // busy lines of the model
       assert (!beat1_reg || (get_out_reg[beat1_id_reg] && !granted_reg[beat1_id_reg]));
+      for (int i = 0; i < M; i++)
+        if (get_out_reg[i] && granted_reg[i]) assert (send_gack && l2req_id == `LVL_L2_ID_W'(i));
+      if (send_get)
+        assert (!u_miss.u_chan.beat1_reg && count(gack_pend) <= 4'd1 &&
+                (!granted_reg[l2req_id[1:0]] || gack_pend[l2req_id[1:0]]));
       for (int i = 0; i < M; i++)
         for (int j = 0; j < M; j++) begin
           if (i != j && get_out_reg[i] && get_out_reg[j])
