@@ -9,7 +9,7 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known  # noqa: E402
+from run_tests import known_entry, read_known  # noqa: E402
 
 # (sby file, task or None, bounded). A bounded run that passes has only
 # checked its depth, so it counts as undecided like a time-out.
@@ -65,13 +65,14 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             job, status, seconds = future.result()
             line = f"{job:20s} {status:8s} {seconds:7.1f} s"
-            entry = f"formal_{job}"
+            entry = known_entry("proof", job)
             if status == "PASS":
                 passed += 1
                 if entry in known:
                     line += " (listed as a known issue; the entry can go)"
-            elif entry in known and status != "FAIL":
-                # A listed time-out excuses no counterexample.
+            elif entry in known and status in ("TIMEOUT", "UNKNOWN", "BOUNDED"):
+                # A listed entry excuses an undecided proof only, never a
+                # counterexample or a run that failed to start.
                 known_failed += 1
                 line = f"KNOWN {line}: {known[entry]}"
             else:

@@ -1588,6 +1588,12 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
+    "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",
+        "rv_fwd_drain_window", "rv_fwd_flush", "rv_fwd_probe": begin
+      wait_reset_done();
+      rv_run(test_name);
+      finish_test();
+    end
     "dir_sibling_drain", "dir_half_cover", "dir_flush_amo_lock", "dir_mdp_late", "dir_split_tlb_probe",
         "dir_wb_refetch", "dir_squash_replace", "dir_sc_amo_forward", "dir_mshr_starve", "dir_sta_ls0": begin
       wait_reset_done();
@@ -1598,10 +1604,11 @@ initial begin
         "lvl_dir_probe_on_lock", "lvl_dir_evict_clears_reservation", "lvl_dir_evict_executed_load",
         "lvl_dir_probe_meets_gets", "lvl_dir_getm_without_data", "lvl_dir_miss_on_writeback",
         "lvl_dir_probe_frees_writeback", "lvl_dir_probe_passes_grant",
-        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read": begin
+        "dir_dr2", "dir_dr5", "dir_plru", "dir_err_grant_load", "dir_err_store_own", "dir_err_uc_read",
+        "lvl_dir_probe_unsent_get": begin
       // one request credit, so that a GetM can hold back the PutM of its victim
       if (test_name == "lvl_dir_probe_unsent_putm" || test_name == "lvl_dir_probe_frees_writeback" ||
-          test_name == "lvl_dir_probe_passes_putm")
+          test_name == "lvl_dir_probe_passes_putm" || test_name == "lvl_dir_probe_unsent_get")
         cfg_req_credits = 1;
       wait_reset_done();
       miss_dir_run(test_name);
@@ -1630,6 +1637,15 @@ initial begin
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);
+      finish_test();
+    end
+    "dir_err_atomic_grant", "dir_err_atomic_grant_sv39": begin
+      if (test_name == "dir_err_atomic_grant_sv39") begin
+        set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+        err_map_lines(T);
+      end
+      wait_reset_done();
+      err_dir_run(test_name);
       finish_test();
     end
     "tgt_fair": begin
