@@ -556,23 +556,27 @@ module lvl_lq #(
   end
 
   // MMIO OFFER
-  reg               mm_found;
-  reg [LQ_ID_W-1:0] mm_id;
-  reg [  TID_W-1:0] mm_tid;
-  reg [  ROB_W-1:0] mm_rob;
-  reg [ WORD_W-1:0] mm_word;
-  reg [        2:0] mm_offset;
-  reg [   XLEN-1:0] mm_va;
-  reg [ SIZE_W-1:0] mm_size;
-  reg               mm_unsigned;
-  reg [ WORD_W-1:0] mm_word_reg;
-  reg [        2:0] mm_offset_reg;
-  reg [   XLEN-1:0] mm_va_reg;
-  reg [ SIZE_W-1:0] mm_size_reg;
-  reg               mm_unsigned_reg;
+  reg                mm_found;
+  reg  [LQ_ID_W-1:0] mm_id;
+  reg  [  TID_W-1:0] mm_tid;
+  reg  [  ROB_W-1:0] mm_rob;
+  reg  [ WORD_W-1:0] mm_word;
+  reg  [        2:0] mm_offset;
+  reg  [   XLEN-1:0] mm_va;
+  reg  [ SIZE_W-1:0] mm_size;
+  reg                mm_unsigned;
+  reg  [ WORD_W-1:0] mm_word_reg;
+  reg  [        2:0] mm_offset_reg;
+  reg  [   XLEN-1:0] mm_va_reg;
+  reg  [ SIZE_W-1:0] mm_size_reg;
+  reg                mm_unsigned_reg;
+
+  // The lowest ready entry wins. x & (~x + 1) keeps only its bit, so the
+  // fields are AND-OR selects rather than a priority chain over the queue.
+  wire [      N-1:0] mm_first = ent_turn_ready & (~ent_turn_ready + {{(N - 1) {1'b0}}, 1'b1});
 
   always @* begin
-    mm_found = 1'b0;
+    mm_found = |ent_turn_ready;
     mm_id = {LQ_ID_W{1'b0}};
     mm_tid = {TID_W{1'b0}};
     mm_rob = {ROB_W{1'b0}};
@@ -581,18 +585,15 @@ module lvl_lq #(
     mm_va = {XLEN{1'b0}};
     mm_size = {SIZE_W{1'b0}};
     mm_unsigned = 1'b0;
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (ent_turn_ready[i]) begin
-        mm_found = 1'b1;
-        mm_id = i[LQ_ID_W-1:0];
-        mm_tid = ent_tid[i*TID_W+:TID_W];
-        mm_rob = ent_rob[i*ROB_W+:ROB_W];
-        mm_word = ent_word[i*WORD_W+:WORD_W];
-        mm_offset = ent_va[i*XLEN+:3];
-        mm_va = ent_va[i*XLEN+:XLEN];
-        mm_size = ent_size[i*SIZE_W+:SIZE_W];
-        mm_unsigned = ent_unsigned[i];
-      end
+    for (i = 0; i < N; i = i + 1) begin
+      mm_id = mm_id | ({LQ_ID_W{mm_first[i]}} & i[LQ_ID_W-1:0]);
+      mm_tid = mm_tid | ({TID_W{mm_first[i]}} & ent_tid[i*TID_W+:TID_W]);
+      mm_rob = mm_rob | ({ROB_W{mm_first[i]}} & ent_rob[i*ROB_W+:ROB_W]);
+      mm_word = mm_word | ({WORD_W{mm_first[i]}} & ent_word[i*WORD_W+:WORD_W]);
+      mm_offset = mm_offset | ({3{mm_first[i]}} & ent_va[i*XLEN+:3]);
+      mm_va = mm_va | ({XLEN{mm_first[i]}} & ent_va[i*XLEN+:XLEN]);
+      mm_size = mm_size | ({SIZE_W{mm_first[i]}} & ent_size[i*SIZE_W+:SIZE_W]);
+      mm_unsigned = mm_unsigned | (mm_first[i] & ent_unsigned[i]);
     end
   end
 

@@ -151,51 +151,64 @@ module lvl_lq_entry #(
     end
   endfunction
 
-  // ENTRY STATE
-  reg                  valid_reg;
-  reg     [ TID_W-1:0] tid_reg;
-  reg     [ ROB_W-1:0] rob_reg;
-  reg     [  OP_W-1:0] op_reg;
-  reg     [SIZE_W-1:0] size_reg;
-  reg                  unsigned_reg;
-  reg     [ POS_W-1:0] sq_tail_reg;
-  reg                  pred_valid_reg;
-  reg     [ POS_W-1:0] pred_pos_reg;
-  reg     [ PCH_W-1:0] pch_reg;
-  reg                  amo_reg;  // AMO or SC, never issued to a load pipe
-  reg                  result_reg;  // AMO, SC or MMIO result taken for the core
-  reg                  split_reg;
-  reg                  err_reg;
-  reg                  exc_reg;
-  reg                  started_reg;
-  reg     [WAIT_W-1:0] wait_reg;
-  reg     [ WID_W-1:0] wait_id_reg;
-  reg     [  XLEN-1:0] va_reg;
-  reg     [       1:0] pa_valid_reg;
-  reg     [WORD_W-1:0] word0_reg;
-  reg     [WORD_W-1:0] word1_reg;
-  reg     [MASK_W-1:0] mask0_reg;
-  reg     [MASK_W-1:0] mask1_reg;
-  reg     [       1:0] fwd_valid_reg;
-  reg     [ POS_W-1:0] fwd_pos0_reg;
-  reg     [ POS_W-1:0] fwd_pos1_reg;
+  function [THREADS-1:0] thread_bit;
+    input [TID_W-1:0] id;
+    integer k;
+    begin
+      for (k = 0; k < THREADS; k = k + 1) thread_bit[k] = (id == k[TID_W-1:0]);
+    end
+  endfunction
 
-  integer              s;
-  integer              t;
+  // ENTRY STATE
+  reg                   valid_reg;
+  reg     [  TID_W-1:0] tid_reg;
+  reg     [THREADS-1:0] thread_reg;  // tid_reg, one-hot
+  reg     [  ROB_W-1:0] rob_reg;
+  reg     [   OP_W-1:0] op_reg;
+  reg     [ SIZE_W-1:0] size_reg;
+  reg                   unsigned_reg;
+  reg     [  POS_W-1:0] sq_tail_reg;
+  reg                   pred_valid_reg;
+  reg     [  POS_W-1:0] pred_pos_reg;
+  reg     [  PCH_W-1:0] pch_reg;
+  reg                   amo_reg;  // AMO or SC, never issued to a load pipe
+  reg                   result_reg;  // AMO, SC or MMIO result taken for the core
+  reg                   split_reg;
+  reg                   err_reg;
+  reg                   exc_reg;
+  reg                   started_reg;
+  reg     [ WAIT_W-1:0] wait_reg;
+  reg     [  WID_W-1:0] wait_id_reg;
+  reg     [   XLEN-1:0] va_reg;
+  reg     [        1:0] pa_valid_reg;
+  reg     [ WORD_W-1:0] word0_reg;
+  reg     [ WORD_W-1:0] word1_reg;
+  reg     [ MASK_W-1:0] mask0_reg;
+  reg     [ MASK_W-1:0] mask1_reg;
+  reg     [        1:0] fwd_valid_reg;
+  reg     [  POS_W-1:0] fwd_pos0_reg;
+  reg     [  POS_W-1:0] fwd_pos1_reg;
+
+  integer               s;
+  integer               t;
 
   // DISPATCH SLOT DECODE
-  reg                  alloc_hit;
-  reg     [ TID_W-1:0] alloc_tid;
-  reg     [ ROB_W-1:0] alloc_rob;
-  reg     [  OP_W-1:0] alloc_op;
-  reg     [SIZE_W-1:0] alloc_size;
-  reg                  alloc_unsigned;
-  reg     [ POS_W-1:0] alloc_sq_tail;
-  reg     [ PCH_W-1:0] alloc_pch;
-  reg     [  OP_W-1:0] slot_op;
+  reg                   alloc_hit;
+  reg     [  TID_W-1:0] alloc_tid;
+  reg     [  ROB_W-1:0] alloc_rob;
+  reg     [   OP_W-1:0] alloc_op;
+  reg     [ SIZE_W-1:0] alloc_size;
+  reg                   alloc_unsigned;
+  reg     [  POS_W-1:0] alloc_sq_tail;
+  reg     [  PCH_W-1:0] alloc_pch;
+  reg     [   OP_W-1:0] slot_op;
+
+  // The allocator gives an entry to at most one slot of a group, so the
+  // fields are merged by an AND-OR select rather than a priority chain, which
+  // keeps the dispatch path to the entry registers short.
+  reg     [        3:0] slot_hit;
 
   always @* begin
-    alloc_hit = 1'b0;
     alloc_tid = s_disp_tid;
     alloc_rob = {ROB_W{1'b0}};
     alloc_op = {OP_W{1'b0}};
@@ -205,21 +218,24 @@ module lvl_lq_entry #(
     alloc_pch = {PCH_W{1'b0}};
     for (s = 0; s < 4; s = s + 1) begin
       slot_op = s_disp_op[s*OP_W+:OP_W];
+      slot_hit[s] = 1'b0;
       if (s_disp_valid[s] && s_alloc_lq_id[s*LQ_ID_W+:LQ_ID_W] == MY_ID &&
           (slot_op == `LVL_OP_LOAD || slot_op == `LVL_OP_LR ||
            slot_op == `LVL_OP_SC || slot_op == `LVL_OP_AMO)) begin
-        alloc_hit = 1'b1;
-        alloc_rob = s_disp_rob[s*ROB_W+:ROB_W];
-        alloc_op = slot_op;
-        alloc_size = s_disp_size[s*SIZE_W+:SIZE_W];
-        alloc_unsigned = s_disp_unsigned[s];
-        alloc_sq_tail = s_alloc_sq_tail[s*POS_W+:POS_W];
-        alloc_pch = s_disp_pch[s*PCH_W+:PCH_W];
+        slot_hit[s] = 1'b1;
       end
+      alloc_rob = alloc_rob | ({ROB_W{slot_hit[s]}} & s_disp_rob[s*ROB_W+:ROB_W]);
+      alloc_op = alloc_op | ({OP_W{slot_hit[s]}} & slot_op);
+      alloc_size = alloc_size | ({SIZE_W{slot_hit[s]}} & s_disp_size[s*SIZE_W+:SIZE_W]);
+      alloc_unsigned = alloc_unsigned | (slot_hit[s] & s_disp_unsigned[s]);
+      alloc_sq_tail = alloc_sq_tail | ({POS_W{slot_hit[s]}} & s_alloc_sq_tail[s*POS_W+:POS_W]);
+      alloc_pch = alloc_pch | ({PCH_W{slot_hit[s]}} & s_disp_pch[s*PCH_W+:PCH_W]);
     end
+    alloc_hit = |slot_hit;
   end
 
   // THREAD VIEWS
+  // thread_reg is one-hot, so the views are AND-OR selects
   reg [POS_W-1:0] head;
   reg [POS_W-1:0] tail;
   reg             moved;
@@ -237,15 +253,13 @@ module lvl_lq_entry #(
     pending = 1'b0;
     pending_rob = {ROB_W{1'b0}};
     for (t = 0; t < THREADS; t = t + 1) begin
-      if (tid_reg == t[TID_W-1:0]) begin
-        head = s_sq_head[t*POS_W+:POS_W];
-        tail = s_sq_tail[t*POS_W+:POS_W];
-        moved = s_sq_moved[t];
-        turn_valid = s_turn_valid[t];
-        turn_rob = s_turn_rob[t*ROB_W+:ROB_W];
-        pending = s_squash_pending[t];
-        pending_rob = s_squash_rob[t*ROB_W+:ROB_W];
-      end
+      head = head | ({POS_W{thread_reg[t]}} & s_sq_head[t*POS_W+:POS_W]);
+      tail = tail | ({POS_W{thread_reg[t]}} & s_sq_tail[t*POS_W+:POS_W]);
+      moved = moved | (thread_reg[t] & s_sq_moved[t]);
+      turn_valid = turn_valid | (thread_reg[t] & s_turn_valid[t]);
+      turn_rob = turn_rob | ({ROB_W{thread_reg[t]}} & s_turn_rob[t*ROB_W+:ROB_W]);
+      pending = pending | (thread_reg[t] & s_squash_pending[t]);
+      pending_rob = pending_rob | ({ROB_W{thread_reg[t]}} & s_squash_rob[t*ROB_W+:ROB_W]);
     end
   end
 
@@ -255,16 +269,22 @@ module lvl_lq_entry #(
   always @* begin
     commit_hit = 1'b0;
     for (s = 0; s < 4; s = s + 1) begin
-      if (s_commit_valid && s_commit_tid == tid_reg && s_commit_lq_valid[s] &&
-          s_commit_lq_id[s*LQ_ID_W+:LQ_ID_W] == MY_ID)
+      if (s_commit_valid && |(thread_reg & thread_bit(
+              s_commit_tid
+          )) && s_commit_lq_valid[s] && s_commit_lq_id[s*LQ_ID_W+:LQ_ID_W] == MY_ID)
         commit_hit = 1'b1;
     end
   end
 
-  wire started_now = s_started_valid && s_started_tid == tid_reg && s_started_rob == rob_reg;
-  wire result_now = wait_reg == WAIT_COMMIT && s_ares_valid && s_ares_tid == tid_reg &&
-      s_ares_rob == rob_reg;
-  wire flush_kill = valid_reg && s_flush_valid && s_flush_tid == tid_reg &&
+  wire started_now = s_started_valid && |(thread_reg & thread_bit(
+      s_started_tid
+  )) && s_started_rob == rob_reg;
+  wire result_now = wait_reg == WAIT_COMMIT && s_ares_valid && |(thread_reg & thread_bit(
+      s_ares_tid
+  )) && s_ares_rob == rob_reg;
+  wire flush_kill = valid_reg && s_flush_valid && |(thread_reg & thread_bit(
+      s_flush_tid
+  )) &&
   `LVL_ROB_YOUNGER_EQ(rob_reg, s_flush_rob)
   && !started_reg && !started_now;
   wire free = valid_reg && (commit_hit || flush_kill);
@@ -336,9 +356,10 @@ module lvl_lq_entry #(
   always @* begin
     snoop_hit = 1'b0;
     for (s = 0; s < 3; s = s + 1) begin
-      if (s_snp_valid[s] && (s_snp_all[s] || s_snp_tid[s*TID_W+:TID_W] != tid_reg) &&
-          ((pa_valid_reg[0] && line0 == s_snp_line[s*LINE_W+:LINE_W]) ||
-           (pa_valid_reg[1] && line1 == s_snp_line[s*LINE_W+:LINE_W])))
+      if (s_snp_valid[s] && (s_snp_all[s] || !(|(thread_reg & thread_bit(
+              s_snp_tid[s*TID_W+:TID_W]
+          )))) && ((pa_valid_reg[0] && line0 == s_snp_line[s*LINE_W+:LINE_W]) ||
+                   (pa_valid_reg[1] && line1 == s_snp_line[s*LINE_W+:LINE_W])))
         snoop_hit = 1'b1;
     end
   end
@@ -354,7 +375,9 @@ module lvl_lq_entry #(
       fwd_pos1_reg, s_chk_sq_pos
   ));
   wire chk_hit = s_chk_valid && valid_reg && is_load && done && !exc_reg &&
-      s_chk_tid == tid_reg && pos_older(
+      |(thread_reg & thread_bit(
+      s_chk_tid
+  )) && pos_older(
       s_chk_sq_pos, sq_tail_reg
   ) && (chk_part0 || chk_part1);
 
@@ -395,6 +418,7 @@ module lvl_lq_entry #(
       wait_reg <= WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
       tid_reg <= {TID_W{1'b0}};
+      thread_reg <= thread_bit({TID_W{1'b0}});
       rob_reg <= {ROB_W{1'b0}};
       amo_reg <= 1'b0;
       result_reg <= 1'b0;
@@ -411,6 +435,7 @@ module lvl_lq_entry #(
       wait_reg <= (alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC) ? WAIT_COMMIT : WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
       tid_reg <= alloc_tid;
+      thread_reg <= thread_bit(alloc_tid);
       rob_reg <= alloc_rob;
       amo_reg <= alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC;
       result_reg <= 1'b0;
