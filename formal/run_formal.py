@@ -18,7 +18,8 @@ PROOFS = [
     ("sq_drain", None, True),
     ("lq_alloc", "noloss", False),
     ("lq_alloc", "bound", False),
-    ("miss", "mshr", True),
+    ("miss", "mshr", False),
+    ("miss", "cover", False),
 ]
 
 
