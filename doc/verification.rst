@@ -1599,12 +1599,14 @@ cover points hit                 every one    78 of 79
 These figures come from one run of ``make coverage`` inside ``.ci/run`` on
 the final RTL: 131 tests on 6 builds in 1,416 s on eight cores beside the
 other checks, 2,332 processor seconds compiling and merging and 1,523
-running. The point not hit is ``c_probe_mshr_ready``, a probe for a line
-whose MSHR waits with its GET ready to send. An earlier run hit it while the
-list still held cov_ack_credit, a test removed because its L2 model sent
-probes without reserving acknowledgement credits. The point is listed in
-the known issues as ``cover_c_probe_mshr_ready``, which lets the run pass
-while it stays unhit. The lines and branches left are corner cases:
+running. The point not hit in that run is ``c_probe_mshr_ready``, a probe
+for a line whose MSHR waits with its GET ready to send. lvl_dir_probe_unsent_get,
+added since, reaches it within the credit rules of the protocol note. Run
+alone on the THREADS=1 build (``python3 dv/cov/run_cov.py --filter
+'^lvl_dir_probe_unsent_get$' --builds '^tb_threads1$'``), it hits the point
+8 times, once in each round (594 s, 784 processor seconds). The full run
+has not been repeated, so the table still gives 78 of 79. The lines and
+branches left are corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, the LQ entry's second-part write, and the LOCK wait reason that no
@@ -1676,13 +1678,19 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
-- No test of the list reaches ``c_probe_mshr_ready`` (Figures above).
-
 - Own-thread forwarding, the two LQ proofs and the MSHR proof are proved.
   The drain proof is bounded, ran out of its time limit on a loaded machine
   and is listed as a known issue (table above). No depth covers that
   property, so it needs invariants, as the LQ and MSHR proofs have, before it
   can be decided. No proof runs over the top level.
+- A store lost to a Grant error while its thread's ST_ERROR bit is already
+  set counts as visible from a cycle that the ports do not show. For the
+  start of an AMO or SC the model takes the cycle after the Grant error. For
+  loads it keeps the store's bytes until a younger store of the thread
+  becomes visible, a load behind a fence or an AMO or SC commits, or the
+  test ends, so a load that reads memory under such a store in between would
+  be refused. No test has met that case.
+- Rule-removal probe P27 is not reached at the ports (Rule-removal probes).
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

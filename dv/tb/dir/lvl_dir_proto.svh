@@ -1092,8 +1092,7 @@ endtask
 // Credit returned from 2 cycles before to 3 after the probe's arrival, then
 // from 1 to 24 after it with three probes ahead. Both outcomes must be seen,
 // and some round must return the credit between the probe's arrival and its
-// answer while the probe takes the entry, when only the rule against a PutM of
-// a probed entry keeps the PutM back.
+// answer while the probe takes the entry, when no PutM of the entry may start.
 // A credit any earlier starts the PutM before the probe leaves, and the L2
 // model then holds the probe until PutAck.
 task automatic race_putm_sweeps(string name);
