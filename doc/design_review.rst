@@ -195,17 +195,17 @@ at the top level and is checked by the reference model.
    * - RV-1
      - An AMO to a cold line whose Grant carries an error takes its access fault, but the drain also sets the thread's sticky store error, which the Errors table leaves unchanged for an AMO.
      - medium
-     - Open. The drain must not set the store error when it drops an AMO. Removing that one term was tried on a copy of the RTL and leaves only the known tval fault of the same AMOs.
+     - Fixed. The drain no longer sets the store error when it drops an AMO or SC, and the access fault carries the AMO's virtual address.
      - rv_amo_grant_err
    * - RV-2
      - A misaligned load whose part 0 is written by a younger store and part 1 by an older one returns at once, because each pipe picks the youngest store over its own part. The specification names one forwarding store per load, which here does not write the older store's bytes, so the load must wait. The values returned are correct.
      - low
-     - Open. A misaligned load whose two parts each find an overlapping older store of its thread does not forward and waits as for a partial cover. One split store never forwards, and two different stores cannot both write every byte of the load.
+     - Fixed. When both parts of a misaligned load select an older store, pipe 0 makes the load wait until the younger of the two drains, and part 0 reports done to part 1 only when the whole load is. One split store never forwards, and two different stores cannot both write every byte of the load.
      - rv_fwd_split_parts
    * - RV-3
      - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
      - medium
-     - Open. The write stage reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure. That alone does not reach the test's case. There the Grant that fails answers the GetM of the SC's own store-address prefetch, the drain's ownership request attached to that MSHR, and the drain drops only after a request it allocated itself. The SC is then picked again without a drop and fails on the reservation that the failed Grant cleared.
+     - Open. The write stage now reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure. That alone does not reach the test's case. There the Grant that fails answers the GetM of the SC's own store-address prefetch, the drain's ownership request attached to that MSHR, and the drain drops only after a request it allocated itself. The SC is then picked again without a drop and fails on the reservation that the failed Grant cleared.
      - rv_sc_grant_err
 
 Three further tests pass. rv_fwd_drain_window covers the union of candidate
@@ -255,6 +255,13 @@ What was read, and what was not:
   ``lvl_sq_write.v`` and ``lvl_bank_arb.v``, and the changes of the reviewed
   work to ``lvl_sq_group.v``, ``lvl_sq_drain.v``, ``lvl_sq.v`` and
   ``lvl_ld_pipe.v``.
+- Read in full as changes: the fixes of RV-1 to RV-3, the padding of every
+  store-queue field read to the whole index range, the writer choice of the
+  write stage rebuilt on per-slot decodes, the one-hot selection of the fresh
+  drain slot, and the virtual address kept for the AMO and SC fault. Apart
+  from the fixes, we found each to select the same values as the code it
+  replaced. The rv tests, the forwarding and error tests named above, five
+  random four-thread tests and the store-queue unit tests pass on them.
 - Read in part: ``lvl_sq.v`` (entry state and update, flush, commit and the
   forwarding instance), ``lvl_sq_drain.v`` (thread state, frees, drops and
   the uncached sequence), ``lvl_sq_pick.v`` (eligibility and group
