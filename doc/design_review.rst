@@ -232,8 +232,9 @@ The following points are weaknesses found by reasoning. They are not faults:
 - The forwarding CAM's stage registers other than the valid bits are not
   reset. The mask and the outcome flags are gated by the valid bits, and the
   selected data and position are read only with them.
-- The predicted store position indexes the entry vectors without a range
-  check. It relies on the predictor holding only positions given at dispatch.
+- The predicted store position indexed the entry vectors without a range
+  check. The forwarding CAM now reads fields padded with zeros to the whole
+  index range, so a position past the queue reads a defined value.
 - The bank-half include has no guard and relies on the including module's
   HALVES and on an 8-byte mask. It is included once in each of the two drain
   stages, and its functions are the ones they held before.
