@@ -22,6 +22,21 @@ PROOFS = {
         "invariant": "((gold.rb_ready_reg ^ gate.rb_ready_reg) & gold.rb_valid_reg) == 0",
         "depth": 1,
     },
+    # The drain's pick leaves the mask of every unit at or past the group's count zero
+    # (g_mask in lvl_sq_pick.v), which the proof takes as an assumption on the inputs. The
+    # mutant then adds no write or read-need half for the unit after the last, and in a
+    # state where each fresh slot keeps that rule both copies stay equal.
+    "M37": {
+        "free": [],
+        "assume": " && ".join(f"(in_s_new_count > {u} || in_s_new_mask[{u * 8 + 7}:{u * 8}] == 8'd0)"
+                              for u in range(4)),
+        "invariant": " && ".join(f"(!{{gold.sl_fresh_reg[{s}]}} || {{gold.sl_count_reg[{s}]}} > {u} || "
+                                 f"{{gold.sl_mask_reg[{s}]}}[{u * 8 + 7}:{u * 8}] == 8'd0)"
+                                 for s in range(6) for u in range(4)),
+        "start_in_invariant": True,
+        "map_memories": True,
+        "depth": 1,
+    },
 }
 
 
@@ -58,10 +73,15 @@ def run(cmd, cwd, log):
 
 
 def flat(name):
-    return name.replace(".", "_")
+    return re.sub(r"\W", "_", name)
 
 
-def wrapper(ports, pairs, free, invariant):
+def wrapper(ports, pairs, proof):
+    free = proof["free"]
+    # {gold.name} stands for a register whose name holds brackets
+    invariant = re.sub(r"\{(gold|gate)\.([^}]+)\}", lambda m: m.group(1) + "_" + flat(m.group(2)),
+                       proof["invariant"])
+    invariant = re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant)
     lines = ["module lvl_equiv_top ("]
     inputs = [(n, w) for n, w in ports if n != "trigger"]
     lines += [f"    input wire [{w - 1}:0] {n}," for n, w in inputs[:-1]]
@@ -86,10 +106,14 @@ def wrapper(ports, pairs, free, invariant):
     lines.append("  always @(*) begin")
     for name, _ in pairs:
         lines.append(f"    if (first) assume (gold_{flat(name)} == gate_{flat(name)});")
+    if proof.get("start_in_invariant"):
+        lines.append(f"    if (first) assume ({invariant});")
+    if "assume" in proof:
+        lines.append(f"    assume ({proof['assume']});")
     for name, _ in pairs:
         if name not in free:
             lines.append(f"    assert (gold_{flat(name)} == gate_{flat(name)});")
-    lines.append("    assert (" + re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant) + ");")
+    lines.append(f"    assert ({invariant});")
     lines.append("  end")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
@@ -126,15 +150,16 @@ def main():
     # Miter of the two modules
     source = os.path.join(ROOT, row["file"])
     files = sorted(submodule_files(source)) + [source, "mutant.v"]
-    script = "; ".join([
+    script = "; ".join(step for step in [
         f"read_verilog -I{RTL} " + " ".join(files),
         "prep",
+        "memory_map" if proof.get("map_memories") else "",
         f"miter -equiv -flatten -make_assert {module} {module}_mutant miter",
         "hierarchy -top miter",
         "opt_clean",
         "write_json miter.json",
         "write_rtlil miter.il",
-    ])
+    ] if step)
     if run(["yosys", "-q", "-p", script], folder, "miter.log") != 0:
         print(f"equiv_{args.row}: the miter does not build (see {folder}/miter.log)")
         return 1
@@ -163,10 +188,11 @@ def main():
         return 1
     loose = len(state - covered)
     with open(os.path.join(folder, "lvl_equiv_top.sv"), "w") as handle:
-        handle.write(wrapper(ports, pairs, proof["free"], proof["invariant"]))
+        handle.write(wrapper(ports, pairs, proof))
 
     # k-induction
-    exposed = " ".join(f"w:gold.{n} w:gate.{n}" for n, _ in pairs)
+    # a bracket is a character class in a selection, so it is matched by ? instead
+    exposed = " ".join(f"w:gold.{n} w:gate.{n}" for n, _ in pairs).replace("[", "?").replace("]", "?")
     with open(os.path.join(folder, "equiv.sby"), "w") as handle:
         handle.write("\n".join([
             "[options]", "mode prove", f"depth {proof['depth']}", f"timeout {args.timeout}", "",
