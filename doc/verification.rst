@@ -1390,6 +1390,19 @@ slot's valid bit, so the mutant cannot be seen at any port. The proof
 equiv_M04 asserts that the two copies' flags differ only in empty slots. It
 passes at the default SQ_ENTRIES of 48 in about 20 seconds.
 
+M37 lets the store queue's fill loop take one unit past the group
+(``u <= fill_count``). The drain's pick gives every unit at or past a group's
+count a zero mask, so that unit adds no write half and no read-need half, and
+on the AMO path its term repeats the term of the last unit in its bank. The
+proof equiv_M37 first proves that rule as an assertion on the outputs of
+lvl_sq_pick at its default sizes, with every input free. It then proves the
+miter of lvl_sq_group by k-induction, assuming the rule on the new-group
+inputs and asserting that every fresh slot keeps it. Both copies start from
+one state that keeps the rule, as every state after reset does, because reset
+clears the fresh flags. lvl_sq_drain connects the pick's count and mask to
+those inputs directly, which was read, not proved. The two proofs take about
+three minutes.
+
 M19 sets every entry of the predictor's last-fetched-store table valid at a
 periodic clear, where the design clears them. A flush of the thread clears
 its row again, and every store-set training ends in a flush, so the mutant
@@ -1421,7 +1434,8 @@ cannot rule out a skipped way changed its line, and M34 was drawn in its
 place. M16 left it when partial forwarding replaced its line in the store
 queue's forwarding select, and M36 was drawn in its place as a control row.
 M35 left it when the drain's hit check began to read the fields of its slot
-in the search for that slot, and no row has been drawn in its place yet.
+in the search for that slot, and M37 was drawn in its place as a control
+row.
 
 Rule-removal probes
 -------------------

@@ -36,6 +36,9 @@ PROOFS = {
         "start_in_invariant": True,
         "map_memories": True,
         "depth": 1,
+        # the assumption, proved of the pick itself at its default sizes
+        "premise": ("rtl/lvl_sq_pick.v", "lvl_sq_pick",
+                    " && ".join(f"(m_count > {u} || m_mask[{u * 8 + 7}:{u * 8}] == 8'd0)" for u in range(4))),
     },
 }
 
@@ -119,6 +122,46 @@ def wrapper(ports, pairs, proof):
     return "\n".join(lines) + "\n"
 
 
+def sby_status(folder):
+    status_file = os.path.join(folder, "sby", "status")
+    return open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+
+
+def prove_premise(folder, premise):
+    """Prove an input assumption of a proof as an assertion on the outputs of the module
+    that drives those inputs, with every input of that module free."""
+    path, module, expression = premise
+    os.makedirs(folder)
+    source = os.path.join(ROOT, path)
+    if run(["yosys", "-q", "-p", f"read_verilog -I{RTL} {source}; hierarchy -top {module}; proc; "
+            "write_json ports.json"], folder, "ports.log") != 0:
+        return "ERROR"
+    with open(os.path.join(folder, "ports.json")) as handle:
+        ports = json.load(handle)["modules"][module]["ports"]
+    inputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "input"]
+    outputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "output"]
+    lines = ["module lvl_premise_top ("]
+    lines.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
+    lines.append(");")
+    lines += [f"  wire [{w - 1}:0] {n};" for n, w in outputs]
+    lines.append(f"  {module} u_dut (")
+    lines.append(",\n".join(f"      .{n}({n})" for n, _ in inputs + outputs))
+    lines.append("  );")
+    lines.append(f"  always @(*) assert ({expression});")
+    lines.append("endmodule")
+    with open(os.path.join(folder, "premise.sv"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(folder, "premise.sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 1", "",
+            "[engines]", "smtbmc bitwuzla", "",
+            "[script]", f"read_verilog -I{RTL} {source}", "read_verilog -sv -formal premise.sv",
+            "prep -top lvl_premise_top", "",
+            "[files]", "premise.sv", ""]))
+    run(["sby", "-f", "-d", "sby", "premise.sby"], folder, "sby.log")
+    return sby_status(folder)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Prove a row of the mutation table equivalent to the RTL: a miter of the "
@@ -138,6 +181,13 @@ def main():
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
+
+    if "premise" in proof:
+        status = prove_premise(os.path.join(folder, "premise"), proof["premise"])
+        if status != "PASS":
+            print(f"equiv_{args.row}: the input assumption is not proved of {proof['premise'][1]}: "
+                  f"{status} (log {folder}/premise/sby.log)")
+            return 1
 
     # Mutated copy under its own module name
     module, text = mutated_text(row)
@@ -202,8 +252,7 @@ def main():
             "opt_clean", "",
             "[files]", "miter.il", "lvl_equiv_top.sv", ""]))
     run(["sby", "-f", "-d", "sby", "equiv.sby"], folder, "sby.log")
-    status_file = os.path.join(folder, "sby", "status")
-    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    status = sby_status(folder)
     print(f"equiv_{args.row}: {status}, {len(pairs)} register pairs, {loose} register bits "
           f"outside them, k-induction depth {proof['depth']} (log {folder}/sby.log)")
     return 0 if status == "PASS" else 1
