@@ -22,6 +22,24 @@ PROOFS = {
         "invariant": "((gold.rb_ready_reg ^ gate.rb_ready_reg) & gold.rb_valid_reg) == 0",
         "depth": 1,
     },
+    # The drain's pick leaves the mask of every unit at or past the group's count zero
+    # (g_mask in lvl_sq_pick.v), which the proof takes as an assumption on the inputs. The
+    # mutant then adds no write or read-need half for the unit after the last, and in a
+    # state where each fresh slot keeps that rule both copies stay equal.
+    "M37": {
+        "free": [],
+        "assume": " && ".join(f"(in_s_new_count > {u} || in_s_new_mask[{u * 8 + 7}:{u * 8}] == 8'd0)"
+                              for u in range(4)),
+        "invariant": " && ".join(f"(!{{gold.sl_fresh_reg[{s}]}} || {{gold.sl_count_reg[{s}]}} > {u} || "
+                                 f"{{gold.sl_mask_reg[{s}]}}[{u * 8 + 7}:{u * 8}] == 8'd0)"
+                                 for s in range(6) for u in range(4)),
+        "start_in_invariant": True,
+        "map_memories": True,
+        "depth": 1,
+        # the assumption, proved of the pick itself at its default sizes
+        "premise": ("rtl/lvl_sq_pick.v", "lvl_sq_pick",
+                    " && ".join(f"(m_count > {u} || m_mask[{u * 8 + 7}:{u * 8}] == 8'd0)" for u in range(4))),
+    },
 }
 
 
@@ -58,10 +76,15 @@ def run(cmd, cwd, log):
 
 
 def flat(name):
-    return name.replace(".", "_")
+    return re.sub(r"\W", "_", name)
 
 
-def wrapper(ports, pairs, free, invariant):
+def wrapper(ports, pairs, proof):
+    free = proof["free"]
+    # {gold.name} stands for a register whose name holds brackets
+    invariant = re.sub(r"\{(gold|gate)\.([^}]+)\}", lambda m: m.group(1) + "_" + flat(m.group(2)),
+                       proof["invariant"])
+    invariant = re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant)
     lines = ["module lvl_equiv_top ("]
     inputs = [(n, w) for n, w in ports if n != "trigger"]
     lines += [f"    input wire [{w - 1}:0] {n}," for n, w in inputs[:-1]]
@@ -86,13 +109,57 @@ def wrapper(ports, pairs, free, invariant):
     lines.append("  always @(*) begin")
     for name, _ in pairs:
         lines.append(f"    if (first) assume (gold_{flat(name)} == gate_{flat(name)});")
+    if proof.get("start_in_invariant"):
+        lines.append(f"    if (first) assume ({invariant});")
+    if "assume" in proof:
+        lines.append(f"    assume ({proof['assume']});")
     for name, _ in pairs:
         if name not in free:
             lines.append(f"    assert (gold_{flat(name)} == gate_{flat(name)});")
-    lines.append("    assert (" + re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant) + ");")
+    lines.append(f"    assert ({invariant});")
     lines.append("  end")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
+
+
+def sby_status(folder):
+    status_file = os.path.join(folder, "sby", "status")
+    return open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+
+
+def prove_premise(folder, premise):
+    """Prove an input assumption of a proof as an assertion on the outputs of the module
+    that drives those inputs, with every input of that module free."""
+    path, module, expression = premise
+    os.makedirs(folder)
+    source = os.path.join(ROOT, path)
+    if run(["yosys", "-q", "-p", f"read_verilog -I{RTL} {source}; hierarchy -top {module}; proc; "
+            "write_json ports.json"], folder, "ports.log") != 0:
+        return "ERROR"
+    with open(os.path.join(folder, "ports.json")) as handle:
+        ports = json.load(handle)["modules"][module]["ports"]
+    inputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "input"]
+    outputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "output"]
+    lines = ["module lvl_premise_top ("]
+    lines.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
+    lines.append(");")
+    lines += [f"  wire [{w - 1}:0] {n};" for n, w in outputs]
+    lines.append(f"  {module} u_dut (")
+    lines.append(",\n".join(f"      .{n}({n})" for n, _ in inputs + outputs))
+    lines.append("  );")
+    lines.append(f"  always @(*) assert ({expression});")
+    lines.append("endmodule")
+    with open(os.path.join(folder, "premise.sv"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(folder, "premise.sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 1", "",
+            "[engines]", "smtbmc bitwuzla", "",
+            "[script]", f"read_verilog -I{RTL} {source}", "read_verilog -sv -formal premise.sv",
+            "prep -top lvl_premise_top", "",
+            "[files]", "premise.sv", ""]))
+    run(["sby", "-f", "-d", "sby", "premise.sby"], folder, "sby.log")
+    return sby_status(folder)
 
 
 def main():
@@ -115,6 +182,13 @@ def main():
         shutil.rmtree(folder)
     os.makedirs(folder)
 
+    if "premise" in proof:
+        status = prove_premise(os.path.join(folder, "premise"), proof["premise"])
+        if status != "PASS":
+            print(f"equiv_{args.row}: the input assumption is not proved of {proof['premise'][1]}: "
+                  f"{status} (log {folder}/premise/sby.log)")
+            return 1
+
     # Mutated copy under its own module name
     module, text = mutated_text(row)
     if text is None:
@@ -126,15 +200,16 @@ def main():
     # Miter of the two modules
     source = os.path.join(ROOT, row["file"])
     files = sorted(submodule_files(source)) + [source, "mutant.v"]
-    script = "; ".join([
+    script = "; ".join(step for step in [
         f"read_verilog -I{RTL} " + " ".join(files),
         "prep",
+        "memory_map" if proof.get("map_memories") else "",
         f"miter -equiv -flatten -make_assert {module} {module}_mutant miter",
         "hierarchy -top miter",
         "opt_clean",
         "write_json miter.json",
         "write_rtlil miter.il",
-    ])
+    ] if step)
     if run(["yosys", "-q", "-p", script], folder, "miter.log") != 0:
         print(f"equiv_{args.row}: the miter does not build (see {folder}/miter.log)")
         return 1
@@ -163,10 +238,11 @@ def main():
         return 1
     loose = len(state - covered)
     with open(os.path.join(folder, "lvl_equiv_top.sv"), "w") as handle:
-        handle.write(wrapper(ports, pairs, proof["free"], proof["invariant"]))
+        handle.write(wrapper(ports, pairs, proof))
 
     # k-induction
-    exposed = " ".join(f"w:gold.{n} w:gate.{n}" for n, _ in pairs)
+    # a bracket is a character class in a selection, so it is matched by ? instead
+    exposed = " ".join(f"w:gold.{n} w:gate.{n}" for n, _ in pairs).replace("[", "?").replace("]", "?")
     with open(os.path.join(folder, "equiv.sby"), "w") as handle:
         handle.write("\n".join([
             "[options]", "mode prove", f"depth {proof['depth']}", f"timeout {args.timeout}", "",
@@ -176,8 +252,7 @@ def main():
             "opt_clean", "",
             "[files]", "miter.il", "lvl_equiv_top.sv", ""]))
     run(["sby", "-f", "-d", "sby", "equiv.sby"], folder, "sby.log")
-    status_file = os.path.join(folder, "sby", "status")
-    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    status = sby_status(folder)
     print(f"equiv_{args.row}: {status}, {len(pairs)} register pairs, {loose} register bits "
           f"outside them, k-induction depth {proof['depth']} (log {folder}/sby.log)")
     return 0 if status == "PASS" else 1
