@@ -1395,8 +1395,8 @@ last run:
 =================== ======
 result              rows
 =================== ======
-killed              27
-proved equivalent   1 (M04)
+killed              26
+proved equivalent   2 (M04, M37)
 waived              2 (M06, M13)
 survived            0
 =================== ======
@@ -1450,7 +1450,8 @@ with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
 busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
 dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
 whole ``make mutants`` with ``JOBS=2`` took 17 minutes 26 seconds of wall
-time and 12 minutes 17 seconds of processor time.
+time and 12 minutes 17 seconds of processor time. The last whole run, with
+``JOBS=3`` on a loaded machine, took 16 minutes of wall time.
 
 Rows M17 and M21 left the table because their lines are gone, and M31 and
 M32 were drawn in their place. M09 left it when the DTLB match vector became

@@ -115,7 +115,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | formal proofs decided within 480 s each | all 5 | 4 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound, MSHR uniqueness), 1 undecided | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.4%, 99.2%, 78 of 79 (c_probe_mshr_ready never hit, listed in the known issues) | `make coverage` |
-| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
+| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 26, 2, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.7 ps | `make synth` |
 | cells, flip-flops, area | | 572,205 cells, 69,215 flip-flops, 78,205 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
