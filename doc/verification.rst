@@ -1212,8 +1212,9 @@ GrantAck has not left. The proof was also run on copies of the
 RTL with one fault each. With the line CAM ignored for load pipe 1,
 induction fails and bounded model checking stops at step 3 on two MSHRs
 that hold one line. With GetS and GetM sent ahead of pending GrantAcks,
-induction fails, and bounded model checking stops at step 9 on the property
-itself, with a GetS or GetM for the line of a Grant whose GrantAck waits.
+induction fails, and bounded model checking of the property alone, without
+the invariants, stops at step 9 on a GetS or GetM for the line of a Grant
+whose GrantAck waits.
 
 Properties
 ~~~~~~~~~~
