@@ -205,7 +205,7 @@ at the top level and is checked by the reference model.
    * - RV-3
      - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
      - medium
-     - Open. The write stage now reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure. That alone does not reach the test's case. There the Grant that fails answers the GetM of the SC's own store-address prefetch, the drain's ownership request attached to that MSHR, and the drain drops only after a request it allocated itself. The SC is then picked again without a drop and fails on the reservation that the failed Grant cleared.
+     - Fixed. The write stage reports a dropped SC as an access fault, as it does a dropped AMO. In the test's case the SC's ownership request joins the MSHR of its own store-address prefetch, whose Grant fails. An AMO or SC now takes the Grant error of a miss it joins as its own and is dropped, and the specification says so. The SC rule no longer names the SC's own failed Grant as a cause of failure.
      - rv_sc_grant_err
 
 Three further tests pass. rv_fwd_drain_window covers the union of candidate
@@ -245,10 +245,10 @@ The following points are weaknesses found by reasoning. They are not faults:
   for such a store to commit, so we found no case that reaches it.
 - Removing the bank arbiter's tag-busy input changes no logic, because the
   input was tied low.
-- A store or AMO whose ownership Grant fails on the MSHR of its own
-  store-address prefetch asks again instead of dropping its write, because
-  the drain attached to that MSHR. The specification does not say whether
-  the prefetch's request counts as the store's ownership request.
+- A store whose ownership request joins an outstanding miss of its line,
+  such as the MSHR of its own store-address prefetch, requests the line again
+  after that miss's Grant error instead of dropping its write. The
+  specification now states this.
 
 What was read, and what was not:
 
