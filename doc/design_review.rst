@@ -205,7 +205,7 @@ at the top level and is checked by the reference model.
    * - RV-3
      - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
      - medium
-     - Fixed. The write stage reports a dropped SC as an access fault, as it does a dropped AMO. In the test's case the SC's ownership request joins the MSHR of its own store-address prefetch, whose Grant fails. An AMO or SC now takes the Grant error of a miss it joins as its own and is dropped, and the specification says so. The SC rule no longer names the SC's own failed Grant as a cause of failure.
+     - Fixed. The write stage reports a dropped SC as an access fault, as it does a dropped AMO. In the test's case the SC's ownership request joins the MSHR of its own store-address prefetch, whose Grant fails. An AMO or SC now takes the Grant error of a miss it joins as its own and is dropped, and the specification says so. It also says that such an SC neither succeeds nor fails but raises the access fault.
      - rv_sc_grant_err
 
 Three further tests pass. rv_fwd_drain_window covers the union of candidate
