@@ -257,14 +257,14 @@ What was read, and what was not:
   work to ``lvl_sq_group.v``, ``lvl_sq_drain.v``, ``lvl_sq.v`` and
   ``lvl_ld_pipe.v``.
 - Read in full as changes: the fixes of RV-1 to RV-3, the padding of every
-  field read to the whole index range in the store-queue files other than
-  ``lvl_sq.v``, the writer choice of the
+  field read to the whole index range in the store-queue files, the shared
+  input of an entry's part 1 word, the writer choice of the
   write stage rebuilt on per-slot decodes, the one-hot selection of the fresh
   drain slot, and the virtual address kept for the AMO and SC fault. Apart
   from the fixes, we found each to select the same values as the code it
   replaced. The rv tests, the forwarding and error tests named above, four
   random four-thread tests, one random two-thread test and the store-queue
-  unit tests pass on them. The padding of ``lvl_sq.v`` was not read.
+  unit tests pass on them.
 - Read in part: ``lvl_sq.v`` (entry state and update, flush, commit and the
   forwarding instance), ``lvl_sq_drain.v`` (thread state, frees, drops and
   the uncached sequence), ``lvl_sq_pick.v`` (eligibility and group
