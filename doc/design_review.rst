@@ -203,7 +203,7 @@ at the top level and is checked by the reference model.
      - Fixed. When both parts of a misaligned load select an older store, pipe 0 makes the load wait until the younger of the two drains, and part 0 reports done to part 1 only when the whole load is. One split store never forwards, and two different stores cannot both write every byte of the load.
      - rv_fwd_split_parts
    * - RV-3
-     - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
+     - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault.
      - medium
      - Fixed. The write stage reports a dropped SC as an access fault, as it does a dropped AMO. In the test's case the SC's ownership request joins the MSHR of its own store-address prefetch, whose Grant fails. An AMO or SC now takes the Grant error of a miss it joins as its own and is dropped, and the specification says so. It also says that such an SC neither succeeds nor fails but raises the access fault.
      - rv_sc_grant_err
@@ -276,7 +276,7 @@ What was read, and what was not:
   the SQ partitions and the misaligned-access paragraph of the interface
   specification, and the load pipe, store pipe and drain, load queue, and
   store queue and forwarding sections of the architecture.
-- Not reviewed: the drain's slot state machine, line locks and writer
-  choice beyond the changed lines, the AMO ALU, the miss unit, the timing of
-  the LS2 union (no synthesis was run for this review), and the formal
-  proofs.
+- Not reviewed: the drain's slot state machine and line locks beyond the
+  lines named above, the AMO ALU, the miss unit, the timing of the LS2 union
+  and of the pair wait that fixes RV-2 (no synthesis was run for this
+  review), and the formal proofs.
