@@ -203,9 +203,9 @@ at the top level and is checked by the reference model.
      - Fixed. When both parts of a misaligned load select an older store, pipe 0 makes the load wait until the younger of the two drains, and part 0 reports done to part 1 only when the whole load is. One split store never forwards, and two different stores cannot both write every byte of the load.
      - rv_fwd_split_parts
    * - RV-3
-     - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault, and a failed Grant does not clear the reservation.
+     - An SC whose ownership request gets a Grant error returns the failure value with no exception. The Errors table gives it a store/AMO access fault.
      - medium
-     - Open. The write stage now reports a dropped SC as an access fault, as it does a dropped AMO, and the SC rule of the specification no longer names the SC's own failed Grant as a cause of failure. That alone does not reach the test's case. There the Grant that fails answers the GetM of the SC's own store-address prefetch, the drain's ownership request attached to that MSHR, and the drain drops only after a request it allocated itself. The SC is then picked again without a drop and fails on the reservation that the failed Grant cleared.
+     - Fixed. The write stage reports a dropped SC as an access fault, as it does a dropped AMO. In the test's case the SC's ownership request joins the MSHR of its own store-address prefetch, whose Grant fails. An AMO or SC now takes the Grant error of a miss it joins as its own and is dropped, and the specification says so. It also says that such an SC neither succeeds nor fails but raises the access fault.
      - rv_sc_grant_err
 
 Three further tests pass. rv_fwd_drain_window covers the union of candidate
@@ -245,10 +245,10 @@ The following points are weaknesses found by reasoning. They are not faults:
   for such a store to commit, so we found no case that reaches it.
 - Removing the bank arbiter's tag-busy input changes no logic, because the
   input was tied low.
-- A store or AMO whose ownership Grant fails on the MSHR of its own
-  store-address prefetch asks again instead of dropping its write, because
-  the drain attached to that MSHR. The specification does not say whether
-  the prefetch's request counts as the store's ownership request.
+- A store whose ownership request joins an outstanding miss of its line,
+  such as the MSHR of its own store-address prefetch, requests the line again
+  after that miss's Grant error instead of dropping its write. The
+  specification now states this.
 
 What was read, and what was not:
 
@@ -257,14 +257,14 @@ What was read, and what was not:
   work to ``lvl_sq_group.v``, ``lvl_sq_drain.v``, ``lvl_sq.v`` and
   ``lvl_ld_pipe.v``.
 - Read in full as changes: the fixes of RV-1 to RV-3, the padding of every
-  field read to the whole index range in the store-queue files other than
-  ``lvl_sq.v``, the writer choice of the
+  field read to the whole index range in the store-queue files, the shared
+  input of an entry's part 1 word, the writer choice of the
   write stage rebuilt on per-slot decodes, the one-hot selection of the fresh
   drain slot, and the virtual address kept for the AMO and SC fault. Apart
   from the fixes, we found each to select the same values as the code it
   replaced. The rv tests, the forwarding and error tests named above, four
   random four-thread tests, one random two-thread test and the store-queue
-  unit tests pass on them. The padding of ``lvl_sq.v`` was not read.
+  unit tests pass on them.
 - Read in part: ``lvl_sq.v`` (entry state and update, flush, commit and the
   forwarding instance), ``lvl_sq_drain.v`` (thread state, frees, drops and
   the uncached sequence), ``lvl_sq_pick.v`` (eligibility and group
@@ -276,7 +276,7 @@ What was read, and what was not:
   the SQ partitions and the misaligned-access paragraph of the interface
   specification, and the load pipe, store pipe and drain, load queue, and
   store queue and forwarding sections of the architecture.
-- Not reviewed: the drain's slot state machine, line locks and writer
-  choice beyond the changed lines, the AMO ALU, the miss unit, the timing of
-  the LS2 union (no synthesis was run for this review), and the formal
-  proofs.
+- Not reviewed: the drain's slot state machine and line locks beyond the
+  lines named above, the AMO ALU, the miss unit, the timing of the LS2 union
+  and of the pair wait that fixes RV-2 (no synthesis was run for this
+  review), and the formal proofs.
