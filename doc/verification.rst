@@ -1481,12 +1481,15 @@ The table runs with the mutation runner::
     make mutants MUTANT_TABLE=dv/mutants/probes.tsv MUTANT_UNITS=dcache,miss,pipes,sq JOBS=2
 
 As in the mutation table, a row is killed only when the mutated design
-builds and its test fails or stops on the cycle watchdog. With the command
-above, each test at the seed of its line in the test list, the target found
-the 13 rows killed and 14 survived that the table below gives, and it
-exits with an error because of the survivors. The run took 6 minutes on a
-shared machine, and the results did not change when the RTL of the last merge
-came in. All 19 lvl_dir tests pass on the unmutated design.
+builds and its test fails or stops on the cycle watchdog. The first run of
+the whole table with the command above, each test at the seed of its line in
+the test list, found 13 rows killed and 14 survived, and the target exits
+with an error while any row survives. The tests were then strengthened and
+the survivors run again, alone or in small tables, as described below. The
+table gives the latest result of each row: 21 killed and 6 survived, of
+which 5 keep their rule by a second mechanism and 1 is unreached. The whole
+table has not been run again on the final RTL, whose clean-up moved the
+lines of several rows.
 
 ===== ==== ============================================ ================================ ====================
 probe rule removed                                      test                             result
