@@ -99,7 +99,7 @@ The tools that run each step are named in `tools/README.rst`.
 ## Results
 
 Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
-`make mutants` and `make synth`. The test names are those of `dv/tests/tests.list`.
+`make mutants`, `make synth` and `make pnr`. The test names are those of `dv/tests/tests.list`.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -116,13 +116,15 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | formal proofs decided within 480 s each | all 5 | 4 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound, MSHR uniqueness), 1 undecided | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.4%, 99.2%, 78 of 79 (c_probe_mshr_ready never hit, listed in the known issues) | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 26, 2, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.7 ps | `make synth` |
-| cells, flip-flops, area | | 572,205 cells, 69,215 flip-flops, 78,205 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 8.8 ps | `make synth` |
+| cells, flip-flops, area | | 570,309 cells, 69,197 flip-flops, 78,120 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL (RTL of 587b8d2) | all 14 | 14 of 14 | `make pnr` |
 
-The design meets 2.5 ns by the synthesis estimate of layout, with 2.7 ps to
-spare, and its worst path runs between the slot state registers of the store
-queue's drain group. The verification note lists what
+The design meets 2.5 ns by the synthesis estimate of layout, with 8.8 ps to
+spare, and its worst path runs from the LQ's replay-pick valid register
+through load pipe 1's address add into its stage-1 virtual address
+register. The synthesis figures come from the RTL of 587b8d2. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
@@ -145,80 +147,78 @@ The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16). The other units are laid out at
 the default build. The full-size design is synthesized and timed by
 `make synth` only. The few assignments and the one register of `lvl_top`
-itself belong to no block.
+itself belong to no block. The core interface has 1,501 ports, which need a
+die perimeter of 144 um where the default floorplan gives 80 um, so the
+config gives it a die at 10 % utilization with pins on every track.
 
 A block passes when every net is routed, the router reports no DRC
 violation, neither setup nor hold slack is negative at the slow (WC) or the
-fast (BC) corner with extracted wires, and the routed netlist is proved
-equal to the unit's RTL. `make pnr` runs the blocks one at a time on four
-cores, runs the netlist checks below, and ends with one line per block from
-`syn/block_summary.py`, which fails on a missed figure or a missing or
-unreadable report. One block runs with `make -C syn -f pnr.mk BLOCKS=csr`.
+fast (BC) corner with extracted wires, the routed netlist is proved equal
+to the unit's RTL, and that RTL is still the RTL of the tree. `make pnr`
+lays the blocks out one at a time, or two at a time with
+`make pnr PNR_JOBS=2`, each on four threads with its logs in its own
+folder. It then runs the netlist checks below and ends with one line per
+block from `syn/block_summary.py`, which fails on a missed figure or a
+missing or unreadable report. A set of blocks runs with its figures, and
+without the netlist checks, as `make -C syn -f pnr.mk BLOCKS="csr alloc" layout`.
 
-The synthesized netlist of the default build (from `make synth`) runs two
-checks in the simulator, with the kit's cell models without timing and our
-macro models. Both runs start from X. The simulation is four-state, and
-every flop and every macro word is unknown until it is written. The netlist
-does not get the two-state random start of the rinit tests.
+When a block is synthesized, the flow writes `rtl.sha256` into the block's
+folder. It lists the file of every module that the block's elaboration
+used, the macros' models included, and every file that these include, with
+the SHA-256 of each as synthesis read it and the commit of the tree.
+`syn/block_summary.py` hashes each listed file of the current tree and
+fails the block if one differs or if the record is missing or unreadable.
+A block laid out at one commit therefore stands for any later commit whose
+files for that block are identical, as long as the config, the constraints
+and the flow's scripts are unchanged too. The record does not cover these.
 
-- The top-level test rnd_basic (seed 1, `+ops=200`) must pass.
-- `dv/gl/lvl_reset_x_tb.sv` holds reset for eight cycles with the inputs
-  idle and then fails, naming each output, if a valid, ready, credit or
-  store error output is unknown in the 32 cycles that follow.
+Figures from the block targets of `make pnr` (`syn/pnr.mk`), as
+`syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
+and cells leave out fillers and taps. The blocks ran in five calls of the
+layout target while the RTL of the other units was still being finished,
+and the column "laid out at" names the commit of each block's synthesis.
+Run at commit 587b8d2, the RTL of this release, `syn/block_summary.py` finds
+every recorded file of every block unchanged, and the config, the
+constraints and the flow's scripts did not change after the first of these
+commits, so all 14 rows are layouts of the RTL of 587b8d2. Every block
+passes.
 
-Figures from the block targets of `make pnr` (`syn/pnr.mk`), run one block
-at a time, as `syn/block_summary.py` prints them.
-Slacks are in ps with extracted wires, and cells leave out fillers and
-taps. The blocks ran at several versions of the RTL while it changed, and the
-column RTL names the commit of the design that each block was synthesized
-from.
-
-| block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | RTL |
+| block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | 01f1127 |
-| share_ctrl | default | 1,755 | 235.9 | 1500.2 | 29.4 | 1875.0 | 33.6 | 0 | 0 | equivalent | 01f1127 |
-| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 01f1127 |
-| ld_pipe1 | default | 6,799 | 793.4 | 506.6 | 24.2 | 1171.0 | 15.4 | 0 | 0 | equivalent | 01f1127 |
-| ld_pipe0 | default | 7,594 | 861.8 | 186.7 | 22.5 | 990.9 | 15.9 | 0 | 0 | equivalent | 01f1127 |
-| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 01f1127 |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 01f1127 |
-| amo | default | 9,932 | 1316.5 | 268.2 | 25.6 | 1034.7 | 19.6 | 0 | 0 | equivalent-x | 01f1127 |
-| sq | t2 | 75,636 | 9763.7 | 78.4 | 41.6 | 1043.4 | 14.4 | 0 | 0 | equivalent-x | c97099f |
-| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 94e1134 |
-| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 94e1134 |
-| lq | t2 | 96,655 | 12174.1 | 426.8 | 48.1 | 1129.8 | 29.7 | 0 | 0 | equivalent | 94e1134 |
-| dcache | default | 49,175 | 20003.6 | 130.8 | 53.6 | 978.0 | 22.0 | 0 | 0 | equivalent-x | 01f1127 |
-| miss | default | 57,523 | 7088.9 | 299.0 | 37.0 | 1050.4 | 12.4 | 0 | 0 | equivalent-x | 01f1127 |
+| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | bb5d1a5 |
+| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 1fc5bd5 |
+| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 1fc5bd5 |
+| ld_pipe1 | default | 6,852 | 795.5 | 488.2 | 22.2 | 1152.5 | 17.1 | 0 | 0 | equivalent | 3cc4d3f |
+| ld_pipe0 | default | 7,200 | 822.5 | 418.7 | 22.1 | 1123.6 | 15.3 | 0 | 0 | equivalent | 3cc4d3f |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 1fc5bd5 |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 3cc4d3f |
+| amo | default | 9,887 | 1318.7 | 244.4 | 26.7 | 1020.6 | 19.5 | 0 | 0 | equivalent | 088ac81 |
+| dcache | default | 49,175 | 20003.6 | 130.8 | 53.6 | 978.0 | 22.0 | 0 | 0 | equivalent-x | 1fc5bd5 |
+| miss | default | 56,372 | 6924.7 | 311.7 | 36.2 | 1058.6 | 8.6 | 0 | 0 | equivalent | a5552f9 |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 1fc5bd5 |
+| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 1fc5bd5 |
+| sq | t2 | 82,632 | 10467.0 | 283.1 | 37.8 | 1170.5 | 9.2 | 0 | 0 | equivalent-x | 088ac81 |
+| lq | t2 | 95,406 | 12034.0 | 444.8 | 60.3 | 1109.8 | 27.7 | 0 | 0 | equivalent | 088ac81 |
 
-Every block passes. The proofs of the atomics unit, the store queue, the
-L1D and the miss unit are marked equivalent-x because their references hold
-x values, which the check takes as any value. In the atomics unit, the L1D
-and the miss unit they are x constants, which in the L1D and the miss unit
-sit in the default of a selection whose result is masked. In the store queue
-they are reads past the end of arrays. The load and store queues have been laid out at the reduced build
-only. The predictor, the DTLB, the L1D and the miss unit, at 47,000 to
-58,000 cells, are laid out whole at the default build.
+The proofs of the L1D and the store queue are marked equivalent-x because
+their references hold x values, which the check takes as any value. In the
+L1D this is an x constant in the default of a selection whose result is
+masked. In the store queue they are x defaults of selections in the drain
+unit and one index that can pass the end of an array. The load and store
+queues have been laid out at the reduced build only. The predictor, the
+DTLB, the L1D and the miss unit, at 47,000 to 57,000 cells, are laid out
+whole at the default build.
 
-The blocks ran one at a time at the RTL commit of their row, and no single
-run of `make pnr` has yet taken every block at one commit. Commits 94e1134
-and 01f1127 differ only in the L1D, the bank arbiter and the miss unit, so
-the store queue (at c97099f) is the only block laid out from an older
-design. The first run of
-core_if stopped at pin placement, because its 1,501 ports need a die
-perimeter of 144 um where the default floorplan gave 80 um. The config gives
-it a die at 10 % utilization with pins on every track, and the second run,
-in the table, passes.
-
-Both netlist checks pass on the netlists of commits 94e1134, 01f1127 and
-bb8494d, the RTL of the synthesis figures above.
-rnd_basic ends on the same cycle (4,546) with the same counts of commits,
-grants and probes as the RTL run of the same seed. Outside `make pnr` we also
-ran seed 2 on both netlists, which matches the RTL in the same way. We traced
-every flop in three of these runs (seeds 1 and 2 of 94e1134, seed 1 of
-01f1127). The only flops that are known when reset ends and later go
-unknown hold data whose valid bit stays known: the miss unit's answer to the
-store queue's ownership request, the predicted store position in the LQ
-replay record and the way of a store queue drain write.
+Both netlist checks pass on the netlist of `make synth` at 587b8d2
+(`make -C syn -f pnr.mk netlist`). rnd_basic ends on the same cycle (4,546)
+with the same counts of commits, grants, probes and replays as the RTL run
+of the same seed. On the netlists of two earlier commits (94e1134 and
+01f1127) we also ran seed 2, which matched the RTL in the same way, and
+traced every flop. The only flops that were known when reset ended and later
+went unknown held data whose valid bit stayed known: the miss unit's answer
+to the store queue's ownership request, the predicted store position in the
+LQ replay record and the way of a store queue drain write. These two runs
+were not repeated at 587b8d2.
 
 ## Verification
 
