@@ -144,7 +144,8 @@ top level's port delays:
 | output | 500 ps | 50 ps |
 
 The load queue and the store queue are laid out at the reduced build t2
-(THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16). The other units are laid out at
+(THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
+they hold 223,155 and 148,755 cells (`make synth` at 587b8d2). The other units are laid out at
 the default build. The full-size design is synthesized and timed by
 `make synth` only. The few assignments and the one register of `lvl_top`
 itself belong to no block. The core interface has 1,501 ports, which need a
