@@ -182,7 +182,9 @@ Run at commit 587b8d2, the RTL of this release, `syn/block_summary.py` finds
 every recorded file of every block unchanged, and the config, the
 constraints and the flow's scripts did not change after the first of these
 commits, so all 14 rows are layouts of the RTL of 587b8d2. Every block
-passes.
+passes. No single call of `make pnr` has taken all 14 blocks. A call with
+`PNR_JOBS=2` laid core_if and share_ctrl out side by side at the same RTL,
+with the figures of the table.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
 |---|---|---|---|---|---|---|---|---|---|---|---|
