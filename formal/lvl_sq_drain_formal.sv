@@ -34,7 +34,32 @@ module lvl_sq_drain_formal (
     input logic                             line_drop,
     input logic                             line_take,
     input logic [                      2:0] watch_line_in,
-    input logic [           `LVL_WAY_W-1:0] watch_way_in
+    input logic [           `LVL_WAY_W-1:0] watch_way_in,
+
+    // drain registers, tied to their nets by the proof script
+    input logic [           6*4-1:0] probe_state,
+    input logic [  6*`LVL_TID_W-1:0] probe_tid,
+    input logic [           6*2-1:0] probe_kind,
+    input logic [ 6*`LVL_LINE_W-1:0] probe_line,
+    input logic [           6*3-1:0] probe_count,
+    input logic [           6*3-1:0] probe_wptr,
+    input logic [             6-1:0] probe_pair,
+    input logic [             6-1:0] probe_drop,
+    input logic [         6*4*3-1:0] probe_bank,
+    input logic [         6*4*8-1:0] probe_mask,
+    input logic [        6*4*64-1:0] probe_data,
+    input logic [6*4*`LVL_SQ_ID_W-1:0] probe_idx,
+    input logic [           6*4-1:0] probe_last,
+    input logic [           6*6-1:0] probe_older,
+    input logic [6*`LVL_SQ_POS_W-1:0] probe_start,
+    input logic [             6-1:0] probe_start_part,
+    input logic [             6-1:0] probe_fresh,
+    input logic [         6*4*8-1:0] probe_cmask,
+    input logic [2*`LVL_SQ_POS_W-1:0] probe_dptr,
+    input logic [               2-1:0] probe_dpart,
+    input logic [               2-1:0] probe_tdrop,
+    input logic [               2-1:0] probe_uc_state,
+    input logic [               2-1:0] probe_w1_free
 );
 
   localparam T = 2;
@@ -152,6 +177,8 @@ module lvl_sq_drain_formal (
   logic [`LVL_HALVES-1:0] drb_wr_halves;
   logic [6-1:0] lk_valid;
   logic [6*LINE_W-1:0] lk_line;
+  logic own_valid;
+  logic [`LVL_SET_W-1:0] t3q_set;
 
   lvl_sq_drain u_drain (
       .clk             (clk),
@@ -195,7 +222,7 @@ module lvl_sq_drain_formal (
       .m_res_data      (),
       .m_res_exc       (),
       .m_t3q_valid     (),
-      .m_t3q_set       (),
+      .m_t3q_set       (t3q_set),
       .s_t3_gnt        (t3_gnt),
       .s_t3r_tags      (t3r_tags),
       .s_t3r_state     (t3r_state),
@@ -213,7 +240,7 @@ module lvl_sq_drain_formal (
       .m_dsw_valid     (),
       .m_dsw_set       (),
       .m_dsw_way       (),
-      .m_own_valid     (),
+      .m_own_valid     (own_valid),
       .m_own_line      (),
       .m_own_set       (),
       .m_own_tid       (),
@@ -275,6 +302,10 @@ module lvl_sq_drain_formal (
     end
   end
 
+  // set of the tag read answered in this cycle
+  logic [`LVL_SET_W-1:0] t3q_set_reg;
+  always_ff @(posedge clk) t3q_set_reg <= t3q_set;
+
   logic unique_reg;
   logic [LINE_W-1:0] watch_full;
   logic watch_locked;
@@ -315,7 +346,7 @@ module lvl_sq_drain_formal (
       assume (!sdw_valid || (valid_reg[sdw_entry] && !ready_reg[sdw_entry]));
       assume (!commit_valid || 4'(uncommitted_from[commit_tid]) + 4'(commit_count) <= 4'(count[commit_tid]));
       for (int e = 0; e < N; e++) begin
-        automatic logic [2:0] span = 3'(2'(e % PART) - head_ring[commit_tid][1:0]);
+        automatic logic [2:0] span = 3'(2'(2'(e % PART) - head_ring[commit_tid][1:0]));
         if (commit_valid && thread_of(e) == int'(commit_tid) && span >= uncommitted_from[commit_tid]
             && 4'(span) < 4'(uncommitted_from[commit_tid]) + 4'(commit_count))
           assume (part0_reg[e] && ready_reg[e]);
@@ -326,7 +357,7 @@ module lvl_sq_drain_formal (
 
       // the watched line sits in the watched way only, with the modelled state
       for (int j = 0; j < `LVL_WAYS; j++) begin
-        if (t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == watch_full[LINE_W-1:`LVL_SET_W]) begin
+        if (t3q_set_reg == watch_full[`LVL_SET_W-1:0] && t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == watch_full[LINE_W-1:`LVL_SET_W]) begin
           assume (j == int'(watch_way));
           assume ((t3r_state[j*2+:2] == `LVL_MESI_E || t3r_state[j*2+:2] == `LVL_MESI_M) == unique_reg);
         end
@@ -395,7 +426,7 @@ module lvl_sq_drain_formal (
       if (flush_valid) begin
         tail_reg[flush_tid] <= flush_ring;
         for (int e = 0; e < N; e++) begin
-          automatic logic [2:0] span = 3'(2'(e % PART) - head_ring[flush_tid][1:0]);
+          automatic logic [2:0] span = 3'(2'(2'(e % PART) - head_ring[flush_tid][1:0]));
           if (thread_of(e) == int'(flush_tid) && span >= flush_at) valid_reg[e] <= 1'b0;
         end
       end
@@ -422,24 +453,288 @@ module lvl_sq_drain_formal (
   end
 
   // ---------------------------------------------------------------------------
+  // INVARIANTS
+  // ---------------------------------------------------------------------------
+  // The drain's slots, pointers and write stage against the model, checked
+  // beside the properties so that the proof is inductive. Every store still
+  // owed to the L1D sits in exactly one slot unit, in the order of the slots'
+  // ages, between the next record of its thread and the drain pointer.
+  localparam SLOTS = 6;
+  localparam UNITS = 4;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_LOOK = 4'd1;
+  localparam [3:0] S_TAG = 4'd2;
+  localparam [3:0] S_RDREQ = 4'd3;
+  localparam [3:0] S_RD1 = 4'd4;
+  localparam [3:0] S_RD2 = 4'd5;
+  localparam [3:0] S_WRITE = 4'd7;
+  localparam [3:0] S_LAST = 4'd8;
+
+  // Records of each thread in this cycle and drain pointer distances
+  logic [2:0] rec_count[T];
+  logic [2:0] dptr_dist[T];
+  always_comb begin
+    for (int t = 0; t < T; t++) begin
+      rec_count[t] = '0;
+      for (int r = 0; r < 2; r++)
+        if (vis_valid[r] && vis_tid[r*`LVL_TID_W+:`LVL_TID_W] == `LVL_TID_W'(t)) rec_count[t] = rec_count[t] + 3'd1;
+      dptr_dist[t] = {probe_dptr[t*POS_W+ID_W], probe_dptr[t*POS_W+:2]} - vis_reg[t];
+    end
+  end
+
+  // Slot fields
+  logic [3:0] sl_state[SLOTS];
+  logic sl_thread[SLOTS];
+  logic [2:0] sl_count[SLOTS];
+  logic [2:0] sl_wptr[SLOTS];
+  logic [2:0] sl_end[SLOTS];  // distance of the slot's end from the next record
+  logic [LINE_W-1:0] sl_line[SLOTS];
+  logic [POS_W-1:0] sl_start[SLOTS];
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      sl_state[s] = probe_state[s*4+:4];
+      sl_thread[s] = probe_tid[s*`LVL_TID_W];
+      sl_count[s] = probe_count[s*3+:3];
+      sl_wptr[s] = probe_wptr[s*3+:3];
+      sl_line[s] = probe_line[s*LINE_W+:LINE_W];
+      sl_start[s] = probe_start[s*POS_W+:POS_W];
+      sl_end[s] = {sl_start[s][ID_W], sl_start[s][1:0]} + sl_count[s] - vis_reg[sl_thread[s]];
+    end
+  end
+
+  // A slot's first unit still owed follows the end of another slot of its
+  // thread or is the next record, and the drain pointer follows the youngest
+  // slot, so the owed units cover every position up to the pointer.
+  logic [2:0] sl_first[SLOTS];
+  logic [SLOTS-1:0] follows;
+  logic [T-1:0] pointer_ok;
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++)
+      sl_first[s] = {sl_start[s][ID_W], sl_start[s][1:0]} + sl_wptr[s] - vis_reg[sl_thread[s]];
+    for (int s = 0; s < SLOTS; s++) begin
+      follows[s] = sl_first[s] == rec_count[sl_thread[s]];
+      for (int i = 0; i < SLOTS; i++)
+        if (i != s && sl_state[i] != S_IDLE && sl_thread[i] == sl_thread[s] && sl_end[i] == sl_first[s])
+          follows[s] = 1'b1;
+    end
+    for (int t = 0; t < T; t++) begin
+      pointer_ok[t] = dptr_dist[t] == rec_count[t];
+      for (int i = 0; i < SLOTS; i++)
+        if (sl_state[i] != S_IDLE && sl_state[i] != S_LAST && sl_thread[i] == 1'(t) && sl_end[i] == dptr_dist[t])
+          pointer_ok[t] = 1'b1;
+    end
+  end
+
+  // Each proof task asserts one group of checks in the cycle it checks and
+  // assumes that every check held in the cycle before, so the tasks together
+  // show that the conjunction of all checks is 1-inductive. Group 0 asserts
+  // them all.
+`ifdef GROUP
+`define CHECK(group, cond) begin ok = ok && (cond); if ((group) == `GROUP || `GROUP == 0) assert (cond); end
+`else
+`define CHECK(group, cond) begin ok = ok && (cond); end
+`endif
+
+  logic control_ok;
+  logic data_ok;
+  logic property_ok;
+
+  always_comb begin
+    automatic logic ok = 1'b1;
+    if (!init && init_after) begin
+      `CHECK(1, probe_state == '0);
+      `CHECK(1, probe_fresh == '0);
+      `CHECK(1, vis_valid == '0);
+      `CHECK(1, valid_reg == '0);
+      `CHECK(1, !unique_reg);
+      `CHECK(1, probe_uc_state == '0);
+      for (int t = 0; t < T; t++) `CHECK(1, vis_reg[t] == '0 && commit_reg[t] == '0 && tail_reg[t] == '0);
+    end else if (!init) begin
+      automatic int in_tag = 0;
+      automatic int in_rd1 = 0;
+      automatic int in_rd2 = 0;
+      automatic int in_fresh = 0;
+
+      // queue pointers
+      `CHECK(1, probe_uc_state == '0);
+      `CHECK(1, probe_dpart == '0);
+      `CHECK(1, probe_tdrop == '0);
+      `CHECK(1, free == recorded);
+      `CHECK(1, probe_w1_free == vis_valid);
+      for (int t = 0; t < T; t++) begin
+        `CHECK(1, head[t*POS_W+2+:4] == 4'(t));
+        `CHECK(1, head_ring[t] == vis_reg[t]);
+        `CHECK(1, probe_dptr[t*POS_W+2+:4] == 4'(t));
+        `CHECK(1, rec_count[t] <= dptr_dist[t]);
+        `CHECK(1, dptr_dist[t] <= uncommitted_from[t]);
+        `CHECK(1, uncommitted_from[t] <= count[t]);
+        `CHECK(2, pointer_ok[t]);
+      end
+
+      // model entries
+      for (int e = 0; e < N; e++) begin
+        automatic int t = thread_of(e);
+        automatic logic [2:0] span = 3'(2'(2'(e % PART) - vis_reg[t][1:0]));
+        automatic logic [2:0] ring = vis_reg[t] + span;
+        `CHECK(3, valid_reg[e] == (span < count[t]));
+        `CHECK(3, lag_reg[e] == '0);
+        if (valid_reg[e]) begin
+          `CHECK(3, wrap_reg[e] == ring[2]);
+          `CHECK(3, !seen_reg[e]);
+          if (span < uncommitted_from[t]) `CHECK(3, part0_reg[e] && ready_reg[e]);
+        end
+      end
+
+      // slots
+      for (int s = 0; s < SLOTS; s++) begin
+        automatic int t = sl_thread[s];
+        automatic logic [3:0] st = sl_state[s];
+        `CHECK(4, st <= S_RD2 || st == S_WRITE || st == S_LAST);
+        if (probe_fresh[s]) `CHECK(4, st == S_LOOK);
+        if (st == S_TAG) in_tag++;
+        if (st == S_RD1) in_rd1++;
+        if (st == S_RD2) in_rd2++;
+        if (probe_fresh[s]) in_fresh++;
+        if (st != S_IDLE) begin
+          `CHECK(4, probe_tid[s*`LVL_TID_W+1] == 1'b0);
+          `CHECK(4, probe_kind[s*2+:2] == 2'd0 && !probe_pair[s] && !probe_drop[s] && !probe_start_part[s]);
+          `CHECK(4, sl_count[s] >= 3'd1 && sl_count[s] <= 3'(UNITS));
+          `CHECK(4, sl_start[s][2+:4] == 4'(t));
+          if (st == S_TAG) `CHECK(4, t3q_set_reg == sl_line[s][`LVL_SET_W-1:0]);
+          if (st <= S_RD2) `CHECK(4, sl_wptr[s] == '0);
+          if (st == S_WRITE) `CHECK(4, sl_wptr[s] < sl_count[s]);
+          if (st == S_LAST) `CHECK(4, sl_wptr[s] == sl_count[s] && sl_end[s] >= 3'd1 && sl_end[s] <= rec_count[t]);
+          if (st != S_LAST) `CHECK(4, sl_first[s] >= rec_count[t] && sl_end[s] > sl_first[s] && sl_end[s] <= dptr_dist[t]);
+          if (st != S_LAST && sl_wptr[s] != '0) `CHECK(2, sl_first[s] == rec_count[t]);
+          if (st != S_LAST) `CHECK(2, follows[s]);
+          for (int u = 0; u < UNITS; u++) begin
+            if (3'(u) < sl_count[s]) begin
+              `CHECK(4, probe_idx[(s*UNITS+u)*ID_W+:ID_W] == {4'(t), 2'(sl_start[s][1:0] + 2'(u))});
+              `CHECK(4, probe_last[s*UNITS+u]);
+            end
+          end
+          for (int j = 0; j < SLOTS; j++) begin
+            if (j != s && sl_state[j] != S_IDLE && sl_thread[j] == sl_thread[s]) begin
+              `CHECK(5, sl_end[s] != sl_end[j]);
+              `CHECK(5, probe_older[s*SLOTS+j] == (sl_end[s] < sl_end[j]));
+              if (probe_older[s*SLOTS+j]) `CHECK(5, sl_end[s] <= sl_first[j]);
+              if (probe_older[s*SLOTS+j] && st <= S_TAG) `CHECK(5, sl_state[j] == S_LOOK);
+            end
+          end
+        end
+      end
+      `CHECK(4, in_tag <= 1 && in_rd1 <= 1 && in_rd2 <= 1 && in_fresh <= 1);
+    end
+    control_ok = ok;
+  end
+
+  // Every store still owed to the L1D sits in its slot with the model's line,
+  // bank, mask and data, and a group past its lookup of the watched line
+  // holds it unique.
+  always_comb begin
+    automatic logic ok = 1'b1;
+    if (!init && !init_after) begin
+      for (int e = 0; e < N; e++)
+        if (valid_reg[e] && ready_reg[e]) `CHECK(6, dgen_reg[e*2+:2] == gen_reg[e*2+:2]);
+
+      for (int s = 0; s < SLOTS; s++) begin
+        automatic logic [3:0] st = sl_state[s];
+        if (st != S_IDLE) begin
+          if (st >= S_RDREQ && sl_line[s] == watch_full) `CHECK(6, unique_reg);
+          for (int u = 0; u < UNITS; u++) begin
+            automatic int e = probe_idx[(s*UNITS+u)*ID_W+:ID_W];
+            automatic logic [7:0] mask = probe_mask[(s*UNITS+u)*8+:8];
+            if (3'(u) < sl_count[s]) begin
+              if (3'(u) >= sl_wptr[s]) begin
+                `CHECK(6, sl_line[s] == LINE_W'(ent_word0[e*WORD_W+:WORD_W] >> 3));
+                `CHECK(6, probe_bank[(s*UNITS+u)*3+:3] == addr_reg[e*6+:3]);
+                `CHECK(6, mask == mask_reg[e*8+:8]);
+                if (!probe_fresh[s])
+                  for (int b = 0; b < 8; b++)
+                    if (mask[b]) `CHECK(6, probe_data[(s*UNITS+u)*64+b*8+:8] == tag_of(e, gen_reg[e*2+:2]));
+              end
+              if (!probe_fresh[s] && st <= S_RD2) `CHECK(6, (probe_cmask[(s*UNITS+u)*8+:8] & mask) == mask);
+            end
+          end
+        end
+      end
+    end
+    data_ok = ok;
+  end
+
+`ifdef COVER
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  // The first store of a group that missed and was cancelled, and the watched
+  // line after its unique state was taken away
+  logic missed_reg;
+  logic [ID_W-1:0] missed_entry_reg;
+  logic regained_reg;
+  always_ff @(posedge clk) begin
+    if (init) begin
+      missed_reg   <= 1'b0;
+      regained_reg <= 1'b0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (own_valid && sl_state[s] == S_TAG) begin
+          missed_reg <= 1'b1;
+          missed_entry_reg <= {4'(sl_thread[s]), sl_start[s][1:0]};
+        end
+      end
+      if (unique_reg && line_drop && !watch_locked) regained_reg <= 1'b1;
+    end
+  end
+
+  logic [1:0] rec_watch;
+  always_comb begin
+    for (int r = 0; r < 2; r++) rec_watch[r] = vis_valid[r] && vis_addr[r*`LVL_PA_W+6+:LINE_W] == watch_full;
+  end
+
+  logic any_merge;
+  logic any_long;
+  always_comb begin
+    any_merge = 1'b0;
+    any_long  = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (sl_state[s] == S_RD2) any_merge = 1'b1;
+      if (sl_state[s] == S_LAST && sl_count[s] >= 3'd3) any_long = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init) begin
+      cover (vis_valid == 2'b11 && vis_tid[0+:`LVL_TID_W] == vis_tid[`LVL_TID_W+:`LVL_TID_W]);
+      cover (vis_valid == 2'b11 && vis_tid[0+:`LVL_TID_W] != vis_tid[`LVL_TID_W+:`LVL_TID_W]);
+      cover (missed_reg && recorded[missed_entry_reg[2:0]]);
+      cover (rec_watch != 2'b00 && regained_reg);
+      cover (any_merge);
+      cover (any_long);
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   always_comb begin
+    automatic logic ok = 1'b1;
     if (!init) begin
-`ifdef ORDER
-      assert (vis_ok == 2'b11);
-`endif
-`ifdef UNIQUE
-      assert (vis_unique == 2'b11);
-`endif
-`ifdef NOLOSS
+      `CHECK(7, vis_ok == 2'b11);
+      `CHECK(7, vis_unique == 2'b11);
       for (int e = 0; e < N; e++) begin
-        if (free[e]) assert (valid_reg[e] && (seen_reg[e] || recorded[e]));
-        assert (lag_reg[e] <= 3'(LAG));
+        if (free[e]) `CHECK(7, valid_reg[e] && (seen_reg[e] || recorded[e]));
+        `CHECK(7, lag_reg[e] <= 3'(LAG));
       end
-      for (int t = 0; t < T; t++) assert (4'(count[t]) <= 4'(PART));
-`endif
+      for (int t = 0; t < T; t++) `CHECK(7, 4'(count[t]) <= 4'(PART));
     end
+    property_ok = ok;
   end
+
+`ifdef GROUP
+  logic checked_reg = 1'b1;
+  always_ff @(posedge clk) checked_reg <= control_ok && data_ok && property_ok;
+  always_comb assume (checked_reg);
+`endif
 
 endmodule

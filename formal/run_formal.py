@@ -15,7 +15,14 @@ from run_tests import known_entry, read_known  # noqa: E402
 # checked its depth, so it counts as undecided like a time-out.
 PROOFS = [
     ("sq_fwd", None, False),
-    ("sq_drain", None, True),
+    ("sq_drain", "g1", False),
+    ("sq_drain", "g2", False),
+    ("sq_drain", "g3", False),
+    ("sq_drain", "g4", False),
+    ("sq_drain", "g5", False),
+    ("sq_drain", "g6", False),
+    ("sq_drain", "g7", False),
+    ("sq_drain", "cover", False),
     ("lq_alloc", "noloss", False),
     ("lq_alloc", "bound", False),
     ("miss", "mshr", False),
