@@ -1119,7 +1119,11 @@ That frontend turns loop indices that are left unassigned on some paths of
 ``lvl_sq_drain``, ``lvl_sq_group`` and ``lvl_sq_pick`` into latches that
 nothing reads, and the script deletes them. read_slang ignores the anyconst
 attribute and gives an undriven net a free value at every use, so the drain
-harness samples its free choice of line and way in the reset cycle. The miss harness replaces the writeback RAM by one whose
+harness samples its free choice of line and way in the reset cycle. The
+drain harness also takes the registers of the drain's slots, pointers and
+write stage as inputs, and its script ties them to the flattened nets,
+because a harness read by read_slang cannot name nets inside a module read by
+the other frontend. The miss harness replaces the writeback RAM by one whose
 read data is free, because no checked behaviour depends on line data.
 
 ``make formal`` runs every proof, several at once, and prints one line per
@@ -1129,17 +1133,19 @@ target. An undecided proof or a time-out is excused only when the known
 issues list the proof as ``formal_`` and its name, with the reason. It is
 then printed as KNOWN with that reason, and a listed proof that passes is
 printed with a note that its entry can go. A counterexample always fails.
-The drain proof is bounded, and its depth covers no window of the property,
-so a run that reaches its depth is printed as BOUNDED and counts like a
-time-out.
+A bounded proof that reaches its depth is printed as BOUNDED and counts like
+a time-out. No proof is bounded at present.
 
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
 own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             121
-store order, drain frees, unique writes     ``lvl_sq_drain``       smtbmc       undecided, no      >480
-                                                                   bitwuzla     counterexample in
-                                                                                11 of 14 steps
+store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          200
+                                            ``lvl_sq_pick``,       bitwuzla     1-induction
+                                            ``lvl_sq_group``,
+                                            ``lvl_sq_write``
+drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        72
+                                                                   bitwuzla
 LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
@@ -1158,16 +1164,12 @@ upper figures. On an idle machine own-thread forwarding was proved in 23
 seconds before partial covers were added. The MSHR proof and its cover
 task were timed in a later run of the same script over those two alone, at
 a load average near 30, with the list of proofs set as the MSHR proof now
-needs (an unbounded proof and a cover task). The bounded drain proof is set
-to depth 14. It runs smtbmc with bitwuzla on the word-level model, which
-gets further within the limit than abc bmc3 on the gate-level one (abc bmc3
-reached steps 9 and 6 in earlier runs of the drain and MSHR proofs). An
-earlier drain run stopped at step 8 on the unique-write assertion.
-Its trace showed a gap in the harness and no fault of the drain. The watched
-line was a different free value at each use, so the model took the line away
-while a group held it. The line is now held from reset. The undecided drain
-proof is listed in the known issues, so ``make formal`` reports it as KNOWN
-and does not fail on it.
+needs (an unbounded proof and a cover task). The drain tasks were timed the
+same way, two at a time, while the load average fell from 30 to 8. The table
+gives the slowest of the seven proof tasks (group 2, 200 seconds), and the
+others took 77 to 167 seconds. About a minute of each goes to reading and
+flattening the design, and the induction step takes half a minute to two
+minutes.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1236,6 +1238,55 @@ that hold one line. With GetS and GetM sent ahead of pending GrantAcks,
 induction fails, and bounded model checking of the property alone, without
 the invariants, stops at step 9 on a GetS or GetM for the line of a Grant
 whose GrantAck waits.
+
+The drain proof is unbounded as well. Beside the properties its harness
+checks invariants that tie the drain's slots, pointers and write stage to the
+harness's model of the queue, the L1D line and the stores in flight:
+
+- each thread's head is the store it records next, its drain pointer lies
+  between the stores recorded in this cycle and its oldest uncommitted store,
+  and the model's entries are valid exactly from the head to the tail, with
+  the model's wrap bit, none recorded yet, and every committed one with its
+  address and data,
+- a busy slot holds only STOREs (no split pair, drop or uncached write), one
+  to four units at consecutive positions from its start, each naming the
+  entry at its position, and its write pointer is zero before the write stage
+  and below its count in it,
+- the units still owed by the slots of a thread run without a gap from the
+  stores recorded in this cycle to the drain pointer, because a slot's first
+  owed unit is the next record or follows the end of another slot of its
+  thread, a partly written slot owes the next record, and the drain pointer
+  follows the youngest slot,
+- a slot's age bits follow the order of the slots' ends within a thread, an
+  older slot ends before a younger one's first owed unit, a slot in its
+  lookup or hit check is younger than none past it, a slot in its last access
+  cycle ends among this cycle's records, and at most one slot is in the hit
+  check, in each merge-read stage or in its fill cycle,
+- the write stage frees exactly the entries it records,
+- every owed unit holds the model's line, bank and mask, its data holds the
+  store's bytes (under the merge mask as well until the merge), every ready
+  entry holds the data of its current store, and a group past its hit check
+  for the watched line finds it unique.
+
+The checks fall into seven groups: queue pointers, the gapless owed units,
+model entries, slot contents, slot ages, data, and the properties.
+``sq_drain.sby`` has one task per group (``g1`` to ``g7``). Each task
+asserts its own group and assumes that every check of every group held in
+the cycle before, so the seven proofs together show that the conjunction is
+1-inductive. Each of them fits the limit. A single proof of all the checks,
+in an earlier form that counted the owners of each position, ran past the
+limit with bitwuzla and past ten minutes with yices. The cover task of
+the same file reaches, within 12 steps, two records of one thread in
+one cycle, records of both threads in one cycle, the record of the first
+store of a group that missed and was cancelled, a record of the watched line
+after its unique state was taken away, a merge read, and a group of three
+stores in its last access cycle. The proof was also run on copies of the RTL
+with one fault each, as bounded model checking of all seven groups at once.
+With the hit check taking a line in any state as unique, it stops at step 7
+on a group in its write stage for the watched line while the line is not
+unique. With the second writer of a thread going while the first one waits
+for its bank, it stops at step 9, where a group's store is recorded ahead of
+the store of the older group of its thread.
 
 Properties
 ~~~~~~~~~~

@@ -113,7 +113,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
-| formal proofs decided within 480 s each | all 5 | 4 proved (own-thread forwarding, LQ frees and counts, LQ allocation bound, MSHR uniqueness), 1 undecided | `make formal` |
+| formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.4%, 99.2%, 78 of 79 (c_probe_mshr_ready never hit, listed in the known issues) | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 27, 1, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.7 ps | `make synth` |
@@ -230,11 +230,11 @@ in `doc/verification.rst`. Spike traces are regenerated outside CI with
 
 `make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
 LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units,
-each with a limit of 480 s. Own-thread forwarding, the LQ frees and counts,
-the LQ allocation bound and MSHR uniqueness are proved without a bound. The
-store order proof is bounded, set to depth 14 (store order, drain frees and
-unique writes), and reached 11 steps within the limit. No depth covers this
-property, so it stays undecided even when it reaches its depth. It stands in
-the known issues as a `formal_*` entry, which excuses a time-out but never a
-counterexample.
+each with a limit of 480 s. Every proof is unbounded: own-thread forwarding,
+store order with drain frees and unique writes (1-induction, in seven tasks
+of one group of checks each), the LQ frees and counts, the LQ allocation
+bound and MSHR uniqueness. The drain and MSHR proofs have cover tasks that
+show their assumptions leave the checked behaviour reachable. A proof that
+cannot be decided would stand in the known issues as a `formal_*` entry,
+which excuses a time-out but never a counterexample.
 `doc/verification.rst` gives the table.
