@@ -109,6 +109,27 @@ module lvl_drain_order_chk #(
   a_free_recorded :
   assert property (@(posedge clk) disable iff (rst) dropped != '0 |=> (m_st_err_set & $past(dropped)) == $past(dropped));
 
+  // A store that has given all its records leaves within two cycles.
+  logic [N-1:0] done;
+  logic [1:0] done_age_reg[N];
+  always_comb begin
+    for (int e = 0; e < N; e++)
+      done[e] = s_ent_valid[e] && writes(e) && s_ent_op[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE
+          && seen_reg[e] >= (s_ent_split[e] ? 2'd2 : 2'd1);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < N; e++) begin
+      if (rst || !done[e] || m_free[e]) done_age_reg[e] <= '0;
+      else if (done_age_reg[e] != 2'd3) done_age_reg[e] <= done_age_reg[e] + 2'd1;
+    end
+  end
+
+  for (genvar e = 0; e < N; e++) begin : g_done
+    a_free_after_record :
+    assert property (@(posedge clk) disable iff (rst) done_age_reg[e] <= 2'd2);
+  end
+
 endmodule
 
 bind lvl_sq_drain lvl_drain_order_chk #(
