@@ -1079,7 +1079,8 @@ checker                     bound to         assertion
                                              of its thread that owes one, with its address, mask and data;
                                              a_free_valid and a_free_recorded: an entry leaves only while
                                              allocated, and a store leaves without its record only with a
-                                             sticky store error
+                                             sticky store error; a_free_after_record: a store leaves
+                                             within two cycles of its last record
 ``lvl_lq_free_chk``         ``lvl_lq``       a_lq_free_once, a_lq_alloc_free: an LQ entry is freed only
                                              while allocated, and allocated only while free
 ``lvl_lq_count_chk``        ``lvl_alloc``    a_lq_count: each thread's LQ count is the number of entries
@@ -1093,7 +1094,10 @@ checker                     bound to         assertion
                                              is held E or M
 =========================== ================ =================================================================
 
-The LQ allocation bound is held in simulation by a_lq_wait_bound above.
+The LQ allocation bound is held in simulation by a_lq_wait_bound above. The
+drain proof's bound on a thread's share of the queue (the head never passes
+the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
+count within its partition.
 
 Formal proofs
 -------------
