@@ -1144,11 +1144,11 @@ a time-out. No proof is bounded at present.
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
 own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             121
-store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          200
+store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          130
                                             ``lvl_sq_pick``,       bitwuzla     1-induction
                                             ``lvl_sq_group``,
                                             ``lvl_sq_write``
-drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        72
+drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        79
                                                                    bitwuzla
 LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
                                             ``lvl_lq``             bitwuzla     2-induction
@@ -1169,9 +1169,9 @@ seconds before partial covers were added. The MSHR proof and its cover
 task were timed in a later run of the same script over those two alone, at
 a load average near 30, with the list of proofs set as the MSHR proof now
 needs (an unbounded proof and a cover task). The drain tasks were timed the
-same way, two at a time, while the load average fell from 30 to 8. The table
-gives the slowest of the seven proof tasks (group 2, 200 seconds), and the
-others took 77 to 167 seconds. About a minute of each goes to reading and
+same way, two at a time, at a load average of 8 to 15. The table
+gives the slowest of the seven proof tasks (group 2, 130 seconds), and the
+others took 51 to 108 seconds. About a minute of each goes to reading and
 flattening the design, and the induction step takes half a minute to two
 minutes.
 
