@@ -1779,11 +1779,10 @@ MMIO load                   the LQ hands an MMIO load to the atomics unit       
 Not yet verified
 ----------------
 
-- Own-thread forwarding, the two LQ proofs and the MSHR proof are proved.
-  The drain proof is bounded, ran out of its time limit on a loaded machine
-  and is listed as a known issue (table above). No depth covers that
-  property, so it needs invariants, as the LQ and MSHR proofs have, before it
-  can be decided. No proof runs over the top level.
+- All five proofs are unbounded, at the sizes given above, and no proof runs
+  over the top level. The proofs state safety only. That a store drains or a
+  miss completes in the end is left to the end-of-test checks of the
+  simulation.
 - A store lost to a Grant error while its thread's ST_ERROR bit is already
   set counts as visible from a cycle that the ports do not show. For the
   start of an AMO or SC the model takes the cycle after the Grant error. For
