@@ -407,9 +407,21 @@ module lvl_lq_alloc_formal (
         && u_lq.g_entry[e].u_entry.rob_reg == rob_reg[e*ROB_W+:ROB_W];
   end
 
+  // Each entry keeps its thread twice, as a number and one-hot.
+  logic [N-1:0] lq_thread_ok;
+  for (genvar e = 0; e < N; e++) begin : g_thread
+    logic [T-1:0] bit_ok;
+    for (genvar k = 0; k < T; k++) begin : g_bit
+      assign bit_ok[k] = u_lq.g_entry[e].u_entry.thread_reg[k] ==
+          (u_lq.g_entry[e].u_entry.tid_reg == `LVL_TID_W'(k));
+    end
+    assign lq_thread_ok[e] = &bit_ok;
+  end
+
   always_comb begin
     if (!init) begin
       assert (lq_valid == used_reg);
+      assert (&lq_thread_ok);
       for (int e = 0; e < N; e++) if (used_reg[e]) assert (lq_match[e]);
     end
   end
