@@ -42,8 +42,11 @@ model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 # proofs at THREADS=2, SQ_ENTRIES=8 and LQ_ENTRIES=8, several at once
+# A proof runs its base case and its induction step side by side, so half as
+# many proofs as cores run at once, or the proofs pass their time limit.
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 formal:
-	python3 formal/run_formal.py --build $(BUILD)/formal -j $(JOBS)
+	python3 formal/run_formal.py --build $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # units whose own tests pass; their rows of the mutation table run in CI
 MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,mdp,miss,pipes,sq

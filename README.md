@@ -83,13 +83,15 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 | `make pnr` | layout of each block, equivalence of each routed netlist, and the netlist checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools with `make check-tools` and
-then starts `make lint`, `make elab`, `make test`, `make coverage` and
-`make formal` side by side, and `make mutants` once they have ended. Each
-target writes its own log, and the logs are printed whole, one after the
-other, at the end. The proofs stop at a wall-clock limit, so the other
-targets beside them run at the lowest priority (`nice -n 19`), which leaves
-the proofs their cores. The mutants run alone because their tests also have
-a wall-clock limit. A target that exits non-zero or ends without writing its
+then runs three rounds: `make formal` with `make lint` and `make elab` beside
+it at the lowest priority (`nice -n 19`), then `make test` and
+`make coverage` side by side, then `make mutants` alone. Each target writes
+its own log, and the logs are printed whole, one after the other, at the
+end. The proofs and the mutants' tests stop at a wall-clock limit, so
+neither shares the machine with the compiles of the test and coverage
+builds, which once slowed the proofs past their limit. `make formal` runs
+half as many proofs at once as there are cores, because each proof runs its
+base case and its induction step side by side. A target that exits non-zero or ends without writing its
 status fails the run, and so does `make test` or `make coverage` unless its
 last line reads `N passed, 0 failed`.
 `make coverage` takes about 70 processor minutes, about 10 minutes on eight
