@@ -1186,7 +1186,8 @@ entries, and with them the properties are 2-inductive:
   matches the model, and its per-thread counts, released counts and free
   count match the entries held up to the stage at which a free reaches them,
 - the queue's entries are valid exactly where the model holds a load, with
-  the model's thread and ROB ID (``lq_alloc_noloss``),
+  the model's thread and ROB ID, and each entry's one-hot copy of its
+  thread matches its thread number (``lq_alloc_noloss``),
 - for the bound, a thread is ready only while it holds no entry, it never
   holds two entries of one bank, and every entry that a held thread still
   owns is younger than its held count, so a thread held for six cycles owns
