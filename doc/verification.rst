@@ -1143,37 +1143,35 @@ a time-out. No proof is bounded at present.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             121
-store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          130
+own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             34
+store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          148
                                             ``lvl_sq_pick``,       bitwuzla     1-induction
                                             ``lvl_sq_group``,
                                             ``lvl_sq_write``
-drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        79
+drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        85
                                                                    bitwuzla
-LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          114
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          25
                                             ``lvl_lq``             bitwuzla     2-induction
-LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          51
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
                                                                    bitwuzla     2-induction
-no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          54
+no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          44
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        51
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        43
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
-Every proof has a limit of 480 seconds, so the proofs running side by side
-finish within about eight minutes. The table gives the wall-clock seconds and
-depths of one run of ``make formal`` with three proofs at a time, while the
-eight cores carried a load average near 70 from other work, so the times are
-upper figures. On an idle machine own-thread forwarding was proved in 23
-seconds before partial covers were added. The MSHR proof and its cover
-task were timed in a later run of the same script over those two alone, at
-a load average near 30, with the list of proofs set as the MSHR proof now
-needs (an unbounded proof and a cover task). The drain tasks were timed the
-same way, two at a time, at a load average of 8 to 15. The table
-gives the slowest of the seven proof tasks (group 2, 130 seconds), and the
-others took 51 to 108 seconds. About a minute of each goes to reading and
-flattening the design, and the induction step takes half a minute to two
-minutes.
+Every proof has a limit of 480 seconds. ``make formal`` runs half as many
+proofs at once as there are cores, because each proof runs its base case and
+its induction step side by side. The table gives the wall-clock seconds of
+the CI run of ``make formal`` on the release commit, four proofs at a time
+on eight cores with only lint and elaboration beside them at the lowest
+priority. All 13 proofs and cover runs ended in 243 seconds. The drain
+property is proved in seven tasks, and the table gives the slowest (group 2).
+The others took 58 to 126 seconds. About a minute of each goes to reading and
+flattening the design. An earlier CI run that started eight proofs at once
+beside the compiles of the test and coverage builds stopped all seven drain
+tasks at the limit and took 343 seconds for own-thread forwarding, so the
+proofs now run before those builds.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
