@@ -1691,26 +1691,23 @@ Figures
 ================================ ============ =====================================
 figure                           target       measured (``make coverage``)
 ================================ ============ =====================================
-lines of ``rtl/``                90%          99.4% (3,555 of 3,577)
-branches of ``rtl/``             90%          99.2% (1,238 of 1,248)
-cover points hit                 every one    78 of 79
+lines of ``rtl/``                90%          99.3% (3,629 of 3,653)
+branches of ``rtl/``             90%          99.2% (1,256 of 1,266)
+cover points hit                 every one    79 of 79
 ================================ ============ =====================================
 
 These figures come from one run of ``make coverage`` inside ``.ci/run`` on
-the final RTL: 131 tests on 6 builds in 1,416 s on eight cores beside the
-other checks, 2,332 processor seconds compiling and merging and 1,523
-running. The point not hit in that run is ``c_probe_mshr_ready``, a probe
-for a line whose MSHR waits with its GET ready to send. lvl_dir_probe_unsent_get,
-added since, reaches it within the credit rules of the protocol note. Run
-alone on the THREADS=1 build (``python3 dv/cov/run_cov.py --filter
-'^lvl_dir_probe_unsent_get$' --builds '^tb_threads1$'``), it hits the point
-8 times, once in each round (594 s, 784 processor seconds). The full run
-has not been repeated, so the table still gives 78 of 79. The lines and
-branches left are corner cases:
+the release commit: 143 tests on 6 builds in 1,881 s on eight cores beside
+``make test``, with a cold compiler cache, 3,323 processor seconds compiling
+and merging and 1,624 running. The builds were ready after 1,730 s.
+``c_probe_mshr_ready``, a probe for a line whose MSHR waits with its GET
+ready to send, is now hit by lvl_dir_probe_unsent_get. In the same run
+rv_fwd_drain_window failed its reach check (6 partial-cover loads of the 10
+it asks for, where the simulator reaches exactly 10), and it is listed in
+the known issues. The lines and branches left are corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
-decode, the LQ entry's second-part write, and the LOCK wait reason that no
-unit sets.
+decode, and the LQ entry's second-part write.
 
 An earlier run on a loaded machine was made in pieces at 2 to 3 jobs, and
 its step times are kept below. The processor time is the measure that

@@ -56,6 +56,35 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 - LR/SC, AMOs at the L1D under a line lock, FENCE, MMIO at the
   non-speculative turn, misaligned loads and stores including page crossings.
 
+## Release
+
+This tree is release 1.0 of the LSU, and its RTL is that of commit
+587b8d2. Later commits change only documents, tests, checkers, proofs and
+scripts. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
+16 MSHRs, the parameters of `lvl_top`. The release was declared because all
+of the following hold:
+
+- every target of the results table below is met, with the figure and the
+  make target that measured it;
+- all 14 blocks meet the block criteria of `make pnr`: they are routed with
+  no DRC violation and no negative setup or hold slack at WC and BC, each
+  routed netlist is proved equal to its RTL, and the RTL record of every
+  block matches 587b8d2. The synthesized netlist of the default build
+  passes both netlist checks;
+- `make formal` proves all five properties unbounded, and the coverage and
+  mutation figures meet their targets;
+- the known issues list no data corruption and no hang. They hold one
+  reach check that falls short in the Verilator build of `make coverage`
+  only (rv_fwd_drain_window, whose values all pass) and one test weakness
+  (rule-removal probe P27, which the ports do not reach);
+- every feature listed above is built and tested, and the parameter sweeps
+  of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
+  SQ entries and 4 to 16 MSHRs.
+
+The blocks were laid out in five calls of the layout target while other
+units were still changing, not in one call of `make pnr` at 587b8d2. The
+RTL record ties each layout to that commit (Physical design).
+
 ## Layout
 
 | folder | contents |
@@ -116,7 +145,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
 | formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.4%, 99.2%, 78 of 79 (c_probe_mshr_ready never hit, listed in the known issues) | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (3,629 of 3,653), 99.2% (1,256 of 1,266), 79 of 79 | `make coverage` |
 | mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 26, 2, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 8.8 ps | `make synth` |
 | cells, flip-flops, area | | 570,309 cells, 69,197 flip-flops, 78,120 um2 | `make synth` |
