@@ -123,8 +123,11 @@ half as many proofs at once as there are cores, because each proof runs its
 base case and its induction step side by side. A target that exits non-zero or ends without writing its
 status fails the run, and so does `make test` or `make coverage` unless its
 last line reads `N passed, 0 failed`.
-`make coverage` takes about 70 processor minutes, about 10 minutes on eight
-idle cores by estimate, and CI as a whole should stay near half an hour there.
+The CI run of the release tree took 1,543 s on eight cores with a warm
+compiler cache: the proofs, lint and elaboration 190 s, test and coverage
+1,146 s more, and the mutants 207 s. With a cold cache the coverage builds
+compile for about 55 processor minutes, and the same run took about 39
+minutes, past the half-hour aim.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
