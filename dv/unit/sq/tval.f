@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/sq
 rtl/lvl_sq.v
 rtl/lvl_sq_fwd.v
 rtl/lvl_sq_group.v
