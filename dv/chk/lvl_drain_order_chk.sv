@@ -136,3 +136,26 @@ bind lvl_sq_drain lvl_drain_order_chk #(
     .THREADS   (THREADS),
     .SQ_ENTRIES(SQ_ENTRIES)
 ) u_drain_order_chk (.*);
+
+// The drain group selects the fields of its fresh slot by an OR over the slots.
+module lvl_sq_group_chk #(
+    parameter SLOTS = 6
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic [SLOTS-1:0] sl_busy,
+    input logic             sl_fresh_reg[0:SLOTS-1]
+);
+
+  logic [SLOTS-1:0] fresh;
+  always_comb for (int s = 0; s < SLOTS; s++) fresh[s] = sl_fresh_reg[s];
+
+  a_one_fresh_slot :
+  assert property (@(posedge clk) disable iff (rst) $countones(fresh) <= 1);
+
+  a_fresh_slot_busy :
+  assert property (@(posedge clk) disable iff (rst) (fresh & ~sl_busy) == '0);
+
+endmodule
+
+bind lvl_sq_group lvl_sq_group_chk #(.SLOTS(SLOTS)) u_sq_group_chk (.*);
