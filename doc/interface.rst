@@ -624,12 +624,15 @@ offset      name             access meaning
 0x40        ST_ERROR         W1C    sticky store error, bit per thread
 0x48        LQ_CAP           RO     LQ cap per thread, 8 bits each
 0x50        LQ_COUNT         RO     LQ occupancy per thread, 8 bits each
+0x58        PF_CTRL          RW     prefetch control, given under Prefetch
 0x80        PERF_LOADS       RO     loads that returned a result
 0x88        PERF_STORES      RO     stores made visible
 0x90        PERF_REPLAYS     RO     load replays
 0x98        PERF_SQUASHES    RO     squash requests raised
-0xA0        PERF_FILLS       RO     lines filled
+0xA0        PERF_FILLS       RO     lines filled, prefetched lines included
 0xA8        PERF_PROBES      RO     probes taken
+0xB0        PERF_PF_GETS     RO     prefetch GETS requests sent
+0xB8        PERF_PF_USEFUL   RO     useful prefetches, given under Prefetch
 =========== ================ ====== ================================================
 
 A physical address is MMIO in region ``r`` when ``MMIOr_MASK`` is nonzero and
@@ -641,6 +644,136 @@ merged. An AMO, LR or SC to MMIO space raises an access fault, and so does a
 misaligned load or store that crosses an 8-byte boundary in MMIO space,
 because it cannot be one uncached access. A misaligned MMIO access inside one
 8-byte word is one uncached access of its size at its byte address.
+
+Prefetch
+--------
+
+Each thread has a prefetcher that brings lines into the L1D ahead of its
+loads, by stride and by next line. A prefetch sends one GETS through an MSHR
+like a load miss. It never returns data to the core, never enters the LQ or
+SQ, never sets a reservation, never raises an exception and never sets
+ST_ERROR, so no load value and no ordering rule depends on it. Like any
+miss, it can evict a clean line, and that eviction is a snoop event. After
+reset every thread's prefetcher is off, and the block behaves as without
+one.
+
+PF_CTRL holds one byte per thread and the MSHR reserve:
+
+============== ====== ======================= ============================================
+bits           name   reset                   meaning
+============== ====== ======================= ============================================
+8t             STRIDE 0                       stride prefetch of thread t on
+8t+1           NEXT   0                       next-line prefetch of thread t on
+8t+7 to 8t+4   DIST   8                       distance D, 1 to 15; a write of 0 is taken as 1
+35 to 32       RSV    MSHR_ENTRIES / 4        MSHRs kept for demand misses
+============== ====== ======================= ============================================
+
+Bits 8t+3 and 8t+2 read as zero. The bytes of threads at or above THREADS
+read as zero and ignore writes. A write of RSV above ``MSHR_ENTRIES - 1`` is
+taken as ``MSHR_ENTRIES - 1``. A write to PF_CTRL that changes the byte of
+thread t clears thread t's stride table and request queue, and so does a fall
+of ``s_active[t]``. A write to any MMIOr_BASE or MMIOr_MASK register clears
+every thread's request queue and cancels a prefetch that the miss pipe has
+taken and not yet given an MSHR.
+
+Training
+~~~~~~~~
+
+A load trains its thread's prefetcher on the first of its passes through a
+load pipe that either returns its result without an exception (from the
+L1D, the SQ or both) or leaves it waiting for a line fill (a miss that took
+or joined an MSHR, or that found every MSHR busy). No later pass of the load
+trains. An LR, SC, AMO, MMIO load or faulting load never trains, and a load
+that is flushed in the pipe does not train in that pass. A misaligned load
+trains once, in its paired pass, with the address and translation of its
+first part. Each pipe gives at most one training record per cycle, with the
+load's PC hash (``s_disp_pch`` at dispatch), its virtual address ``va``, the
+physical page of its first part, the page size of its translation (4 KiB for
+Bare) and whether the pass allocated a new MSHR. When both pipes' records in
+one cycle address the same table entry of one thread, pipe 0's is applied
+and pipe 1's is dropped whole.
+
+Each thread has a stride table of 8 entries, indexed by PC hash bits [2:0]
+and tagged with bits [7:3]. An entry holds the last address ``last``, a
+signed stride ``s`` (0 after allocation), a confidence ``c`` from 0 to 3 and
+the last line it requested (none after allocation). A record whose entry is
+invalid or has another tag allocates it with ``last = va``, ``s = 0`` and
+``c = 0``, and makes no stride request. Otherwise, with
+``d = va - last`` over all 64 bits:
+
+============================================ ============================================
+case                                         update
+============================================ ============================================
+d = 0                                        nothing changes
+abs(d) >= 4096                               c = 0, last = va
+s != 0 and d = k * s for k = 1, 2, 3 or 4    c = min(c + 1, 3), last = va; a match
+any other d                                  c = c - 1 if c > 0, else s = d; last = va
+============================================ ============================================
+
+Requests
+~~~~~~~~
+
+A match that leaves ``c >= 2`` gives a stride target when the thread's
+STRIDE is on. For ``abs(s) >= 64`` the target line is the line of
+``va + D * s``. For a smaller stride it is the line of ``va`` plus ``D`` lines
+in the direction of ``s``. A target line equal to the entry's last requested
+line is dropped. Otherwise it becomes the entry's last requested line,
+whether or not a later check drops it.
+
+With NEXT on, a record whose pass allocated a new MSHR gives the next-line
+target, the line of ``va`` plus one. It does not use the table. A record
+gives at most one target, and a stride target wins over a next-line target.
+
+A target is dropped unless its virtual address lies in the page of ``va``,
+with the page size of the record (4 KiB, 2 MiB or 1 GiB). Its physical line
+is then the record's physical page with the target's page offset, so no
+translation is needed. A target whose physical address is MMIO under the
+current registers is dropped.
+
+Each thread has a request queue of four lines. It takes at most one target
+per cycle, pipe 0's first, and drops pipe 1's target of the same thread in
+that cycle. It drops a target when it is full or already holds the line. An
+arbiter takes the threads' queue heads in round-robin order, one per cycle,
+and offers it to the miss pipe. A thread's requests leave its queue in order.
+
+Issue and drops
+~~~~~~~~~~~~~~~
+
+The miss pipe takes a prefetch only in a cycle in which none of its other
+requesters uses it, and serves it in the third tag copy after every other
+reader. A prefetch never waits there. It is dropped when any of these holds:
+
+- the line is present in the L1D, has an MSHR, is in the fill pipeline or is
+  in the writeback buffer;
+- the victim way is dirty (M), locked, reserved for a fill or holds an LR
+  reservation of any thread, or the set has no victim way;
+- at most RSV MSHRs are free;
+- a load, a committed store, an AMO or an SC waits for an MSHR;
+- fewer than two writeback entries are free;
+- fewer than two REQ credits are available;
+- the line is MMIO under the current registers;
+- the cancel of an MMIO register write reaches it.
+
+Otherwise the prefetch takes an MSHR, evicts its clean victim like any miss,
+and sends GETS. The MSHR is marked as a prefetch.
+
+A load miss of any thread to the line of a marked MSHR joins it as a
+secondary miss and clears the mark. A store, AMO or SC that needs ownership
+of the line meets it as it meets any MSHR whose GETS is outstanding, and the
+mark stays. A probe meets it as any MSHR with no waiter. When the GRANT of a
+marked MSHR arrives, the line is installed with its prefetched bit set and
+nothing is woken. A GRANT with error on a marked MSHR installs nothing and
+reports nothing. Once a load has joined, the MSHR is an ordinary load miss,
+and a GRANT error gives the joined loads an access fault.
+
+The prefetched bit of a line is cleared by the first load pass (a load or an
+LR) that finds the line present in the L1D, by the eviction of the line and
+by a probe to I.
+
+PERF_PF_GETS counts each prefetch GETS sent on the request channel.
+PERF_PF_USEFUL counts each clear of a prefetched bit by a load pass and each
+clear of an MSHR's prefetch mark by a joining load. Two load passes that
+find one prefetched line in one cycle count once.
 
 Store-visibility trace
 ----------------------
