@@ -50,6 +50,20 @@ CONTROL_WORDS = re.compile(r"\bif\b|\bcase\b|valid|ready|state|ptr|head|tail|wai
 SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|endmodule|integer|genvar|end|begin|else\s*$|\)|\(|assert|cover|/\*|\*|for\s*\()")
 
 
+def changed_lines(path, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "ls-files", "--error-unmatch", path],
+                                   capture_output=True).returncode != 0:
+        with open(path) as handle:
+            return set(range(1, sum(1 for _ in handle) + 1))
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def candidates(path):
     out = []
     with open(path) as handle:
@@ -75,6 +89,7 @@ def main():
     parser.add_argument("--count", type=int, default=0, help="rows per unit named by --unit")
     parser.add_argument("--kind", choices=["control", "data"],
                         help="with --count, draw lines of this kind only, to replace a row of that kind")
+    parser.add_argument("--since", help="draw only lines added or changed after this commit")
     args = parser.parse_args()
     # shuf reads its randomness from a fixed byte stream, so the draw repeats
     source = tempfile.NamedTemporaryFile(delete=False)
@@ -102,7 +117,9 @@ def main():
         pool = []
         for path in files:
             if os.path.exists(path):
-                pool += [(path,) + c for c in candidates(path) if (path, str(c[0])) not in taken]
+                fresh = changed_lines(path, args.since) if args.since else None
+                pool += [(path,) + c for c in candidates(path)
+                         if (path, str(c[0])) not in taken and (fresh is None or c[0] in fresh)]
         if not pool:
             print(f"unit {unit}: no RTL yet, no rows drawn", file=sys.stderr)
             continue
