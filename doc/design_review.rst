@@ -170,6 +170,49 @@ match was reviewed in the same way. The rows below are its findings.
      - The LS0 and LS1 rows name the encoder and the payload read. LS1 zeroes the payload without a registered hit.
      - rnd_rinit_1
 
+Prefetcher review
+-----------------
+
+The stride and next-line prefetcher was reviewed as a plan, before its RTL,
+by a reviewer who had only the requirements and the plan. Each finding below
+is fixed in the architecture's prefetcher section and stated in the
+specification's Prefetch section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - ID
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PF-1
+     - A PC loads an array with an 8-byte stride and misses. About 45 cycles later the fill wakes the loads of the line and they replay while younger loads of the PC have trained, so the replays see deltas of minus 480 and plus 8 and reset the stride. Two loads of the PC in one cycle made the delta flip between 8 and 16 when pipe 1's record was dropped. Stride prefetch stopped exactly when the stream missed.
+     - medium
+     - A load trains once, on its first pass that returns a result or waits for a fill, and its LQ entry keeps a trained bit. A delta of one to four strides counts as a match, and a mismatch lowers the confidence and replaces the stride only at zero.
+     - dir_pf_replay_train
+   * - PF-2
+     - With 13 address bits kept, buffers 9,216 bytes apart looked like a 1,024-byte stride and every load prefetched a line 4 KiB ahead that was never read. A 6 KiB stride looked like minus 2 KiB.
+     - medium
+     - Deltas are taken over the whole 64-bit address. A delta of 4 KiB or more clears the confidence and requests nothing.
+     - dir_pf_large_stride
+   * - PF-3
+     - Prefetches with dirty victims filled the four writeback entries, a sibling's drain then missed with MSHRs free and waited for a PutAck, and a fifth prefetch waited in the miss pipe ahead of demand grants.
+     - medium
+     - A prefetch is dropped when its victim is dirty, when fewer than two writeback entries are free or when no REQ credit is free beyond the one a demand miss needs. A prefetch never waits in the miss pipe.
+     - dir_pf_dirty_victim
+   * - PF-4
+     - The build with four MSHRs reset PF_RESERVE to 4, above the largest legal value, and the prefetcher never issued.
+     - medium
+     - RSV resets to MSHR_ENTRIES / 4, and a write above MSHR_ENTRIES - 1 is taken as MSHR_ENTRIES - 1.
+     - dir_pf_ctrl_m4 (the four-MSHR build), dir_pf_ctrl
+   * - PF-5
+     - A prefetch queued for a line outside both MMIO regions sent GETS after firmware moved a region over that line, and installed a device line.
+     - high
+     - A write to an MMIO base or mask register clears every request queue and cancels a prefetch in the miss pipe, and the miss pipe checks the current regions again just before it allocates.
+     - dir_pf_mmio_move, dir_pf_mmio
+
 Review of partial forwarding and the store-queue changes
 --------------------------------------------------------
 
