@@ -727,7 +727,7 @@ gives at most one target, and a stride target wins over a next-line target.
 A target is dropped unless its virtual address lies in the page of ``va``,
 with the page size of the record (4 KiB, 2 MiB or 1 GiB). Its physical line
 is then the record's physical page with the target's page offset, so no
-translation is needed. A target whose physical address is MMIO under the
+translation is needed. A target line of which any byte is MMIO under the
 current registers is dropped.
 
 Each thread has a request queue of four lines. It takes at most one target
@@ -751,7 +751,7 @@ reader. A prefetch never waits there. It is dropped when any of these holds:
 - a load, a committed store, an AMO or an SC waits for an MSHR;
 - fewer than two writeback entries are free;
 - fewer than two REQ credits are available;
-- the line is MMIO under the current registers;
+- any byte of the line is MMIO under the current registers;
 - the cancel of an MMIO register write reaches it.
 
 Otherwise the prefetch takes an MSHR, evicts its clean victim like any miss,
