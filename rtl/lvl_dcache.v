@@ -284,11 +284,7 @@ module lvl_dcache (
     if (rst) begin
       t3_turn_reg <= 1'b0;
     end else begin
-      if (t3_drain) begin
-        t3_turn_reg <= 1'b1;
-      end else if (t3_miss) begin
-        t3_turn_reg <= 1'b0;
-      end
+      t3_turn_reg <= t3_drain || (t3_turn_reg && !t3_miss);
     end
   end
 
