@@ -722,7 +722,8 @@ whether or not a later check drops it.
 
 With NEXT on, a record whose pass allocated a new MSHR gives the next-line
 target, the line of ``va`` plus one. It does not use the table. A record
-gives at most one target, and a stride target wins over a next-line target.
+gives at most one target. A stride target wins over a next-line target, also
+when it is dropped because it equals the last requested line.
 
 A target is dropped unless its virtual address lies in the page of ``va``,
 with the page size of the record (4 KiB, 2 MiB or 1 GiB). Its physical line
