@@ -742,7 +742,9 @@ Issue and drops
 
 The miss pipe takes a prefetch only in a cycle in which none of its other
 requesters uses it, and serves it in the third tag copy after every other
-reader. A prefetch never waits there. It is dropped when any of these holds:
+reader. A prefetch never waits there, and it never delays a load miss in LS1
+or a drain in D1: it takes the cycle's MSHR allocation only when neither of
+them allocates. It is dropped when any of these holds:
 
 - the line is present in the L1D, has an MSHR, is in the fill pipeline or is
   in the writeback buffer;
@@ -751,21 +753,27 @@ reader. A prefetch never waits there. It is dropped when any of these holds:
 - at most RSV MSHRs are free;
 - a load, a committed store, an AMO or an SC waits for an MSHR;
 - fewer than two writeback entries are free;
-- fewer than two REQ credits are available;
+- fewer than two REQ credits are left once every request that has an MSHR
+  and waits to be sent has taken one;
+- the request channel cannot send its GETS in the cycle in which it would
+  take the MSHR;
 - any byte of the line is MMIO under the current registers;
 - the cancel of an MMIO register write reaches it.
 
 Otherwise the prefetch takes an MSHR, evicts its clean victim like any miss,
-and sends GETS. The MSHR is marked as a prefetch.
+and sends GETS in the same cycle. The MSHR is marked as a prefetch.
 
 A load miss of any thread to the line of a marked MSHR joins it as a
-secondary miss and clears the mark. A store, AMO or SC that needs ownership
+secondary miss and clears the mark. So does a load that finds the line in
+the fill pipeline of a marked MSHR. A store, AMO or SC that needs ownership
 of the line meets it as it meets any MSHR whose GETS is outstanding, and the
 mark stays. A probe meets it as any MSHR with no waiter. When the GRANT of a
-marked MSHR arrives, the line is installed with its prefetched bit set and
-nothing is woken. A GRANT with error on a marked MSHR installs nothing and
-reports nothing. Once a load has joined, the MSHR is an ordinary load miss,
-and a GRANT error gives the joined loads an access fault.
+marked MSHR arrives, the line is installed with its prefetched bit set, and
+its fill wakes whatever waits on the line, as every fill does (a store, AMO
+or SC that met the MSHR). A GRANT with error on a marked MSHR installs
+nothing and reports nothing, and a waiting store asks for the line again.
+Once a load has joined, the MSHR is an ordinary load miss, and a GRANT error
+gives the joined loads an access fault.
 
 The prefetched bit of a line is cleared by the first load pass (a load or an
 LR) that finds the line present in the L1D, by the eviction of the line and
