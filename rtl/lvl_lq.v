@@ -164,7 +164,7 @@ module lvl_lq #(
 
   // Entry record carried by the read and replay buses
   localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + 1;
-  localparam PICK_W = REC_W + XLEN + LQ_ID_W;
+  localparam PICK_W = REC_W + LQ_ID_W;
 
   integer                i;
   integer                j;
@@ -400,7 +400,7 @@ module lvl_lq #(
         ent_rob[e*ROB_W+:ROB_W],
         ent_tid[e*TID_W+:TID_W]
       };
-      assign ent_pick[e*PICK_W+:PICK_W] = {ent_rec[e*REC_W+:REC_W], ent_va[e*XLEN+:XLEN], id};
+      assign ent_pick[e*PICK_W+:PICK_W] = {ent_rec[e*REC_W+:REC_W], id};
       assign ent_pch[e*PCH_W+:PCH_W] = pch;
       assign ent_size[e*SIZE_W+:SIZE_W] = size;
       assign ent_unsigned[e] = unsigned_flag;
@@ -492,6 +492,11 @@ module lvl_lq #(
       localparam SELECT_WIDTH = PICK_W;
       `include "lvl_select.vh"
     end
+    if (1) begin : g_va_select
+      localparam SELECT_WAYS = N;
+      localparam SELECT_WIDTH = XLEN;
+      `include "lvl_select.vh"
+    end
   endgenerate
 
   lvl_lq_pick #(
@@ -516,10 +521,11 @@ module lvl_lq #(
   reg [  2*REC_W-1:0] pick_rec;
 
   always @* begin
-    {pick_rec[0+:REC_W], pick_va[0+:XLEN], pick_id[0+:LQ_ID_W]} =
-        g_pick_select.select_onehot(pick0, ent_pick);
-    {pick_rec[REC_W+:REC_W], pick_va[XLEN+:XLEN], pick_id[LQ_ID_W+:LQ_ID_W]} =
+    {pick_rec[0+:REC_W], pick_id[0+:LQ_ID_W]} = g_pick_select.select_onehot(pick0, ent_pick);
+    {pick_rec[REC_W+:REC_W], pick_id[LQ_ID_W+:LQ_ID_W]} =
         g_pick_select.select_onehot(pick1, ent_pick);
+    pick_va[0+:XLEN] = g_va_select.select_onehot(pick0, ent_va);
+    pick_va[XLEN+:XLEN] = g_va_select.select_onehot(pick1, ent_va);
   end
 
   always @(posedge clk) begin

@@ -73,7 +73,7 @@ module lvl_lq_requests #(
   localparam SET_W = `LVL_SET_W;
 
   localparam FULL_W = LINE_W + LQ_ID_W;
-  localparam MM_W = 1 + SIZE_W + XLEN + WORD_W + ROB_W + TID_W + LQ_ID_W;
+  localparam MM_W = 1 + SIZE_W + WORD_W + TID_W;
 
   integer i;
   integer t;
@@ -100,25 +100,31 @@ module lvl_lq_requests #(
       localparam SELECT_WIDTH = MM_W;
       `include "lvl_select.vh"
     end
+    if (1) begin : g_va_select
+      localparam SELECT_WAYS = N;
+      localparam SELECT_WIDTH = XLEN;
+      `include "lvl_select.vh"
+    end
+    if (1) begin : g_id_select
+      localparam SELECT_WAYS = N;
+      localparam SELECT_WIDTH = LQ_ID_W;
+      `include "lvl_select.vh"
+    end
   endgenerate
 
   wire [N*FULL_W-1:0] full_fields;
-  wire [  N*MM_W-1:0] mm_fields;
+  wire [N*MM_W-1:0] mm_fields;
+  wire [N*LQ_ID_W-1:0] ids;
 
   genvar e;
   generate
     for (e = 0; e < N; e = e + 1) begin : g_fields
       wire [LQ_ID_W-1:0] id = e;
 
+      assign ids[e*LQ_ID_W+:LQ_ID_W] = id;
       assign full_fields[e*FULL_W+:FULL_W] = {s_full_line[e*LINE_W+:LINE_W], id};
       assign mm_fields[e*MM_W+:MM_W] = {
-        s_unsigned[e],
-        s_size[e*SIZE_W+:SIZE_W],
-        s_va[e*XLEN+:XLEN],
-        s_word[e*WORD_W+:WORD_W],
-        s_rob[e*ROB_W+:ROB_W],
-        s_tid[e*TID_W+:TID_W],
-        id
+        s_unsigned[e], s_size[e*SIZE_W+:SIZE_W], s_word[e*WORD_W+:WORD_W], s_tid[e*TID_W+:TID_W]
       };
     end
   endgenerate
@@ -253,8 +259,10 @@ module lvl_lq_requests #(
   wire [N-1:0] mm_first = s_turn_ready & (~s_turn_ready + {{(N - 1) {1'b0}}, 1'b1});
 
   always @* begin
-    {mm_unsigned, mm_size, mm_va, mm_word, mm_rob, mm_tid, mm_id} =
-        g_mm_select.select_onehot(mm_first, mm_fields);
+    {mm_unsigned, mm_size, mm_word, mm_tid} = g_mm_select.select_onehot(mm_first, mm_fields);
+    mm_va = g_va_select.select_onehot(mm_first, s_va);
+    mm_rob = g_rob_select.select_onehot(mm_first, s_rob);
+    mm_id = g_id_select.select_onehot(mm_first, ids);
   end
 
   always @(posedge clk) begin
