@@ -22,7 +22,8 @@ address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, sta
                                  lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
-load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
+load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries, age matrix, replay picker, ordering checks, squash requests
+                                 lvl_lq_pick, lvl_lq_requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
@@ -282,6 +283,14 @@ Each thread has one squash request, held until the core's flush. An older
 squash replaces the pending one, and the core may not commit at or past the
 request's ROB ID, so a load that must be squashed cannot commit while an
 earlier request is outstanding.
+
+Each entry also keeps a trained bit for the prefetcher. It is cleared when
+the entry is allocated and set by a load pipe's LS3 update that trains, so a
+load trains its thread's prefetcher on one pass only. The entry read gives
+the PC hash with the other fields of a core issue. A replay's PC hash and
+trained bit are read by the registered replay ID in the replay cycle instead
+of being selected with the replay record, to keep the picker's outputs, which
+start the longest path into LS1, at their present load.
 
 Store queue and forwarding
 --------------------------
