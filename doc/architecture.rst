@@ -67,6 +67,12 @@ in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
 cycle with hits mixed in.
 Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 
+Each line also has a prefetched bit in flops beside its state. The install of
+a prefetch sets it, and every write of state I (victim, probe or fill) clears
+it. A load hit is registered and clears the bit of its way a cycle later, so
+the bit array puts no load on the tag compare. Only a load that reads the bit
+still set counts as useful, which is why two loads of one line count once.
+
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
 that was three accesses per fill on a one-port array, which capped fills at
@@ -121,6 +127,16 @@ pair on both pipes in one cycle, each pipe handling one part with its own TLB
 lookup, and LS3 of pipe 0 merges the parts. If either part misses or replays,
 the pair replays, so no part is performed alone. Both parts' word addresses
 and masks are kept in the LQ entry and compared in every check.
+
+Each pipe also trains the prefetcher. A load carries its PC hash and its
+trained bit from the LQ read of a core issue or from the replay record, and
+the DTLB gives the page size of each translation beside the PA. LS3 decides
+from the outcome of the pass whether it trains, sets the trained bit with the
+LQ status update, and registers the training record, so the record leaves
+from flops. In LS0 the core issue valid, not the replay valid, selects these
+fields, because the replay valid already drives the worst path of the design
+into the LS1 address. For a pair, pipe 0 gives the record with part 0's
+address and page, and its new-MSHR flag is that of part 0.
 
 DTLB
 ----

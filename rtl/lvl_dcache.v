@@ -60,6 +60,7 @@ module lvl_dcache (
     input [ `LVL_WAY_W-1:0] s_fil_way,
     input [ `LVL_TAG_W-1:0] s_fil_tag,
     input [`LVL_MESI_W-1:0] s_fil_state,
+    input                   s_fil_pf,
 
     // VICTIM AND PROBE READS
     input                    s_mrd_valid,
@@ -76,7 +77,10 @@ module lvl_dcache (
     input                   s_psw_valid,
     input [ `LVL_SET_W-1:0] s_psw_set,
     input [ `LVL_WAY_W-1:0] s_psw_way,
-    input [`LVL_MESI_W-1:0] s_psw_state
+    input [`LVL_MESI_W-1:0] s_psw_state,
+
+    // PREFETCHED LINES FOUND BY LOADS
+    output [1:0] m_pf_useful
 );
 
   localparam SET_TAGS_W = `LVL_WAYS * `LVL_TAG_W;
@@ -322,6 +326,7 @@ module lvl_dcache (
       .fil_set   (s_fil_set),
       .fil_way   (s_fil_way),
       .fil_state (s_fil_state),
+      .fil_pf    (s_fil_pf),
       .vic_valid (s_vic_valid),
       .vic_set   (s_vic_set),
       .vic_way   (s_vic_way),
@@ -335,6 +340,7 @@ module lvl_dcache (
       .hit_valid (ld_hit & ls1_valid_reg),
       .hit_set   ({ls1_set_reg[1], ls1_set_reg[0]}),
       .hit_way   ({ld_way[1], ld_way[0]}),
+      .pf_useful (m_pf_useful),
       .skip_set  (s_dcq_set),
       .skip_way  (s_fil_way),
       .skip_valid(skip_valid)

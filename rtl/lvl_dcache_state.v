@@ -15,6 +15,7 @@ module lvl_dcache_state (
     input [ `LVL_SET_W-1:0] fil_set,
     input [ `LVL_WAY_W-1:0] fil_way,
     input [`LVL_MESI_W-1:0] fil_state,
+    input                   fil_pf,
 
     // VICTIM INVALIDATE
     input                  vic_valid,
@@ -37,6 +38,9 @@ module lvl_dcache_state (
     input [2*`LVL_SET_W-1:0] hit_set,
     input [2*`LVL_WAY_W-1:0] hit_way,
 
+    // PREFETCHED LINES FOUND BY LOADS
+    output reg [1:0] pf_useful,
+
     // SKIPPED WAY OF EACH LOAD PIPE, valid after this cycle's writes
     input  [2*`LVL_SET_W-1:0] skip_set,
     input  [  `LVL_WAY_W-1:0] skip_way,
@@ -48,6 +52,7 @@ module lvl_dcache_state (
 
   reg [SET_STATE_W-1:0] state_reg[0:`LVL_SETS-1];
   reg [`LVL_PLRU_W-1:0] plru_reg [0:`LVL_SETS-1];
+  reg [  `LVL_WAYS-1:0] pf_reg   [0:`LVL_SETS-1];
 
   // PLRU TREE
   // Node 0 is the root, nodes 1 and 2 cover ways 0-3 and 4-7, nodes 3 to 6
@@ -123,6 +128,54 @@ module lvl_dcache_state (
     end
   end
 
+  // PREFETCHED BIT CLEAR BY LOADS
+  // A load hit is registered and clears the bit a cycle later, which keeps
+  // the bit array off the tag compare. A later load of the line reads the
+  // cleared bit, and two loads that find one line in one cycle count once.
+  reg  [           1:0] seen_valid_reg;
+  reg  [`LVL_SET_W-1:0] seen_set_reg   [0:1];
+  reg  [`LVL_WAY_W-1:0] seen_way_reg   [0:1];
+  wire [           1:0] seen_pf;
+  wire [           1:0] fill_seen;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seen_valid_reg <= 2'b00;
+    end else begin
+      seen_valid_reg <= hit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    seen_set_reg[0] <= hit_set[0+:`LVL_SET_W];
+    seen_set_reg[1] <= hit_set[`LVL_SET_W+:`LVL_SET_W];
+    seen_way_reg[0] <= hit_way[0+:`LVL_WAY_W];
+    seen_way_reg[1] <= hit_way[`LVL_WAY_W+:`LVL_WAY_W];
+  end
+
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_seen
+      assign seen_pf[port] = seen_valid_reg[port] && pf_reg[seen_set_reg[port]][seen_way_reg[port]];
+      assign fill_seen[port] = seen_valid_reg[port] && (seen_set_reg[port] == fil_set) &&
+                               (seen_way_reg[port] == fil_way);
+    end
+  endgenerate
+
+  wire seen_same = (seen_set_reg[0] == seen_set_reg[1]) && (seen_way_reg[0] == seen_way_reg[1]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_useful <= 2'd0;
+    end else begin
+      pf_useful <= (seen_pf == 2'b11) ? (seen_same ? 2'd1 : 2'd2) : {1'b0, |seen_pf};
+    end
+  end
+
+  // An install sets the bit of a prefetch and keeps it on an upgrade of a
+  // prefetched line that no load has read yet.
+  wire fil_pf_next = (fil_state != `LVL_MESI_I) &&
+                     (fil_pf || (pf_reg[fil_set][fil_way] && !(|fill_seen)));
+
   // STATE AND PLRU UPDATE
   // The writers never meet on one way (locks, reservations and the probe
   // exclusion keep them apart), and the fill is applied last.
@@ -132,19 +185,30 @@ module lvl_dcache_state (
       for (set_index = 0; set_index < `LVL_SETS; set_index = set_index + 1) begin
         state_reg[set_index] <= {SET_STATE_W{1'b0}};
         plru_reg[set_index]  <= {`LVL_PLRU_W{1'b0}};
+        pf_reg[set_index]    <= {`LVL_WAYS{1'b0}};
       end
     end else begin
+      for (touch = 0; touch < 2; touch = touch + 1) begin
+        if (seen_valid_reg[touch]) begin
+          pf_reg[seen_set_reg[touch]][seen_way_reg[touch]] <= 1'b0;
+        end
+      end
       if (dsw_valid) begin
         state_reg[dsw_set][dsw_way*`LVL_MESI_W+:`LVL_MESI_W] <= `LVL_MESI_M;
       end
       if (vic_valid) begin
         state_reg[vic_set][vic_way*`LVL_MESI_W+:`LVL_MESI_W] <= `LVL_MESI_I;
+        pf_reg[vic_set][vic_way] <= 1'b0;
       end
       if (psw_valid) begin
         state_reg[psw_set][psw_way*`LVL_MESI_W+:`LVL_MESI_W] <= psw_state;
+        if (psw_state == `LVL_MESI_I) begin
+          pf_reg[psw_set][psw_way] <= 1'b0;
+        end
       end
       if (fil_valid) begin
         state_reg[fil_set][fil_way*`LVL_MESI_W+:`LVL_MESI_W] <= fil_state;
+        pf_reg[fil_set][fil_way] <= fil_pf_next;
       end
       for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
         if (touch_valid[touch]) begin

@@ -30,6 +30,7 @@ module lvl_dtlb #(
     output reg  [               3-1:0] m_tlbr_mq_full,
     output reg  [               3-1:0] m_tlbr_pf,
     output reg  [               3-1:0] m_tlbr_af,
+    output reg  [   3*`LVL_PGSZ_W-1:0] m_tlbr_pgsz,
 
     // translation context
     input wire [THREADS*`LVL_SATP_MODE_W-1:0] s_satp_mode,
@@ -472,12 +473,14 @@ module lvl_dtlb #(
         m_tlbr_pa[port*PA_W+:PA_W] = va[PA_W-1:0];
         m_tlbr_pf[port] = 1'b0;
         m_tlbr_af[port] = |va[XLEN-1:PA_W];
+        m_tlbr_pgsz[port*PGSZ_W+:PGSZ_W] = `LVL_PGSZ_4K;
       end else begin
         m_tlbr_hit[port] = ls1_valid_reg[port] && (hit || !canonical);
         m_tlbr_miss[port] = ls1_valid_reg[port] && !hit && canonical;
         m_tlbr_pa[port*PA_W+:PA_W] = pa;
         m_tlbr_pf[port] = !canonical || (hit && !walk_af && (walk_pf || !grant));
         m_tlbr_af[port] = canonical && hit && walk_af;
+        m_tlbr_pgsz[port*PGSZ_W+:PGSZ_W] = payload[PAY_SIZE+:PGSZ_W];
       end
 
       miss_request[port] = m_tlbr_miss[port] && !s_tlbq_kill[port];

@@ -24,6 +24,7 @@ module lvl_ld_pipe #(
     input  wire                     s_rd_pred_valid,
     input  wire [`LVL_SQ_POS_W-1:0] s_rd_pred_pos,
     input  wire                     s_rd_err,
+    input  wire [   `LVL_PCH_W-1:0] s_rd_pch,
 
     // LQ REPLAY
     input wire                     s_rp_valid,
@@ -39,6 +40,8 @@ module lvl_ld_pipe #(
     input wire                     s_rp_pred_valid,
     input wire [`LVL_SQ_POS_W-1:0] s_rp_pred_pos,
     input wire                     s_rp_err,
+    input wire [   `LVL_PCH_W-1:0] s_rp_pch,
+    input wire                     s_rp_trained,
 
     // DTLB
     output wire                      m_tlbq_valid,
@@ -55,6 +58,7 @@ module lvl_ld_pipe #(
     input  wire                      s_tlbr_mq_full,
     input  wire                      s_tlbr_pf,
     input  wire                      s_tlbr_af,
+    input  wire [   `LVL_PGSZ_W-1:0] s_tlbr_pgsz,
 
     // SQ FORWARDING
     output wire                        m_fwdq_valid,
@@ -111,6 +115,7 @@ module lvl_ld_pipe #(
     output wire [ `LVL_SQ_POS_W-1:0] m_lqu_fwd_pos,
     output wire                      m_lqu_exc,
     output wire                      m_lqu_fwd_only,
+    output wire                      m_lqu_trained,
 
     // RESULT, WAKEUP AND REPLAY
     output wire                  m_res_valid,
@@ -133,6 +138,15 @@ module lvl_ld_pipe #(
     output wire [ `LVL_TID_W-1:0] m_lr_tid,
     output wire [ `LVL_ROB_W-1:0] m_lr_rob,
     output wire [`LVL_LINE_W-1:0] m_lr_line,
+
+    // PREFETCH TRAINING
+    output wire                    m_pft_valid,
+    output wire [  `LVL_TID_W-1:0] m_pft_tid,
+    output wire [  `LVL_PCH_W-1:0] m_pft_pch,
+    output wire [   `LVL_XLEN-1:0] m_pft_va,
+    output wire [`LVL_PA_W-12-1:0] m_pft_page,
+    output wire [ `LVL_PGSZ_W-1:0] m_pft_pgsz,
+    output wire                    m_pft_alloc,
 
     // PAIR EXCHANGE
     output wire                      m_pr_valid,
@@ -191,6 +205,8 @@ module lvl_ld_pipe #(
   localparam WORD_W = `LVL_WORD_W;
   localparam LINE_W = `LVL_LINE_W;
   localparam MASK_W = `LVL_MASK_W;
+  localparam PCH_W = `LVL_PCH_W;
+  localparam PGSZ_W = `LVL_PGSZ_W;
   localparam IS_PIPE1 = (PIPE == 1);
 
   // FLUSH MATCH
@@ -267,6 +283,11 @@ module lvl_ld_pipe #(
   wire ls0_pred_valid = from_rp ? s_rp_pred_valid : s_rd_pred_valid;
   wire [POS_W-1:0] ls0_pred_pos = from_rp ? s_rp_pred_pos : s_rd_pred_pos;
   wire ls0_err = from_rp ? s_rp_err : s_rd_err;
+
+  // Training fields select on the core issue, because the replay valid
+  // already drives the worst path of the design into the LS1 address.
+  wire [PCH_W-1:0] ls0_pch = s_ld_valid ? s_rd_pch : s_rp_pch;
+  wire ls0_trained = !s_ld_valid && s_rp_trained;
 
   assign m_rd_lq_id = s_ld_lq_id;
 
@@ -353,6 +374,8 @@ module lvl_ld_pipe #(
   reg ls1_lr_mis_reg;
   reg ls1_need_mem_reg;
   reg ls1_gnt_reg;
+  reg [PCH_W-1:0] ls1_pch_reg;
+  reg ls1_trained_reg;
 
   wire ls0_alive = ls0_valid && !flush_hit(
       s_flush_valid, s_flush_tid, s_flush_rob, ls0_tid, ls0_rob
@@ -386,6 +409,8 @@ module lvl_ld_pipe #(
     ls1_lr_mis_reg      <= ls0_lr_mis;
     ls1_need_mem_reg    <= ls0_need_mem;
     ls1_gnt_reg         <= ls0_need_mem && s_dcr_gnt;
+    ls1_pch_reg         <= ls0_pch;
+    ls1_trained_reg     <= ls0_trained;
   end
 
   wire ls1_alive = ls1_valid_reg && !flush_hit(
@@ -468,6 +493,9 @@ module lvl_ld_pipe #(
   reg ls2_hit_reg;
   reg ls2_mq_reg;
   reg ls2_fwd_req_reg;
+  reg [PCH_W-1:0] ls2_pch_reg;
+  reg ls2_trained_reg;
+  reg [PGSZ_W-1:0] ls2_pgsz_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -509,6 +537,9 @@ module lvl_ld_pipe #(
     ls2_mmio_reg        <= ls1_mmio;
     ls2_hit_reg         <= ls1_gnt_reg && ls1_hit;
     ls2_mq_reg          <= ls1_mq;
+    ls2_pch_reg         <= ls1_pch_reg;
+    ls2_trained_reg     <= ls1_trained_reg;
+    ls2_pgsz_reg        <= s_tlbr_pgsz;
     m_swk_tid           <= ls1_tid_reg;
     m_swk_rob           <= ls1_rob_reg;
   end
@@ -624,6 +655,9 @@ module lvl_ld_pipe #(
       .s_ls2_word       (ls2_word),
       .s_ls2_wants_data (ls2_wants_data),
       .s_ls2_event      (ls2_event),
+      .s_ls2_pch        (ls2_pch_reg),
+      .s_ls2_trained    (ls2_trained_reg),
+      .s_ls2_pgsz       (ls2_pgsz_reg),
       .s_dcr_data       (s_dcr_data),
       .s_mr_status      (s_mr_status),
       .s_mr_id          (s_mr_id),
@@ -649,6 +683,7 @@ module lvl_ld_pipe #(
       .m_lqu_fwd_pos    (m_lqu_fwd_pos),
       .m_lqu_exc        (m_lqu_exc),
       .m_lqu_fwd_only   (m_lqu_fwd_only),
+      .m_lqu_trained    (m_lqu_trained),
       .m_res_valid      (m_res_valid),
       .m_res_tid        (m_res_tid),
       .m_res_rob        (m_res_rob),
@@ -664,6 +699,13 @@ module lvl_ld_pipe #(
       .m_lr_tid         (m_lr_tid),
       .m_lr_rob         (m_lr_rob),
       .m_lr_line        (m_lr_line),
+      .m_pft_valid      (m_pft_valid),
+      .m_pft_tid        (m_pft_tid),
+      .m_pft_pch        (m_pft_pch),
+      .m_pft_va         (m_pft_va),
+      .m_pft_page       (m_pft_page),
+      .m_pft_pgsz       (m_pft_pgsz),
+      .m_pft_alloc      (m_pft_alloc),
       .m_pr_valid       (m_pr_valid),
       .m_pr_data        (m_pr_data),
       .m_pr_ok          (m_pr_ok),

@@ -37,6 +37,9 @@ module lvl_ld_pipe_ls3 #(
     input wire                      s_ls2_mq,
     input wire                      s_ls2_wants_data,
     input wire                      s_ls2_event,
+    input wire [    `LVL_PCH_W-1:0] s_ls2_pch,
+    input wire                      s_ls2_trained,
+    input wire [   `LVL_PGSZ_W-1:0] s_ls2_pgsz,
 
     // L1D DATA AND MISS STATUS
     input wire [     `LVL_XLEN-1:0] s_dcr_data,
@@ -70,6 +73,7 @@ module lvl_ld_pipe_ls3 #(
     output wire [ `LVL_SQ_POS_W-1:0] m_lqu_fwd_pos,
     output wire                      m_lqu_exc,
     output wire                      m_lqu_fwd_only,
+    output wire                      m_lqu_trained,
 
     // RESULT AND REPLAY
     output wire                  m_res_valid,
@@ -89,6 +93,15 @@ module lvl_ld_pipe_ls3 #(
     output wire [ `LVL_TID_W-1:0] m_lr_tid,
     output wire [ `LVL_ROB_W-1:0] m_lr_rob,
     output wire [`LVL_LINE_W-1:0] m_lr_line,
+
+    // PREFETCH TRAINING
+    output reg                    m_pft_valid,
+    output reg [  `LVL_TID_W-1:0] m_pft_tid,
+    output reg [  `LVL_PCH_W-1:0] m_pft_pch,
+    output reg [   `LVL_XLEN-1:0] m_pft_va,
+    output reg [`LVL_PA_W-12-1:0] m_pft_page,
+    output reg [ `LVL_PGSZ_W-1:0] m_pft_pgsz,
+    output reg                    m_pft_alloc,
 
     // PAIR EXCHANGE
     output wire                      m_pr_valid,
@@ -145,6 +158,8 @@ module lvl_ld_pipe_ls3 #(
   localparam WID_W = `LVL_WAKE_ID_W;
   localparam WAIT_W = `LVL_WAIT_W;
   localparam EXC_W = `LVL_EXC_W;
+  localparam PCH_W = `LVL_PCH_W;
+  localparam PGSZ_W = `LVL_PGSZ_W;
   localparam HISTORY = 3;  // wake events kept for the LS3 compare
   localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
@@ -242,6 +257,9 @@ module lvl_ld_pipe_ls3 #(
   reg [XLEN-1:0] ls3_cache_data_reg;
   reg [1:0] ls3_mr_status_reg;
   reg [`LVL_MSHR_ID_W-1:0] ls3_mr_id_reg;
+  reg [PCH_W-1:0] ls3_pch_reg;
+  reg ls3_trained_reg;
+  reg [PGSZ_W-1:0] ls3_pgsz_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -283,6 +301,9 @@ module lvl_ld_pipe_ls3 #(
     ls3_cache_data_reg  <= s_dcr_data;
     ls3_mr_status_reg   <= s_mr_status;
     ls3_mr_id_reg       <= s_mr_id;
+    ls3_pch_reg         <= s_ls2_pch;
+    ls3_trained_reg     <= s_ls2_trained;
+    ls3_pgsz_reg        <= s_ls2_pgsz;
   end
 
   wire ls3_alive = ls3_valid_reg && !flush_hit(
@@ -612,6 +633,33 @@ module lvl_ld_pipe_ls3 #(
   assign m_lr_tid = ls3_tid_reg;
   assign m_lr_rob = ls3_rob_reg;
   assign m_lr_line = ls3_line;
+
+  // PREFETCH TRAINING
+  // A load trains on its first pass that performs or is left waiting for a
+  // fill. Pipe 0 decides for a pair, with part 0's address and translation.
+  wire fill_wait = (out_wait == `LVL_WAIT_MISS) || (out_wait == `LVL_WAIT_MSHR_FULL);
+  wire performed = (out_wait == `LVL_WAIT_DONE) && !out_exc;
+  wire trains = ls3_decides && !ls3_trained_reg && (ls3_op_reg == `LVL_OP_LOAD) && !ls3_mmio_reg &&
+      (performed || fill_wait);
+
+  assign m_lqu_trained = ls3_trained_reg || trains;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_pft_valid <= 1'b0;
+    end else begin
+      m_pft_valid <= trains;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_pft_tid   <= ls3_tid_reg;
+    m_pft_pch   <= ls3_pch_reg;
+    m_pft_va    <= ls3_va_reg;
+    m_pft_page  <= ls3_word_reg[WORD_W-1:`LVL_PAGE_OFF_W-3];
+    m_pft_pgsz  <= ls3_pgsz_reg;
+    m_pft_alloc <= ls3_mq_reg && (ls3_mr_status_reg == MR_ALLOC);
+  end
 
   // REPLAY AT t+4
   always @(posedge clk) begin

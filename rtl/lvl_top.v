@@ -469,6 +469,20 @@ module lvl_top #(
   wire [3-1:0] tlbr_miss;
   wire [3-1:0] tlbr_mq_full;
   wire [3*`LVL_PA_W-1:0] tlbr_pa;
+  // The store pipe takes no page size, and the training records and the
+  // useful count have no reader in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3*`LVL_PGSZ_W-1:0] tlbr_pgsz;
+  wire [1:0] lqu_trained;
+  wire [1:0] pft_valid;
+  wire [2*`LVL_TID_W-1:0] pft_tid;
+  wire [2*`LVL_PCH_W-1:0] pft_pch;
+  wire [2*`LVL_XLEN-1:0] pft_va;
+  wire [2*(`LVL_PA_W-12)-1:0] pft_page;
+  wire [2*`LVL_PGSZ_W-1:0] pft_pgsz;
+  wire [1:0] pft_alloc;
+  wire [1:0] pf_useful;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3-1:0] tlbr_pf;
   wire [3*`LVL_WALK_ID_W-1:0] tlbr_walk_id;
   wire [`LVL_PCH_W-1:0] train_ld_pch;
@@ -733,6 +747,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[0]),
       .s_rd_pred_pos(rd_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[0]),
+      .s_rd_pch({`LVL_PCH_W{1'b0}}),
       .s_rp_valid(rp_valid[0]),
       .s_rp_lq_id(rp_lq_id[0*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -746,6 +761,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[0]),
       .s_rp_pred_pos(rp_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[0]),
+      .s_rp_pch({`LVL_PCH_W{1'b0}}),
+      .s_rp_trained(1'b0),
       .m_tlbq_valid(tlbq_valid[0]),
       .m_tlbq_tid(tlbq_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -755,6 +772,7 @@ module lvl_top #(
       .m_tlbq_kill(tlbq_kill[0]),
       .s_tlbr_hit(tlbr_hit[0]),
       .s_tlbr_pa(tlbr_pa[0*`LVL_PA_W +: `LVL_PA_W]),
+      .s_tlbr_pgsz(tlbr_pgsz[0*`LVL_PGSZ_W +: `LVL_PGSZ_W]),
       .s_tlbr_miss(tlbr_miss[0]),
       .s_tlbr_walk_id(tlbr_walk_id[0*`LVL_WALK_ID_W +: `LVL_WALK_ID_W]),
       .s_tlbr_mq_full(tlbr_mq_full[0]),
@@ -808,6 +826,7 @@ module lvl_top #(
       .m_lqu_fwd_pos(lqu_fwd_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .m_lqu_exc(lqu_exc[0]),
       .m_lqu_fwd_only(lqu_fwd_only[0]),
+      .m_lqu_trained(lqu_trained[0]),
       .m_res_valid(res_valid[0]),
       .m_res_tid(res_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[0*`LVL_ROB_W +: `LVL_ROB_W]),
@@ -826,6 +845,13 @@ module lvl_top #(
       .m_lr_tid(lr_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_lr_rob(lr_rob[0*`LVL_ROB_W +: `LVL_ROB_W]),
       .m_lr_line(lr_line[0*`LVL_LINE_W +: `LVL_LINE_W]),
+      .m_pft_valid(pft_valid[0]),
+      .m_pft_tid(pft_tid[0*`LVL_TID_W +: `LVL_TID_W]),
+      .m_pft_pch(pft_pch[0*`LVL_PCH_W +: `LVL_PCH_W]),
+      .m_pft_va(pft_va[0*`LVL_XLEN +: `LVL_XLEN]),
+      .m_pft_page(pft_page[0*(`LVL_PA_W-12) +: `LVL_PA_W-12]),
+      .m_pft_pgsz(pft_pgsz[0*`LVL_PGSZ_W +: `LVL_PGSZ_W]),
+      .m_pft_alloc(pft_alloc[0]),
       .m_pr_valid(pr0_valid),
       .m_pr_data(pr0_data),
       .m_pr_ok(pr0_ok),
@@ -888,6 +914,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[1]),
       .s_rd_pred_pos(rd_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[1]),
+      .s_rd_pch({`LVL_PCH_W{1'b0}}),
       .s_rp_valid(rp_valid[1]),
       .s_rp_lq_id(rp_lq_id[1*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -901,6 +928,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[1]),
       .s_rp_pred_pos(rp_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[1]),
+      .s_rp_pch({`LVL_PCH_W{1'b0}}),
+      .s_rp_trained(1'b0),
       .m_tlbq_valid(tlbq_valid[1]),
       .m_tlbq_tid(tlbq_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -910,6 +939,7 @@ module lvl_top #(
       .m_tlbq_kill(tlbq_kill[1]),
       .s_tlbr_hit(tlbr_hit[1]),
       .s_tlbr_pa(tlbr_pa[1*`LVL_PA_W +: `LVL_PA_W]),
+      .s_tlbr_pgsz(tlbr_pgsz[1*`LVL_PGSZ_W +: `LVL_PGSZ_W]),
       .s_tlbr_miss(tlbr_miss[1]),
       .s_tlbr_walk_id(tlbr_walk_id[1*`LVL_WALK_ID_W +: `LVL_WALK_ID_W]),
       .s_tlbr_mq_full(tlbr_mq_full[1]),
@@ -963,6 +993,7 @@ module lvl_top #(
       .m_lqu_fwd_pos(lqu_fwd_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .m_lqu_exc(lqu_exc[1]),
       .m_lqu_fwd_only(lqu_fwd_only[1]),
+      .m_lqu_trained(lqu_trained[1]),
       .m_res_valid(res_valid[1]),
       .m_res_tid(res_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[1*`LVL_ROB_W +: `LVL_ROB_W]),
@@ -981,6 +1012,13 @@ module lvl_top #(
       .m_lr_tid(lr_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_lr_rob(lr_rob[1*`LVL_ROB_W +: `LVL_ROB_W]),
       .m_lr_line(lr_line[1*`LVL_LINE_W +: `LVL_LINE_W]),
+      .m_pft_valid(pft_valid[1]),
+      .m_pft_tid(pft_tid[1*`LVL_TID_W +: `LVL_TID_W]),
+      .m_pft_pch(pft_pch[1*`LVL_PCH_W +: `LVL_PCH_W]),
+      .m_pft_va(pft_va[1*`LVL_XLEN +: `LVL_XLEN]),
+      .m_pft_page(pft_page[1*(`LVL_PA_W-12) +: `LVL_PA_W-12]),
+      .m_pft_pgsz(pft_pgsz[1*`LVL_PGSZ_W +: `LVL_PGSZ_W]),
+      .m_pft_alloc(pft_alloc[1]),
       .m_pr_valid(pr1_valid),
       .m_pr_data(pr1_data),
       .m_pr_ok(pr1_ok),
@@ -1113,6 +1151,7 @@ module lvl_top #(
       .s_tlbq_kill(tlbq_kill),
       .m_tlbr_hit(tlbr_hit),
       .m_tlbr_pa(tlbr_pa),
+      .m_tlbr_pgsz(tlbr_pgsz),
       .m_tlbr_miss(tlbr_miss),
       .m_tlbr_walk_id(tlbr_walk_id),
       .m_tlbr_mq_full(tlbr_mq_full),
@@ -1480,6 +1519,7 @@ module lvl_top #(
       .s_fil_way(fil_way),
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
+      .s_fil_pf(1'b0),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
@@ -1492,7 +1532,8 @@ module lvl_top #(
       .s_psw_valid(psw_valid),
       .s_psw_set(psw_set),
       .s_psw_way(psw_way),
-      .s_psw_state(psw_state)
+      .s_psw_state(psw_state),
+      .m_pf_useful(pf_useful)
   );
 
   lvl_miss #(

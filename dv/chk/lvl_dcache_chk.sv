@@ -1,40 +1,42 @@
 `include "lvl_defs.vh"
 
 module lvl_dcache_chk (
-    input logic                   clk,
-    input logic                   rst,
-    input logic [            1:0] s_dcq_valid,
-    input logic [            1:0] m_dcr_gnt,
-    input logic [            1:0] m_dcr_hit,
-    input logic [            1:0] m_dcr_rpl,
-    input logic [            2:0] s_t3q_valid,
-    input logic [            2:0] m_t3_gnt,
-    input logic [`LVL_HALVES-1:0] s_drb_rd_halves,
-    input logic [`LVL_HALVES-1:0] s_drb_wr_halves,
-    input logic [`LVL_HALVES-1:0] m_drg_gnt,
-    input logic                   s_fbw_valid,
-    input logic                   s_mrd_valid,
-    input logic                   m_mrd_gnt,
-    input logic                   s_fil_valid,
-    input logic                   s_fil_tag_we,
-    input logic [ `LVL_SET_W-1:0] s_fil_set,
-    input logic [ `LVL_WAY_W-1:0] s_fil_way,
-    input logic                   s_vic_valid,
-    input logic [ `LVL_SET_W-1:0] s_vic_set,
-    input logic [ `LVL_WAY_W-1:0] s_vic_way,
-    input logic                   s_psw_valid,
-    input logic [ `LVL_SET_W-1:0] s_psw_set,
-    input logic [ `LVL_WAY_W-1:0] s_psw_way,
-    input logic                   s_dsw_valid,
-    input logic [ `LVL_SET_W-1:0] s_dsw_set,
-    input logic [ `LVL_WAY_W-1:0] s_dsw_way,
-    input logic [`LVL_HALVES-1:0] own_fill,
-    input logic [`LVL_HALVES-1:0] own_mrd,
-    input logic [`LVL_HALVES-1:0] own_drain_rd,
-    input logic [`LVL_HALVES-1:0] own_drain_wr,
-    input logic [`LVL_HALVES-1:0] own_ld0,
-    input logic [`LVL_HALVES-1:0] own_ld1,
-    input logic [`LVL_HALVES-1:0] shared_ld1
+    input logic                             clk,
+    input logic                             rst,
+    input logic [                      1:0] s_dcq_valid,
+    input logic [                      1:0] m_dcr_gnt,
+    input logic [                      1:0] m_dcr_hit,
+    input logic [                      1:0] m_dcr_rpl,
+    input logic [                      2:0] s_t3q_valid,
+    input logic [                      2:0] m_t3_gnt,
+    input logic [          `LVL_HALVES-1:0] s_drb_rd_halves,
+    input logic [          `LVL_HALVES-1:0] s_drb_wr_halves,
+    input logic [          `LVL_HALVES-1:0] m_drg_gnt,
+    input logic                             s_fbw_valid,
+    input logic                             s_mrd_valid,
+    input logic                             m_mrd_gnt,
+    input logic                             s_fil_valid,
+    input logic                             s_fil_tag_we,
+    input logic [           `LVL_SET_W-1:0] s_fil_set,
+    input logic [           `LVL_WAY_W-1:0] s_fil_way,
+    input logic                             s_vic_valid,
+    input logic [           `LVL_SET_W-1:0] s_vic_set,
+    input logic [           `LVL_WAY_W-1:0] s_vic_way,
+    input logic                             s_psw_valid,
+    input logic [           `LVL_SET_W-1:0] s_psw_set,
+    input logic [           `LVL_WAY_W-1:0] s_psw_way,
+    input logic                             s_dsw_valid,
+    input logic [           `LVL_SET_W-1:0] s_dsw_set,
+    input logic [           `LVL_WAY_W-1:0] s_dsw_way,
+    input logic [          `LVL_HALVES-1:0] own_fill,
+    input logic [          `LVL_HALVES-1:0] own_mrd,
+    input logic [          `LVL_HALVES-1:0] own_drain_rd,
+    input logic [          `LVL_HALVES-1:0] own_drain_wr,
+    input logic [          `LVL_HALVES-1:0] own_ld0,
+    input logic [          `LVL_HALVES-1:0] own_ld1,
+    input logic [          `LVL_HALVES-1:0] shared_ld1,
+    input logic [`LVL_WAYS*`LVL_MESI_W-1:0] line_state     [`LVL_SETS],
+    input logic [            `LVL_WAYS-1:0] line_pf        [`LVL_SETS]
 );
 
   default clocking cb @(posedge clk);
@@ -100,6 +102,22 @@ module lvl_dcache_chk (
   a_probe_drain :
   assert property (s_psw_valid && s_dsw_valid |-> {s_psw_set, s_psw_way} != {s_dsw_set, s_dsw_way});
 
+  // PREFETCHED BITS
+  logic pf_on_invalid;
+  always_comb begin
+    pf_on_invalid = 1'b0;
+    for (int set = 0; set < `LVL_SETS; set++) begin
+      for (int way = 0; way < `LVL_WAYS; way++) begin
+        if (line_pf[set][way] && line_state[set][way*`LVL_MESI_W+:`LVL_MESI_W] == `LVL_MESI_I) begin
+          pf_on_invalid = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pf_valid_line :
+  assert property (!pf_on_invalid);
+
 endmodule
 
 bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
@@ -136,5 +154,7 @@ bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
     .own_drain_wr   (own_drain_wr),
     .own_ld0        (own_ld0),
     .own_ld1        (own_ld1),
-    .shared_ld1     (shared_ld1)
+    .shared_ld1     (shared_ld1),
+    .line_state     (u_state.state_reg),
+    .line_pf        (u_state.pf_reg)
 );

@@ -17,11 +17,13 @@ module lvl_ld_pipe_chk #(
     input logic                   m_fwdq_kill,
     input logic                   m_dcq_valid,
     input logic                   m_mq_valid,
+    input logic [            1:0] s_mr_status,
     input logic                   m_lqw_valid,
     input logic                   m_lqu_valid,
     input logic                   m_lqu_fwd_only,
     input logic [`LVL_WAIT_W-1:0] m_lqu_wait,
     input logic                   m_lqu_exc,
+    input logic                   m_lqu_trained,
     input logic                   m_res_valid,
     input logic                   m_res_exc,
     input logic                   m_res_busy,
@@ -30,6 +32,8 @@ module lvl_ld_pipe_chk #(
     input logic                   m_lr_valid,
     input logic                   m_pr_valid,
     input logic                   s_pr_valid,
+    input logic                   m_pft_valid,
+    input logic                   m_pft_alloc,
     input logic                   ls1_valid_reg,
     input logic                   ls1_req_reg,
     input logic                   ls1_alive,
@@ -41,7 +45,10 @@ module lvl_ld_pipe_chk #(
     input logic                   ls3_alive,
     input logic                   ls3_decides,
     input logic                   ls3_pair_reg,
-    input logic                   ls3_part1_reg
+    input logic                   ls3_part1_reg,
+    input logic [  `LVL_OP_W-1:0] ls3_op_reg,
+    input logic                   ls3_mmio_reg,
+    input logic                   ls3_trained_reg
 );
 
   default clocking cb @(posedge clk);
@@ -132,6 +139,38 @@ module lvl_ld_pipe_chk #(
   a_pair_export :
   assert property (m_pr_valid == (ls3_alive && ls3_pair_reg));
 
+  // PREFETCH TRAINING
+  // A record follows the status update of a cacheable load that performed
+  // without an exception or waits for a fill, on its first such pass.
+  a_pft_load_only :
+  assert property (m_pft_valid |-> $past(
+      m_lqu_valid && !m_lqu_exc && (ls3_op_reg == `LVL_OP_LOAD) && !ls3_mmio_reg && !ls3_trained_reg
+  ));
+
+  a_pft_outcome :
+  assert property (m_pft_valid |-> $past(
+      (m_lqu_wait == `LVL_WAIT_DONE) || (m_lqu_wait == `LVL_WAIT_MISS) ||
+          (m_lqu_wait == `LVL_WAIT_MSHR_FULL)
+  ));
+
+  // The flag names a pass whose LS1 miss request was answered with a new MSHR
+  a_pft_alloc :
+  assert property (m_pft_valid |-> m_pft_alloc == ($past(
+      m_mq_valid, 3
+  ) && $past(
+      s_mr_status, 2
+  ) == 2'd1));
+
+  // The LQ entry is marked trained exactly when a record is made, and stays so
+  a_trained_with_record :
+  assert property (m_lqu_valid && !ls3_trained_reg |=> m_pft_valid == $past(m_lqu_trained));
+
+  a_trained_kept :
+  assert property (m_lqu_valid && ls3_trained_reg |-> m_lqu_trained);
+
+  a_pft_known :
+  assert property (!$isunknown(m_pft_valid) && !(m_lqu_valid && $isunknown(m_lqu_trained)));
+
 endmodule
 
 bind lvl_ld_pipe lvl_ld_pipe_chk #(
@@ -150,6 +189,7 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .m_fwdq_kill    (m_fwdq_kill),
     .m_dcq_valid    (m_dcq_valid),
     .m_mq_valid     (m_mq_valid),
+    .s_mr_status    (s_mr_status),
     .m_lqw_valid    (m_lqw_valid),
     .m_lqu_valid    (m_lqu_valid),
     .m_lqu_fwd_only (m_lqu_fwd_only),
@@ -163,6 +203,9 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .m_lr_valid     (m_lr_valid),
     .m_pr_valid     (m_pr_valid),
     .s_pr_valid     (s_pr_valid),
+    .m_lqu_trained  (m_lqu_trained),
+    .m_pft_valid    (m_pft_valid),
+    .m_pft_alloc    (m_pft_alloc),
     .ls1_valid_reg  (ls1_valid_reg),
     .ls1_req_reg    (ls1_req_reg),
     .ls1_alive      (ls1_alive),
@@ -174,5 +217,8 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .ls3_alive      (u_ls3.ls3_alive),
     .ls3_decides    (u_ls3.ls3_decides),
     .ls3_pair_reg   (u_ls3.ls3_pair_reg),
-    .ls3_part1_reg  (u_ls3.ls3_part1_reg)
+    .ls3_part1_reg  (u_ls3.ls3_part1_reg),
+    .ls3_op_reg     (u_ls3.ls3_op_reg),
+    .ls3_mmio_reg   (u_ls3.ls3_mmio_reg),
+    .ls3_trained_reg(u_ls3.ls3_trained_reg)
 );
