@@ -2,23 +2,26 @@
 #define LVL_REGS_H
 
 /* Register offsets, in bytes from the block base. Every register is 64 bits. */
-#define LVL_REG_ID            0x00u
-#define LVL_REG_STATUS        0x08u
-#define LVL_REG_MMIO0_BASE    0x10u
-#define LVL_REG_MMIO0_MASK    0x18u
-#define LVL_REG_MMIO1_BASE    0x20u
-#define LVL_REG_MMIO1_MASK    0x28u
-#define LVL_REG_SHARE_THRESH  0x30u
-#define LVL_REG_MDP_INTERVAL  0x38u
-#define LVL_REG_ST_ERROR      0x40u
-#define LVL_REG_LQ_CAP        0x48u
-#define LVL_REG_LQ_COUNT      0x50u
-#define LVL_REG_PERF_LOADS    0x80u
-#define LVL_REG_PERF_STORES   0x88u
-#define LVL_REG_PERF_REPLAYS  0x90u
-#define LVL_REG_PERF_SQUASHES 0x98u
-#define LVL_REG_PERF_FILLS    0xA0u
-#define LVL_REG_PERF_PROBES   0xA8u
+#define LVL_REG_ID             0x00u
+#define LVL_REG_STATUS         0x08u
+#define LVL_REG_MMIO0_BASE     0x10u
+#define LVL_REG_MMIO0_MASK     0x18u
+#define LVL_REG_MMIO1_BASE     0x20u
+#define LVL_REG_MMIO1_MASK     0x28u
+#define LVL_REG_SHARE_THRESH   0x30u
+#define LVL_REG_MDP_INTERVAL   0x38u
+#define LVL_REG_ST_ERROR       0x40u
+#define LVL_REG_LQ_CAP         0x48u
+#define LVL_REG_LQ_COUNT       0x50u
+#define LVL_REG_PF_CTRL        0x58u
+#define LVL_REG_PERF_LOADS     0x80u
+#define LVL_REG_PERF_STORES    0x88u
+#define LVL_REG_PERF_REPLAYS   0x90u
+#define LVL_REG_PERF_SQUASHES  0x98u
+#define LVL_REG_PERF_FILLS     0xA0u
+#define LVL_REG_PERF_PROBES    0xA8u
+#define LVL_REG_PERF_PF_GETS   0xB0u
+#define LVL_REG_PERF_PF_USEFUL 0xB8u
 
 /* ID */
 #define LVL_ID_BLOCK_MASK     0xFFFFFFFFull
@@ -49,5 +52,17 @@
 /* LQ_CAP and LQ_COUNT: 8 bits per thread */
 #define LVL_LQ_FIELD_SHIFT(t)  (8 * (t))
 #define LVL_LQ_FIELD(value, t) (((value) >> LVL_LQ_FIELD_SHIFT(t)) & 0xFFu)
+
+/* PF_CTRL: one byte per thread and the MSHR reserve; a DIST of 0 is taken as 1 */
+#define LVL_PF_SHIFT(t)        (8 * (t))
+#define LVL_PF_STRIDE(t)       (0x1ull << LVL_PF_SHIFT(t))
+#define LVL_PF_NEXT(t)         (0x2ull << LVL_PF_SHIFT(t))
+#define LVL_PF_DIST_SHIFT(t)   (LVL_PF_SHIFT(t) + 4)
+#define LVL_PF_DIST_MASK(t)    (0xFull << LVL_PF_DIST_SHIFT(t))
+#define LVL_PF_DIST(d, t)      (((unsigned long long)(d) & 0xFu) << LVL_PF_DIST_SHIFT(t))
+#define LVL_PF_DIST_RESET      8u
+#define LVL_PF_RSV_SHIFT       32
+#define LVL_PF_RSV_MASK        (0xFull << LVL_PF_RSV_SHIFT)
+#define LVL_PF_RSV(n)          (((unsigned long long)(n) & 0xFu) << LVL_PF_RSV_SHIFT)
 
 #endif

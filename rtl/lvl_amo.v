@@ -26,6 +26,10 @@ module lvl_amo #(
     input wire [           THREADS-1:0] s_turn_valid,
     input wire [THREADS*`LVL_ROB_W-1:0] s_turn_rob,
 
+    // reservations to the miss pipe
+    output wire [            THREADS-1:0] m_resv_valid,
+    output wire [THREADS*`LVL_LINE_W-1:0] m_resv_line,
+
     // SC check
     input  wire                   s_scq_valid,
     input  wire [ `LVL_TID_W-1:0] s_scq_tid,
@@ -163,6 +167,8 @@ module lvl_amo #(
   `LVL_ROB_YOUNGER_EQ(sc_resv_rob, s_scq_rob)
   );
   assign m_sc_ok = sc_resv_older && (resv_line_reg[s_scq_tid*LINE_W+:LINE_W] == s_scq_line);
+  assign m_resv_valid = resv_valid_reg;
+  assign m_resv_line = resv_line_reg;
 
   always @(posedge clk) begin
     if (rst) begin

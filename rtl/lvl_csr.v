@@ -2,7 +2,8 @@
 `include "lvl_defs.vh"
 
 module lvl_csr #(
-    parameter THREADS = 4
+    parameter THREADS = 4,
+    parameter MSHR_ENTRIES = 16
 ) (
     input wire clk,
     input wire rst,
@@ -26,6 +27,12 @@ module lvl_csr #(
     output wire [            1:0] m_csr_mmio_en,
     output wire [           15:0] m_csr_share_thresh,
     output wire [           31:0] m_csr_mdp_interval,
+    output wire                   m_csr_mmio_write,
+
+    // prefetch control
+    output wire [THREADS*`LVL_PF_CTRL_W-1:0] m_csr_pf_ctrl,
+    output wire [               THREADS-1:0] m_csr_pf_clear,
+    output wire [         `LVL_PF_RSV_W-1:0] m_csr_pf_reserve,
 
     // status
     input wire [  THREADS-1:0] s_active,
@@ -43,7 +50,9 @@ module lvl_csr #(
     input wire [        1:0] s_perf_replays,
     input wire [THREADS-1:0] s_perf_squashes,
     input wire               s_perf_fills,
-    input wire               s_perf_probes
+    input wire               s_perf_probes,
+    input wire               s_perf_pf_gets,
+    input wire [        2:0] s_perf_pf_useful
 );
 
   localparam PA_W = `LVL_PA_W;
@@ -63,16 +72,28 @@ module lvl_csr #(
   localparam [ADDR_W-1:0] REG_ST_ERROR = 8'h40;
   localparam [ADDR_W-1:0] REG_LQ_CAP = 8'h48;
   localparam [ADDR_W-1:0] REG_LQ_COUNT = 8'h50;
+  localparam [ADDR_W-1:0] REG_PF_CTRL = 8'h58;
   localparam [ADDR_W-1:0] REG_PERF_LOADS = 8'h80;
   localparam [ADDR_W-1:0] REG_PERF_STORES = 8'h88;
   localparam [ADDR_W-1:0] REG_PERF_REPLAYS = 8'h90;
   localparam [ADDR_W-1:0] REG_PERF_SQUASHES = 8'h98;
   localparam [ADDR_W-1:0] REG_PERF_FILLS = 8'hA0;
   localparam [ADDR_W-1:0] REG_PERF_PROBES = 8'hA8;
+  localparam [ADDR_W-1:0] REG_PERF_PF_GETS = 8'hB0;
+  localparam [ADDR_W-1:0] REG_PERF_PF_USEFUL = 8'hB8;
 
   // RESET VALUES
   localparam [15:0] SHARE_THRESH_RESET = 16'd256;
   localparam [31:0] MDP_INTERVAL_RESET = `LVL_MDP_CLEAR_DEFAULT;
+  localparam CTRL_W = `LVL_PF_CTRL_W;
+  localparam DIST_W = `LVL_PF_DIST_W;
+  localparam RSV_W = `LVL_PF_RSV_W;
+  localparam [DIST_W-1:0] DIST_RESET = 4'd8;
+  localparam integer RSV_RESET_N = MSHR_ENTRIES / 4;
+  localparam integer RSV_MAX_N = MSHR_ENTRIES - 1;
+  localparam [RSV_W-1:0] RSV_RESET = RSV_RESET_N[RSV_W-1:0];
+  localparam [RSV_W-1:0] RSV_MAX = RSV_MAX_N[RSV_W-1:0];
+  localparam [CTRL_W-1:0] PF_CTRL_RESET = {DIST_RESET, {(CTRL_W - DIST_W) {1'b0}}};
 
   reg [PA_W-1:0] mmio0_base_reg;
   reg [PA_W-1:0] mmio0_mask_reg;
@@ -87,6 +108,12 @@ module lvl_csr #(
   reg [63:0] perf_squashes_reg;
   reg [63:0] perf_fills_reg;
   reg [63:0] perf_probes_reg;
+  reg [63:0] perf_pf_gets_reg;
+  reg [63:0] perf_pf_useful_reg;
+  reg [THREADS*CTRL_W-1:0] pf_ctrl_reg;
+  reg [RSV_W-1:0] pf_reserve_reg;
+  reg [THREADS-1:0] pf_clear_reg;
+  reg mmio_write_reg;
 
   // ACCESS DECODE
   // The port takes an access in every cycle out of reset.
@@ -107,6 +134,8 @@ module lvl_csr #(
   reg [THREADS-1:0] squashes_reg;
   reg fills_reg;
   reg probes_reg;
+  reg pf_gets_reg;
+  reg [2:0] pf_useful_reg;
   reg [2:0] squash_events;
   integer t;
 
@@ -118,6 +147,8 @@ module lvl_csr #(
       squashes_reg <= {THREADS{1'b0}};
       fills_reg <= 1'b0;
       probes_reg <= 1'b0;
+      pf_gets_reg <= 1'b0;
+      pf_useful_reg <= 3'd0;
     end else begin
       loads_reg <= s_perf_loads;
       stores_reg <= s_perf_stores;
@@ -125,6 +156,8 @@ module lvl_csr #(
       squashes_reg <= s_perf_squashes;
       fills_reg <= s_perf_fills;
       probes_reg <= s_perf_probes;
+      pf_gets_reg <= s_perf_pf_gets;
+      pf_useful_reg <= s_perf_pf_useful;
     end
   end
 
@@ -156,12 +189,18 @@ module lvl_csr #(
       REG_ST_ERROR: read_data[THREADS-1:0] = st_error_reg;
       REG_LQ_CAP: read_data[THREADS*8-1:0] = s_share_cap;
       REG_LQ_COUNT: read_data[THREADS*8-1:0] = s_alloc_lq_count;
+      REG_PF_CTRL: begin
+        read_data[THREADS*CTRL_W-1:0] = pf_ctrl_reg;
+        read_data[`LVL_PF_RSV_LSB+:RSV_W] = pf_reserve_reg;
+      end
       REG_PERF_LOADS: read_data = perf_loads_reg;
       REG_PERF_STORES: read_data = perf_stores_reg;
       REG_PERF_REPLAYS: read_data = perf_replays_reg;
       REG_PERF_SQUASHES: read_data = perf_squashes_reg;
       REG_PERF_FILLS: read_data = perf_fills_reg;
       REG_PERF_PROBES: read_data = perf_probes_reg;
+      REG_PERF_PF_GETS: read_data = perf_pf_gets_reg;
+      REG_PERF_PF_USEFUL: read_data = perf_pf_useful_reg;
       default: read_data = 64'd0;
     endcase
   end
@@ -199,6 +238,49 @@ module lvl_csr #(
     end
   end
 
+  // PREFETCH CONTROL
+  // A distance of 0 is stored as 1 and a reserve above the last MSHR as the
+  // last MSHR. A thread's clear follows a write that changes its byte, in the
+  // cycle in which the new byte shows, and so does the MMIO write pulse.
+  reg [THREADS*CTRL_W-1:0] pf_ctrl_write;
+  reg [RSV_W-1:0] pf_reserve_write;
+  reg [DIST_W-1:0] dist_write;
+  wire pf_ctrl_taken = write && addr == REG_PF_CTRL;
+  wire mmio_taken = write && (addr == REG_MMIO0_BASE || addr == REG_MMIO0_MASK ||
+                              addr == REG_MMIO1_BASE || addr == REG_MMIO1_MASK);
+
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      dist_write = s_csr_wdata[t*CTRL_W+`LVL_PF_DIST_LSB+:DIST_W];
+      if (dist_write == {DIST_W{1'b0}}) dist_write = {{(DIST_W - 1) {1'b0}}, 1'b1};
+      pf_ctrl_write[t*CTRL_W+:CTRL_W] = {
+        dist_write,
+        2'b00,
+        s_csr_wdata[t*CTRL_W+`LVL_PF_NEXT_BIT],
+        s_csr_wdata[t*CTRL_W+`LVL_PF_STRIDE_BIT]
+      };
+    end
+    pf_reserve_write = s_csr_wdata[`LVL_PF_RSV_LSB+:RSV_W];
+    if ({{(32 - RSV_W) {1'b0}}, pf_reserve_write} > RSV_MAX_N) pf_reserve_write = RSV_MAX;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_ctrl_reg <= {THREADS{PF_CTRL_RESET}};
+      pf_reserve_reg <= RSV_RESET;
+      pf_clear_reg <= {THREADS{1'b0}};
+      mmio_write_reg <= 1'b0;
+    end else begin
+      for (t = 0; t < THREADS; t = t + 1)
+      pf_clear_reg[t] <= pf_ctrl_taken && pf_ctrl_write[t*CTRL_W+:CTRL_W] != pf_ctrl_reg[t*CTRL_W+:CTRL_W];
+      if (pf_ctrl_taken) begin
+        pf_ctrl_reg <= pf_ctrl_write;
+        pf_reserve_reg <= pf_reserve_write;
+      end
+      mmio_write_reg <= mmio_taken;
+    end
+  end
+
   // COUNTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -208,6 +290,8 @@ module lvl_csr #(
       perf_squashes_reg <= 64'd0;
       perf_fills_reg <= 64'd0;
       perf_probes_reg <= 64'd0;
+      perf_pf_gets_reg <= 64'd0;
+      perf_pf_useful_reg <= 64'd0;
     end else begin
       perf_loads_reg <= perf_loads_reg + {63'd0, loads_reg[0]} + {63'd0, loads_reg[1]};
       perf_stores_reg <= perf_stores_reg + {63'd0, stores_reg[0]} + {63'd0, stores_reg[1]};
@@ -215,6 +299,8 @@ module lvl_csr #(
       perf_squashes_reg <= perf_squashes_reg + {61'd0, squash_events};
       perf_fills_reg <= perf_fills_reg + {63'd0, fills_reg};
       perf_probes_reg <= perf_probes_reg + {63'd0, probes_reg};
+      perf_pf_gets_reg <= perf_pf_gets_reg + {63'd0, pf_gets_reg};
+      perf_pf_useful_reg <= perf_pf_useful_reg + {61'd0, pf_useful_reg};
     end
   end
 
@@ -223,6 +309,10 @@ module lvl_csr #(
   assign m_csr_mmio_en = {|mmio1_mask_reg, |mmio0_mask_reg};
   assign m_csr_share_thresh = share_thresh_reg;
   assign m_csr_mdp_interval = mdp_interval_reg;
+  assign m_csr_mmio_write = mmio_write_reg;
+  assign m_csr_pf_ctrl = pf_ctrl_reg;
+  assign m_csr_pf_clear = pf_clear_reg;
+  assign m_csr_pf_reserve = pf_reserve_reg;
   assign m_st_error = st_error_reg;
 
 endmodule

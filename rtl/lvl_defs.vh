@@ -180,6 +180,21 @@
 `define LVL_SHARE_INTERVAL 1024
 `define LVL_MDP_CLEAR_DEFAULT 65536
 
+// PREFETCH
+`define LVL_PF_CTRL_W 8  // PF_CTRL byte of one thread
+`define LVL_PF_STRIDE_BIT 0
+`define LVL_PF_NEXT_BIT 1
+`define LVL_PF_DIST_LSB 4
+`define LVL_PF_DIST_W 4
+`define LVL_PF_RSV_LSB 32
+`define LVL_PF_RSV_W 4
+`define LVL_PF_TABLE 8  // stride entries per thread
+`define LVL_PF_IDX_W 3  // PC hash [2:0]
+`define LVL_PF_TAG_W 5  // PC hash [7:3]
+`define LVL_PF_STRIDE_W 13  // signed, under 4 KiB
+`define LVL_PF_QUEUE 4  // requests per thread
+`define LVL_PF_COUNT_W 3
+
 // ORDER OF ROB IDS
 // Every ROB ID in flight in one thread lies within half the ID space.
 `define LVL_ROB_YOUNGER_EQ(a, b) ((((a) - (b)) & ((1 << `LVL_ROB_W) - 1)) < (1 << (`LVL_ROB_W - 1)))

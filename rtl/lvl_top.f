@@ -23,6 +23,8 @@ rtl/lvl_lq_entry.v
 rtl/lvl_lq_pick.v
 rtl/lvl_mdp.v
 rtl/lvl_misalign.v
+rtl/lvl_pf.v
+rtl/lvl_pf_queue.v
 rtl/lvl_miss.v
 rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v

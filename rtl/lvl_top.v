@@ -504,6 +504,30 @@ module lvl_top #(
   wire perf_fill;
   wire perf_probe;
 
+  // PREFETCH
+  wire [1:0] pft_valid;
+  wire [2*`LVL_TID_W-1:0] pft_tid;
+  wire [2*`LVL_PCH_W-1:0] pft_pch;
+  wire [2*`LVL_XLEN-1:0] pft_va;
+  wire [2*(`LVL_PA_W-`LVL_PAGE_OFF_W)-1:0] pft_page;
+  wire [2*`LVL_PGSZ_W-1:0] pft_pgsz;
+  wire [1:0] pft_alloc;
+  wire [THREADS*`LVL_PF_CTRL_W-1:0] csr_pf_ctrl;
+  wire [THREADS-1:0] csr_pf_clear;
+  // The miss pipe does not yet take prefetches.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`LVL_PF_RSV_W-1:0] csr_pf_reserve;
+  wire pfq_valid;
+  wire [`LVL_LINE_W-1:0] pfq_line;
+  wire pfq_cancel;
+  wire [THREADS-1:0] resv_valid;
+  wire [THREADS*`LVL_LINE_W-1:0] resv_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire csr_mmio_write;
+  wire pfq_ready;
+  wire perf_pf_gets;
+  wire [2:0] perf_pf_useful;
+
   // EVENT BUSES
   wire [2:0] snp_valid;
   wire [3*`LVL_LINE_W-1:0] snp_line;
@@ -553,6 +577,20 @@ module lvl_top #(
   // THIRD TAG COPY REQUESTERS
   assign t3q_valid_all = {t3m_valid, t3q_valid, t3p_valid};
   assign t3q_set_all = {t3m_set, t3q_set, t3p_set};
+
+  // PREFETCH TIE-OFFS
+  // The load pipes' training records and the miss pipe's prefetch ports are
+  // not yet connected.
+  assign pft_valid = 2'b00;
+  assign pft_tid = {(2 * `LVL_TID_W) {1'b0}};
+  assign pft_pch = {(2 * `LVL_PCH_W) {1'b0}};
+  assign pft_va = {(2 * `LVL_XLEN) {1'b0}};
+  assign pft_page = {(2 * (`LVL_PA_W - `LVL_PAGE_OFF_W)) {1'b0}};
+  assign pft_pgsz = {(2 * `LVL_PGSZ_W) {1'b0}};
+  assign pft_alloc = 2'b00;
+  assign pfq_ready = 1'b0;
+  assign perf_pf_gets = 1'b0;
+  assign perf_pf_useful = 3'd0;
 
   // PERFORMANCE EVENTS
   reg [THREADS-1:0] squash_seen_reg;
@@ -1628,6 +1666,8 @@ module lvl_top #(
       .s_flush_rob(flush_rob),
       .s_turn_valid(s_turn_valid),
       .s_turn_rob(s_turn_rob),
+      .m_resv_valid(resv_valid),
+      .m_resv_line(resv_line),
       .s_scq_valid(scq_valid),
       .s_scq_tid(scq_tid),
       .s_scq_line(scq_line),
@@ -1678,8 +1718,34 @@ module lvl_top #(
       .s_ares_ready(ares_ready)
   );
 
-  lvl_csr #(
+  lvl_pf #(
       .THREADS(THREADS)
+  ) u_pf (
+      .clk(clk),
+      .rst(rst),
+      .s_pft_valid(pft_valid),
+      .s_pft_tid(pft_tid),
+      .s_pft_pch(pft_pch),
+      .s_pft_va(pft_va),
+      .s_pft_page(pft_page),
+      .s_pft_pgsz(pft_pgsz),
+      .s_pft_alloc(pft_alloc),
+      .s_active(s_active),
+      .s_csr_pf_ctrl(csr_pf_ctrl),
+      .s_csr_pf_clear(csr_pf_clear),
+      .s_csr_mmio_base(csr_mmio_base),
+      .s_csr_mmio_mask(csr_mmio_mask),
+      .s_csr_mmio_en(csr_mmio_en),
+      .s_csr_mmio_write(csr_mmio_write),
+      .m_pfq_valid(pfq_valid),
+      .m_pfq_line(pfq_line),
+      .s_pfq_ready(pfq_ready),
+      .m_pfq_cancel(pfq_cancel)
+  );
+
+  lvl_csr #(
+      .THREADS(THREADS),
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_csr (
       .clk(clk),
       .rst(rst),
@@ -1695,6 +1761,10 @@ module lvl_top #(
       .m_csr_mmio_en(csr_mmio_en),
       .m_csr_share_thresh(csr_share_thresh),
       .m_csr_mdp_interval(csr_mdp_interval),
+      .m_csr_mmio_write(csr_mmio_write),
+      .m_csr_pf_ctrl(csr_pf_ctrl),
+      .m_csr_pf_clear(csr_pf_clear),
+      .m_csr_pf_reserve(csr_pf_reserve),
       .s_active(s_active),
       .s_alloc_sq_parts(alloc_sq_parts),
       .s_share_cap(share_cap),
@@ -1706,7 +1776,9 @@ module lvl_top #(
       .s_perf_replays(rpl_valid),
       .s_perf_squashes(perf_squash),
       .s_perf_fills(perf_fill),
-      .s_perf_probes(perf_probe)
+      .s_perf_probes(perf_probe),
+      .s_perf_pf_gets(perf_pf_gets),
+      .s_perf_pf_useful(perf_pf_useful)
   );
 
 endmodule
