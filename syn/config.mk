@@ -18,6 +18,7 @@ MODULE_mdp := lvl_mdp
 MODULE_dcache := lvl_dcache
 MODULE_miss := lvl_miss
 MODULE_amo := lvl_amo
+MODULE_pf := lvl_pf
 MODULE_csr := lvl_csr
 
 PARAMS_core_if := THREADS
@@ -30,7 +31,8 @@ PARAMS_sq := THREADS SQ_ENTRIES
 PARAMS_mdp := THREADS
 PARAMS_miss := THREADS MSHR_ENTRIES
 PARAMS_amo := THREADS
-PARAMS_csr := THREADS
+PARAMS_pf := THREADS
+PARAMS_csr := THREADS MSHR_ENTRIES
 
 # SIZES
 # the shipped builds of the top-level make file

@@ -29,6 +29,7 @@ UNITS = {
               "rtl/lvl_miss_probe.v", "rtl/lvl_miss_chan.v", "rtl/lvl_miss_event.v"], 5),
     "amo": (["rtl/lvl_amo.v", "rtl/lvl_amo_alu.v"], 2),
     "csr": (["rtl/lvl_csr.v"], 1),
+    "pf": (["rtl/lvl_pf.v", "rtl/lvl_pf_queue.v"], 2),
 }
 
 # (name, pattern, replacement), tried in order
