@@ -3,3 +3,4 @@ dv/cov/lvl_top_cov.sv
 dv/cov/lvl_lq_cov.sv
 dv/cov/lvl_sq_cov.sv
 dv/cov/lvl_miss_cov.sv
+dv/cov/lvl_pf_cov.sv
