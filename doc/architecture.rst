@@ -28,6 +28,7 @@ dependence predictor             lvl_mdp                                store se
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
 miss handling                    lvl_miss                               MSHRs, fill pipeline, writeback buffer, probes, L2 channels
 atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
+prefetcher                       lvl_pf, lvl_pf_queue                   stride table, stride and next-line targets, request queues, arbiter
 core interface                   lvl_core_if                            dispatch, issue ready, result ports, squash, commit, flush
 registers                        lvl_csr                                control and status registers
 ================================ ====================================== ===============================================
@@ -410,6 +411,91 @@ of its thread until every older store has drained.
 
 An MMIO load is one uncached read at its turn. An MMIO store drains in order
 as an uncached write, and the thread's next store waits for its response.
+
+Prefetcher
+----------
+
+Each thread has a stride prefetcher and a next-line prefetcher, both in
+``lvl_pf``. They only ask the miss pipe for lines, so a prefetch adds no path
+to the load pipes, no L2 message and no MSHR kind, and it never touches a load
+value or an ordering rule. Both are off after reset. The unit sees three
+things: one training record per load pipe and cycle, the thread's PF_CTRL
+byte, and the MMIO registers.
+
+The load pipes register the record after LS3. A load sends one on its first
+pass that returns its data or leaves it waiting for a fill, and its LQ entry
+then keeps a trained bit so that its replays send none. Replays after a fill
+arrive long after younger loads of the same PC have trained, and they would
+otherwise undo the stride. The record carries the PC hash, the virtual address,
+the physical page and page size of the first part, and whether the pass took
+a new MSHR.
+
+Every thread has eight table entries in flops, indexed by PC hash bits [2:0]
+and tagged with bits [7:3]. An entry holds the whole 64-bit last address, a
+13-bit signed stride, a 2-bit confidence and the virtual line number of its
+last request. The full address costs 51 flops per entry over a 13-bit one,
+but without it a delta of 4 KiB or more can alias to a short stride. The
+update rule is the one of the interface specification. A delta that is one to
+four times the stride counts as a match, because two loads of one PC can issue
+in one cycle and pipe 1's record is dropped when both address one entry.
+
+The unit is a pipeline of five stages:
+
+===== ============================================================================
+stage work
+===== ============================================================================
+P1    records registered; pipe 1's dropped when it shares pipe 0's entry
+P2    entry read, tag compare, 64-bit delta, zero and near (under 4 KiB) flags
+P3    update rule and table write; stride multiples; target distance in lines
+P4    target line, last-request compare and write, page check, physical line
+P5    MMIO check, duplicate and full check, push into the thread's queue
+===== ============================================================================
+
+P2 reads an entry that P3 may write at the end of the same cycle. Every
+update leaves the entry valid with the record's tag and ``last = va``, so P2
+takes these three fields from P3's registers and needs nothing that P3
+computes. P3 reads the stride and confidence from the table itself, because
+any update of the entry by an older record has landed by then. The last
+request is read and written only in P4. A new allocation in P3 clears it in
+the same cycle in which an older record of the same entry writes it in P4,
+and the allocation wins. The multiply of the distance and the stride is
+4 by 13 bits and sits in P3 beside the multiple compare, so P4 holds only the
+58-bit add and its compares.
+
+A target is always a line offset from the training address, so the physical
+line is the record's physical page with the target's offset in the page,
+taken at 4 KiB, 2 MiB or 1 GiB. A target outside that page is dropped, and
+no translation is ever needed. The MMIO check compares line bits [55:6] under
+the mask, so a line that shares any byte with a region is dropped.
+
+Each thread's queue holds four lines, head first. P5 compares both pipes'
+targets with every queued line of their thread in parallel and picks pipe 0's
+target over pipe 1's afterwards. The arbiter keeps its offer in a register
+that drives the miss pipe. The offered line stays at the head of its queue
+until the miss pipe takes it, so a new target of that line is still seen as
+a duplicate. The next offer is chosen as if the present one were taken, with
+the offered thread showing its second entry, and the ready input only
+selects between holding and loading. One request can therefore leave in
+every cycle.
+
+A clear of a thread (its PF_CTRL byte changed, or its active bit fell)
+empties its table and queue at the next edge, drops its records in P1 to P5
+and drops its offer unless the miss pipe takes it in that cycle. A write to an
+MMIO register empties every queue. The offer is withheld in the write's
+cycle and the miss pipe sees the cancel, which stops a prefetch that it holds
+before an MSHR is given.
+
+The flops of the default build are:
+
+=========================================== ======
+part                                        flops
+=========================================== ======
+stride table, 32 entries of 144             4,608
+request queues, 4 of 203                    812
+pipeline P1 to P5, 2 pipes of 436           872
+offer, arbiter and active bits              59
+total                                       6,351
+=========================================== ======
 
 Budgets
 -------
