@@ -47,6 +47,7 @@ module lvl_pf #(
   localparam ENTRIES = THREADS * `LVL_PF_TABLE;
   localparam STRIDE_W = `LVL_PF_STRIDE_W;
   localparam MULT_W = STRIDE_W + 2;  // four times the stride
+  localparam PAGE_NUM_W = XLEN - `LVL_PAGE_OFF_W;
   localparam CONF_W = 2;
   localparam CTRL_W = `LVL_PF_CTRL_W;
   localparam DIST_W = `LVL_PF_DIST_W;
@@ -113,6 +114,8 @@ module lvl_pf #(
   reg [        2*PAGE_W-1:0] rec_page_reg;
   reg [        2*PGSZ_W-1:0] rec_pgsz_reg;
   reg [                 1:0] rec_alloc_reg;
+  reg [       2*ENTRIES-1:0] rec_sel_reg;  // entry of each pipe, one-hot
+  reg [       2*ENTRIES-1:0] rec_sel;
 
   always @(*) begin
     for (p = 0; p < 2; p = p + 1) begin
@@ -124,6 +127,13 @@ module lvl_pf #(
     if (rec_take[0] && s_pft_tid[0+:TID_W] == s_pft_tid[TID_W+:TID_W] &&
         s_pft_pch[0+:IDX_W] == s_pft_pch[`LVL_PCH_W+:IDX_W])
       rec_take[1] = 1'b0;
+
+    // The entry is decoded here, because its read in the next stage comes
+    // before a 64-bit compare.
+    for (p = 0; p < 2; p = p + 1)
+    for (e = 0; e < ENTRIES; e = e + 1)
+    rec_sel[p*ENTRIES+e] = {s_pft_tid[p*TID_W+:TID_W], s_pft_pch[p*`LVL_PCH_W+:IDX_W]} ==
+            e[ENT_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -137,6 +147,7 @@ module lvl_pf #(
       rec_idx_reg[p*IDX_W+:IDX_W] <= s_pft_pch[p*`LVL_PCH_W+:IDX_W];
       rec_tag_reg[p*TAG_W+:TAG_W] <= s_pft_pch[p*`LVL_PCH_W+IDX_W+:TAG_W];
     end
+    rec_sel_reg <= rec_sel;
     rec_va_reg <= s_pft_va;
     rec_page_reg <= s_pft_page;
     rec_pgsz_reg <= s_pft_pgsz;
@@ -158,6 +169,7 @@ module lvl_pf #(
   reg  [  2*PAGE_W-1:0] upd_page_reg;
   reg  [  2*PGSZ_W-1:0] upd_pgsz_reg;
   reg  [           1:0] upd_alloc_reg;
+  reg  [ 2*ENTRIES-1:0] upd_sel_reg;
 
   wire [           1:0] look_hit;
   wire [           1:0] look_zero;
@@ -187,14 +199,15 @@ module lvl_pf #(
         ent_last = {XLEN{1'b0}};
         killed = 1'b0;
         for (le = 0; le < ENTRIES; le = le + 1) begin
-          if ({tid, idx} == le[ENT_W-1:0]) begin
+          if (rec_sel_reg[gp*ENTRIES+le]) begin
             ent_valid = tab_valid_reg[le];
             ent_tag   = tab_tag_reg[le*TAG_W+:TAG_W];
             ent_last  = tab_last_reg[le*XLEN+:XLEN];
           end
         end
         for (lq = 0; lq < 2; lq = lq + 1) begin
-          if (upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid && upd_idx_reg[lq*IDX_W+:IDX_W] == idx) begin
+          if (upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
+              upd_idx_reg[lq*IDX_W+:IDX_W] == idx) begin
             ent_valid = 1'b1;
             ent_tag   = upd_tag_reg[lq*TAG_W+:TAG_W];
             ent_last  = upd_va_reg[lq*XLEN+:XLEN];
@@ -203,12 +216,25 @@ module lvl_pf #(
         for (le = 0; le < THREADS; le = le + 1) if (tid == le[TID_W-1:0]) killed = clear[le];
       end
 
-      wire [XLEN-1:0] delta = va - ent_last;
+      // The delta is under 4 KiB in magnitude when the page numbers differ by
+      // the borrow of the page offsets, or by one less with the offsets not
+      // equal, so no 64-bit subtract is needed. The neighbours of the record's
+      // page number are formed while the entry is read.
+      wire [PAGE_NUM_W-1:0] page = va[XLEN-1:`LVL_PAGE_OFF_W];
+      wire [PAGE_NUM_W-1:0] page_up = page + 1'b1;
+      wire [PAGE_NUM_W-1:0] page_down = page - 1'b1;
+      wire [PAGE_NUM_W-1:0] last_page = ent_last[XLEN-1:`LVL_PAGE_OFF_W];
+      wire borrow = va[`LVL_PAGE_OFF_W-1:0] < ent_last[`LVL_PAGE_OFF_W-1:0];
+      wire offset_same = va[`LVL_PAGE_OFF_W-1:0] == ent_last[`LVL_PAGE_OFF_W-1:0];
+      wire page_same = page == last_page;
+      wire page_above = page_down == last_page;
+      wire page_below = page_up == last_page;
 
       assign look_hit[gp] = ent_valid && ent_tag == rec_tag_reg[gp*TAG_W+:TAG_W];
-      assign look_zero[gp] = va == ent_last;
-      assign look_near[gp] = ~|delta[XLEN-1:12] || (&delta[XLEN-1:12] && |delta[11:0]);
-      assign look_delta[gp*STRIDE_W+:STRIDE_W] = delta[STRIDE_W-1:0];
+      assign look_zero[gp] = page_same && offset_same;
+      assign look_near[gp] = borrow ? page_same || page_above :
+          page_same || (page_below && !offset_same);
+      assign look_delta[gp*STRIDE_W+:STRIDE_W] = va[STRIDE_W-1:0] - ent_last[STRIDE_W-1:0];
       assign look_kill[gp] = killed;
     end
   endgenerate
@@ -230,6 +256,7 @@ module lvl_pf #(
     upd_page_reg <= rec_page_reg;
     upd_pgsz_reg <= rec_pgsz_reg;
     upd_alloc_reg <= rec_alloc_reg;
+    upd_sel_reg <= rec_sel_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -238,11 +265,12 @@ module lvl_pf #(
   reg  [           1:0] tgt_valid_reg;
   reg  [           1:0] tgt_stride_reg;  // stride target, else next line
   reg  [   2*TID_W-1:0] tgt_tid_reg;
-  reg  [   2*IDX_W-1:0] tgt_idx_reg;
+
   reg  [ 2*DELTA_W-1:0] tgt_delta_reg;
   reg  [ 2*VLINE_W-1:0] tgt_vline_reg;
   reg  [  2*PAGE_W-1:0] tgt_page_reg;
   reg  [  2*PGSZ_W-1:0] tgt_pgsz_reg;
+  reg  [ 2*ENTRIES-1:0] tgt_sel_reg;
 
   wire [           1:0] upd_write;
   wire [           1:0] upd_alloc;
@@ -256,7 +284,7 @@ module lvl_pf #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_upd
       wire    [     TID_W-1:0] tid = upd_tid_reg[gp*TID_W+:TID_W];
-      wire    [     IDX_W-1:0] idx = upd_idx_reg[gp*IDX_W+:IDX_W];
+
       wire    [LINE_OFF_W-1:0] offset = upd_va_reg[gp*XLEN+:LINE_OFF_W];
       wire                     hit = upd_hit_reg[gp];
       wire                     zero = upd_zero_reg[gp];
@@ -275,7 +303,7 @@ module lvl_pf #(
         stride = {STRIDE_W{1'b0}};
         conf   = {CONF_W{1'b0}};
         for (ue = 0; ue < ENTRIES; ue = ue + 1) begin
-          if ({tid, idx} == ue[ENT_W-1:0]) begin
+          if (upd_sel_reg[gp*ENTRIES+ue]) begin
             stride = tab_stride_reg[ue*STRIDE_W+:STRIDE_W];
             conf   = tab_conf_reg[ue*CONF_W+:CONF_W];
           end
@@ -373,12 +401,13 @@ module lvl_pf #(
   always @(posedge clk) begin
     tgt_stride_reg <= upd_stride_tgt;
     tgt_tid_reg <= upd_tid_reg;
-    tgt_idx_reg <= upd_idx_reg;
+
     tgt_delta_reg <= upd_delta;
     for (p = 0; p < 2; p = p + 1)
     tgt_vline_reg[p*VLINE_W+:VLINE_W] <= upd_va_reg[p*XLEN+LINE_OFF_W+:VLINE_W];
     tgt_page_reg <= upd_page_reg;
     tgt_pgsz_reg <= upd_pgsz_reg;
+    tgt_sel_reg  <= upd_sel_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -396,7 +425,7 @@ module lvl_pf #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_tgt
       wire    [  TID_W-1:0] tid = tgt_tid_reg[gp*TID_W+:TID_W];
-      wire    [  IDX_W-1:0] idx = tgt_idx_reg[gp*IDX_W+:IDX_W];
+
       wire    [DELTA_W-1:0] delta = tgt_delta_reg[gp*DELTA_W+:DELTA_W];
       wire    [VLINE_W-1:0] base = tgt_vline_reg[gp*VLINE_W+:VLINE_W];
       wire    [ PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
@@ -413,7 +442,7 @@ module lvl_pf #(
         sent_valid = 1'b0;
         sent_line  = {VLINE_W{1'b0}};
         for (te = 0; te < ENTRIES; te = te + 1) begin
-          if ({tid, idx} == te[ENT_W-1:0]) begin
+          if (tgt_sel_reg[gp*ENTRIES+te]) begin
             sent_valid = tab_sent_valid_reg[te];
             sent_line  = tab_sent_line_reg[te*VLINE_W+:VLINE_W];
           end
@@ -471,13 +500,11 @@ module lvl_pf #(
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         for (p = 0; p < 2; p = p + 1) begin
-          if (tgt_valid_reg[p] && tgt_stride_reg[p] &&
-              {tgt_tid_reg[p*TID_W+:TID_W], tgt_idx_reg[p*IDX_W+:IDX_W]} == e[ENT_W-1:0])
+          if (tgt_valid_reg[p] && tgt_stride_reg[p] && tgt_sel_reg[p*ENTRIES+e])
             tab_sent_valid_reg[e] <= 1'b1;
         end
         for (p = 0; p < 2; p = p + 1) begin
-          if (upd_valid_reg[p] && upd_write[p] &&
-              {upd_tid_reg[p*TID_W+:TID_W], upd_idx_reg[p*IDX_W+:IDX_W]} == e[ENT_W-1:0]) begin
+          if (upd_valid_reg[p] && upd_write[p] && upd_sel_reg[p*ENTRIES+e]) begin
             tab_valid_reg[e] <= 1'b1;
             tab_conf_reg[e*CONF_W+:CONF_W] <= upd_conf[p*CONF_W+:CONF_W];
             if (upd_alloc[p]) tab_sent_valid_reg[e] <= 1'b0;
@@ -494,11 +521,9 @@ module lvl_pf #(
   always @(posedge clk) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
-        if (tgt_valid_reg[p] && tgt_stride_reg[p] &&
-            {tgt_tid_reg[p*TID_W+:TID_W], tgt_idx_reg[p*IDX_W+:IDX_W]} == e[ENT_W-1:0])
+        if (tgt_valid_reg[p] && tgt_stride_reg[p] && tgt_sel_reg[p*ENTRIES+e])
           tab_sent_line_reg[e*VLINE_W+:VLINE_W] <= tgt_vline[p*VLINE_W+:VLINE_W];
-        if (upd_valid_reg[p] && upd_write[p] &&
-            {upd_tid_reg[p*TID_W+:TID_W], upd_idx_reg[p*IDX_W+:IDX_W]} == e[ENT_W-1:0]) begin
+        if (upd_valid_reg[p] && upd_write[p] && upd_sel_reg[p*ENTRIES+e]) begin
           tab_tag_reg[e*TAG_W+:TAG_W] <= upd_tag_reg[p*TAG_W+:TAG_W];
           tab_last_reg[e*XLEN+:XLEN] <= upd_va_reg[p*XLEN+:XLEN];
           tab_stride_reg[e*STRIDE_W+:STRIDE_W] <= upd_stride[p*STRIDE_W+:STRIDE_W];
