@@ -48,6 +48,11 @@ module lvl_pf #(
   localparam STRIDE_W = `LVL_PF_STRIDE_W;
   localparam MULT_W = STRIDE_W + 2;  // four times the stride
   localparam PAGE_NUM_W = XLEN - `LVL_PAGE_OFF_W;
+  // line number bits inside a 4 KiB, 2 MiB and 1 GiB page
+  localparam SMALL_W = 6;
+  localparam MID_W = 15;
+  localparam LOW_W = 24;
+  localparam HIGH_W = VLINE_W - LOW_W;
   localparam CONF_W = 2;
   localparam CTRL_W = `LVL_PF_CTRL_W;
   localparam DIST_W = `LVL_PF_DIST_W;
@@ -424,19 +429,31 @@ module lvl_pf #(
 
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_tgt
-      wire    [  TID_W-1:0] tid = tgt_tid_reg[gp*TID_W+:TID_W];
+      wire [TID_W-1:0] tid = tgt_tid_reg[gp*TID_W+:TID_W];
+      wire [DELTA_W-1:0] delta = tgt_delta_reg[gp*DELTA_W+:DELTA_W];
+      wire [VLINE_W-1:0] base = tgt_vline_reg[gp*VLINE_W+:VLINE_W];
+      wire [PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
+      wire [PGSZ_W-1:0] pgsz = tgt_pgsz_reg[gp*PGSZ_W+:PGSZ_W];
 
-      wire    [DELTA_W-1:0] delta = tgt_delta_reg[gp*DELTA_W+:DELTA_W];
-      wire    [VLINE_W-1:0] base = tgt_vline_reg[gp*VLINE_W+:VLINE_W];
-      wire    [ PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
-      wire    [ PGSZ_W-1:0] pgsz = tgt_pgsz_reg[gp*PGSZ_W+:PGSZ_W];
-      wire    [VLINE_W-1:0] vline = base + {{(VLINE_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
-      reg                   sent_valid;
-      reg     [VLINE_W-1:0] sent_line;
-      reg                   killed;
-      reg                   in_page;
-      reg     [ LINE_W-1:0] line;
-      integer               te;
+      // The target is formed in two parts. A target that is kept lies in the
+      // page of the training address, so its line number above the offset of
+      // the largest page is the record's, and the page check and the compare
+      // with the last request need only the low part's add. The high part's
+      // carry is resolved only for the table write.
+      wire [LOW_W+1:0] low = {2'b00, base[LOW_W-1:0]} +
+          {{(LOW_W + 2 - DELTA_W) {delta[DELTA_W-1]}}, delta};
+      wire [HIGH_W-1:0] high = base[VLINE_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_up = high + 1'b1;
+      wire [HIGH_W-1:0] high_down = high - 1'b1;
+      wire [VLINE_W-1:0] vline = {
+        low[LOW_W+1] ? high_down : low[LOW_W] ? high_up : high, low[LOW_W-1:0]
+      };
+      reg sent_valid;
+      reg [VLINE_W-1:0] sent_line;
+      reg killed;
+      reg in_page;
+      reg [LINE_W-1:0] line;
+      integer te;
 
       always @(*) begin
         sent_valid = 1'b0;
@@ -455,21 +472,22 @@ module lvl_pf #(
       always @(*) begin
         case (pgsz)
           `LVL_PGSZ_2M: begin
-            in_page = vline[VLINE_W-1:15] == base[VLINE_W-1:15];
-            line = {page[PAGE_W-1:9], vline[14:0]};
+            in_page = low[LOW_W+1:MID_W] == {2'b00, base[LOW_W-1:MID_W]};
+            line = {page[PAGE_W-1:MID_W-SMALL_W], low[MID_W-1:0]};
           end
           `LVL_PGSZ_1G: begin
-            in_page = vline[VLINE_W-1:24] == base[VLINE_W-1:24];
-            line = {page[PAGE_W-1:18], vline[23:0]};
+            in_page = low[LOW_W+1:LOW_W] == 2'b00;
+            line = {page[PAGE_W-1:LOW_W-SMALL_W], low[LOW_W-1:0]};
           end
           default: begin
-            in_page = vline[VLINE_W-1:6] == base[VLINE_W-1:6];
-            line = {page, vline[5:0]};
+            in_page = low[LOW_W+1:SMALL_W] == {2'b00, base[LOW_W-1:SMALL_W]};
+            line = {page, low[SMALL_W-1:0]};
           end
         endcase
       end
 
-      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_line == vline;
+      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid &&
+          sent_line == {high, low[LOW_W-1:0]};
       assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page && !killed;
       assign tgt_vline[gp*VLINE_W+:VLINE_W] = vline;
       assign tgt_line[gp*LINE_W+:LINE_W] = line;
