@@ -460,12 +460,20 @@ The unit is a pipeline of five stages:
 ===== ============================================================================
 stage work
 ===== ============================================================================
-P1    records registered; pipe 1's dropped when it shares pipe 0's entry
-P2    entry read, tag compare, 64-bit delta, zero and near (under 4 KiB) flags
-P3    update rule and table write; stride multiples; target distance in lines
+P1    records registered with their entry decoded; pipe 1's dropped when it shares pipe 0's entry
+P2    entry read, tag compare, low 13 bits of the delta, zero and near (under 4 KiB) flags
+P3    update rule and table write, stride multiples, target distance in lines
 P4    target line, last-request compare and write, page check, physical line
 P5    MMIO check, duplicate and full check, push into the thread's queue
 ===== ============================================================================
+
+The entry's one-hot select is decoded from the record's ports in P1 and
+travels with the record, so no later stage decodes a thread and index. P2
+needs no 64-bit subtract. The delta is under 4 KiB in magnitude exactly when
+the record's page number minus the entry's equals the borrow of the page
+offsets, or one less than it with unequal offsets, and P2 compares the entry's page number with the
+record's page number and its two neighbours, which are formed while the
+entry is read.
 
 P2 reads an entry that P3 may write at the end of the same cycle. Every
 update leaves the entry valid with the record's tag and ``last = va``, so P2
@@ -475,8 +483,11 @@ any update of the entry by an older record has landed by then. The last
 request is read and written only in P4. A new allocation in P3 clears it in
 the same cycle in which an older record of the same entry writes it in P4,
 and the allocation wins. The multiply of the distance and the stride is
-4 by 13 bits and sits in P3 beside the multiple compare, so P4 holds only the
-58-bit add and its compares.
+4 by 13 bits and sits in P3 beside the multiple compare. In P4 a kept target
+lies in the training page, so its line number above the 1 GiB page offset is
+the record's. The page check and the last-request compare therefore use a
+26-bit add of the low 24 bits, and the carry into the high part is resolved
+only for the table write.
 
 A target is always a line offset from the training address, so the physical
 line is the record's physical page with the target's offset in the page,
@@ -508,9 +519,9 @@ part                                        flops
 =========================================== ======
 stride table, 32 entries of 144             4,608
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 436           872
+pipeline P1 to P5, 2 pipes of 529           1,058
 offer, arbiter and active bits              59
-total                                       6,351
+total                                       6,537
 =========================================== ======
 
 Budgets
