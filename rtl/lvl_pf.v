@@ -53,6 +53,7 @@ module lvl_pf #(
   localparam MID_W = 15;
   localparam LOW_W = 24;
   localparam HIGH_W = VLINE_W - LOW_W;
+  localparam SENT_W = VLINE_W + 2;  // last request with its carry unresolved
   localparam CONF_W = 2;
   localparam CTRL_W = `LVL_PF_CTRL_W;
   localparam DIST_W = `LVL_PF_DIST_W;
@@ -103,7 +104,7 @@ module lvl_pf #(
   reg [ENTRIES*STRIDE_W-1:0] tab_stride_reg;
   reg [  ENTRIES*CONF_W-1:0] tab_conf_reg;
   reg [         ENTRIES-1:0] tab_sent_valid_reg;
-  reg [ ENTRIES*VLINE_W-1:0] tab_sent_line_reg;
+  reg [  ENTRIES*SENT_W-1:0] tab_sent_line_reg;
 
   // ---------------------------------------------------------------------------
   // STAGE 1: RECORD
@@ -418,14 +419,14 @@ module lvl_pf #(
   // ---------------------------------------------------------------------------
   // STAGE 4: TARGET
   // ---------------------------------------------------------------------------
-  reg  [          1:0] enq_valid_reg;
-  reg  [  2*TID_W-1:0] enq_tid_reg;
-  reg  [ 2*LINE_W-1:0] enq_line_reg;
+  reg  [         1:0] enq_valid_reg;
+  reg  [ 2*TID_W-1:0] enq_tid_reg;
+  reg  [2*LINE_W-1:0] enq_line_reg;
 
-  wire [          1:0] tgt_take;
-  wire [          1:0] tgt_repeat;
-  wire [2*VLINE_W-1:0] tgt_vline;
-  wire [ 2*LINE_W-1:0] tgt_line;
+  wire [         1:0] tgt_take;
+  wire [         1:0] tgt_repeat;
+  wire [2*SENT_W-1:0] tgt_sent;
+  wire [2*LINE_W-1:0] tgt_line;
 
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_tgt
@@ -435,21 +436,21 @@ module lvl_pf #(
       wire [PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
       wire [PGSZ_W-1:0] pgsz = tgt_pgsz_reg[gp*PGSZ_W+:PGSZ_W];
 
-      // The target is formed in two parts. A target that is kept lies in the
-      // page of the training address, so its line number above the offset of
-      // the largest page is the record's, and the page check and the compare
-      // with the last request need only the low part's add. The high part's
-      // carry is resolved only for the table write.
+      // The target line is the record's line number above the offset of the
+      // largest page plus the low part's sum, whose top two bits are the
+      // carry of -1, 0 or +1. The table keeps the target unresolved, so no
+      // carry runs through the high part. A kept target lies in the training
+      // page and has no carry, so the last request equals it when the low
+      // parts agree and the stored high part plus its carry is the record's,
+      // which is compared against the record's high part and its neighbours.
       wire [LOW_W+1:0] low = {2'b00, base[LOW_W-1:0]} +
           {{(LOW_W + 2 - DELTA_W) {delta[DELTA_W-1]}}, delta};
       wire [HIGH_W-1:0] high = base[VLINE_W-1:LOW_W];
       wire [HIGH_W-1:0] high_up = high + 1'b1;
       wire [HIGH_W-1:0] high_down = high - 1'b1;
-      wire [VLINE_W-1:0] vline = {
-        low[LOW_W+1] ? high_down : low[LOW_W] ? high_up : high, low[LOW_W-1:0]
-      };
       reg sent_valid;
-      reg [VLINE_W-1:0] sent_line;
+      reg [SENT_W-1:0] sent_line;
+      reg sent_high;
       reg killed;
       reg in_page;
       reg [LINE_W-1:0] line;
@@ -457,15 +458,23 @@ module lvl_pf #(
 
       always @(*) begin
         sent_valid = 1'b0;
-        sent_line  = {VLINE_W{1'b0}};
+        sent_line  = {SENT_W{1'b0}};
         for (te = 0; te < ENTRIES; te = te + 1) begin
           if (tgt_sel_reg[gp*ENTRIES+te]) begin
             sent_valid = tab_sent_valid_reg[te];
-            sent_line  = tab_sent_line_reg[te*VLINE_W+:VLINE_W];
+            sent_line  = tab_sent_line_reg[te*SENT_W+:SENT_W];
           end
         end
         killed = 1'b0;
         for (te = 0; te < THREADS; te = te + 1) if (tid == te[TID_W-1:0]) killed = clear[te];
+      end
+
+      always @(*) begin
+        case (sent_line[LOW_W+1:LOW_W])
+          2'b01:   sent_high = sent_line[SENT_W-1:LOW_W+2] == high_down;
+          2'b11:   sent_high = sent_line[SENT_W-1:LOW_W+2] == high_up;
+          default: sent_high = sent_line[SENT_W-1:LOW_W+2] == high;
+        endcase
       end
 
       // Page check and physical line, with the page size of the training access
@@ -486,10 +495,10 @@ module lvl_pf #(
         endcase
       end
 
-      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid &&
-          sent_line == {high, low[LOW_W-1:0]};
+      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_high &&
+          sent_line[LOW_W-1:0] == low[LOW_W-1:0];
       assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page && !killed;
-      assign tgt_vline[gp*VLINE_W+:VLINE_W] = vline;
+      assign tgt_sent[gp*SENT_W+:SENT_W] = {high, low};
       assign tgt_line[gp*LINE_W+:LINE_W] = line;
     end
   endgenerate
@@ -540,7 +549,7 @@ module lvl_pf #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (tgt_valid_reg[p] && tgt_stride_reg[p] && tgt_sel_reg[p*ENTRIES+e])
-          tab_sent_line_reg[e*VLINE_W+:VLINE_W] <= tgt_vline[p*VLINE_W+:VLINE_W];
+          tab_sent_line_reg[e*SENT_W+:SENT_W] <= tgt_sent[p*SENT_W+:SENT_W];
         if (upd_valid_reg[p] && upd_write[p] && upd_sel_reg[p*ENTRIES+e]) begin
           tab_tag_reg[e*TAG_W+:TAG_W] <= upd_tag_reg[p*TAG_W+:TAG_W];
           tab_last_reg[e*XLEN+:XLEN] <= upd_va_reg[p*XLEN+:XLEN];
