@@ -22,7 +22,8 @@ address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, sta
                                  lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
-load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
+load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries, age matrix, replay picker, ordering checks, squash requests
+                                 lvl_lq_pick, lvl_lq_requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU

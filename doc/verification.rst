@@ -302,14 +302,14 @@ stimulus differs between simulators.
 Load queue
 ~~~~~~~~~~
 
-``dv/unit/lq/tb_lq.sv`` drives ``lvl_lq`` with the bound checker
-``lvl_lq_chk``. The reference model (``dv/unit/lq/lq_ref_pkg.sv``) steps once
-per clock from the same inputs and holds each entry's phase, wait reason,
-addresses and age. Every cycle the testbench compares all registered outputs
-(replay picks and their fields, squash requests and ROB IDs, the free mask,
-miss-wait flags, predictor training and the MSHR-wait offer), and, once the
-inputs have settled, the combinational outputs (entry reads and the MMIO
-offer).
+``dv/unit/lq/tb_lq.sv`` drives ``lvl_lq`` with the bound checkers
+``lvl_lq_chk`` and ``lvl_lq_requests_chk``. The reference model
+(``dv/unit/lq/lq_ref_pkg.sv``) steps once per clock from the same inputs and
+holds each entry's phase, wait reason, addresses and age. Every cycle the
+testbench compares all registered outputs (replay picks and their fields,
+squash requests and ROB IDs, the free mask, miss-wait flags, predictor
+training and the MSHR-wait offer), and, once the inputs have settled, the
+combinational outputs (entry reads and the MMIO offer).
 
 Directed cases run first:
 

@@ -11,7 +11,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-noloss: read_slang -I. -DNOLOSS --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v lvl_lq.v lvl_lq_age.v lvl_lq_entry.v lvl_lq_pick.v
+noloss: read_slang -I. -DNOLOSS --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v lvl_lq.v lvl_lq_age.v lvl_lq_entry.v lvl_lq_pick.v lvl_lq_requests.v
 bound: read_slang -I. -DBOUND --top lvl_lq_alloc_formal lvl_lq_alloc_formal.sv lvl_alloc.v
 prep -top lvl_lq_alloc_formal
 select -assert-none t:$dlatch t:$adlatch
@@ -29,4 +29,6 @@ setundef -zero
 ../rtl/lvl_lq_age.v
 ../rtl/lvl_lq_entry.v
 ../rtl/lvl_lq_pick.v
+../rtl/lvl_lq_requests.v
+../rtl/lvl_select.vh
 lvl_lq_alloc_formal.sv

@@ -161,10 +161,10 @@ module lvl_lq #(
   localparam SIZE_W = `LVL_SIZE_W;
   localparam PCH_W = `LVL_PCH_W;
   localparam XLEN = `LVL_XLEN;
-  localparam SET_W = `LVL_SET_W;
 
   // Entry record carried by the read and replay buses
   localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + 1;
+  localparam PICK_W = REC_W + XLEN + LQ_ID_W;
 
   integer                i;
   integer                j;
@@ -191,6 +191,7 @@ module lvl_lq #(
   wire    [       N-1:0] ent_turn_ready;
   wire    [       N-1:0] ent_miss_wait;
   wire    [       N-1:0] ent_free;
+  wire    [N*PICK_W-1:0] ent_pick;
 
   // DISPATCH DECODE
   reg     [     4*N-1:0] alloc_slot;
@@ -263,50 +264,34 @@ module lvl_lq #(
     end
   end
 
-  // SQUASH REQUEST STATE
-  reg [      THREADS-1:0] squash_valid_reg;
-  reg [THREADS*ROB_W-1:0] squash_rob_reg;
-  reg [      THREADS-1:0] squash_pending;
-
-  always @* begin
-    for (t = 0; t < THREADS; t = t + 1) begin
-      squash_pending[t] = squash_valid_reg[t] && !(s_flush_valid && s_flush_tid == t[TID_W-1:0] &&
-      `LVL_ROB_YOUNGER_EQ(squash_rob_reg[t*ROB_W+:ROB_W], s_flush_rob)
-      );
-    end
-  end
-
-  // PICKS AND MMIO START
+  // PICKS
   wire [N-1:0] pick0;
   wire [N-1:0] pick1;
   wire [1:0] pick_valid;
   wire pick_pair;
   wire [N-1:0] pick_any = (pick_valid[0] ? pick0 : {N{1'b0}}) | (pick_valid[1] ? pick1 : {N{1'b0}});
 
-  reg mm_valid_reg;
-  reg [LQ_ID_W-1:0] mm_lq_id_reg;
-  reg [TID_W-1:0] mm_tid_reg;
-  reg [ROB_W-1:0] mm_rob_reg;
-  wire mm_kill = s_flush_valid && s_flush_tid == mm_tid_reg &&
-  `LVL_ROB_YOUNGER_EQ(mm_rob_reg, s_flush_rob)
-  ;
-  wire mm_fire = mm_valid_reg && !mm_kill && s_mm_ready;
-
   reg [N-1:0] older_unperf;
   wire ares_taken = s_ares_valid && s_ares_ready;
+
+  // REQUESTS TO THE ENTRIES
+  wire [THREADS-1:0] squash_pending;
+  wire [THREADS*ROB_W-1:0] squash_rob;
+  wire [N-1:0] mm_start;
 
   // ENTRIES
   genvar e;
   generate
     for (e = 0; e < N; e = e + 1) begin : g_entry
-      wire [  OP_W-1:0] op;
-      wire [SIZE_W-1:0] size;
-      wire              unsigned_flag;
-      wire [ POS_W-1:0] sq_tail;
-      wire              pred_valid_flag;
-      wire [ POS_W-1:0] pred_pos_field;
-      wire [ PCH_W-1:0] pch;
-      wire              err;
+      wire [   OP_W-1:0] op;
+      wire [ SIZE_W-1:0] size;
+      wire               unsigned_flag;
+      wire [  POS_W-1:0] sq_tail;
+      wire               pred_valid_flag;
+      wire [  POS_W-1:0] pred_pos_field;
+      wire [  PCH_W-1:0] pch;
+      wire               err;
+      wire [LQ_ID_W-1:0] id = e;
 
       lvl_lq_entry #(
           .THREADS(THREADS),
@@ -374,11 +359,11 @@ module lvl_lq #(
           .s_pick(pick_any[e]),
           .s_older_unperf(older_unperf[e]),
           .s_squash_pending(squash_pending),
-          .s_squash_rob(squash_rob_reg),
+          .s_squash_rob(squash_rob),
           .s_mg_valid(s_mg_valid),
           .s_mg_lq_id(s_mg_lq_id),
           .s_mg_mshr_id(s_mg_mshr_id),
-          .s_mm_start(mm_fire && mm_lq_id_reg == e),
+          .s_mm_start(mm_start[e]),
           .m_valid(ent_valid[e]),
           .m_tid(ent_tid[e*TID_W+:TID_W]),
           .m_rob(ent_rob[e*ROB_W+:ROB_W]),
@@ -415,6 +400,7 @@ module lvl_lq #(
         ent_rob[e*ROB_W+:ROB_W],
         ent_tid[e*TID_W+:TID_W]
       };
+      assign ent_pick[e*PICK_W+:PICK_W] = {ent_rec[e*REC_W+:REC_W], ent_va[e*XLEN+:XLEN], id};
       assign ent_pch[e*PCH_W+:PCH_W] = pch;
       assign ent_size[e*SIZE_W+:SIZE_W] = size;
       assign ent_unsigned[e] = unsigned_flag;
@@ -450,180 +436,64 @@ module lvl_lq #(
     for (i = 0; i < N; i = i + 1) older_unperf[i] = |(older_same[i*N+:N] & ent_unperf);
   end
 
-  // SQUASH SELECTION
-  // Store checks and snoops are compared in their own cycle and the request
-  // is registered, so it is visible in the next cycle, before any load that
-  // had not returned data at the event can return it. This compare and
-  // selection is the longest path of the unit.
-  reg [N-1:0] squash_sel;
-  reg [N-1:0] train_sel;
-  reg [N-1:0] full_sel;
-
-  always @* begin
-    for (i = 0; i < N; i = i + 1) begin
-      squash_sel[i] = ent_cand[i] && !(|(older_same[i*N+:N] & ent_cand));
-      train_sel[i]  = ent_chk_cand[i] && !(|(older[i*N+:N] & ent_chk_cand));
-      full_sel[i]   = ent_full_wait[i] && !(|(older[i*N+:N] & ent_full_wait));
-    end
-  end
-
-  reg [      THREADS-1:0] squash_hit;
-  reg [THREADS*ROB_W-1:0] squash_new_rob;
-
-  always @* begin
-    squash_hit = {THREADS{1'b0}};
-    squash_new_rob = {THREADS * ROB_W{1'b0}};
-    for (t = 0; t < THREADS; t = t + 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        if (squash_sel[i] && ent_tid[i*TID_W+:TID_W] == t[TID_W-1:0]) begin
-          squash_hit[t] = 1'b1;
-          squash_new_rob[t*ROB_W+:ROB_W] = squash_new_rob[t*ROB_W+:ROB_W] | ent_rob[i*ROB_W+:ROB_W];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      squash_valid_reg <= {THREADS{1'b0}};
-      squash_rob_reg   <= {THREADS * ROB_W{1'b0}};
-    end else begin
-      squash_valid_reg <= squash_pending | squash_hit;
-      for (t = 0; t < THREADS; t = t + 1) begin
-        if (squash_hit[t]) squash_rob_reg[t*ROB_W+:ROB_W] <= squash_new_rob[t*ROB_W+:ROB_W];
-      end
-    end
-  end
-
-  // PREDICTOR TRAINING
-  reg             train_valid_reg;
-  reg [TID_W-1:0] train_tid_reg;
-  reg [PCH_W-1:0] train_ld_pch_reg;
-  reg [PCH_W-1:0] train_st_pch_reg;
-  reg [PCH_W-1:0] train_ld_pch;
-
-  always @* begin
-    train_ld_pch = {PCH_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (train_sel[i]) train_ld_pch = train_ld_pch | ent_pch[i*PCH_W+:PCH_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      train_valid_reg <= 1'b0;
-      train_tid_reg <= {TID_W{1'b0}};
-      train_ld_pch_reg <= {PCH_W{1'b0}};
-      train_st_pch_reg <= {PCH_W{1'b0}};
-    end else begin
-      train_valid_reg <= |train_sel;
-      if (|train_sel) begin
-        train_tid_reg <= s_chk_tid;
-        train_ld_pch_reg <= train_ld_pch;
-        train_st_pch_reg <= s_chk_pch;
-      end
-    end
-  end
-
-  // MSHR WAIT
-  reg               mw_valid_reg;
-  reg [LQ_ID_W-1:0] mw_lq_id_reg;
-  reg [ LINE_W-1:0] mw_line_reg;
-  reg [LQ_ID_W-1:0] full_id;
-  reg [ LINE_W-1:0] full_line;
-
-  always @* begin
-    full_id   = {LQ_ID_W{1'b0}};
-    full_line = {LINE_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (full_sel[i]) begin
-        full_id   = full_id | i[LQ_ID_W-1:0];
-        full_line = full_line | ent_full_line[i*LINE_W+:LINE_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      mw_valid_reg <= 1'b0;
-      mw_lq_id_reg <= {LQ_ID_W{1'b0}};
-      mw_line_reg  <= {LINE_W{1'b0}};
-    end else begin
-      mw_valid_reg <= |full_sel;
-      mw_lq_id_reg <= full_id;
-      mw_line_reg  <= full_line;
-    end
-  end
-
-  // MMIO OFFER
-  reg                mm_found;
-  reg  [LQ_ID_W-1:0] mm_id;
-  reg  [  TID_W-1:0] mm_tid;
-  reg  [  ROB_W-1:0] mm_rob;
-  reg  [ WORD_W-1:0] mm_word;
-  reg  [        2:0] mm_offset;
-  reg  [   XLEN-1:0] mm_va;
-  reg  [ SIZE_W-1:0] mm_size;
-  reg                mm_unsigned;
-  reg  [ WORD_W-1:0] mm_word_reg;
-  reg  [        2:0] mm_offset_reg;
-  reg  [   XLEN-1:0] mm_va_reg;
-  reg  [ SIZE_W-1:0] mm_size_reg;
-  reg                mm_unsigned_reg;
-
-  // The lowest ready entry wins. x & (~x + 1) keeps only its bit, so the
-  // fields are AND-OR selects rather than a priority chain over the queue.
-  wire [      N-1:0] mm_first = ent_turn_ready & (~ent_turn_ready + {{(N - 1) {1'b0}}, 1'b1});
-
-  always @* begin
-    mm_found = |ent_turn_ready;
-    mm_id = {LQ_ID_W{1'b0}};
-    mm_tid = {TID_W{1'b0}};
-    mm_rob = {ROB_W{1'b0}};
-    mm_word = {WORD_W{1'b0}};
-    mm_offset = 3'd0;
-    mm_va = {XLEN{1'b0}};
-    mm_size = {SIZE_W{1'b0}};
-    mm_unsigned = 1'b0;
-    for (i = 0; i < N; i = i + 1) begin
-      mm_id = mm_id | ({LQ_ID_W{mm_first[i]}} & i[LQ_ID_W-1:0]);
-      mm_tid = mm_tid | ({TID_W{mm_first[i]}} & ent_tid[i*TID_W+:TID_W]);
-      mm_rob = mm_rob | ({ROB_W{mm_first[i]}} & ent_rob[i*ROB_W+:ROB_W]);
-      mm_word = mm_word | ({WORD_W{mm_first[i]}} & ent_word[i*WORD_W+:WORD_W]);
-      mm_offset = mm_offset | ({3{mm_first[i]}} & ent_va[i*XLEN+:3]);
-      mm_va = mm_va | ({XLEN{mm_first[i]}} & ent_va[i*XLEN+:XLEN]);
-      mm_size = mm_size | ({SIZE_W{mm_first[i]}} & ent_size[i*SIZE_W+:SIZE_W]);
-      mm_unsigned = mm_unsigned | (mm_first[i] & ent_unsigned[i]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      mm_valid_reg <= 1'b0;
-      mm_lq_id_reg <= {LQ_ID_W{1'b0}};
-      mm_tid_reg <= {TID_W{1'b0}};
-      mm_rob_reg <= {ROB_W{1'b0}};
-      mm_word_reg <= {WORD_W{1'b0}};
-      mm_offset_reg <= 3'd0;
-      mm_va_reg <= {XLEN{1'b0}};
-      mm_size_reg <= {SIZE_W{1'b0}};
-      mm_unsigned_reg <= 1'b0;
-    end else if (mm_valid_reg) begin
-      if (mm_fire || mm_kill) mm_valid_reg <= 1'b0;
-    end else if (mm_found) begin
-      mm_valid_reg <= 1'b1;
-      mm_lq_id_reg <= mm_id;
-      mm_tid_reg <= mm_tid;
-      mm_rob_reg <= mm_rob;
-      mm_word_reg <= mm_word;
-      mm_offset_reg <= mm_offset;
-      mm_va_reg <= mm_va;
-      mm_size_reg <= mm_size;
-      mm_unsigned_reg <= mm_unsigned;
-    end
-  end
+  // SQUASH, TRAINING, MSHR WAIT AND MMIO REQUESTS
+  lvl_lq_requests #(
+      .THREADS   (THREADS),
+      .LQ_ENTRIES(N)
+  ) u_requests (
+      .clk(clk),
+      .rst(rst),
+      .s_older(older),
+      .s_older_same(older_same),
+      .s_cand(ent_cand),
+      .s_chk_cand(ent_chk_cand),
+      .s_full_wait(ent_full_wait),
+      .s_full_line(ent_full_line),
+      .s_turn_ready(ent_turn_ready),
+      .s_tid(ent_tid),
+      .s_rob(ent_rob),
+      .s_pch(ent_pch),
+      .s_word(ent_word),
+      .s_va(ent_va),
+      .s_size(ent_size),
+      .s_unsigned(ent_unsigned),
+      .s_chk_tid(s_chk_tid),
+      .s_chk_pch(s_chk_pch),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_tid(s_flush_tid),
+      .s_flush_rob(s_flush_rob),
+      .m_squash_pending(squash_pending),
+      .m_squash_valid(m_squash_valid),
+      .m_squash_rob(squash_rob),
+      .m_train_valid(m_train_valid),
+      .m_train_tid(m_train_tid),
+      .m_train_ld_pch(m_train_ld_pch),
+      .m_train_st_pch(m_train_st_pch),
+      .m_mw_valid(m_mw_valid),
+      .m_mw_lq_id(m_mw_lq_id),
+      .m_mw_line(m_mw_line),
+      .m_mw_set(m_mw_set),
+      .m_mm_valid(m_mm_valid),
+      .m_mm_lq_id(m_mm_lq_id),
+      .m_mm_tid(m_mm_tid),
+      .m_mm_rob(m_mm_rob),
+      .m_mm_pa(m_mm_pa),
+      .m_mm_va(m_mm_va),
+      .m_mm_size(m_mm_size),
+      .m_mm_unsigned(m_mm_unsigned),
+      .s_mm_ready(s_mm_ready),
+      .m_mm_start(mm_start)
+  );
 
   // REPLAY PICKER
+  generate
+    if (1) begin : g_pick_select
+      localparam SELECT_WAYS = N;
+      localparam SELECT_WIDTH = PICK_W;
+      `include "lvl_select.vh"
+    end
+  endgenerate
+
   lvl_lq_pick #(
       .LQ_ENTRIES(N)
   ) u_pick (
@@ -646,21 +516,10 @@ module lvl_lq #(
   reg [  2*REC_W-1:0] pick_rec;
 
   always @* begin
-    pick_id  = {2 * LQ_ID_W{1'b0}};
-    pick_va  = {2 * XLEN{1'b0}};
-    pick_rec = {2 * REC_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (pick0[i]) begin
-        pick_id[0+:LQ_ID_W] = pick_id[0+:LQ_ID_W] | i[LQ_ID_W-1:0];
-        pick_va[0+:XLEN] = pick_va[0+:XLEN] | ent_va[i*XLEN+:XLEN];
-        pick_rec[0+:REC_W] = pick_rec[0+:REC_W] | ent_rec[i*REC_W+:REC_W];
-      end
-      if (pick1[i]) begin
-        pick_id[LQ_ID_W+:LQ_ID_W] = pick_id[LQ_ID_W+:LQ_ID_W] | i[LQ_ID_W-1:0];
-        pick_va[XLEN+:XLEN] = pick_va[XLEN+:XLEN] | ent_va[i*XLEN+:XLEN];
-        pick_rec[REC_W+:REC_W] = pick_rec[REC_W+:REC_W] | ent_rec[i*REC_W+:REC_W];
-      end
-    end
+    {pick_rec[0+:REC_W], pick_va[0+:XLEN], pick_id[0+:LQ_ID_W]} =
+        g_pick_select.select_onehot(pick0, ent_pick);
+    {pick_rec[REC_W+:REC_W], pick_va[XLEN+:XLEN], pick_id[LQ_ID_W+:LQ_ID_W]} =
+        g_pick_select.select_onehot(pick1, ent_pick);
   end
 
   always @(posedge clk) begin
@@ -761,26 +620,6 @@ module lvl_lq #(
   assign m_lq_free_mask = free_mask_reg;
   assign m_lq_miss_wait = miss_wait_reg;
 
-  assign m_squash_valid = squash_valid_reg;
-  assign m_squash_rob = squash_rob_reg;
-
-  assign m_train_valid = train_valid_reg;
-  assign m_train_tid = train_tid_reg;
-  assign m_train_ld_pch = train_ld_pch_reg;
-  assign m_train_st_pch = train_st_pch_reg;
-
-  assign m_mw_valid = mw_valid_reg;
-  assign m_mw_lq_id = mw_lq_id_reg;
-  assign m_mw_line = mw_line_reg;
-  assign m_mw_set = mw_line_reg[SET_W-1:0];
-
-  assign m_mm_valid = mm_valid_reg && !mm_kill;
-  assign m_mm_lq_id = mm_lq_id_reg;
-  assign m_mm_tid = mm_tid_reg;
-  assign m_mm_rob = mm_rob_reg;
-  assign m_mm_pa = {mm_word_reg, mm_offset_reg};
-  assign m_mm_va = mm_va_reg;
-  assign m_mm_size = mm_size_reg;
-  assign m_mm_unsigned = mm_unsigned_reg;
+  assign m_squash_rob = squash_rob;
 
 endmodule

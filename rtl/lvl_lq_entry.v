@@ -151,10 +151,11 @@ module lvl_lq_entry #(
     end
   endfunction
 
-  function [THREADS-1:0] thread_bit;
+  function automatic [THREADS-1:0] thread_bit;
     input [TID_W-1:0] id;
     integer k;
     begin
+      thread_bit = {THREADS{1'b0}};
       for (k = 0; k < THREADS; k = k + 1) thread_bit[k] = (id == k[TID_W-1:0]);
     end
   endfunction
@@ -203,19 +204,31 @@ module lvl_lq_entry #(
   reg     [  PCH_W-1:0] alloc_pch;
   reg     [   OP_W-1:0] slot_op;
 
+  // FIELD SELECTS
+  localparam SLOT_W = PCH_W + POS_W + 1 + SIZE_W + OP_W + ROB_W;
+  localparam VIEW_W = ROB_W + 1 + ROB_W + 1 + 1 + POS_W + POS_W;
+
+  generate
+    if (1) begin : g_slot_select
+      localparam SELECT_WAYS = 4;
+      localparam SELECT_WIDTH = SLOT_W;
+      `include "lvl_select.vh"
+    end
+    if (1) begin : g_thread_select
+      localparam SELECT_WAYS = THREADS;
+      localparam SELECT_WIDTH = VIEW_W;
+      `include "lvl_select.vh"
+    end
+  endgenerate
+
   // The allocator gives an entry to at most one slot of a group, so the
   // fields are merged by an AND-OR select rather than a priority chain, which
   // keeps the dispatch path to the entry registers short.
-  reg     [        3:0] slot_hit;
+  reg [         3:0] slot_hit;
+  reg [4*SLOT_W-1:0] slot_fields;
 
   always @* begin
     alloc_tid = s_disp_tid;
-    alloc_rob = {ROB_W{1'b0}};
-    alloc_op = {OP_W{1'b0}};
-    alloc_size = {SIZE_W{1'b0}};
-    alloc_unsigned = 1'b0;
-    alloc_sq_tail = {POS_W{1'b0}};
-    alloc_pch = {PCH_W{1'b0}};
     for (s = 0; s < 4; s = s + 1) begin
       slot_op = s_disp_op[s*OP_W+:OP_W];
       slot_hit[s] = 1'b0;
@@ -224,43 +237,45 @@ module lvl_lq_entry #(
            slot_op == `LVL_OP_SC || slot_op == `LVL_OP_AMO)) begin
         slot_hit[s] = 1'b1;
       end
-      alloc_rob = alloc_rob | ({ROB_W{slot_hit[s]}} & s_disp_rob[s*ROB_W+:ROB_W]);
-      alloc_op = alloc_op | ({OP_W{slot_hit[s]}} & slot_op);
-      alloc_size = alloc_size | ({SIZE_W{slot_hit[s]}} & s_disp_size[s*SIZE_W+:SIZE_W]);
-      alloc_unsigned = alloc_unsigned | (slot_hit[s] & s_disp_unsigned[s]);
-      alloc_sq_tail = alloc_sq_tail | ({POS_W{slot_hit[s]}} & s_alloc_sq_tail[s*POS_W+:POS_W]);
-      alloc_pch = alloc_pch | ({PCH_W{slot_hit[s]}} & s_disp_pch[s*PCH_W+:PCH_W]);
+      slot_fields[s*SLOT_W+:SLOT_W] = {
+        s_disp_pch[s*PCH_W+:PCH_W],
+        s_alloc_sq_tail[s*POS_W+:POS_W],
+        s_disp_unsigned[s],
+        s_disp_size[s*SIZE_W+:SIZE_W],
+        slot_op,
+        s_disp_rob[s*ROB_W+:ROB_W]
+      };
     end
+    {alloc_pch, alloc_sq_tail, alloc_unsigned, alloc_size, alloc_op, alloc_rob} =
+        g_slot_select.select_onehot(slot_hit, slot_fields);
     alloc_hit = |slot_hit;
   end
 
   // THREAD VIEWS
   // thread_reg is one-hot, so the views are AND-OR selects
-  reg [POS_W-1:0] head;
-  reg [POS_W-1:0] tail;
-  reg             moved;
-  reg             turn_valid;
-  reg [ROB_W-1:0] turn_rob;
-  reg             pending;
-  reg [ROB_W-1:0] pending_rob;
+  reg [         POS_W-1:0] head;
+  reg [         POS_W-1:0] tail;
+  reg                      moved;
+  reg                      turn_valid;
+  reg [         ROB_W-1:0] turn_rob;
+  reg                      pending;
+  reg [         ROB_W-1:0] pending_rob;
+  reg [THREADS*VIEW_W-1:0] thread_fields;
 
   always @* begin
-    head = {POS_W{1'b0}};
-    tail = {POS_W{1'b0}};
-    moved = 1'b0;
-    turn_valid = 1'b0;
-    turn_rob = {ROB_W{1'b0}};
-    pending = 1'b0;
-    pending_rob = {ROB_W{1'b0}};
     for (t = 0; t < THREADS; t = t + 1) begin
-      head = head | ({POS_W{thread_reg[t]}} & s_sq_head[t*POS_W+:POS_W]);
-      tail = tail | ({POS_W{thread_reg[t]}} & s_sq_tail[t*POS_W+:POS_W]);
-      moved = moved | (thread_reg[t] & s_sq_moved[t]);
-      turn_valid = turn_valid | (thread_reg[t] & s_turn_valid[t]);
-      turn_rob = turn_rob | ({ROB_W{thread_reg[t]}} & s_turn_rob[t*ROB_W+:ROB_W]);
-      pending = pending | (thread_reg[t] & s_squash_pending[t]);
-      pending_rob = pending_rob | ({ROB_W{thread_reg[t]}} & s_squash_rob[t*ROB_W+:ROB_W]);
+      thread_fields[t*VIEW_W+:VIEW_W] = {
+        s_squash_rob[t*ROB_W+:ROB_W],
+        s_squash_pending[t],
+        s_turn_rob[t*ROB_W+:ROB_W],
+        s_turn_valid[t],
+        s_sq_moved[t],
+        s_sq_tail[t*POS_W+:POS_W],
+        s_sq_head[t*POS_W+:POS_W]
+      };
     end
+    {pending_rob, pending, turn_rob, turn_valid, moved, tail, head} =
+        g_thread_select.select_onehot(thread_reg, thread_fields);
   end
 
   // COMMIT AND FLUSH

@@ -21,6 +21,7 @@ rtl/lvl_lq.v
 rtl/lvl_lq_age.v
 rtl/lvl_lq_entry.v
 rtl/lvl_lq_pick.v
+rtl/lvl_lq_requests.v
 rtl/lvl_mdp.v
 rtl/lvl_misalign.v
 rtl/lvl_miss.v

@@ -13,7 +13,6 @@ module lvl_lq_chk #(
     input [LQ_ENTRIES-1:0] ent_free,
     input [LQ_ENTRIES*`LVL_TID_W-1:0] ent_tid,
     input [LQ_ENTRIES*LQ_ENTRIES-1:0] older,
-    input [LQ_ENTRIES-1:0] squash_sel,
     input [LQ_ENTRIES-1:0] pick_any,
 
     input [               1:0] m_rp_next,
@@ -33,17 +32,8 @@ module lvl_lq_chk #(
     input [               3:0] s_commit_lq_valid,
     input [4*`LVL_LQ_ID_W-1:0] s_commit_lq_id,
 
-    input                  s_flush_valid,
-    input [`LVL_TID_W-1:0] s_flush_tid,
-    input [`LVL_ROB_W-1:0] s_flush_rob,
-
-    input [           THREADS-1:0] m_squash_valid,
-    input [THREADS*`LVL_ROB_W-1:0] m_squash_rob,
-
     input                    m_mm_valid,
-    input                    s_mm_ready,
     input [`LVL_LQ_ID_W-1:0] m_mm_lq_id,
-    input                    mm_kill,
     input                    m_mw_valid,
     input [`LVL_LQ_ID_W-1:0] m_mw_lq_id,
     input [  LQ_ENTRIES-1:0] m_lq_free_mask
@@ -64,26 +54,6 @@ module lvl_lq_chk #(
       end
     end
     return 1;
-  endfunction
-
-  function automatic bit one_squash_per_thread(input bit [N-1:0] squash_sel,
-                                               input bit [N*TID_W-1:0] ent_tid);
-    for (int t = 0; t < THREADS; t++) begin
-      int count = 0;
-      for (int i = 0; i < N; i++) begin
-        if (squash_sel[i] && ent_tid[i*TID_W+:TID_W] == t) count++;
-      end
-      if (count > 1) return 0;
-    end
-    return 1;
-  endfunction
-
-  function automatic bit thread_selected(input int t, input bit [N-1:0] squash_sel,
-                                         input bit [N*TID_W-1:0] ent_tid);
-    for (int i = 0; i < N; i++) begin
-      if (squash_sel[i] && ent_tid[i*TID_W+:TID_W] == t) return 1;
-    end
-    return 0;
   endfunction
 
   wire [N-1:0] alloc_any = alloc_slot[0+:N] | alloc_slot[N+:N] | alloc_slot[2*N+:N] |
@@ -151,6 +121,100 @@ module lvl_lq_chk #(
   a_pick_not_freed :
   assert property (@(posedge clk) disable iff (rst) (pick_any & ent_free) == 0);
 
+  // MMIO AND MSHR WAIT
+  logic [N-1:0] free_prev;
+  always_ff @(posedge clk) free_prev <= ent_free;
+
+  a_mm_entry_valid :
+  assert property (@(posedge clk) disable iff (rst) m_mm_valid |-> ent_valid[m_mm_lq_id]);
+  a_mw_entry_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      m_mw_valid |-> ent_valid[m_mw_lq_id] || free_prev[m_mw_lq_id]);
+
+endmodule
+
+bind lvl_lq lvl_lq_chk #(
+    .THREADS   (THREADS),
+    .LQ_ENTRIES(LQ_ENTRIES)
+) u_lq_chk (
+    .clk(clk),
+    .rst(rst),
+    .alloc_slot(alloc_slot),
+    .ent_valid(ent_valid),
+    .ent_free(ent_free),
+    .ent_tid(ent_tid),
+    .older(older),
+    .pick_any(pick_any),
+    .m_rp_next(m_rp_next),
+    .m_rp_valid(m_rp_valid),
+    .m_rp_pair(m_rp_pair),
+    .m_rp_lq_id(m_rp_lq_id),
+    .s_lqu_valid(s_lqu_valid),
+    .s_lqu_lq_id(s_lqu_lq_id),
+    .s_mdp_valid(s_mdp_valid),
+    .s_mdp_lq_id(s_mdp_lq_id),
+    .load_d1_reg(load_d1_reg),
+    .s_commit_valid(s_commit_valid),
+    .s_commit_tid(s_commit_tid),
+    .s_commit_lq_valid(s_commit_lq_valid),
+    .s_commit_lq_id(s_commit_lq_id),
+    .m_mm_valid(m_mm_valid),
+    .m_mm_lq_id(m_mm_lq_id),
+    .m_mw_valid(m_mw_valid),
+    .m_mw_lq_id(m_mw_lq_id),
+    .m_lq_free_mask(m_lq_free_mask)
+);
+
+// Bound assertions of the load queue requests.
+module lvl_lq_requests_chk #(
+    parameter THREADS    = 4,
+    parameter LQ_ENTRIES = 72
+) (
+    input clk,
+    input rst,
+
+    input [           LQ_ENTRIES-1:0] squash_sel,
+    input [LQ_ENTRIES*`LVL_TID_W-1:0] s_tid,
+
+    input                  s_flush_valid,
+    input [`LVL_TID_W-1:0] s_flush_tid,
+    input [`LVL_ROB_W-1:0] s_flush_rob,
+
+    input [           THREADS-1:0] m_squash_valid,
+    input [THREADS*`LVL_ROB_W-1:0] m_squash_rob,
+
+    input                    m_mm_valid,
+    input                    s_mm_ready,
+    input [`LVL_LQ_ID_W-1:0] m_mm_lq_id,
+    input                    mm_kill
+);
+
+  localparam N = LQ_ENTRIES;
+  localparam TID_W = `LVL_TID_W;
+  localparam ROB_W = `LVL_ROB_W;
+
+  wire [N*TID_W-1:0] ent_tid = s_tid;
+
+  function automatic bit one_squash_per_thread(input bit [N-1:0] squash_sel,
+                                               input bit [N*TID_W-1:0] ent_tid);
+    for (int t = 0; t < THREADS; t++) begin
+      int count = 0;
+      for (int i = 0; i < N; i++) begin
+        if (squash_sel[i] && ent_tid[i*TID_W+:TID_W] == t) count++;
+      end
+      if (count > 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit thread_selected(input int t, input bit [N-1:0] squash_sel,
+                                         input bit [N*TID_W-1:0] ent_tid);
+    for (int i = 0; i < N; i++) begin
+      if (squash_sel[i] && ent_tid[i*TID_W+:TID_W] == t) return 1;
+    end
+    return 0;
+  endfunction
+
   // SQUASH REQUESTS
   a_one_squash_per_thread :
   assert property (@(posedge clk) disable iff (rst) one_squash_per_thread(squash_sel, ent_tid));
@@ -184,49 +248,22 @@ module lvl_lq_chk #(
     end
   endgenerate
 
-  // MMIO AND MSHR WAIT
-  logic [N-1:0] free_prev;
-  always_ff @(posedge clk) free_prev <= ent_free;
-
+  // MMIO OFFER
   a_mm_hold :
   assert property (@(posedge clk) disable iff (rst)
       m_mm_valid && !s_mm_ready |=> (m_mm_valid || mm_kill) && $stable(
       m_mm_lq_id
   ));
-  a_mm_entry_valid :
-  assert property (@(posedge clk) disable iff (rst) m_mm_valid |-> ent_valid[m_mm_lq_id]);
-  a_mw_entry_valid :
-  assert property (@(posedge clk) disable iff (rst)
-      m_mw_valid |-> ent_valid[m_mw_lq_id] || free_prev[m_mw_lq_id]);
-
 endmodule
 
-bind lvl_lq lvl_lq_chk #(
+bind lvl_lq_requests lvl_lq_requests_chk #(
     .THREADS   (THREADS),
     .LQ_ENTRIES(LQ_ENTRIES)
-) u_lq_chk (
+) u_requests_chk (
     .clk(clk),
     .rst(rst),
-    .alloc_slot(alloc_slot),
-    .ent_valid(ent_valid),
-    .ent_free(ent_free),
-    .ent_tid(ent_tid),
-    .older(older),
     .squash_sel(squash_sel),
-    .pick_any(pick_any),
-    .m_rp_next(m_rp_next),
-    .m_rp_valid(m_rp_valid),
-    .m_rp_pair(m_rp_pair),
-    .m_rp_lq_id(m_rp_lq_id),
-    .s_lqu_valid(s_lqu_valid),
-    .s_lqu_lq_id(s_lqu_lq_id),
-    .s_mdp_valid(s_mdp_valid),
-    .s_mdp_lq_id(s_mdp_lq_id),
-    .load_d1_reg(load_d1_reg),
-    .s_commit_valid(s_commit_valid),
-    .s_commit_tid(s_commit_tid),
-    .s_commit_lq_valid(s_commit_lq_valid),
-    .s_commit_lq_id(s_commit_lq_id),
+    .s_tid(s_tid),
     .s_flush_valid(s_flush_valid),
     .s_flush_tid(s_flush_tid),
     .s_flush_rob(s_flush_rob),
@@ -235,8 +272,5 @@ bind lvl_lq lvl_lq_chk #(
     .m_mm_valid(m_mm_valid),
     .s_mm_ready(s_mm_ready),
     .m_mm_lq_id(m_mm_lq_id),
-    .mm_kill(mm_kill),
-    .m_mw_valid(m_mw_valid),
-    .m_mw_lq_id(m_mw_lq_id),
-    .m_lq_free_mask(m_lq_free_mask)
+    .mm_kill(mm_kill)
 );
