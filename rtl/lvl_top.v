@@ -384,13 +384,9 @@ module lvl_top #(
   wire [2*`LVL_XLEN-1:0] res_tval;
   wire [2-1:0] res_valid;
   wire [2-1:0] rp_err;
-  // Prefetcher training fields of the LQ, read by no unit until the load
-  // pipes carry them to the prefetcher.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*`LVL_PCH_W-1:0] rd_pch;
   wire [2*`LVL_PCH_W-1:0] rp_pch;
   wire [2-1:0] rp_trained;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*`LVL_LQ_ID_W-1:0] rp_lq_id;
   wire [2-1:0] rp_next;
   wire [2*`LVL_OP_W-1:0] rp_op;
@@ -476,12 +472,11 @@ module lvl_top #(
   wire [3-1:0] tlbr_miss;
   wire [3-1:0] tlbr_mq_full;
   wire [3*`LVL_PA_W-1:0] tlbr_pa;
-  // The store pipe takes no page size, and the LQ does not yet keep the
-  // trained bit.
+  // The store pipe takes no page size.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3*`LVL_PGSZ_W-1:0] tlbr_pgsz;
-  wire [1:0] lqu_trained;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] lqu_trained;
   wire [1:0] pf_useful;
   wire [3-1:0] tlbr_pf;
   wire [3*`LVL_WALK_ID_W-1:0] tlbr_walk_id;
@@ -777,7 +772,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[0]),
       .s_rd_pred_pos(rd_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[0]),
-      .s_rd_pch({`LVL_PCH_W{1'b0}}),
+      .s_rd_pch(rd_pch[0*`LVL_PCH_W +: `LVL_PCH_W]),
       .s_rp_valid(rp_valid[0]),
       .s_rp_lq_id(rp_lq_id[0*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -791,8 +786,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[0]),
       .s_rp_pred_pos(rp_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[0]),
-      .s_rp_pch({`LVL_PCH_W{1'b0}}),
-      .s_rp_trained(1'b0),
+      .s_rp_pch(rp_pch[0*`LVL_PCH_W +: `LVL_PCH_W]),
+      .s_rp_trained(rp_trained[0]),
       .m_tlbq_valid(tlbq_valid[0]),
       .m_tlbq_tid(tlbq_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -944,7 +939,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[1]),
       .s_rd_pred_pos(rd_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[1]),
-      .s_rd_pch({`LVL_PCH_W{1'b0}}),
+      .s_rd_pch(rd_pch[1*`LVL_PCH_W +: `LVL_PCH_W]),
       .s_rp_valid(rp_valid[1]),
       .s_rp_lq_id(rp_lq_id[1*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -958,8 +953,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[1]),
       .s_rp_pred_pos(rp_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[1]),
-      .s_rp_pch({`LVL_PCH_W{1'b0}}),
-      .s_rp_trained(1'b0),
+      .s_rp_pch(rp_pch[1*`LVL_PCH_W +: `LVL_PCH_W]),
+      .s_rp_trained(rp_trained[1]),
       .m_tlbq_valid(tlbq_valid[1]),
       .m_tlbq_tid(tlbq_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -1280,7 +1275,7 @@ module lvl_top #(
       .s_lqu_fwd_pos(lqu_fwd_pos),
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
-      .s_lqu_trained(2'b00),
+      .s_lqu_trained(lqu_trained),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
