@@ -487,8 +487,10 @@ entry is read.
 P2 reads an entry that P3 may write at the end of the same cycle. Every
 update leaves the entry valid with the record's tag and ``last = va``, so P2
 takes these three fields from P3's registers and needs nothing that P3
-computes. P3 reads the stride and confidence from the table itself, because
-any update of the entry by an older record has landed by then. The last
+computes. P2 also reads the stride and confidence, and notes which pipe of P3
+held the entry. In P3 such a record takes the stride and confidence that
+that record left, which P4 holds, and every other record takes what P2 read,
+so P3 starts from registers. The last
 request is read and written only in P4. A new allocation in P3 clears it in
 the same cycle in which an older record of the same entry writes it in P4,
 and the allocation wins. The multiply of the distance and the stride is
@@ -526,11 +528,11 @@ The flops of the default build are:
 =========================================== ======
 part                                        flops
 =========================================== ======
-stride table, 32 entries of 144             4,608
+stride table, 32 entries of 146             4,672
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 529           1,058
+pipeline P1 to P5, 2 pipes of 563           1,126
 offer, arbiter and active bits              59
-total                                       6,537
+total                                       6,669
 =========================================== ======
 
 Budgets

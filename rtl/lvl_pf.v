@@ -176,44 +176,60 @@ module lvl_pf #(
   reg  [  2*PGSZ_W-1:0] upd_pgsz_reg;
   reg  [           1:0] upd_alloc_reg;
   reg  [ 2*ENTRIES-1:0] upd_sel_reg;
+  reg  [2*STRIDE_W-1:0] upd_stride_reg;
+  reg  [  2*CONF_W-1:0] upd_conf_reg;
+  reg  [       2*2-1:0] upd_fwd_reg;  // the pipe in the next stage whose update to take
 
   wire [           1:0] look_hit;
   wire [           1:0] look_zero;
   wire [           1:0] look_near;
   wire [2*STRIDE_W-1:0] look_delta;
   wire [           1:0] look_kill;
+  wire [2*STRIDE_W-1:0] look_stride;
+  wire [  2*CONF_W-1:0] look_conf;
+  wire [       2*2-1:0] look_fwd;
 
   genvar gp;
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_look
-      wire    [TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
-      wire    [IDX_W-1:0] idx = rec_idx_reg[gp*IDX_W+:IDX_W];
-      wire    [ XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
-      reg                 ent_valid;
-      reg     [TAG_W-1:0] ent_tag;
-      reg     [ XLEN-1:0] ent_last;
-      reg                 killed;
-      integer             le;
-      integer             lq;
+      wire    [   TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
+      wire    [   IDX_W-1:0] idx = rec_idx_reg[gp*IDX_W+:IDX_W];
+      wire    [    XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
+      reg                    ent_valid;
+      reg     [   TAG_W-1:0] ent_tag;
+      reg     [    XLEN-1:0] ent_last;
+      reg     [STRIDE_W-1:0] ent_stride;
+      reg     [  CONF_W-1:0] ent_conf;
+      reg     [         1:0] fwd;
+      reg                    killed;
+      integer                le;
+      integer                lq;
 
       // An entry written at the end of this cycle by the stage ahead is taken
       // from that stage. Its tag, address and valid bit are known before its
-      // update, because an update always leaves last = va.
+      // update, because an update always leaves last = va. Its stride and
+      // confidence are not, and the next stage takes them from the stage
+      // after.
       always @(*) begin
         ent_valid = 1'b0;
         ent_tag = {TAG_W{1'b0}};
         ent_last = {XLEN{1'b0}};
+        ent_stride = {STRIDE_W{1'b0}};
+        ent_conf = {CONF_W{1'b0}};
         killed = 1'b0;
         for (le = 0; le < ENTRIES; le = le + 1) begin
           if (rec_sel_reg[gp*ENTRIES+le]) begin
             ent_valid = tab_valid_reg[le];
-            ent_tag   = tab_tag_reg[le*TAG_W+:TAG_W];
-            ent_last  = tab_last_reg[le*XLEN+:XLEN];
+            ent_tag = tab_tag_reg[le*TAG_W+:TAG_W];
+            ent_last = tab_last_reg[le*XLEN+:XLEN];
+            ent_stride = tab_stride_reg[le*STRIDE_W+:STRIDE_W];
+            ent_conf = tab_conf_reg[le*CONF_W+:CONF_W];
           end
         end
         for (lq = 0; lq < 2; lq = lq + 1) begin
-          if (upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
-              upd_idx_reg[lq*IDX_W+:IDX_W] == idx) begin
+          fwd[lq] = upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
+              upd_idx_reg[lq*IDX_W+:IDX_W] == idx;
+          if (fwd[lq]) begin
             ent_valid = 1'b1;
             ent_tag   = upd_tag_reg[lq*TAG_W+:TAG_W];
             ent_last  = upd_va_reg[lq*XLEN+:XLEN];
@@ -242,6 +258,9 @@ module lvl_pf #(
           page_same || (page_below && !offset_same);
       assign look_delta[gp*STRIDE_W+:STRIDE_W] = va[STRIDE_W-1:0] - ent_last[STRIDE_W-1:0];
       assign look_kill[gp] = killed;
+      assign look_stride[gp*STRIDE_W+:STRIDE_W] = ent_stride;
+      assign look_conf[gp*CONF_W+:CONF_W] = ent_conf;
+      assign look_fwd[gp*2+:2] = fwd;
     end
   endgenerate
 
@@ -263,6 +282,9 @@ module lvl_pf #(
     upd_pgsz_reg <= rec_pgsz_reg;
     upd_alloc_reg <= rec_alloc_reg;
     upd_sel_reg <= rec_sel_reg;
+    upd_stride_reg <= look_stride;
+    upd_conf_reg <= look_conf;
+    upd_fwd_reg <= look_fwd;
   end
 
   // ---------------------------------------------------------------------------
@@ -271,12 +293,14 @@ module lvl_pf #(
   reg  [           1:0] tgt_valid_reg;
   reg  [           1:0] tgt_stride_reg;  // stride target, else next line
   reg  [   2*TID_W-1:0] tgt_tid_reg;
-
   reg  [ 2*DELTA_W-1:0] tgt_delta_reg;
   reg  [ 2*VLINE_W-1:0] tgt_vline_reg;
   reg  [  2*PAGE_W-1:0] tgt_page_reg;
   reg  [  2*PGSZ_W-1:0] tgt_pgsz_reg;
   reg  [ 2*ENTRIES-1:0] tgt_sel_reg;
+  reg  [2*STRIDE_W-1:0] tgt_new_stride_reg;  // the entry after the update
+  reg  [  2*CONF_W-1:0] tgt_new_conf_reg;
+
 
   wire [           1:0] upd_write;
   wire [           1:0] upd_alloc;
@@ -290,7 +314,6 @@ module lvl_pf #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_upd
       wire    [     TID_W-1:0] tid = upd_tid_reg[gp*TID_W+:TID_W];
-
       wire    [LINE_OFF_W-1:0] offset = upd_va_reg[gp*XLEN+:LINE_OFF_W];
       wire                     hit = upd_hit_reg[gp];
       wire                     zero = upd_zero_reg[gp];
@@ -306,12 +329,12 @@ module lvl_pf #(
       integer                  ut;
 
       always @(*) begin
-        stride = {STRIDE_W{1'b0}};
-        conf   = {CONF_W{1'b0}};
-        for (ue = 0; ue < ENTRIES; ue = ue + 1) begin
-          if (upd_sel_reg[gp*ENTRIES+ue]) begin
-            stride = tab_stride_reg[ue*STRIDE_W+:STRIDE_W];
-            conf   = tab_conf_reg[ue*CONF_W+:CONF_W];
+        stride = upd_stride_reg[gp*STRIDE_W+:STRIDE_W];
+        conf   = upd_conf_reg[gp*CONF_W+:CONF_W];
+        for (ue = 0; ue < 2; ue = ue + 1) begin
+          if (upd_fwd_reg[gp*2+ue]) begin
+            stride = tgt_new_stride_reg[ue*STRIDE_W+:STRIDE_W];
+            conf   = tgt_new_conf_reg[ue*CONF_W+:CONF_W];
           end
         end
         distance = {DIST_W{1'b0}};
@@ -407,13 +430,14 @@ module lvl_pf #(
   always @(posedge clk) begin
     tgt_stride_reg <= upd_stride_tgt;
     tgt_tid_reg <= upd_tid_reg;
-
     tgt_delta_reg <= upd_delta;
     for (p = 0; p < 2; p = p + 1)
     tgt_vline_reg[p*VLINE_W+:VLINE_W] <= upd_va_reg[p*XLEN+LINE_OFF_W+:VLINE_W];
     tgt_page_reg <= upd_page_reg;
     tgt_pgsz_reg <= upd_pgsz_reg;
-    tgt_sel_reg  <= upd_sel_reg;
+    tgt_sel_reg <= upd_sel_reg;
+    tgt_new_stride_reg <= upd_stride;
+    tgt_new_conf_reg <= upd_conf;
   end
 
   // ---------------------------------------------------------------------------
