@@ -530,9 +530,9 @@ part                                        flops
 =========================================== ======
 stride table, 32 entries of 146             4,672
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 563           1,126
+pipeline P1 to P5, 2 pipes of 561           1,122
 offer, arbiter and active bits              59
-total                                       6,669
+total                                       6,665
 =========================================== ======
 
 Budgets
