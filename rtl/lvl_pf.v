@@ -52,6 +52,8 @@ module lvl_pf #(
   localparam SMALL_W = 6;
   localparam MID_W = 15;
   localparam LOW_W = 24;
+  localparam SHORT_W = 12;  // line bits of the target's short add
+  localparam MIDDLE_W = LOW_W - SHORT_W;
   localparam HIGH_W = VLINE_W - LOW_W;
   localparam SENT_W = VLINE_W + 2;  // last request with its carry unresolved
   localparam CONF_W = 2;
@@ -460,21 +462,33 @@ module lvl_pf #(
       wire [PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
       wire [PGSZ_W-1:0] pgsz = tgt_pgsz_reg[gp*PGSZ_W+:PGSZ_W];
 
-      // The target line is the record's line number above the offset of the
-      // largest page plus the low part's sum, whose top two bits are the
-      // carry of -1, 0 or +1. The table keeps the target unresolved, so no
-      // carry runs through the high part. A kept target lies in the training
-      // page and has no carry, so the last request equals it when the low
-      // parts agree and the stored high part plus its carry is the record's,
-      // which is compared against the record's high part and its neighbours.
-      wire [LOW_W+1:0] low = {2'b00, base[LOW_W-1:0]} +
-          {{(LOW_W + 2 - DELTA_W) {delta[DELTA_W-1]}}, delta};
+      // The target line is formed from a 12-bit add of the low line bits,
+      // whose carry of -1, 0 or +1 selects the middle bits (up to the offset
+      // of the largest page) or one of their neighbours. The table keeps the
+      // carry out of the middle bits unresolved, so no carry runs through the
+      // high part. A kept target lies in the training page and has no such
+      // carry, so the last request equals it when the low parts agree and
+      // the stored high part plus its carry is the record's. The decision
+      // waits only for the short add, because every compare of a wider part
+      // is made against all three neighbours beforehand.
+      wire [SHORT_W+1:0] line_sum = {2'b00, base[SHORT_W-1:0]} + {{2{delta[DELTA_W-1]}}, delta};
+      wire carry_up = line_sum[SHORT_W+1:SHORT_W] == 2'b01;
+      wire carry_down = line_sum[SHORT_W+1];
+      wire [MIDDLE_W-1:0] middle = base[LOW_W-1:SHORT_W];
+      wire [MIDDLE_W-1:0] middle_up = middle + 1'b1;
+      wire [MIDDLE_W-1:0] middle_down = middle - 1'b1;
+      wire [LOW_W+1:0] low = {
+        carry_up && &middle ? 2'b01 : carry_down && ~|middle ? 2'b11 : 2'b00,
+        carry_up ? middle_up : carry_down ? middle_down : middle,
+        line_sum[SHORT_W-1:0]
+      };
       wire [HIGH_W-1:0] high = base[VLINE_W-1:LOW_W];
       wire [HIGH_W-1:0] high_up = high + 1'b1;
       wire [HIGH_W-1:0] high_down = high - 1'b1;
       reg sent_valid;
       reg [SENT_W-1:0] sent_line;
       reg sent_high;
+      reg sent_middle;
       reg killed;
       reg in_page;
       reg [LINE_W-1:0] line;
@@ -499,28 +513,32 @@ module lvl_pf #(
           2'b11:   sent_high = sent_line[SENT_W-1:LOW_W+2] == high_up;
           default: sent_high = sent_line[SENT_W-1:LOW_W+2] == high;
         endcase
+        if (carry_up) sent_middle = sent_line[LOW_W-1:SHORT_W] == middle_up;
+        else if (carry_down) sent_middle = sent_line[LOW_W-1:SHORT_W] == middle_down;
+        else sent_middle = sent_line[LOW_W-1:SHORT_W] == middle;
       end
 
       // Page check and physical line, with the page size of the training access
       always @(*) begin
         case (pgsz)
           `LVL_PGSZ_2M: begin
-            in_page = low[LOW_W+1:MID_W] == {2'b00, base[LOW_W-1:MID_W]};
+            in_page = !(carry_up && &middle[MID_W-SHORT_W-1:0]) &&
+                !(carry_down && ~|middle[MID_W-SHORT_W-1:0]);
             line = {page[PAGE_W-1:MID_W-SMALL_W], low[MID_W-1:0]};
           end
           `LVL_PGSZ_1G: begin
-            in_page = low[LOW_W+1:LOW_W] == 2'b00;
+            in_page = !(carry_up && &middle) && !(carry_down && ~|middle);
             line = {page[PAGE_W-1:LOW_W-SMALL_W], low[LOW_W-1:0]};
           end
           default: begin
-            in_page = low[LOW_W+1:SMALL_W] == {2'b00, base[LOW_W-1:SMALL_W]};
+            in_page = line_sum[SHORT_W+1:SMALL_W] == {2'b00, base[SHORT_W-1:SMALL_W]};
             line = {page, low[SMALL_W-1:0]};
           end
         endcase
       end
 
-      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_high &&
-          sent_line[LOW_W-1:0] == low[LOW_W-1:0];
+      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_high && sent_middle &&
+          sent_line[SHORT_W-1:0] == line_sum[SHORT_W-1:0];
       assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page && !killed;
       assign tgt_sent[gp*SENT_W+:SENT_W] = {high, low};
       assign tgt_line[gp*LINE_W+:LINE_W] = line;
