@@ -458,9 +458,9 @@ module lvl_miss_formal (
         assert (l2req_id < `LVL_L2_ID_W'(M) && mshr_valid[l2req_id[1:0]] && !error_pend[l2req_id[1:0]] &&
                 mshr_phase[l2req_id[1:0]*2+:2] == PHASE_SENT &&
                 mshr_line[l2req_id[1:0]*LINE_W+:LINE_W] == req_line);
-      if (u_miss.u_mshr.v1_valid_reg && !u_miss.u_mshr.v1_mw_reg)
-        assert (u_miss.u_mshr.v1_id_reg < `LVL_MSHR_ID_W'(M) && mshr_valid[u_miss.u_mshr.v1_id_reg[1:0]] &&
-                mshr_phase[u_miss.u_mshr.v1_id_reg[1:0]*2+:2] == PHASE_VICTIM);
+      if (u_miss.u_mshr.u_pipe.v1_valid_reg && !u_miss.u_mshr.u_pipe.v1_mw_reg)
+        assert (u_miss.u_mshr.u_pipe.v1_id_reg < `LVL_MSHR_ID_W'(M) && mshr_valid[u_miss.u_mshr.u_pipe.v1_id_reg[1:0]] &&
+                mshr_phase[u_miss.u_mshr.u_pipe.v1_id_reg[1:0]*2+:2] == PHASE_VICTIM);
       for (int i = 0; i < M; i++) begin
         if (get_out_reg[i])
           assert (mshr_valid[i] && mshr_phase[i*2+:2] == PHASE_SENT && !error_pend[i] &&

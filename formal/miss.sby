@@ -14,7 +14,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_mshr.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv
+read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_mshr.v lvl_miss_pipe.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv
 prep -top lvl_miss_formal
 select -assert-none t:$dlatch t:$adlatch
 flatten
@@ -31,6 +31,7 @@ setundef -anyseq
 ../rtl/lvl_miss_event.v
 ../rtl/lvl_miss_fill.v
 ../rtl/lvl_miss_mshr.v
+../rtl/lvl_miss_pipe.v
 ../rtl/lvl_miss_probe.v
 ../rtl/lvl_miss_victim.v
 ../rtl/lvl_miss_wb.v

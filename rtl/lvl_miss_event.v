@@ -57,6 +57,7 @@ module lvl_miss_event #(
     input [ID_W-1:0] id;
     integer i;
     begin
+      entry_bit = {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         entry_bit[i] = (id == i[ID_W-1:0]);
       end

@@ -71,6 +71,7 @@ module lvl_miss_fill #(
     input [ID_W-1:0] id;
     integer i;
     begin
+      entry_bit = {MSHR_ENTRIES{1'b0}};
       for (i = 0; i < MSHR_ENTRIES; i = i + 1) begin
         entry_bit[i] = (id == i[ID_W-1:0]);
       end

@@ -1,4 +1,4 @@
-// MSHR file: line CAM, allocation, victim choice and the miss pipe.
+// MSHR file: line CAM, allocation and entry state.
 `include "lvl_defs.vh"
 
 module lvl_miss_mshr #(
@@ -137,6 +137,7 @@ module lvl_miss_mshr #(
     input [ID_W-1:0] id;
     integer i;
     begin
+      entry_bit = {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         entry_bit[i] = (id == i[ID_W-1:0]);
       end
@@ -158,15 +159,6 @@ module lvl_miss_mshr #(
   reg [               2:0] own_grants_reg;
   reg                      pf_pend_reg;
   reg [        LINE_W-1:0] pf_line_reg;
-
-  // MISS PIPE
-  reg                      v1_valid_reg;
-  reg [          ID_W-1:0] v1_id_reg;
-  reg                      v1_mw_reg;  // a line lookup, else a pending entry
-  reg                      v1_pf_reg;  // the line lookup is for the prefetch
-  reg [  `LVL_LQ_ID_W-1:0] v1_lq_id_reg;
-  reg [        LINE_W-1:0] v1_mw_line_reg;
-  reg                      v0_turn_reg;
 
   // LINE CAM
   function [ID_W:0] cam_mshr;
@@ -215,67 +207,6 @@ module lvl_miss_mshr #(
     end
   endfunction
 
-  // Ways that no victim choice may take in a set: reserved by an MSHR or a
-  // fill not yet installed, just installed, locked by the drain, or held by
-  // the probe pipe.
-  // Locks are matched on the line against the tags read, because the lock
-  // list can name a line before its way is known. Only valid ways are
-  // matched, because the tag of a way never filled since reset is unknown.
-  function [`LVL_WAYS-1:0] excluded;
-    input [SET_W-1:0] set;
-    input [N-1:0] valid;
-    input [N*2-1:0] phase;
-    input [N*LINE_W-1:0] lines;
-    input [N*WAY_W-1:0] ways;
-    input [1:0] fvalid;
-    input [2*LINE_W-1:0] flines;
-    input [2*WAY_W-1:0] fways;
-    input [TAGS_W-1:0] tags;
-    input [STATE_W-1:0] states;
-    input [LOCKS-1:0] lvalid;
-    input [LOCKS*LINE_W-1:0] llines;
-    input [7:0] rvalid;
-    input [8*SET_W-1:0] rsets;
-    input [8*WAY_W-1:0] rways;
-    input pset_valid;
-    input [SET_W-1:0] pset;
-    input pway_valid;
-    input [SET_W-1:0] pway_set;
-    input [WAY_W-1:0] pway;
-    integer i, w;
-    begin
-      excluded = {`LVL_WAYS{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (valid[i] && (phase[i*2+:2] != PHASE_VICTIM) && (lines[i*LINE_W+:SET_W] == set)) begin
-          excluded[ways[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        if (fvalid[i] && (flines[i*LINE_W+:SET_W] == set)) begin
-          excluded[fways[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-      end
-      for (i = 0; i < LOCKS; i = i + 1) begin
-        for (w = 0; w < `LVL_WAYS; w = w + 1) begin
-          if (lvalid[i] && (states[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) &&
-              (llines[i*LINE_W+:LINE_W] == {tags[w*`LVL_TAG_W+:`LVL_TAG_W], set})) begin
-            excluded[w] = 1'b1;
-          end
-        end
-      end
-      for (i = 0; i < 8; i = i + 1) begin
-        if (rvalid[i] && (rsets[i*SET_W+:SET_W] == set)) begin
-          excluded[rways[i*WAY_W+:WAY_W]] = 1'b1;
-        end
-      end
-      if (pway_valid && (pway_set == set)) begin
-        excluded[pway] = 1'b1;
-      end
-      if (pset_valid && (pset == set)) begin
-        excluded = {`LVL_WAYS{1'b1}};
-      end
-    end
-  endfunction
 
   // FREE ENTRIES
   // A freed entry is reused only once its fill event is out, so that no new
@@ -333,11 +264,10 @@ module lvl_miss_mshr #(
 
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   wire side_own = own_valid;
-  // A prefetch first looks up its line in the miss pipe and is dropped when
-  // the line is held E or M, so it takes no MSHR and raises no event.
-  wire v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg;
-  wire v1_pf = v1_valid_reg && v1_mw_reg && v1_pf_reg && pf_pend_reg;
+  wire v1_load;
+  wire v1_pf;
   wire pf_owned;
+  wire [LINE_W-1:0] v1_lookup_line;
   wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
   wire side_mw = !side_own && !side_pend && v1_load;
   wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned;
@@ -345,7 +275,7 @@ module lvl_miss_mshr #(
   wire side_load = side_mw;
   wire [LINE_W-1:0] side_line = side_own ? own_line :
                                 side_pend ? own_pend_line_reg :
-                                side_mw ? v1_mw_line_reg : pf_line_reg;
+                                side_mw ? v1_lookup_line : pf_line_reg;
 
   // CAM PER REQUESTER
   wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
@@ -454,40 +384,40 @@ module lvl_miss_mshr #(
       wire [TAGS_W-1:0] tags = ldt_tags[pipe*TAGS_W+:TAGS_W];
       wire [STATE_W-1:0] state = ldt_state[pipe*STATE_W+:STATE_W];
 
-      // A way whose tag the load did not read is never its victim.
-      wire [`LVL_WAYS-1:0] exclude = ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] | excluded(
-          set,
-          valid_reg,
-          phase_reg,
-          line_reg,
-          way_reg,
-          fcam_valid,
-          fcam_line,
-          fcam_way,
-          tags,
-          state,
-          lk_valid,
-          lk_line,
-          prot_valid,
-          prot_set,
-          prot_way,
-          prb_set_valid,
-          prb_set,
-          prb_way_valid,
-          prb_way_set,
-          prb_way
-      );
       wire found;
       wire [WAY_W-1:0] way;
       wire [`LVL_MESI_W-1:0] way_state;
 
-      lvl_miss_victim u_victim (
-          .state    (state),
-          .plru     (ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W]),
-          .exclude  (exclude),
-          .found    (found),
-          .way      (way),
-          .way_state(way_state)
+      // A way whose tag the load did not read is never its victim.
+      lvl_miss_victim #(
+          .MSHR_ENTRIES(MSHR_ENTRIES),
+          .LOCKS       (LOCKS)
+      ) u_victim (
+          .set_index    (set),
+          .set_tags     (tags),
+          .state        (state),
+          .plru         (ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W]),
+          .skip         (ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS]),
+          .mshr_valid   (valid_reg),
+          .mshr_phase   (phase_reg),
+          .mshr_line    (line_reg),
+          .mshr_way     (way_reg),
+          .fcam_valid   (fcam_valid),
+          .fcam_line    (fcam_line),
+          .fcam_way     (fcam_way),
+          .lk_valid     (lk_valid),
+          .lk_line      (lk_line),
+          .prot_valid   (prot_valid),
+          .prot_set     (prot_set),
+          .prot_way     (prot_way),
+          .prb_set_valid(prb_set_valid),
+          .prb_set      (prb_set),
+          .prb_way_valid(prb_way_valid),
+          .prb_way_set  (prb_way_set),
+          .prb_way      (prb_way),
+          .found        (found),
+          .way          (way),
+          .way_state    (way_state)
       );
 
       assign pipe_ok[pipe] = found && ((way_state != `LVL_MESI_M) || wb_free_valid);
@@ -505,121 +435,76 @@ module lvl_miss_mshr #(
   wire [`LVL_TAG_W-1:0] load_tag = pipe_tag[first_pipe*`LVL_TAG_W+:`LVL_TAG_W];
   wire load_takes = load_first && pipe_ok[first_pipe] && snq_room;
 
-  // MISS PIPE, V0: tag read for the oldest waiting load or a pending entry
-  // Entries that still need a victim take the tag port in rotation. With a
-  // fixed order, reused low entries could keep a high one from ever finding
-  // a victim in a busy set.
-  wire [N-1:0] v1_onehot = (v1_valid_reg && !v1_mw_reg) ? entry_bit(v1_id_reg) : {N{1'b0}};
-  reg [N-1:0] pending_vec;
-  reg [N-1:0] pend_after_reg;  // entries after the one served last
-  reg [ID_W-1:0] pending_id;
-  reg pending_late;
-  integer p;
-
-  always @* begin
-    for (p = 0; p < N; p = p + 1) begin
-      pending_vec[p] = valid_reg[p] && (phase_reg[p*2+:2] == PHASE_VICTIM);
-    end
-    pending_vec  = pending_vec & ~v1_onehot;
-    pending_late = |(pending_vec & pend_after_reg);
-    pending_id   = {ID_W{1'b0}};
-    for (p = N - 1; p >= 0; p = p - 1) begin
-      if (pending_vec[p] && (pend_after_reg[p] || !pending_late)) begin
-        pending_id = p[ID_W-1:0];
-      end
-    end
-  end
-
-  // The oldest waiting load and the entries that still need a victim take
-  // turns at the tag port. The prefetch lookup comes last and yields to the
-  // drain there.
-  wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
-  wire v0_pf = !(|pending_vec) && !mw_valid && pf_pend_reg && !(v1_valid_reg && v1_pf_reg);
-  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf;
-  assign t3m_pf = v0_pf;
-  assign t3m_set   = v0_pending ? line_reg[pending_id*LINE_W+:SET_W] :
-                     mw_valid ? mw_line[SET_W-1:0] : pf_line_reg[SET_W-1:0];
-
-  // MISS PIPE, V1: decide from the third tag copy
-  wire [LINE_W-1:0] v1_line = v1_mw_reg ? v1_mw_line_reg : line_reg[v1_id_reg*LINE_W+:LINE_W];
-  wire v1_entry = v1_valid_reg && !v1_mw_reg;
-  wire [SET_W-1:0] v1_set = v1_line[SET_W-1:0];
-  wire v1_getm = |(getm_reg & entry_bit(v1_id_reg));
-  reg [`LVL_WAYS-1:0] v1_match;
-  reg [WAY_W-1:0] v1_hit_way;
-  reg [`LVL_MESI_W-1:0] v1_hit_state;
-  integer w;
-
-  always @* begin
-    v1_hit_way   = {WAY_W{1'b0}};
-    v1_hit_state = `LVL_MESI_I;
-    for (w = 0; w < `LVL_WAYS; w = w + 1) begin
-      v1_match[w] = (t3r_tags[w*`LVL_TAG_W+:`LVL_TAG_W] == v1_line[LINE_W-1:SET_W]) &&
-                    (t3r_state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
-      if (v1_match[w]) begin
-        v1_hit_way   = w[WAY_W-1:0];
-        v1_hit_state = t3r_state[w*`LVL_MESI_W+:`LVL_MESI_W];
-      end
-    end
-  end
-
-  wire [`LVL_WAYS-1:0] v1_exclude = excluded(
-      v1_set,
-      valid_reg,
-      phase_reg,
-      line_reg,
-      way_reg,
-      fcam_valid,
-      fcam_line,
-      fcam_way,
-      t3r_tags,
-      t3r_state,
-      lk_valid,
-      lk_line,
-      prot_valid,
-      prot_set,
-      prot_way,
-      prb_set_valid,
-      prb_set,
-      prb_way_valid,
-      prb_way_set,
-      prb_way
-  );
-  wire v1_found;
+  // MISS PIPE
+  wire [ID_W-1:0] v1_id;
+  wire v1_done;
+  wire v1_upgrade;
+  wire v1_takes;
+  wire [WAY_W-1:0] v1_hit_way;
+  wire v1_victim_ok;
+  wire [SET_W-1:0] v1_set;
   wire [WAY_W-1:0] v1_way;
   wire [`LVL_MESI_W-1:0] v1_way_state;
+  wire [`LVL_TAG_W-1:0] v1_way_tag;
+  wire [`LVL_LQ_ID_W-1:0] v1_lq_id;
 
-  lvl_miss_victim u_pipe_victim (
-      .state    (t3r_state),
-      .plru     (t3r_plru),
-      .exclude  (v1_exclude),
-      .found    (v1_found),
-      .way      (v1_way),
-      .way_state(v1_way_state)
+  lvl_miss_pipe #(
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .LOCKS       (LOCKS)
+  ) u_pipe (
+      .clk           (clk),
+      .rst           (rst),
+      .mshr_valid    (valid_reg),
+      .mshr_phase    (phase_reg),
+      .mshr_line     (line_reg),
+      .mshr_way      (way_reg),
+      .mshr_getm     (getm_reg),
+      .mw_valid      (mw_valid),
+      .mw_lq_id      (mw_lq_id),
+      .mw_line       (mw_line),
+      .pf_pend       (pf_pend_reg),
+      .pf_line       (pf_line_reg),
+      .t3m_valid     (t3m_valid),
+      .t3m_pf        (t3m_pf),
+      .t3m_set       (t3m_set),
+      .t3m_gnt       (t3m_gnt),
+      .t3r_tags      (t3r_tags),
+      .t3r_state     (t3r_state),
+      .t3r_plru      (t3r_plru),
+      .fcam_valid    (fcam_valid),
+      .fcam_line     (fcam_line),
+      .fcam_way      (fcam_way),
+      .lk_valid      (lk_valid),
+      .lk_line       (lk_line),
+      .prot_valid    (prot_valid),
+      .prot_set      (prot_set),
+      .prot_way      (prot_way),
+      .prb_set_valid (prb_set_valid),
+      .prb_set       (prb_set),
+      .prb_way_valid (prb_way_valid),
+      .prb_way_set   (prb_way_set),
+      .prb_way       (prb_way),
+      .wb_busy       (wb_busy),
+      .wb_line       (wb_line),
+      .wb_free_valid (wb_free_valid),
+      .snq_room      (snq_room),
+      .load_takes    (load_takes),
+      .v1_load       (v1_load),
+      .v1_pf         (v1_pf),
+      .v1_lq_id      (v1_lq_id),
+      .v1_lookup_line(v1_lookup_line),
+      .pf_owned      (pf_owned),
+      .v1_id         (v1_id),
+      .v1_done       (v1_done),
+      .v1_upgrade    (v1_upgrade),
+      .v1_takes      (v1_takes),
+      .v1_hit_way    (v1_hit_way),
+      .v1_victim_ok  (v1_victim_ok),
+      .v1_set        (v1_set),
+      .v1_way        (v1_way),
+      .v1_way_state  (v1_way_state),
+      .v1_way_tag    (v1_way_tag)
   );
-
-  // A line that is present, or that was evicted to the writeback buffer
-  // after the entry was allocated, needs no request. The entry is released
-  // with a fill event so that its waiters look again.
-  reg v1_in_wb;
-  integer b;
-
-  always @* begin
-    v1_in_wb = 1'b0;
-    for (b = 0; b < `LVL_WB_ENTRIES; b = b + 1) begin
-      if (wb_busy[b] && (wb_line[b*LINE_W+:LINE_W] == v1_line)) begin
-        v1_in_wb = 1'b1;
-      end
-    end
-  end
-
-  wire v1_hit = |v1_match;
-  assign pf_owned = v1_hit && ((v1_hit_state == `LVL_MESI_E) || (v1_hit_state == `LVL_MESI_M));
-  wire v1_done = v1_entry && ((v1_hit && (!v1_getm || (v1_hit_state != `LVL_MESI_S))) || v1_in_wb);
-  wire v1_upgrade = v1_entry && !v1_done && v1_hit && !load_takes;
-  wire v1_dirty = (v1_way_state == `LVL_MESI_M);
-  wire v1_victim_ok = !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
-  wire v1_takes = v1_entry && !v1_done && v1_victim_ok;
 
   // The oldest waiting load or the prefetch takes its victim here when it
   // gets an MSHR.
@@ -630,7 +515,7 @@ module lvl_miss_mshr #(
   wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
   wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
   wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
-  wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tag : t3r_tags[v1_way*`LVL_TAG_W+:`LVL_TAG_W];
+  wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tag : v1_way_tag;
   wire victim_dirty = (victim_state == `LVL_MESI_M);
 
   assign vic_valid = victim_valid && (victim_state != `LVL_MESI_I);
@@ -651,20 +536,17 @@ module lvl_miss_mshr #(
   wire [N-1:0] alloc_mask = alloc_bit0 | alloc_bit1 | alloc_bits;
   wire [N-1:0] fill_clear = fill_free_valid ? entry_bit(fill_free_id) : {N{1'b0}};
   wire [N-1:0] error_clear = err_free_valid ? entry_bit(err_free_id) : {N{1'b0}};
-  wire [N-1:0] done_clear = v1_done ? entry_bit(v1_id_reg) : {N{1'b0}};
+  wire [N-1:0] done_clear = v1_done ? entry_bit(v1_id) : {N{1'b0}};
   wire [N-1:0] valid_clear = fill_clear | error_clear | done_clear;
   wire [N-1:0] valid_set = alloc_mask;
   wire [N-1:0] getm_set = (allocs && side_getm) ? entry_bit(slots) : {N{1'b0}};
-  wire [N-1:0] upgrade_set = v1_upgrade ? entry_bit(v1_id_reg) : {N{1'b0}};
+  wire [N-1:0] upgrade_set = v1_upgrade ? entry_bit(v1_id) : {N{1'b0}};
 
   integer e;
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg    <= {N{1'b0}};
-      phase_reg    <= {(N * 2) {1'b0}};
-      v1_valid_reg <= 1'b0;
-      v0_turn_reg  <= 1'b0;
-      pend_after_reg <= {N{1'b0}};
+      valid_reg <= {N{1'b0}};
+      phase_reg <= {(N * 2) {1'b0}};
     end else begin
       for (e = 0; e < N; e = e + 1) begin
         if ((phase_reg[e*2+:2] == PHASE_WB) && !wb_reading[wbid_reg[e*`LVL_WB_ID_W+:`LVL_WB_ID_W]]) begin
@@ -676,10 +558,10 @@ module lvl_miss_mshr #(
       end
       valid_reg <= (valid_reg & ~valid_clear) | valid_set;
       if (v1_upgrade) begin
-        phase_reg[v1_id_reg*2+:2] <= PHASE_READY;
+        phase_reg[v1_id*2+:2] <= PHASE_READY;
       end
       if (v1_takes) begin
-        phase_reg[v1_id_reg*2+:2] <= victim_phase;
+        phase_reg[v1_id*2+:2] <= victim_phase;
       end
       if (alloc0) begin
         phase_reg[free_lo*2+:2] <= (load_takes && !first_pipe) ? victim_phase : PHASE_VICTIM;
@@ -690,25 +572,16 @@ module lvl_miss_mshr #(
       if (allocs) begin
         phase_reg[slots*2+:2] <= !side_takes ? PHASE_VICTIM : new_sent ? PHASE_SENT : victim_phase;
       end
-      v1_valid_reg <= t3m_valid && t3m_gnt;
-      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
-        v0_turn_reg <= !v0_turn_reg;
-      end
-      if (t3m_valid && t3m_gnt && v0_pending) begin
-        for (e = 0; e < N; e = e + 1) begin
-          pend_after_reg[e] <= (e > pending_id);
-        end
-      end
     end
   end
 
   always @(posedge clk) begin
     if (v1_upgrade) begin
-      way_reg[v1_id_reg*WAY_W+:WAY_W] <= v1_hit_way;
+      way_reg[v1_id*WAY_W+:WAY_W] <= v1_hit_way;
     end
     if (v1_takes) begin
-      way_reg[v1_id_reg*WAY_W+:WAY_W] <= v1_way;
-      wbid_reg[v1_id_reg*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
+      way_reg[v1_id*WAY_W+:WAY_W] <= v1_way;
+      wbid_reg[v1_id*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
     end
     if (alloc0) begin
       line_reg[free_lo*LINE_W+:LINE_W] <= line0;
@@ -727,13 +600,6 @@ module lvl_miss_mshr #(
     end
     getm_reg <= (getm_reg & ~alloc_mask) | getm_set;
     upgrade_reg <= (upgrade_reg & ~alloc_mask) | upgrade_set;
-    if (t3m_valid && t3m_gnt) begin
-      v1_id_reg <= pending_id;
-      v1_mw_reg <= !v0_pending;
-      v1_pf_reg <= v0_pf;
-      v1_lq_id_reg <= mw_lq_id;
-      v1_mw_line_reg <= v0_pf ? pf_line_reg : mw_line;
-    end
   end
 
   // PENDING OWNERSHIP REQUEST AND PREFETCH
@@ -788,7 +654,7 @@ module lvl_miss_mshr #(
   // The MSHR goes to the waiting load in the same cycle, so the load queue
   // can offer its next waiting load one cycle later.
   assign mg_valid = side_mw && (attachs || allocs);
-  assign mg_lq_id = v1_lq_id_reg;
+  assign mg_lq_id = v1_lq_id;
   assign mg_mshr_id = ids;
 
   always @(posedge clk) begin
@@ -832,7 +698,7 @@ module lvl_miss_mshr #(
   assign free_valid = fill_free_valid;
   assign free_id = fill_free_id;
   assign done_valid = v1_done;
-  assign done_id = v1_id_reg;
+  assign done_id = v1_id;
 
   // A resolved pending ownership request is announced as a freed MSHR, so
   // the drain asks again and finds it.

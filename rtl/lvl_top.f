@@ -28,6 +28,7 @@ rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v
 rtl/lvl_miss_fill.v
 rtl/lvl_miss_mshr.v
+rtl/lvl_miss_pipe.v
 rtl/lvl_miss_probe.v
 rtl/lvl_miss_victim.v
 rtl/lvl_miss_wb.v
