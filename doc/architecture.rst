@@ -383,6 +383,15 @@ victim, with no pass through a load pipe. An ownership request of the drain
 or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
+Prefetch requests come last in the miss pipe. One is taken only in a cycle
+in which no pending entry, waiting load or ownership prefetch reads the third
+tag copy, and it yields to the drain there. Its line is checked against the
+MMIO registers in V0, and against the tags, the victim, the LR reservations
+and the MSHRs, writeback entries and REQ credits kept for demand misses in
+V1, where it either takes an MSHR or is dropped. The reservations are
+compared with every way beside the victim choice, so the V1 decision gains
+only a select by the victim way.
+
 Writeback entries free their data once their PutM beats are sent and keep
 the address until PutAck. The protocol and its races are described in the
 protocol note.

@@ -42,6 +42,20 @@ module lvl_miss #(
     input                       s_pf_valid,
     input  [   `LVL_LINE_W-1:0] s_pf_line,
 
+    // PREFETCH REQUESTS
+    input                                     s_pfq_valid,
+    input  [                 `LVL_LINE_W-1:0] s_pfq_line,
+    output                                    m_pfq_ready,
+    input                                     s_pfq_cancel,
+    input  [              `LVL_MSHR_ID_W-1:0] s_pfq_reserve,
+    input  [                 2*`LVL_PA_W-1:0] s_mmio_base,
+    input  [                 2*`LVL_PA_W-1:0] s_mmio_mask,
+    input  [                             1:0] s_mmio_en,
+    input  [            `LVL_MAX_THREADS-1:0] s_resv_valid,
+    input  [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] s_resv_line,
+    output                                    m_pfq_sent,
+    output [                             1:0] m_pfq_useful,
+
     // UNCACHED
     input                    s_ucw_valid,
     input  [  `LVL_PA_W-1:0] s_ucw_addr,
@@ -125,6 +139,7 @@ module lvl_miss #(
     output [ `LVL_WAY_W-1:0] m_fil_way,
     output [ `LVL_TAG_W-1:0] m_fil_tag,
     output [`LVL_MESI_W-1:0] m_fil_state,
+    output                   m_fil_pf,
 
     // VICTIM AND PROBE READS
     output                   m_mrd_valid,
@@ -167,6 +182,8 @@ module lvl_miss #(
   wire [N*`LVL_WAY_W-1:0] mshr_way;
   wire [N-1:0] mshr_getm;
   wire [N-1:0] mshr_upgrade;
+  wire [N-1:0] mshr_pf;
+  wire req_spare;
   wire fill_free_valid;
   wire [`LVL_MSHR_ID_W-1:0] fill_free_id;
   wire err_free_valid;
@@ -270,6 +287,18 @@ module lvl_miss #(
       .own_id         (m_own_id),
       .pf_valid       (s_pf_valid),
       .pf_line        (s_pf_line),
+      .pfq_valid      (s_pfq_valid),
+      .pfq_line       (s_pfq_line),
+      .pfq_ready      (m_pfq_ready),
+      .pfq_cancel     (s_pfq_cancel),
+      .pfq_reserve    (s_pfq_reserve),
+      .mmio_base      (s_mmio_base),
+      .mmio_mask      (s_mmio_mask),
+      .mmio_en        (s_mmio_en),
+      .resv_valid     (s_resv_valid),
+      .resv_line      (s_resv_line),
+      .pfq_sent       (m_pfq_sent),
+      .pfq_useful     (m_pfq_useful),
       .lk_valid       (s_lk_valid),
       .lk_line        (s_lk_line),
       .t3m_valid      (m_t3m_valid),
@@ -312,6 +341,7 @@ module lvl_miss #(
       .evict_line     (evict_line),
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
+      .req_spare      (req_spare),
       .new_valid      (new_valid),
       .new_id         (new_id),
       .new_line       (new_line),
@@ -323,6 +353,7 @@ module lvl_miss #(
       .mshr_way       (mshr_way),
       .mshr_getm      (mshr_getm),
       .mshr_upgrade   (mshr_upgrade),
+      .mshr_pf        (mshr_pf),
       .free_valid     (free_valid),
       .free_id        (free_id),
       .done_valid     (done_valid),
@@ -346,6 +377,7 @@ module lvl_miss #(
       .mshr_line      (mshr_line),
       .mshr_way       (mshr_way),
       .mshr_upgrade   (mshr_upgrade),
+      .mshr_pf        (mshr_pf),
       .fill_free_valid(fill_free_valid),
       .fill_free_id   (fill_free_id),
       .fcam_valid     (fcam_valid),
@@ -366,6 +398,7 @@ module lvl_miss #(
       .fil_way        (m_fil_way),
       .fil_tag        (m_fil_tag),
       .fil_state      (m_fil_state),
+      .fil_pf         (m_fil_pf),
       .fillw_valid    (fillw_valid),
       .fillw_id       (fillw_id),
       .fillw_err      (fillw_err),
@@ -493,6 +526,7 @@ module lvl_miss #(
       .mshr_getm      (mshr_getm),
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
+      .req_spare      (req_spare),
       .new_valid      (new_valid),
       .new_id         (new_id),
       .new_line       (new_line),

@@ -20,6 +20,7 @@ module lvl_miss_fill #(
     input  [MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
     input  [ MSHR_ENTRIES*`LVL_WAY_W-1:0] mshr_way,
     input  [            MSHR_ENTRIES-1:0] mshr_upgrade,
+    input  [            MSHR_ENTRIES-1:0] mshr_pf,
     output                                fill_free_valid,
     output [          `LVL_MSHR_ID_W-1:0] fill_free_id,
 
@@ -48,6 +49,7 @@ module lvl_miss_fill #(
     output [ `LVL_WAY_W-1:0] fil_way,
     output [ `LVL_TAG_W-1:0] fil_tag,
     output [`LVL_MESI_W-1:0] fil_state,
+    output                   fil_pf,
 
     // EVENTS
     output                      fillw_valid,
@@ -90,6 +92,14 @@ module lvl_miss_fill #(
   end
 
   wire                   err_any = rsp_error || (rsp_beat && beat0_err_reg);
+
+  // PREFETCH MARK
+  // An error on a marked MSHR is reported as a plain fill, which installs
+  // nothing. The mark is read again in F1 for the prefetched bit, so a load
+  // that joins in the cycle of the last beat keeps the line from counting
+  // as prefetched a second time.
+  wire                   grant_pf = |(mshr_pf & entry_bit(rsp_id));
+  wire                   err_report = err_any && !grant_pf;
 
   // STAGE F1
   reg                    f1_valid_reg;
@@ -144,10 +154,16 @@ module lvl_miss_fill #(
     f2_data_reg    <= f1_data_reg;
   end
 
+  reg f2_pf_reg;
+
+  always @(posedge clk) begin
+    f2_pf_reg <= |(mshr_pf & entry_bit(f1_id_reg));
+  end
+
   // MSHR RELEASE
   // An entry whose Grant failed stays allocated until its error event has
   // been delivered, so no new waiter can pick up that error.
-  assign fill_free_valid = rsp_grant && rsp_beat && !err_any;
+  assign fill_free_valid = rsp_grant && rsp_beat && !err_report;
   assign fill_free_id = rsp_id;
 
   // LINE CAM AND RESERVED WAYS
@@ -174,6 +190,7 @@ module lvl_miss_fill #(
   assign fil_way = f2_way_reg;
   assign fil_tag = f2_line_reg[LINE_W-1:SET_W];
   assign fil_state = f2_err_any_reg ? `LVL_MESI_I : f2_unique_reg ? `LVL_MESI_E : `LVL_MESI_S;
+  assign fil_pf = f2_pf_reg && !f2_err_any_reg;
 
   // INSTALL PROTECTION
   // A freshly installed way is kept from victim choice for a few cycles, so
@@ -229,7 +246,7 @@ module lvl_miss_fill #(
   // bypassed to the tag compare, so the MSHR can be reused from F1 on.
   assign fillw_valid = rsp_grant && rsp_beat;
   assign fillw_id = rsp_id;
-  assign fillw_err = err_any;
+  assign fillw_err = err_report;
 
   // The GrantAck is queued in F1 and leaves in the cycle after the F2 tag
   // write at the earliest.

@@ -34,6 +34,20 @@ module lvl_miss_mshr #(
     input                           pf_valid,
     input      [   `LVL_LINE_W-1:0] pf_line,
 
+    // PREFETCH REQUESTS
+    input                                         pfq_valid,
+    input      [                 `LVL_LINE_W-1:0] pfq_line,
+    output                                        pfq_ready,
+    input                                         pfq_cancel,
+    input      [              `LVL_MSHR_ID_W-1:0] pfq_reserve,
+    input      [                 2*`LVL_PA_W-1:0] mmio_base,
+    input      [                 2*`LVL_PA_W-1:0] mmio_mask,
+    input      [                             1:0] mmio_en,
+    input      [            `LVL_MAX_THREADS-1:0] resv_valid,
+    input      [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line,
+    output reg                                    pfq_sent,
+    output reg [                             1:0] pfq_useful,
+
     // LOCKED LINES
     input [            LOCKS-1:0] lk_valid,
     input [LOCKS*`LVL_LINE_W-1:0] lk_line,
@@ -89,6 +103,7 @@ module lvl_miss_mshr #(
     // REQUEST CHANNEL
     input                       req_sent_valid,
     input  [`LVL_MSHR_ID_W-1:0] req_sent_id,
+    input                       req_spare,
     output                      new_valid,
     output [`LVL_MSHR_ID_W-1:0] new_id,
     output [   `LVL_LINE_W-1:0] new_line,
@@ -102,6 +117,7 @@ module lvl_miss_mshr #(
     output [ MSHR_ENTRIES*`LVL_WAY_W-1:0] mshr_way,
     output [            MSHR_ENTRIES-1:0] mshr_getm,
     output [            MSHR_ENTRIES-1:0] mshr_upgrade,
+    output [            MSHR_ENTRIES-1:0] mshr_pf,
 
     // EVENTS
     output                      free_valid,
@@ -152,6 +168,7 @@ module lvl_miss_mshr #(
   reg [             N-1:0] getm_reg;
   reg [             N-1:0] upgrade_reg;
   reg [N*`LVL_WB_ID_W-1:0] wbid_reg;
+  reg [             N-1:0] mark_reg;  // allocated by a prefetch request, no load joined
 
   // PENDING OWNERSHIP AND PREFETCH
   reg                      own_pend_reg;
@@ -263,19 +280,23 @@ module lvl_miss_mshr #(
   wire pipe_hold = mw_valid || own_pend_reg;
 
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
+  // A prefetch request comes last and is dropped whenever it cannot have
+  // the side at once.
   wire side_own = own_valid;
   wire v1_load;
   wire v1_pf;
+  wire pfq_take;
   wire pf_owned;
   wire [LINE_W-1:0] v1_lookup_line;
   wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
   wire side_mw = !side_own && !side_pend && v1_load;
   wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned;
-  wire side_valid = side_own || side_pend || side_mw || side_pf;
+  wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_take;
+  wire side_valid = side_own || side_pend || side_mw || side_pf || side_pfq;
   wire side_load = side_mw;
   wire [LINE_W-1:0] side_line = side_own ? own_line :
                                 side_pend ? own_pend_line_reg :
-                                side_mw ? v1_lookup_line : pf_line_reg;
+                                (side_mw || side_pfq) ? v1_lookup_line : pf_line_reg;
 
   // CAM PER REQUESTER
   wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
@@ -366,7 +387,8 @@ module lvl_miss_mshr #(
                 (((loads_alloc == 2'd0) && side_any) || ((loads_alloc == 2'd1) && (side_other != free_lo) && side_any));
   wire [ID_W-1:0] slots = (loads_alloc == 2'd0) ? side_lo : side_other;
   wire [ID_W-1:0] ids = attachs ? attach_ids : slots;
-  wire side_getm = !side_mw;
+  wire side_getm = !side_mw && !side_pfq;
+  wire pfq_alloc = side_pfq && allocs;
 
   // VICTIMS FROM THE LOADS' OWN TAG READS
   // Each pipe finds a victim in its own tag read, and the pipe that
@@ -464,6 +486,16 @@ module lvl_miss_mshr #(
       .mw_line       (mw_line),
       .pf_pend       (pf_pend_reg),
       .pf_line       (pf_line_reg),
+      .pfq_valid     (pfq_valid),
+      .pfq_line      (pfq_line),
+      .pfq_ready     (pfq_ready),
+      .pfq_cancel    (pfq_cancel),
+      .pfq_reserve   (pfq_reserve),
+      .mmio_base     (mmio_base),
+      .mmio_mask     (mmio_mask),
+      .mmio_en       (mmio_en),
+      .resv_valid    (resv_valid),
+      .resv_line     (resv_line),
       .t3m_valid     (t3m_valid),
       .t3m_pf        (t3m_pf),
       .t3m_set       (t3m_set),
@@ -489,6 +521,8 @@ module lvl_miss_mshr #(
       .wb_free_valid (wb_free_valid),
       .snq_room      (snq_room),
       .load_takes    (load_takes),
+      .own_pend      (own_pend_reg),
+      .req_spare     (req_spare),
       .v1_load       (v1_load),
       .v1_pf         (v1_pf),
       .v1_lq_id      (v1_lq_id),
@@ -503,12 +537,13 @@ module lvl_miss_mshr #(
       .v1_set        (v1_set),
       .v1_way        (v1_way),
       .v1_way_state  (v1_way_state),
-      .v1_way_tag    (v1_way_tag)
+      .v1_way_tag    (v1_way_tag),
+      .pfq_take      (pfq_take)
   );
 
   // The oldest waiting load or the prefetch takes its victim here when it
   // gets an MSHR.
-  wire side_takes = (side_mw || side_pf) && allocs && v1_victim_ok;
+  wire side_takes = (side_mw || side_pf || side_pfq) && allocs && v1_victim_ok;
 
   // EVICTION
   wire victim_valid = load_takes || v1_takes || side_takes;
@@ -640,6 +675,37 @@ module lvl_miss_mshr #(
     end
   end
 
+  // PREFETCH MARKS
+  // A demand load that joins a marked MSHR clears its mark. An ownership
+  // request that meets it leaves the mark alone.
+  wire [N-1:0] join0 = (mq_valid[0] && mshr_hit0[ID_W]) ? entry_bit(mshr_hit0[ID_W-1:0]) : {N{1'b0}};
+  wire [N-1:0] join1 = (mq_valid[1] && !same01 && mshr_hit1[ID_W]) ? entry_bit(mshr_hit1[ID_W-1:0]) : {N{1'b0}};
+  wire [N-1:0] joins = (side_mw && mshr_hits[ID_W]) ? entry_bit(mshr_hits[ID_W-1:0]) : {N{1'b0}};
+  wire [N-1:0] mark_join = mark_reg & (join0 | join1 | joins);
+  wire [N-1:0] mark_set = pfq_alloc ? entry_bit(slots) : {N{1'b0}};
+  wire pfq_sent_now = (pfq_alloc && new_sent) || (req_sent_valid && (|(mark_reg & entry_bit(req_sent_id))));
+  reg [1:0] useful_count;
+  integer u;
+
+  always @* begin
+    useful_count = 2'd0;
+    for (u = 0; u < N; u = u + 1) begin
+      useful_count = useful_count + {1'b0, mark_join[u]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_reg   <= {N{1'b0}};
+      pfq_sent   <= 1'b0;
+      pfq_useful <= 2'd0;
+    end else begin
+      mark_reg   <= (mark_reg & ~mark_join & ~alloc_mask) | mark_set;
+      pfq_sent   <= pfq_sent_now;
+      pfq_useful <= useful_count;
+    end
+  end
+
   // RESPONSES
   reg [1:0] mr_status_reg[0:1];
   reg [ID_W-1:0] mr_id_reg[0:1];
@@ -694,6 +760,7 @@ module lvl_miss_mshr #(
   assign mshr_way = way_reg;
   assign mshr_getm = getm_reg;
   assign mshr_upgrade = upgrade_reg;
+  assign mshr_pf = mark_reg;
 
   assign free_valid = fill_free_valid;
   assign free_id = fill_free_id;

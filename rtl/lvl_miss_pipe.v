@@ -22,6 +22,18 @@ module lvl_miss_pipe #(
     input                    pf_pend,
     input [ `LVL_LINE_W-1:0] pf_line,
 
+    // PREFETCH REQUEST
+    input                                     pfq_valid,
+    input  [                 `LVL_LINE_W-1:0] pfq_line,
+    output                                    pfq_ready,
+    input                                     pfq_cancel,
+    input  [              `LVL_MSHR_ID_W-1:0] pfq_reserve,
+    input  [                 2*`LVL_PA_W-1:0] mmio_base,
+    input  [                 2*`LVL_PA_W-1:0] mmio_mask,
+    input  [                             1:0] mmio_en,
+    input  [            `LVL_MAX_THREADS-1:0] resv_valid,
+    input  [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line,
+
     // THIRD TAG COPY
     output                             t3m_valid,
     output                             t3m_pf,
@@ -55,6 +67,10 @@ module lvl_miss_pipe #(
     // VICTIM TAKEN BY A LOAD PIPE THIS CYCLE
     input load_takes,
 
+    // OTHER DEMAND AND REQUEST CREDITS
+    input own_pend,
+    input req_spare,
+
     // V1 LOOKUP FOR THE WAITING LOAD OR THE PREFETCH
     output                    v1_load,
     output                    v1_pf,
@@ -74,7 +90,10 @@ module lvl_miss_pipe #(
     output [ `LVL_SET_W-1:0] v1_set,
     output [ `LVL_WAY_W-1:0] v1_way,
     output [`LVL_MESI_W-1:0] v1_way_state,
-    output [ `LVL_TAG_W-1:0] v1_way_tag
+    output [ `LVL_TAG_W-1:0] v1_way_tag,
+
+    // PREFETCH REQUEST THAT PASSED EVERY CHECK OF THE PIPE
+    output pfq_take
 );
 
   localparam ID_W = `LVL_MSHR_ID_W;
@@ -82,6 +101,9 @@ module lvl_miss_pipe #(
   localparam LINE_W = `LVL_LINE_W;
   localparam SET_W = `LVL_SET_W;
   localparam WAY_W = `LVL_WAY_W;
+  localparam TAG_W = `LVL_TAG_W;
+  localparam PA_W = `LVL_PA_W;
+  localparam OFF_W = `LVL_LINE_OFF_W;
 
   localparam [1:0] PHASE_VICTIM = 2'd0;
 
@@ -103,6 +125,9 @@ module lvl_miss_pipe #(
   reg     [        ID_W-1:0] v1_id_reg;
   reg                        v1_mw_reg;  // a line lookup, else a pending entry
   reg                        v1_pf_reg;  // the line lookup is for the prefetch
+  reg                        v1_pfq_reg;  // the line lookup is for a prefetch request
+  reg                        v1_mmio_reg;
+  reg                        v1_cancel_reg;
   reg     [`LVL_LQ_ID_W-1:0] v1_lq_id_reg;
   reg     [      LINE_W-1:0] v1_mw_line_reg;
   reg                        v0_turn_reg;
@@ -133,22 +158,40 @@ module lvl_miss_pipe #(
   end
 
   // The oldest waiting load and the entries that still need a victim take
-  // turns at the tag port. The prefetch lookup comes last and yields to the
-  // drain there.
+  // turns at the tag port. The ownership prefetch comes next and a prefetch
+  // request last, and both yield to the drain there.
   wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
   wire v0_pf = !(|pending_vec) && !mw_valid && pf_pend && !(v1_valid_reg && v1_pf_reg);
-  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf;
-  assign t3m_pf = v0_pf;
+  wire v0_pfq = !(|pending_vec) && !mw_valid && !pf_pend && pfq_valid;
+  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf || v0_pfq;
+  assign t3m_pf = v0_pf || v0_pfq;
   assign t3m_set   = v0_pending ? mshr_line[pending_id*LINE_W+:SET_W] :
-                     mw_valid ? mw_line[SET_W-1:0] : pf_line[SET_W-1:0];
+                     mw_valid ? mw_line[SET_W-1:0] :
+                     v0_pf ? pf_line[SET_W-1:0] : pfq_line[SET_W-1:0];
+  assign pfq_ready = v0_pfq && t3m_gnt;
+
+  // V0 MMIO CHECK
+  // The request is checked against the MMIO registers of its V0 cycle. A
+  // register write in V0 or V1 cancels it, so the check still holds when
+  // its GETS leaves.
+  reg [1:0] region_hit;
+  integer r;
+
+  always @* begin
+    for (r = 0; r < 2; r = r + 1) begin
+      region_hit[r] = mmio_en[r] && ~|((pfq_line ^ mmio_base[r*PA_W+OFF_W+:LINE_W]) & mmio_mask[r*PA_W+OFF_W+:LINE_W]);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      v1_valid_reg   <= 1'b0;
+      v1_valid_reg <= 1'b0;
+      v1_pfq_reg <= 1'b0;
       v0_turn_reg    <= 1'b0;
       pend_after_reg <= {N{1'b0}};
     end else begin
       v1_valid_reg <= t3m_valid && t3m_gnt;
+      v1_pfq_reg   <= pfq_ready;
       if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
         v0_turn_reg <= !v0_turn_reg;
       end
@@ -166,7 +209,9 @@ module lvl_miss_pipe #(
       v1_mw_reg <= !v0_pending;
       v1_pf_reg <= v0_pf;
       v1_lq_id_reg <= mw_lq_id;
-      v1_mw_line_reg <= v0_pf ? pf_line : mw_line;
+      v1_mw_line_reg <= v0_pf ? pf_line : v0_pfq ? pfq_line : mw_line;
+      v1_mmio_reg <= |region_hit;
+      v1_cancel_reg <= pfq_cancel;
     end
   end
 
@@ -250,7 +295,7 @@ module lvl_miss_pipe #(
   assign v1_victim_ok = !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
   assign v1_takes = v1_entry && !v1_done && v1_victim_ok;
 
-  assign v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg;
+  assign v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg && !v1_pfq_reg;
   assign v1_pf = v1_valid_reg && v1_mw_reg && v1_pf_reg && pf_pend;
   assign v1_lq_id = v1_lq_id_reg;
   assign v1_lookup_line = v1_mw_line_reg;
@@ -258,5 +303,56 @@ module lvl_miss_pipe #(
   assign v1_hit_way = hit_way;
   assign v1_set = v1_line[SET_W-1:0];
   assign v1_way_tag = t3r_tags[v1_way*`LVL_TAG_W+:`LVL_TAG_W];
+
+  // V1 CHECKS OF A PREFETCH REQUEST
+  // Every valid way is compared with the LR reservations beside the victim
+  // choice, so only the select by the victim way comes after it.
+  reg [`LVL_WAYS-1:0] resv_way;
+  integer v, t;
+
+  always @* begin
+    resv_way = {`LVL_WAYS{1'b0}};
+    for (v = 0; v < `LVL_WAYS; v = v + 1) begin
+      for (t = 0; t < `LVL_MAX_THREADS; t = t + 1) begin
+        if (resv_valid[t] && (resv_line[t*LINE_W+:SET_W] == v1_set) &&
+            (resv_line[t*LINE_W+SET_W+:TAG_W] == t3r_tags[v*TAG_W+:TAG_W]) &&
+            (t3r_state[v*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I)) begin
+          resv_way[v] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // MSHRs, writeback entries and credits kept for demand misses
+  reg [ID_W:0] free_count;
+  reg [2:0] wb_free_count;
+  integer c;
+
+  always @* begin
+    free_count = {(ID_W + 1) {1'b0}};
+    for (c = 0; c < N; c = c + 1) begin
+      free_count = free_count + {{ID_W{1'b0}}, !mshr_valid[c]};
+    end
+    wb_free_count = 3'd0;
+    for (c = 0; c < `LVL_WB_ENTRIES; c = c + 1) begin
+      wb_free_count = wb_free_count + {2'b00, !wb_busy[c]};
+    end
+  end
+
+  // DROP REASONS
+  wire pfq_present = v1_hit;
+  wire pfq_no_victim = !v1_found || load_takes || !snq_room;
+  wire pfq_dirty = v1_dirty;
+  wire pfq_reserved = resv_way[v1_way];
+  wire pfq_reserve_low = (free_count <= {1'b0, pfq_reserve});
+  wire pfq_waiter = mw_valid || own_pend;
+  wire pfq_wb_low = (wb_free_count < 3'd2);
+  wire pfq_credit_low = !req_spare;
+  wire pfq_mmio = v1_mmio_reg;
+  wire pfq_cancelled = v1_cancel_reg || pfq_cancel;
+
+  assign pfq_take = v1_pfq_reg && !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved &&
+                    !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
+                    !pfq_cancelled;
 
 endmodule

@@ -339,6 +339,10 @@ module lvl_top #(
   wire own_valid;
   wire [`LVL_LINE_W-1:0] pf_line;
   wire pf_valid;
+  wire pfq_ready;
+  wire pfq_sent;
+  wire [1:0] pfq_useful;
+  wire fil_pf;
   wire [`LVL_EXC_W-1:0] pr0_cause;
   wire [`LVL_XLEN-1:0] pr0_data;
   wire pr0_exc;
@@ -1527,6 +1531,18 @@ module lvl_top #(
       .m_own_id(own_id),
       .s_pf_valid(pf_valid),
       .s_pf_line(pf_line),
+      .s_pfq_valid(1'b0),
+      .s_pfq_line({`LVL_LINE_W{1'b0}}),
+      .m_pfq_ready(pfq_ready),
+      .s_pfq_cancel(1'b0),
+      .s_pfq_reserve({`LVL_MSHR_ID_W{1'b0}}),
+      .s_mmio_base({(2 * `LVL_PA_W) {1'b0}}),
+      .s_mmio_mask({(2 * `LVL_PA_W) {1'b0}}),
+      .s_mmio_en(2'b00),
+      .s_resv_valid({`LVL_MAX_THREADS{1'b0}}),
+      .s_resv_line({(`LVL_MAX_THREADS * `LVL_LINE_W) {1'b0}}),
+      .m_pfq_sent(pfq_sent),
+      .m_pfq_useful(pfq_useful),
       .s_ucw_valid(ucw_valid),
       .s_ucw_addr(ucw_addr),
       .s_ucw_size(ucw_size),
@@ -1595,6 +1611,7 @@ module lvl_top #(
       .m_fil_way(fil_way),
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
+      .m_fil_pf(fil_pf),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),
@@ -1708,6 +1725,12 @@ module lvl_top #(
       .s_perf_fills(perf_fill),
       .s_perf_probes(perf_probe)
   );
+
+  // The prefetcher is not connected yet, so the miss unit's prefetch
+  // outputs are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_prefetch = ^{pfq_ready, pfq_sent, pfq_useful, fil_pf};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

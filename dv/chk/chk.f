@@ -16,3 +16,4 @@ dv/chk/lvl_lq_free_chk.sv
 dv/chk/lvl_mshr_unique_chk.sv
 dv/chk/lvl_write_unique_chk.sv
 dv/chk/lvl_lq_count_chk.sv
+dv/chk/lvl_pf_drop_chk.sv

@@ -20,3 +20,4 @@ rtl/lvl_miss.v
 dv/unit/miss/tb_miss.sv
 dv/chk/lvl_dcache_chk.sv
 dv/chk/lvl_miss_chk.sv
+dv/chk/lvl_pf_drop_chk.sv
