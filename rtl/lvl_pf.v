@@ -302,6 +302,10 @@ module lvl_pf #(
   reg  [ 2*ENTRIES-1:0] tgt_sel_reg;
   reg  [2*STRIDE_W-1:0] tgt_new_stride_reg;  // the entry after the update
   reg  [  2*CONF_W-1:0] tgt_new_conf_reg;
+  reg  [           1:0] tgt_sent_valid_reg;  // the entry's last request
+  reg  [  2*SENT_W-1:0] tgt_sent_line_reg;
+  wire [  2*SENT_W-1:0] tgt_sent;  // this stage's request, written to the table
+
 
 
   wire [           1:0] upd_write;
@@ -312,6 +316,8 @@ module lvl_pf #(
   wire [           1:0] upd_next_tgt;
   wire [ 2*DELTA_W-1:0] upd_delta;
   wire [           1:0] upd_kill;
+  wire [           1:0] upd_sent_valid;
+  wire [  2*SENT_W-1:0] upd_sent_line;
 
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_upd
@@ -329,6 +335,29 @@ module lvl_pf #(
       reg                      killed;
       integer                  ue;
       integer                  ut;
+
+      reg                      sent_valid;
+      reg     [    SENT_W-1:0] sent_line;
+
+      // The last request is read here and taken from the next stage when
+      // that stage writes it at the end of this cycle.
+      always @(*) begin
+        sent_valid = 1'b0;
+        sent_line  = {SENT_W{1'b0}};
+        for (ue = 0; ue < ENTRIES; ue = ue + 1) begin
+          if (upd_sel_reg[gp*ENTRIES+ue]) begin
+            sent_valid = tab_sent_valid_reg[ue];
+            sent_line  = tab_sent_line_reg[ue*SENT_W+:SENT_W];
+          end
+        end
+        for (ue = 0; ue < 2; ue = ue + 1) begin
+          if (tgt_valid_reg[ue] && tgt_stride_reg[ue] &&
+              |(tgt_sel_reg[ue*ENTRIES+:ENTRIES] & upd_sel_reg[gp*ENTRIES+:ENTRIES])) begin
+            sent_valid = 1'b1;
+            sent_line  = tgt_sent[ue*SENT_W+:SENT_W];
+          end
+        end
+      end
 
       always @(*) begin
         stride = upd_stride_reg[gp*STRIDE_W+:STRIDE_W];
@@ -418,6 +447,8 @@ module lvl_pf #(
       assign upd_next_tgt[gp] = !stride_tgt && upd_alloc_reg[gp] && use_next;
       assign upd_delta[gp*DELTA_W+:DELTA_W] = lines;
       assign upd_kill[gp] = killed;
+      assign upd_sent_valid[gp] = sent_valid;
+      assign upd_sent_line[gp*SENT_W+:SENT_W] = sent_line;
     end
   endgenerate
 
@@ -440,6 +471,8 @@ module lvl_pf #(
     tgt_sel_reg <= upd_sel_reg;
     tgt_new_stride_reg <= upd_stride;
     tgt_new_conf_reg <= upd_conf;
+    tgt_sent_valid_reg <= upd_sent_valid;
+    tgt_sent_line_reg <= upd_sent_line;
   end
 
   // ---------------------------------------------------------------------------
@@ -451,7 +484,7 @@ module lvl_pf #(
 
   wire [         1:0] tgt_take;
   wire [         1:0] tgt_repeat;
-  wire [2*SENT_W-1:0] tgt_sent;
+
   wire [2*LINE_W-1:0] tgt_line;
 
   generate
@@ -485,8 +518,8 @@ module lvl_pf #(
       wire [HIGH_W-1:0] high = base[VLINE_W-1:LOW_W];
       wire [HIGH_W-1:0] high_up = high + 1'b1;
       wire [HIGH_W-1:0] high_down = high - 1'b1;
-      reg sent_valid;
-      reg [SENT_W-1:0] sent_line;
+      wire sent_valid = tgt_sent_valid_reg[gp];
+      wire [SENT_W-1:0] sent_line = tgt_sent_line_reg[gp*SENT_W+:SENT_W];
       reg sent_high;
       reg sent_middle;
       reg killed;
@@ -495,14 +528,6 @@ module lvl_pf #(
       integer te;
 
       always @(*) begin
-        sent_valid = 1'b0;
-        sent_line  = {SENT_W{1'b0}};
-        for (te = 0; te < ENTRIES; te = te + 1) begin
-          if (tgt_sel_reg[gp*ENTRIES+te]) begin
-            sent_valid = tab_sent_valid_reg[te];
-            sent_line  = tab_sent_line_reg[te*SENT_W+:SENT_W];
-          end
-        end
         killed = 1'b0;
         for (te = 0; te < THREADS; te = te + 1) if (tid == te[TID_W-1:0]) killed = clear[te];
       end
