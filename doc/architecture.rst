@@ -500,7 +500,8 @@ computes. P2 also reads the stride and confidence, and notes which pipe of P3
 held the entry. In P3 such a record takes the stride and confidence that
 that record left, which P4 holds, and every other record takes what P2 read,
 so P3 starts from registers. The last
-request is read and written only in P4. A new allocation in P3 clears it in
+request is read in P3 and written in P4, and P3 takes it from P4 when P4
+writes the same entry in that cycle. A new allocation in P3 clears it in
 the same cycle in which an older record of the same entry writes it in P4,
 and the allocation wins. The multiply of the distance and the stride is
 4 by 13 bits and sits in P3 beside the multiple compare. In P4 a kept target
@@ -539,9 +540,9 @@ part                                        flops
 =========================================== ======
 stride table, 32 entries of 146             4,672
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 561           1,122
+pipeline P1 to P5, 2 pipes of 622           1,244
 offer, arbiter and active bits              59
-total                                       6,665
+total                                       6,787
 =========================================== ======
 
 Budgets
