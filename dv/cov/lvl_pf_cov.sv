@@ -34,42 +34,28 @@ module lvl_pf_cov #(
   default disable iff (rst);
 
   // TRAINING
-  c_trained :
-  cover property (|(upd_valid & upd_hit & ~upd_zero));
-  c_confirmed :
-  cover property (
-      (upd_valid[0] && upd_match[0] && upd_conf[1:0] == 2'd1) ||
-      (upd_valid[1] && upd_match[1] && upd_conf[3:2] == 2'd1));
+  c_trained: cover property (|(upd_valid & upd_hit & ~upd_zero));
+  wire confirmed = (upd_valid[0] && upd_match[0] && upd_conf[1:0] == 2'd1) ||
+      (upd_valid[1] && upd_match[1] && upd_conf[3:2] == 2'd1);
+  c_confirmed: cover property (confirmed);
 
   // TARGETS
-  c_stride_request :
-  cover property (|(tgt_take & tgt_stride));
-  c_next_request :
-  cover property (|(tgt_take & ~tgt_stride));
-  c_repeat_drop :
-  cover property (|(tgt_valid & tgt_repeat));
-  c_page_stop :
-  cover property (|(tgt_valid & ~tgt_in_page));
+  c_stride_request: cover property (|(tgt_take & tgt_stride));
+  c_next_request: cover property (|(tgt_take & ~tgt_stride));
+  c_repeat_drop: cover property (|(tgt_valid & tgt_repeat));
+  c_page_stop: cover property (|(tgt_valid & ~tgt_in_page));
 
   // QUEUES
-  c_mmio_drop :
-  cover property (|(enq_valid & enq_mmio));
-  c_full_drop :
-  cover property (|(cand & full));
-  c_duplicate_drop :
-  cover property (|(cand & dup & ~full));
-  c_push_behind :
-  cover property (|push && count_reg != '0);
-  c_offer_held :
-  cover property (m_pfq_valid && !s_pfq_ready);
+  c_mmio_drop: cover property (|(enq_valid & enq_mmio));
+  c_full_drop: cover property (|(cand & full));
+  c_duplicate_drop: cover property (|(cand & dup & ~full));
+  c_push_behind: cover property (|push && count_reg != '0);
+  c_offer_held: cover property (m_pfq_valid && !s_pfq_ready);
 
   // CLEARS
-  c_clear_ctrl :
-  cover property (|s_csr_pf_clear);
-  c_clear_mmio :
-  cover property (s_csr_mmio_write && count_reg != '0);
-  c_clear_active :
-  cover property (|active_fall);
+  c_clear_ctrl: cover property (|s_csr_pf_clear);
+  c_clear_mmio: cover property (s_csr_mmio_write && count_reg != '0);
+  c_clear_active: cover property (|active_fall);
 
 endmodule
 
