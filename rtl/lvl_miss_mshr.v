@@ -161,83 +161,35 @@ module lvl_miss_mshr #(
   endfunction
 
   // ENTRY REGISTERS
-  reg [             N-1:0] valid_reg;
-  reg [      N*LINE_W-1:0] line_reg;
-  reg [       N*WAY_W-1:0] way_reg;
-  reg [           N*2-1:0] phase_reg;
-  reg [             N-1:0] getm_reg;
-  reg [             N-1:0] upgrade_reg;
-  reg [N*`LVL_WB_ID_W-1:0] wbid_reg;
-  reg [             N-1:0] mark_reg;  // allocated by a prefetch request, no load joined
+  reg     [             N-1:0] valid_reg;
+  reg     [      N*LINE_W-1:0] line_reg;
+  reg     [       N*WAY_W-1:0] way_reg;
+  reg     [           N*2-1:0] phase_reg;
+  reg     [             N-1:0] getm_reg;
+  reg     [             N-1:0] upgrade_reg;
+  reg     [N*`LVL_WB_ID_W-1:0] wbid_reg;
+  reg     [             N-1:0] mark_reg;  // allocated by a prefetch request, no load joined
 
   // PENDING OWNERSHIP AND PREFETCH
-  reg                      own_pend_reg;
-  reg [        LINE_W-1:0] own_pend_line_reg;
-  reg [               2:0] own_grants_reg;
-  reg                      pf_pend_reg;
-  reg [        LINE_W-1:0] pf_line_reg;
-
-  // LINE CAM
-  function [ID_W:0] cam_mshr;
-    input [LINE_W-1:0] line;
-    input [N-1:0] valid;
-    input [N*LINE_W-1:0] lines;
-    integer i;
-    begin
-      cam_mshr = {(ID_W + 1) {1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (valid[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
-          cam_mshr = {1'b1, i[ID_W-1:0]};
-        end
-      end
-    end
-  endfunction
-
-  function [ID_W:0] cam_fill;
-    input [LINE_W-1:0] line;
-    input [1:0] valid;
-    input [2*LINE_W-1:0] lines;
-    input [2*ID_W-1:0] ids;
-    integer i;
-    begin
-      cam_fill = {(ID_W + 1) {1'b0}};
-      for (i = 0; i < 2; i = i + 1) begin
-        if (valid[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
-          cam_fill = {1'b1, ids[i*ID_W+:ID_W]};
-        end
-      end
-    end
-  endfunction
-
-  function [`LVL_WB_ID_W:0] cam_wb;
-    input [LINE_W-1:0] line;
-    input [`LVL_WB_ENTRIES-1:0] busy;
-    input [`LVL_WB_ENTRIES*LINE_W-1:0] lines;
-    integer i;
-    begin
-      cam_wb = {(`LVL_WB_ID_W + 1) {1'b0}};
-      for (i = 0; i < `LVL_WB_ENTRIES; i = i + 1) begin
-        if (busy[i] && (lines[i*LINE_W+:LINE_W] == line)) begin
-          cam_wb = {1'b1, i[`LVL_WB_ID_W-1:0]};
-        end
-      end
-    end
-  endfunction
-
+  reg                          own_pend_reg;
+  reg     [        LINE_W-1:0] own_pend_line_reg;
+  reg     [               2:0] own_grants_reg;
+  reg                          pf_pend_reg;
+  reg     [        LINE_W-1:0] pf_line_reg;
 
   // FREE ENTRIES
   // A freed entry is reused only once its fill event is out, so that no new
   // waiter sees the old fill's event. The load pipes also skip an entry in
   // the cycle its event is out, because a load that allocates it in LS1
   // would take that event for its own and replay.
-  reg [N-1:0] wake_now_reg;
-  wire [N-1:0] free_vec = ~valid_reg & ~wake_block;
-  wire [N-1:0] pipe_vec = free_vec & ~wake_now_reg;
-  reg [ID_W-1:0] free_lo;  // first free entry for the pipes
-  reg [ID_W-1:0] free_hi;  // last free entry for the pipes
-  reg [ID_W-1:0] side_lo;
-  reg [ID_W-1:0] side_hi;
-  integer f;
+  reg     [             N-1:0] wake_now_reg;
+  wire    [             N-1:0] free_vec = ~valid_reg & ~wake_block;
+  wire    [             N-1:0] pipe_vec = free_vec & ~wake_now_reg;
+  reg     [          ID_W-1:0] free_lo;  // first free entry for the pipes
+  reg     [          ID_W-1:0] free_hi;  // last free entry for the pipes
+  reg     [          ID_W-1:0] side_lo;
+  reg     [          ID_W-1:0] side_hi;
+  integer                      f;
 
   always @* begin
     free_lo = {ID_W{1'b0}};
@@ -298,95 +250,70 @@ module lvl_miss_mshr #(
                                 side_pend ? own_pend_line_reg :
                                 (side_mw || side_pfq) ? v1_lookup_line : pf_line_reg;
 
-  // CAM PER REQUESTER
+  // LINE CAM AND ANSWERS
   wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
   wire [LINE_W-1:0] line1 = mq_line[LINE_W+:LINE_W];
+  wire alloc0;
+  wire alloc1;
+  wire [ID_W-1:0] slot1;
+  wire [1:0] status0;
+  wire [ID_W-1:0] id0;
+  wire [1:0] status1;
+  wire [ID_W-1:0] id1;
+  wire same01;
+  wire [ID_W:0] mshr_hit0;
+  wire [ID_W:0] mshr_hit1;
+  wire attachs;
+  wire wbs;
+  wire [`LVL_WB_ID_W-1:0] wbs_id;
+  wire allocs;
+  wire [ID_W-1:0] slots;
+  wire [ID_W-1:0] ids;
+  wire [ID_W:0] mshr_hits;
 
-  wire [ID_W:0] mshr_hit0 = cam_mshr(line0, valid_reg, line_reg);
-  wire [ID_W:0] mshr_hit1 = cam_mshr(line1, valid_reg, line_reg);
-  wire [ID_W:0] mshr_hits = cam_mshr(side_line, valid_reg, line_reg);
-  // A load attaches to the fill in F1, whose event it meets in its own LS1.
-  // Every other requester waits for the install instead, because the MSHR of
-  // a fill can already serve another line.
-  wire [1:0] fcam_attach = {1'b0, fcam_valid[0]};
-  wire [ID_W:0] fill_hit0 = cam_fill(line0, fcam_attach, fcam_line, fcam_id);
-  wire [ID_W:0] fill_hit1 = cam_fill(line1, fcam_attach, fcam_line, fcam_id);
-  wire [ID_W:0] fill_busys = cam_fill(side_line, fcam_valid, fcam_line, fcam_id);
-  wire fill_busy = fill_busys[ID_W];
-  wire [`LVL_WB_ID_W:0] wb_hit0 = cam_wb(line0, wb_busy, wb_line);
-  wire [`LVL_WB_ID_W:0] wb_hit1 = cam_wb(line1, wb_busy, wb_line);
-  wire [`LVL_WB_ID_W:0] wb_hits = cam_wb(side_line, wb_busy, wb_line);
+  lvl_miss_cam #(
+      .MSHR_ENTRIES(MSHR_ENTRIES)
+  ) u_cam (
+      .mq_valid   (mq_valid),
+      .mq_line    (mq_line),
+      .side_valid (side_valid),
+      .side_line  (side_line),
+      .side_load  (side_load),
+      .mshr_valid (valid_reg),
+      .mshr_line  (line_reg),
+      .fcam_valid (fcam_valid),
+      .fcam_line  (fcam_line),
+      .fcam_id    (fcam_id),
+      .wb_busy    (wb_busy),
+      .wb_line    (wb_line),
+      .free_any   (free_any),
+      .free_two   (free_two),
+      .free_lo    (free_lo),
+      .free_hi    (free_hi),
+      .side_any   (side_any),
+      .side_lo    (side_lo),
+      .side_hi    (side_hi),
+      .pipe_hold  (pipe_hold),
+      .block_loads(block_loads),
+      .alloc0     (alloc0),
+      .alloc1     (alloc1),
+      .slot1      (slot1),
+      .status0    (status0),
+      .id0        (id0),
+      .status1    (status1),
+      .id1        (id1),
+      .same01     (same01),
+      .mshr_hit0  (mshr_hit0),
+      .mshr_hit1  (mshr_hit1),
+      .attachs    (attachs),
+      .wbs        (wbs),
+      .wbs_id     (wbs_id),
+      .allocs     (allocs),
+      .slots      (slots),
+      .ids        (ids),
+      .mshr_hits  (mshr_hits)
+  );
 
-  // PIPE 0
-  wire attach0 = mshr_hit0[ID_W] || fill_hit0[ID_W];
-  wire [ID_W-1:0] attach_id0 = mshr_hit0[ID_W] ? mshr_hit0[ID_W-1:0] : fill_hit0[ID_W-1:0];
-  wire wb0 = !attach0 && wb_hit0[`LVL_WB_ID_W];
-  wire new0 = mq_valid[0] && !attach0 && !wb0;
-  wire alloc0 = new0 && free_any && !pipe_hold;
-  reg [1:0] status0;
-  reg [ID_W-1:0] id0;
-
-  always @* begin
-    if (attach0) begin
-      status0 = MR_ATTACH;
-      id0 = attach_id0;
-    end else if (wb0) begin
-      status0 = MR_WB;
-      id0 = {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hit0[`LVL_WB_ID_W-1:0]};
-    end else if (alloc0) begin
-      status0 = MR_ALLOC;
-      id0 = free_lo;
-    end else begin
-      status0 = MR_FULL;
-      id0 = {ID_W{1'b0}};
-    end
-  end
-
-  // PIPE 1
-  // A second miss on pipe 0's line takes pipe 0's answer.
-  wire same01 = mq_valid[0] && (line1 == line0);
-  wire attach1 = !same01 && (mshr_hit1[ID_W] || fill_hit1[ID_W]);
-  wire [ID_W-1:0] attach_id1 = mshr_hit1[ID_W] ? mshr_hit1[ID_W-1:0] : fill_hit1[ID_W-1:0];
-  wire wb1 = !same01 && !attach1 && wb_hit1[`LVL_WB_ID_W];
-  wire new1 = mq_valid[1] && !same01 && !attach1 && !wb1;
-  wire alloc1 = new1 && (alloc0 ? free_two : free_any) && !pipe_hold;
-  wire [ID_W-1:0] slot1 = alloc0 ? free_hi : free_lo;
-  reg [1:0] status1;
-  reg [ID_W-1:0] id1;
-
-  always @* begin
-    if (same01) begin
-      status1 = (status0 == MR_ALLOC) ? MR_ATTACH : status0;
-      id1 = id0;
-    end else if (attach1) begin
-      status1 = MR_ATTACH;
-      id1 = attach_id1;
-    end else if (wb1) begin
-      status1 = MR_WB;
-      id1 = {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hit1[`LVL_WB_ID_W-1:0]};
-    end else if (alloc1) begin
-      status1 = MR_ALLOC;
-      id1 = slot1;
-    end else begin
-      status1 = MR_FULL;
-      id1 = {ID_W{1'b0}};
-    end
-  end
-
-  // SIDE
-  wire same_s0 = alloc0 && (side_line == line0);
-  wire same_s1 = alloc1 && (side_line == line1);
-  wire attachs = mshr_hits[ID_W] || same_s0 || same_s1;
-  wire [ID_W-1:0] attach_ids = mshr_hits[ID_W] ? mshr_hits[ID_W-1:0] : same_s0 ? free_lo : slot1;
-  wire wbs = !attachs && wb_hits[`LVL_WB_ID_W];
-  wire news = side_valid && !attachs && !wbs && !fill_busy;
-  wire [1:0] loads_alloc = {1'b0, alloc0} + {1'b0, alloc1};
-  // With one load allocating, the side takes another free entry.
-  wire [ID_W-1:0] side_other = (side_hi != free_lo) ? side_hi : side_lo;
-  wire allocs = news && (!side_load || !block_loads) &&
-                (((loads_alloc == 2'd0) && side_any) || ((loads_alloc == 2'd1) && (side_other != free_lo) && side_any));
-  wire [ID_W-1:0] slots = (loads_alloc == 2'd0) ? side_lo : side_other;
-  wire [ID_W-1:0] ids = attachs ? attach_ids : slots;
   wire side_getm = !side_mw && !side_pfq;
   wire pfq_alloc = side_pfq && allocs;
 
@@ -728,7 +655,7 @@ module lvl_miss_mshr #(
     mr_status_reg[1] <= status1;
     mr_id_reg[0]     <= id0;
     mr_id_reg[1]     <= id1;
-    own_id           <= wbs ? {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wb_hits[`LVL_WB_ID_W-1:0]} : ids;
+    own_id           <= wbs ? {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wbs_id} : ids;
     own_status       <= attachs ? MR_ATTACH : wbs ? MR_WB : allocs ? MR_ALLOC : MR_FULL;
   end
 

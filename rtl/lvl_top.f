@@ -27,6 +27,7 @@ rtl/lvl_miss.v
 rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v
 rtl/lvl_miss_fill.v
+rtl/lvl_miss_cam.v
 rtl/lvl_miss_mshr.v
 rtl/lvl_miss_pipe.v
 rtl/lvl_miss_probe.v

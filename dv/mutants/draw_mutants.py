@@ -25,9 +25,9 @@ UNITS = {
             "rtl/lvl_sq_group.v"], 4),
     "mdp": (["rtl/lvl_mdp.v"], 1),
     "dcache": (["rtl/lvl_dcache.v", "rtl/lvl_dcache_state.v", "rtl/lvl_bank_arb.v"], 3),
-    "miss": (["rtl/lvl_miss.v", "rtl/lvl_miss_mshr.v", "rtl/lvl_miss_pipe.v", "rtl/lvl_miss_victim.v",
-              "rtl/lvl_miss_fill.v", "rtl/lvl_miss_wb.v", "rtl/lvl_miss_probe.v", "rtl/lvl_miss_chan.v",
-              "rtl/lvl_miss_event.v"], 5),
+    "miss": (["rtl/lvl_miss.v", "rtl/lvl_miss_mshr.v", "rtl/lvl_miss_cam.v", "rtl/lvl_miss_pipe.v",
+              "rtl/lvl_miss_victim.v", "rtl/lvl_miss_fill.v", "rtl/lvl_miss_wb.v", "rtl/lvl_miss_probe.v",
+              "rtl/lvl_miss_chan.v", "rtl/lvl_miss_event.v"], 5),
     "amo": (["rtl/lvl_amo.v", "rtl/lvl_amo_alu.v"], 2),
     "csr": (["rtl/lvl_csr.v"], 1),
 }

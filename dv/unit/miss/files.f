@@ -9,6 +9,7 @@ rtl/lvl_dcache_data.v
 rtl/lvl_dcache_state.v
 rtl/lvl_dcache.v
 rtl/lvl_miss_victim.v
+rtl/lvl_miss_cam.v
 rtl/lvl_miss_mshr.v
 rtl/lvl_miss_pipe.v
 rtl/lvl_miss_fill.v

@@ -1512,7 +1512,7 @@ module tb_miss;
       if (ls2_valid[p] && ls2_miss[p] && mr_status[p*2+:2] == 2'd3) cov_miss_on_wb++;
       if (u_miss.u_fill.drop_valid) cov_error_upgrade++;
       if (dcr_rpl[1] && u_dcache.ls1_bank_ok_reg[1] && !u_dcache.ld_unknown[1]) cov_share_replay++;
-      if (u_miss.u_mshr.mq_valid[0] && u_miss.u_mshr.attach0 && !u_miss.u_mshr.mshr_hit0[`LVL_MSHR_ID_W])
+      if (u_miss.u_mshr.mq_valid[0] && u_miss.u_mshr.u_cam.attach0 && !u_miss.u_mshr.mshr_hit0[`LVL_MSHR_ID_W])
         cov_fill_attach++;
       for (int p = 0; p < 2; p++) begin
         if (u_dcache.ls1_valid_reg[p] && u_dcache.ld_unknown[p]) cov_skip_replay++;
