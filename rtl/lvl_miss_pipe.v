@@ -124,7 +124,7 @@ module lvl_miss_pipe #(
   reg                        v1_valid_reg;
   reg     [        ID_W-1:0] v1_id_reg;
   reg                        v1_mw_reg;  // a line lookup, else a pending entry
-  reg                        v1_pf_reg;  // the line lookup is for the prefetch
+  reg                        v1_pf_reg;  // the line lookup is for the ownership prefetch
   reg                        v1_pfq_reg;  // the line lookup is for a prefetch request
   reg                        v1_mmio_reg;
   reg                        v1_cancel_reg;
@@ -172,8 +172,8 @@ module lvl_miss_pipe #(
 
   // V0 MMIO CHECK
   // The request is checked against the MMIO registers of its V0 cycle. A
-  // register write in V0 or V1 cancels it, so the check still holds when
-  // its GETS leaves.
+  // register write in V0 or V1 cancels it, so the check still holds in the
+  // cycle after V1, when a GETS sent at once is on the channel.
   reg [1:0] region_hit;
   integer r;
 
@@ -185,8 +185,8 @@ module lvl_miss_pipe #(
 
   always @(posedge clk) begin
     if (rst) begin
-      v1_valid_reg <= 1'b0;
-      v1_pfq_reg <= 1'b0;
+      v1_valid_reg   <= 1'b0;
+      v1_pfq_reg     <= 1'b0;
       v0_turn_reg    <= 1'b0;
       pend_after_reg <= {N{1'b0}};
     end else begin
@@ -285,8 +285,8 @@ module lvl_miss_pipe #(
     end
   end
 
-  // A prefetch first looks up its line and is dropped when the line is held
-  // E or M, so it takes no MSHR and raises no event.
+  // The ownership prefetch first looks up its line and is dropped when the
+  // line is held E or M, so it takes no MSHR and raises no event.
   wire v1_hit = |v1_match;
   wire v1_dirty = (v1_way_state == `LVL_MESI_M);
   assign pf_owned = v1_hit && ((hit_state == `LVL_MESI_E) || (hit_state == `LVL_MESI_M));
