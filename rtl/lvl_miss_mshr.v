@@ -237,18 +237,20 @@ module lvl_miss_mshr #(
   wire side_own = own_valid;
   wire v1_load;
   wire v1_pf;
-  wire pfq_take;
+  wire v1_pfq;
+  wire pfq_want;
+  wire pfq_fit;
   wire pf_owned;
   wire [LINE_W-1:0] v1_lookup_line;
   wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
   wire side_mw = !side_own && !side_pend && v1_load;
   wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned;
-  wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_take;
+  wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_want;
   wire side_valid = side_own || side_pend || side_mw || side_pf || side_pfq;
   wire side_load = side_mw;
   wire [LINE_W-1:0] side_line = side_own ? own_line :
                                 side_pend ? own_pend_line_reg :
-                                (side_mw || side_pfq) ? v1_lookup_line : pf_line_reg;
+                                (side_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
 
   // LINE CAM AND ANSWERS
   wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
@@ -315,7 +317,9 @@ module lvl_miss_mshr #(
   );
 
   wire side_getm = !side_mw && !side_pfq;
-  wire pfq_alloc = side_pfq && allocs;
+  // A prefetch request whose line or victim fails in V1 writes no entry.
+  wire side_alloc = allocs && !(side_pfq && !pfq_fit);
+  wire pfq_alloc = side_pfq && side_alloc;
 
   // VICTIMS FROM THE LOADS' OWN TAG READS
   // Each pipe finds a victim in its own tag read, and the pipe that
@@ -465,12 +469,14 @@ module lvl_miss_mshr #(
       .v1_way        (v1_way),
       .v1_way_state  (v1_way_state),
       .v1_way_tag    (v1_way_tag),
-      .pfq_take      (pfq_take)
+      .v1_pfq        (v1_pfq),
+      .pfq_want      (pfq_want),
+      .pfq_fit       (pfq_fit)
   );
 
   // The oldest waiting load or the prefetch takes its victim here when it
   // gets an MSHR.
-  wire side_takes = (side_mw || side_pf || side_pfq) && allocs && v1_victim_ok;
+  wire side_takes = (side_mw || side_pf || side_pfq) && side_alloc && v1_victim_ok;
 
   // EVICTION
   wire victim_valid = load_takes || v1_takes || side_takes;
@@ -494,14 +500,14 @@ module lvl_miss_mshr #(
   // ENTRY UPDATE
   wire [N-1:0] alloc_bit0 = alloc0 ? entry_bit(free_lo) : {N{1'b0}};
   wire [N-1:0] alloc_bit1 = alloc1 ? entry_bit(slot1) : {N{1'b0}};
-  wire [N-1:0] alloc_bits = allocs ? entry_bit(slots) : {N{1'b0}};
+  wire [N-1:0] alloc_bits = side_alloc ? entry_bit(slots) : {N{1'b0}};
   wire [N-1:0] alloc_mask = alloc_bit0 | alloc_bit1 | alloc_bits;
   wire [N-1:0] fill_clear = fill_free_valid ? entry_bit(fill_free_id) : {N{1'b0}};
   wire [N-1:0] error_clear = err_free_valid ? entry_bit(err_free_id) : {N{1'b0}};
   wire [N-1:0] done_clear = v1_done ? entry_bit(v1_id) : {N{1'b0}};
   wire [N-1:0] valid_clear = fill_clear | error_clear | done_clear;
   wire [N-1:0] valid_set = alloc_mask;
-  wire [N-1:0] getm_set = (allocs && side_getm) ? entry_bit(slots) : {N{1'b0}};
+  wire [N-1:0] getm_set = (side_alloc && side_getm) ? entry_bit(slots) : {N{1'b0}};
   wire [N-1:0] upgrade_set = v1_upgrade ? entry_bit(v1_id) : {N{1'b0}};
 
   integer e;
@@ -531,7 +537,7 @@ module lvl_miss_mshr #(
       if (alloc1) begin
         phase_reg[slot1*2+:2] <= (load_takes && first_pipe) ? victim_phase : PHASE_VICTIM;
       end
-      if (allocs) begin
+      if (side_alloc) begin
         phase_reg[slots*2+:2] <= !side_takes ? PHASE_VICTIM : new_sent ? PHASE_SENT : victim_phase;
       end
     end
@@ -555,7 +561,7 @@ module lvl_miss_mshr #(
       way_reg[slot1*WAY_W+:WAY_W] <= load_way;
       wbid_reg[slot1*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;
     end
-    if (allocs) begin
+    if (side_alloc) begin
       line_reg[slots*LINE_W+:LINE_W] <= side_line;
       way_reg[slots*WAY_W+:WAY_W] <= v1_way;
       wbid_reg[slots*`LVL_WB_ID_W+:`LVL_WB_ID_W] <= wb_free_id;

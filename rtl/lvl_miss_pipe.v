@@ -92,8 +92,10 @@ module lvl_miss_pipe #(
     output [`LVL_MESI_W-1:0] v1_way_state,
     output [ `LVL_TAG_W-1:0] v1_way_tag,
 
-    // PREFETCH REQUEST THAT PASSED EVERY CHECK OF THE PIPE
-    output pfq_take
+    // PREFETCH REQUEST CHECKS: REGISTERED STATE, THEN TAGS AND VICTIM
+    output v1_pfq,
+    output pfq_want,
+    output pfq_fit
 );
 
   localparam ID_W = `LVL_MSHR_ID_W;
@@ -167,7 +169,7 @@ module lvl_miss_pipe #(
   assign t3m_pf = v0_pf || v0_pfq;
   assign t3m_set   = v0_pending ? mshr_line[pending_id*LINE_W+:SET_W] :
                      mw_valid ? mw_line[SET_W-1:0] :
-                     v0_pf ? pf_line[SET_W-1:0] : pfq_line[SET_W-1:0];
+                     v0_pfq ? pfq_line[SET_W-1:0] : pf_line[SET_W-1:0];
   assign pfq_ready = v0_pfq && t3m_gnt;
 
   // V0 MMIO CHECK
@@ -351,8 +353,12 @@ module lvl_miss_pipe #(
   wire pfq_mmio = v1_mmio_reg;
   wire pfq_cancelled = v1_cancel_reg || pfq_cancel;
 
-  assign pfq_take = v1_pfq_reg && !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved &&
-                    !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
+  // The checks on registered state decide whether the request asks for the
+  // side at all, and those on the tag read only gate its entry write, which
+  // keeps the tag read off the side's line CAM.
+  assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
                     !pfq_cancelled;
+  assign v1_pfq = v1_pfq_reg;
+  assign pfq_fit = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved;
 
 endmodule
