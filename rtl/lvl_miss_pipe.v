@@ -92,8 +92,10 @@ module lvl_miss_pipe #(
     output [`LVL_MESI_W-1:0] v1_way_state,
     output [ `LVL_TAG_W-1:0] v1_way_tag,
 
-    // PREFETCH REQUEST THAT PASSED EVERY CHECK OF THE PIPE
-    output pfq_take
+    // PREFETCH REQUEST CHECKS: REGISTERED STATE, THEN TAGS AND VICTIM
+    output v1_pfq,
+    output pfq_want,
+    output pfq_fit
 );
 
   localparam ID_W = `LVL_MSHR_ID_W;
@@ -124,7 +126,7 @@ module lvl_miss_pipe #(
   reg                        v1_valid_reg;
   reg     [        ID_W-1:0] v1_id_reg;
   reg                        v1_mw_reg;  // a line lookup, else a pending entry
-  reg                        v1_pf_reg;  // the line lookup is for the prefetch
+  reg                        v1_pf_reg;  // the line lookup is for the ownership prefetch
   reg                        v1_pfq_reg;  // the line lookup is for a prefetch request
   reg                        v1_mmio_reg;
   reg                        v1_cancel_reg;
@@ -167,13 +169,13 @@ module lvl_miss_pipe #(
   assign t3m_pf = v0_pf || v0_pfq;
   assign t3m_set   = v0_pending ? mshr_line[pending_id*LINE_W+:SET_W] :
                      mw_valid ? mw_line[SET_W-1:0] :
-                     v0_pf ? pf_line[SET_W-1:0] : pfq_line[SET_W-1:0];
+                     v0_pfq ? pfq_line[SET_W-1:0] : pf_line[SET_W-1:0];
   assign pfq_ready = v0_pfq && t3m_gnt;
 
   // V0 MMIO CHECK
   // The request is checked against the MMIO registers of its V0 cycle. A
-  // register write in V0 or V1 cancels it, so the check still holds when
-  // its GETS leaves.
+  // register write in V0 or V1 cancels it, so the check still holds in the
+  // cycle after V1, when a GETS sent at once is on the channel.
   reg [1:0] region_hit;
   integer r;
 
@@ -185,8 +187,8 @@ module lvl_miss_pipe #(
 
   always @(posedge clk) begin
     if (rst) begin
-      v1_valid_reg <= 1'b0;
-      v1_pfq_reg <= 1'b0;
+      v1_valid_reg   <= 1'b0;
+      v1_pfq_reg     <= 1'b0;
       v0_turn_reg    <= 1'b0;
       pend_after_reg <= {N{1'b0}};
     end else begin
@@ -285,8 +287,8 @@ module lvl_miss_pipe #(
     end
   end
 
-  // A prefetch first looks up its line and is dropped when the line is held
-  // E or M, so it takes no MSHR and raises no event.
+  // The ownership prefetch first looks up its line and is dropped when the
+  // line is held E or M, so it takes no MSHR and raises no event.
   wire v1_hit = |v1_match;
   wire v1_dirty = (v1_way_state == `LVL_MESI_M);
   assign pf_owned = v1_hit && ((hit_state == `LVL_MESI_E) || (hit_state == `LVL_MESI_M));
@@ -351,8 +353,12 @@ module lvl_miss_pipe #(
   wire pfq_mmio = v1_mmio_reg;
   wire pfq_cancelled = v1_cancel_reg || pfq_cancel;
 
-  assign pfq_take = v1_pfq_reg && !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved &&
-                    !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
+  // The checks on registered state decide whether the request asks for the
+  // side at all, and those on the tag read only gate its entry write, which
+  // keeps the tag read off the side's line CAM.
+  assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
                     !pfq_cancelled;
+  assign v1_pfq = v1_pfq_reg;
+  assign pfq_fit = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved;
 
 endmodule
