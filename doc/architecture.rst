@@ -284,6 +284,14 @@ squash replaces the pending one, and the core may not commit at or past the
 request's ROB ID, so a load that must be squashed cannot commit while an
 earlier request is outstanding.
 
+Each entry also keeps a trained bit for the prefetcher. It is cleared when
+the entry is allocated and set by a load pipe's LS3 update that trains, so a
+load trains its thread's prefetcher on one pass only. The entry read gives
+the PC hash with the other fields of a core issue. A replay's PC hash and
+trained bit are read by the registered replay ID in the replay cycle instead
+of being selected with the replay record, to keep the picker's outputs, which
+start the longest path into LS1, at their present load.
+
 Store queue and forwarding
 --------------------------
 

@@ -36,6 +36,7 @@ module lvl_lq #(
     output [                1:0] m_rd_pred_valid,
     output [2*`LVL_SQ_POS_W-1:0] m_rd_pred_pos,
     output [                1:0] m_rd_err,
+    output [   2*`LVL_PCH_W-1:0] m_rd_pch,
 
     // REPLAY, PER PIPE
     output [                1:0] m_rp_next,
@@ -52,6 +53,8 @@ module lvl_lq #(
     output [                1:0] m_rp_pred_valid,
     output [2*`LVL_SQ_POS_W-1:0] m_rp_pred_pos,
     output [                1:0] m_rp_err,
+    output [   2*`LVL_PCH_W-1:0] m_rp_pch,
+    output [                1:0] m_rp_trained,
 
     // LS1 ADDRESS WRITE, PER PIPE
     input [               1:0] s_lqw_valid,
@@ -70,6 +73,7 @@ module lvl_lq #(
     input [ 2*`LVL_SQ_POS_W-1:0] s_lqu_fwd_pos,
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
+    input [                 1:0] s_lqu_trained,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -191,6 +195,7 @@ module lvl_lq #(
   wire    [       N-1:0] ent_turn_ready;
   wire    [       N-1:0] ent_miss_wait;
   wire    [       N-1:0] ent_free;
+  wire    [       N-1:0] ent_trained;
   wire    [N*PICK_W-1:0] ent_pick;
 
   // DISPATCH DECODE
@@ -325,6 +330,7 @@ module lvl_lq #(
           .s_lqu_fwd_pos(s_lqu_fwd_pos),
           .s_lqu_fwd_only(s_lqu_fwd_only),
           .s_lqu_exc(s_lqu_exc),
+          .s_lqu_trained(s_lqu_trained),
           .s_chk_valid(s_chk_valid),
           .s_chk_tid(s_chk_tid),
           .s_chk_sq_pos(s_chk_sq_pos),
@@ -375,6 +381,7 @@ module lvl_lq #(
           .m_pred_pos(pred_pos_field),
           .m_pch(pch),
           .m_err(err),
+          .m_trained(ent_trained[e]),
           .m_va(ent_va[e*XLEN+:XLEN]),
           .m_word(ent_word[e*WORD_W+:WORD_W]),
           .m_ready(ent_ready[e]),
@@ -538,6 +545,29 @@ module lvl_lq #(
     end
   end
 
+  // REPLAY PREFETCH FIELDS
+  // The PC hash and trained bit of a replay are read by its registered ID in
+  // the replay cycle, not selected with the record, so that the pick vectors,
+  // which start the longest path of the design, drive no more loads. Neither
+  // field of a picked entry can change before that cycle.
+  reg [2*PCH_W-1:0] rp_pch;
+  reg [        1:0] rp_trained;
+  reg [LQ_ID_W-1:0] rp_id;
+
+  always @* begin
+    for (j = 0; j < 2; j = j + 1) begin
+      rp_id = rp_lq_id_reg[j*LQ_ID_W+:LQ_ID_W];
+      rp_pch[j*PCH_W+:PCH_W] = {PCH_W{1'b0}};
+      rp_trained[j] = 1'b0;
+      for (i = 0; i < N; i = i + 1) begin
+        if (rp_id == i[LQ_ID_W-1:0]) begin
+          rp_pch[j*PCH_W+:PCH_W] = ent_pch[i*PCH_W+:PCH_W];
+          rp_trained[j] = ent_trained[i];
+        end
+      end
+    end
+  end
+
   // FREE MASK AND MISS WAIT
   reg [      N-1:0] free_mask_reg;
   reg [THREADS-1:0] miss_wait_reg;
@@ -568,13 +598,18 @@ module lvl_lq #(
   reg [2*REC_W-1:0] rd_rec;
   reg [LQ_ID_W-1:0] rd_id;
   reg [  REC_W-1:0] rec;
+  reg [2*PCH_W-1:0] rd_pch;
 
   always @* begin
     for (j = 0; j < 2; j = j + 1) begin
       rd_id = s_rd_lq_id[j*LQ_ID_W+:LQ_ID_W];
-      rec   = {REC_W{1'b0}};
+      rec = {REC_W{1'b0}};
+      rd_pch[j*PCH_W+:PCH_W] = {PCH_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        if (rd_id == i[LQ_ID_W-1:0]) rec = ent_rec[i*REC_W+:REC_W];
+        if (rd_id == i[LQ_ID_W-1:0]) begin
+          rec = ent_rec[i*REC_W+:REC_W];
+          rd_pch[j*PCH_W+:PCH_W] = ent_pch[i*PCH_W+:PCH_W];
+        end
       end
       for (s = 0; s < 4; s = s + 1) begin
         if (pred_slot[s] && s_mdp_lq_id[s*LQ_ID_W+:LQ_ID_W] == rd_id) begin
@@ -616,6 +651,9 @@ module lvl_lq #(
   assign m_rp_lq_id = rp_lq_id_reg;
   assign m_rp_va = rp_va_reg;
   assign m_rp_pair = rp_pair_reg;
+  assign m_rd_pch = rd_pch;
+  assign m_rp_pch = rp_pch;
+  assign m_rp_trained = rp_trained;
 
   assign m_lq_free_mask = free_mask_reg;
   assign m_lq_miss_wait = miss_wait_reg;

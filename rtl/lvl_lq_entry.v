@@ -41,6 +41,7 @@ module lvl_lq_entry #(
     input [ 2*`LVL_SQ_POS_W-1:0] s_lqu_fwd_pos,
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
+    input [                 1:0] s_lqu_trained,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -105,6 +106,7 @@ module lvl_lq_entry #(
     output [`LVL_SQ_POS_W-1:0] m_pred_pos,
     output [   `LVL_PCH_W-1:0] m_pch,
     output                     m_err,
+    output                     m_trained,
     output [    `LVL_XLEN-1:0] m_va,
     output [  `LVL_WORD_W-1:0] m_word,
     output                     m_ready,
@@ -176,6 +178,7 @@ module lvl_lq_entry #(
   reg                   result_reg;  // AMO, SC or MMIO result taken for the core
   reg                   split_reg;
   reg                   err_reg;
+  reg                   trained_reg;  // trained its thread's prefetcher
   reg                   exc_reg;
   reg                   started_reg;
   reg     [ WAIT_W-1:0] wait_reg;
@@ -316,6 +319,7 @@ module lvl_lq_entry #(
   wire [WAIT_W-1:0] lqu_wait = lqu_hit0 ? s_lqu_wait[0+:WAIT_W] : s_lqu_wait[WAIT_W+:WAIT_W];
   wire [WID_W-1:0] lqu_wait_id = lqu_hit0 ? s_lqu_wait_id[0+:WID_W] : s_lqu_wait_id[WID_W+:WID_W];
   wire lqu_exc = lqu_hit0 ? s_lqu_exc[0] : s_lqu_exc[1];
+  wire lqu_trained = (lqu_hit0 && s_lqu_trained[0]) || (lqu_hit1 && s_lqu_trained[1]);
 
   // WAKE MATCH
   // The wait being recorded by a pipe this cycle is compared as well, so an
@@ -439,6 +443,7 @@ module lvl_lq_entry #(
       result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
+      trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
       pred_valid_reg <= 1'b0;
@@ -456,6 +461,7 @@ module lvl_lq_entry #(
       result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
+      trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
       pred_valid_reg <= 1'b0;
@@ -466,6 +472,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
       started_reg <= 1'b0;
+      trained_reg <= 1'b0;
     end else if (valid_reg) begin
       wait_reg <= wait_next;
       wait_id_reg <= wait_id_next;
@@ -474,6 +481,7 @@ module lvl_lq_entry #(
       end
       if (lqu_hit && lqu_wait == `LVL_WAIT_PAIR) split_reg <= 1'b1;
       if (lqu_hit) exc_reg <= lqu_exc;
+      if (lqu_trained) trained_reg <= 1'b1;
       if (fill_err) err_reg <= 1'b1;
       if (s_mm_start || started_now) started_reg <= 1'b1;
       if (result_now) result_reg <= 1'b1;
@@ -537,6 +545,7 @@ module lvl_lq_entry #(
   assign m_pred_pos = pred_pos_reg;
   assign m_pch = pch_reg;
   assign m_err = err_reg;
+  assign m_trained = trained_reg;
   assign m_va = va_reg;
   assign m_word = word0_reg;
   assign m_ready = valid_reg && ready_state && !flush_kill;

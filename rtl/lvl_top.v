@@ -384,6 +384,13 @@ module lvl_top #(
   wire [2*`LVL_XLEN-1:0] res_tval;
   wire [2-1:0] res_valid;
   wire [2-1:0] rp_err;
+  // Prefetcher training fields of the LQ, read by no unit until the load
+  // pipes carry them to the prefetcher.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*`LVL_PCH_W-1:0] rd_pch;
+  wire [2*`LVL_PCH_W-1:0] rp_pch;
+  wire [2-1:0] rp_trained;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*`LVL_LQ_ID_W-1:0] rp_lq_id;
   wire [2-1:0] rp_next;
   wire [2*`LVL_OP_W-1:0] rp_op;
@@ -1180,6 +1187,7 @@ module lvl_top #(
       .m_rd_pred_valid(rd_pred_valid),
       .m_rd_pred_pos(rd_pred_pos),
       .m_rd_err(rd_err),
+      .m_rd_pch(rd_pch),
       .m_rp_next(rp_next),
       .m_rp_valid(rp_valid),
       .m_rp_lq_id(rp_lq_id),
@@ -1194,6 +1202,8 @@ module lvl_top #(
       .m_rp_pred_valid(rp_pred_valid),
       .m_rp_pred_pos(rp_pred_pos),
       .m_rp_err(rp_err),
+      .m_rp_pch(rp_pch),
+      .m_rp_trained(rp_trained),
       .s_lqw_valid(lqw_valid),
       .s_lqw_lq_id(lqw_lq_id),
       .s_lqw_part(lqw_part),
@@ -1208,6 +1218,7 @@ module lvl_top #(
       .s_lqu_fwd_pos(lqu_fwd_pos),
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
+      .s_lqu_trained(2'b00),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),

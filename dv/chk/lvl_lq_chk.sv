@@ -11,6 +11,7 @@ module lvl_lq_chk #(
     input [4*LQ_ENTRIES-1:0] alloc_slot,
     input [LQ_ENTRIES-1:0] ent_valid,
     input [LQ_ENTRIES-1:0] ent_free,
+    input [LQ_ENTRIES-1:0] ent_trained,
     input [LQ_ENTRIES*`LVL_TID_W-1:0] ent_tid,
     input [LQ_ENTRIES*LQ_ENTRIES-1:0] older,
     input [LQ_ENTRIES-1:0] pick_any,
@@ -74,6 +75,10 @@ module lvl_lq_chk #(
   assert property (@(posedge clk) disable iff (rst) (ent_free & ~ent_valid) == 0);
   a_free_mask :
   assert property (@(posedge clk) disable iff (rst) ##1 m_lq_free_mask == $past(ent_free));
+  a_trained_valid :
+  assert property (@(posedge clk) disable iff (rst) (ent_trained & ~ent_valid) == 0);
+  a_trained_alloc :
+  assert property (@(posedge clk) disable iff (rst) ##1 (ent_trained & $past(alloc_any)) == 0);
   a_age_matrix :
   assert property (@(posedge clk) disable iff (rst) age_consistent(ent_valid, older));
 
@@ -142,6 +147,7 @@ bind lvl_lq lvl_lq_chk #(
     .alloc_slot(alloc_slot),
     .ent_valid(ent_valid),
     .ent_free(ent_free),
+    .ent_trained(ent_trained),
     .ent_tid(ent_tid),
     .older(older),
     .pick_any(pick_any),

@@ -45,6 +45,7 @@ package lq_ref_pkg;
     int lqu_fwd_pos[2];
     bit lqu_fwd_only[2];
     bit lqu_exc[2];
+    bit lqu_trained[2];
     bit chk_valid;
     int chk_tid;
     int chk_pos;
@@ -95,6 +96,7 @@ package lq_ref_pkg;
     int pch;
     bit split;
     bit err;
+    bit trained;
   } lq_rec_t;
 
   typedef struct {
@@ -140,6 +142,7 @@ package lq_ref_pkg;
     bit split;
     bit err;
     bit exc;
+    bit trained;  // has trained the prefetcher
     bit started;
     bit result_sent;  // AMO or SC result taken for the core
     phase_e phase;
@@ -191,6 +194,7 @@ package lq_ref_pkg;
     e.split = 0;
     e.err = 0;
     e.exc = 0;
+    e.trained = 0;
     e.started = 0;
     e.result_sent = 0;
     e.phase = PH_ISSUE;
@@ -298,6 +302,7 @@ package lq_ref_pkg;
       r.pch = ent[i].pch;
       r.split = ent[i].split;
       r.err = ent[i].err;
+      r.trained = ent[i].trained;
       return r;
     endfunction
 
@@ -563,6 +568,10 @@ package lq_ref_pkg;
           end
 
           if (pick[0] == i || pick[1] == i) ent[i].phase = PH_FLIGHT;
+
+          for (int p = 0; p < 2; p++) begin
+            if (in.lqu_valid[p] && in.lqu_id[p] == i && in.lqu_trained[p]) ent[i].trained = 1;
+          end
 
           if (lqu_pipe >= 0) begin
             int w = in.lqu_wait[lqu_pipe];

@@ -53,6 +53,7 @@ module tb_lq;
   wire [               1:0] rd_pred_valid;
   wire [       2*POS_W-1:0] rd_pred_pos;
   wire [               1:0] rd_err;
+  wire [       2*PCH_W-1:0] rd_pch;
   wire [               1:0] rp_next;
   wire [               1:0] rp_valid;
   wire [     2*LQ_ID_W-1:0] rp_lq_id;
@@ -67,6 +68,8 @@ module tb_lq;
   wire [               1:0] rp_pred_valid;
   wire [       2*POS_W-1:0] rp_pred_pos;
   wire [               1:0] rp_err;
+  wire [       2*PCH_W-1:0] rp_pch;
+  wire [               1:0] rp_trained;
   reg  [               1:0] lqw_valid;
   reg  [     2*LQ_ID_W-1:0] lqw_lq_id;
   reg  [               1:0] lqw_part;
@@ -81,6 +84,7 @@ module tb_lq;
   reg  [       2*POS_W-1:0] lqu_fwd_pos;
   reg  [               1:0] lqu_fwd_only;
   reg  [               1:0] lqu_exc;
+  reg  [               1:0] lqu_trained;
   reg                       chk_valid;
   reg  [         TID_W-1:0] chk_tid;
   reg  [         POS_W-1:0] chk_sq_pos;
@@ -167,6 +171,7 @@ module tb_lq;
       .m_rd_pred_valid(rd_pred_valid),
       .m_rd_pred_pos(rd_pred_pos),
       .m_rd_err(rd_err),
+      .m_rd_pch(rd_pch),
       .m_rp_next(rp_next),
       .m_rp_valid(rp_valid),
       .m_rp_lq_id(rp_lq_id),
@@ -181,6 +186,8 @@ module tb_lq;
       .m_rp_pred_valid(rp_pred_valid),
       .m_rp_pred_pos(rp_pred_pos),
       .m_rp_err(rp_err),
+      .m_rp_pch(rp_pch),
+      .m_rp_trained(rp_trained),
       .s_lqw_valid(lqw_valid),
       .s_lqw_lq_id(lqw_lq_id),
       .s_lqw_part(lqw_part),
@@ -195,6 +202,7 @@ module tb_lq;
       .s_lqu_fwd_pos(lqu_fwd_pos),
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
+      .s_lqu_trained(lqu_trained),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
@@ -308,6 +316,7 @@ module tb_lq;
   int n_replay = 0;
   int n_pair = 0;
   int n_train = 0;
+  int n_trained_replay = 0;
   int n_mm = 0;
   int n_mw = 0;
   int n_ares = 0;
@@ -371,6 +380,7 @@ module tb_lq;
       lqu_fwd_pos[p*POS_W+:POS_W] = in.lqu_fwd_pos[p][POS_W-1:0];
       lqu_fwd_only[p] = in.lqu_fwd_only[p];
       lqu_exc[p] = in.lqu_exc[p];
+      lqu_trained[p] = in.lqu_trained[p];
     end
     chk_valid = in.chk_valid;
     chk_tid = in.chk_tid[TID_W-1:0];
@@ -416,14 +426,15 @@ module tb_lq;
           rp_unsigned[p] == r.unsigned_flag && rp_sq_tail[p*POS_W+:POS_W] == r.sq_tail &&
           rp_pred_valid[p] == r.pred_valid &&
           (!r.pred_valid || rp_pred_pos[p*POS_W+:POS_W] == r.pred_pos) &&
-          rp_err[p] == r.err;
+          rp_err[p] == r.err && rp_pch[p*PCH_W+:PCH_W] == r.pch[PCH_W-1:0] &&
+          rp_trained[p] == r.trained;
     end
     return rd_tid[p*TID_W+:TID_W] == r.tid && rd_rob[p*ROB_W+:ROB_W] == r.rob &&
         rd_op[p*OP_W+:OP_W] == r.op && rd_size[p*SIZE_W+:SIZE_W] == r.size &&
         rd_unsigned[p] == r.unsigned_flag && rd_sq_tail[p*POS_W+:POS_W] == r.sq_tail &&
         rd_pred_valid[p] == r.pred_valid &&
         (!r.pred_valid || rd_pred_pos[p*POS_W+:POS_W] == r.pred_pos) &&
-        rd_err[p] == r.err;
+        rd_err[p] == r.err && rd_pch[p*PCH_W+:PCH_W] == r.pch[PCH_W-1:0];
   endfunction
 
   // Registered outputs, checked before new inputs are driven
@@ -627,6 +638,7 @@ module tb_lq;
         in.lqu_fwd_valid[p] = fwd >= 0 && $urandom_range(0, 2) == 0;
         in.lqu_fwd_pos[p] = fwd >= 0 ? fwd : 0;
         in.lqu_exc[p] = w == `LVL_WAIT_DONE && $urandom_range(0, 49) == 0;
+        in.lqu_trained[p] = !in.lqu_exc[p] && $urandom_range(0, 3) == 0;
       end
     end
     // Drop what is past
@@ -1467,15 +1479,16 @@ module tb_lq;
       settle();
       for (int t = 0; t < T; t++) if (squash_valid[t]) n_squash++;
       if (train_valid) n_train++;
+      for (int p = 0; p < 2; p++) if (rp_valid[p] && rp_trained[p]) n_trained_replay++;
       next_cycle();
     end
 
     $display(
-        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d",
-        cycles, n_replay, n_pair, n_squash, n_train, n_mm, n_mw, n_ares, n_commit, n_flush,
-        n_reset);
-    if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_mm == 0 || n_ares == 0 || n_commit == 0 ||
-        n_flush == 0)
+        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, trained replays %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d",
+        cycles, n_replay, n_pair, n_squash, n_train, n_trained_replay, n_mm, n_mw, n_ares,
+        n_commit, n_flush, n_reset);
+    if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_trained_replay == 0 || n_mm == 0 ||
+        n_ares == 0 || n_commit == 0 || n_flush == 0)
       fail("random traffic left a feature unexercised");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS");
