@@ -42,7 +42,6 @@ module lvl_lq_chk #(
 
   localparam N = LQ_ENTRIES;
   localparam TID_W = `LVL_TID_W;
-  localparam ROB_W = `LVL_ROB_W;
   localparam LQ_ID_W = `LVL_LQ_ID_W;
 
   // INVARIANT HELPERS
