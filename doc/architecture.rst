@@ -496,7 +496,9 @@ entry is read.
 P2 reads an entry that P3 may write at the end of the same cycle. Every
 update leaves the entry valid with the record's tag and ``last = va``, so P2
 takes these three fields from P3's registers and needs nothing that P3
-computes. P2 also reads the stride and confidence, and notes which pipe of P3
+computes. Whether P3 holds the record's entry is found in P1, against the
+records then in P2, so the select of the 64-bit address comes from a
+register. P2 also reads the stride and confidence, and notes which pipe of P3
 held the entry. In P3 such a record takes the stride and confidence that
 that record left, which P4 holds, and every other record takes what P2 read,
 so P3 starts from registers. The last
@@ -540,9 +542,9 @@ part                                        flops
 =========================================== ======
 stride table, 32 entries of 146             4,672
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 622           1,244
+pipeline P1 to P5, 2 pipes of 621           1,242
 offer, arbiter and active bits              59
-total                                       6,787
+total                                       6,785
 =========================================== ======
 
 Budgets

@@ -124,6 +124,8 @@ module lvl_pf #(
   reg [                 1:0] rec_alloc_reg;
   reg [       2*ENTRIES-1:0] rec_sel_reg;  // entry of each pipe, one-hot
   reg [       2*ENTRIES-1:0] rec_sel;
+  reg [             2*2-1:0] rec_fwd_reg;  // the pipe of the stage ahead with the same entry
+  reg [             2*2-1:0] rec_fwd;
 
   always @(*) begin
     for (p = 0; p < 2; p = p + 1) begin
@@ -136,12 +138,18 @@ module lvl_pf #(
         s_pft_pch[0+:IDX_W] == s_pft_pch[`LVL_PCH_W+:IDX_W])
       rec_take[1] = 1'b0;
 
-    // The entry is decoded here, because its read in the next stage comes
-    // before a 64-bit compare.
-    for (p = 0; p < 2; p = p + 1)
-    for (e = 0; e < ENTRIES; e = e + 1)
-    rec_sel[p*ENTRIES+e] = {s_pft_tid[p*TID_W+:TID_W], s_pft_pch[p*`LVL_PCH_W+:IDX_W]} ==
+    // The entry is decoded here, and compared with the entries of the
+    // records ahead, which write the table while this one reads it, because
+    // the read in the next stage comes before a 64-bit compare.
+    for (p = 0; p < 2; p = p + 1) begin
+      for (e = 0; e < ENTRIES; e = e + 1)
+      rec_sel[p*ENTRIES+e] = {s_pft_tid[p*TID_W+:TID_W], s_pft_pch[p*`LVL_PCH_W+:IDX_W]} ==
             e[ENT_W-1:0];
+      for (e = 0; e < 2; e = e + 1)
+      rec_fwd[p*2+e] = rec_valid_reg[e] &&
+            s_pft_tid[p*TID_W+:TID_W] == rec_tid_reg[e*TID_W+:TID_W] &&
+            s_pft_pch[p*`LVL_PCH_W+:IDX_W] == rec_idx_reg[e*IDX_W+:IDX_W];
+    end
   end
 
   always @(posedge clk) begin
@@ -156,6 +164,7 @@ module lvl_pf #(
       rec_tag_reg[p*TAG_W+:TAG_W] <= s_pft_pch[p*`LVL_PCH_W+IDX_W+:TAG_W];
     end
     rec_sel_reg <= rec_sel;
+    rec_fwd_reg <= rec_fwd;
     rec_va_reg <= s_pft_va;
     rec_page_reg <= s_pft_page;
     rec_pgsz_reg <= s_pft_pgsz;
@@ -167,7 +176,7 @@ module lvl_pf #(
   // ---------------------------------------------------------------------------
   reg  [           1:0] upd_valid_reg;
   reg  [   2*TID_W-1:0] upd_tid_reg;
-  reg  [   2*IDX_W-1:0] upd_idx_reg;
+
   reg  [   2*TAG_W-1:0] upd_tag_reg;
   reg  [           1:0] upd_hit_reg;
   reg  [           1:0] upd_zero_reg;
@@ -195,7 +204,7 @@ module lvl_pf #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_look
       wire    [   TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
-      wire    [   IDX_W-1:0] idx = rec_idx_reg[gp*IDX_W+:IDX_W];
+
       wire    [    XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
       reg                    ent_valid;
       reg     [   TAG_W-1:0] ent_tag;
@@ -229,8 +238,7 @@ module lvl_pf #(
           end
         end
         for (lq = 0; lq < 2; lq = lq + 1) begin
-          fwd[lq] = upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
-              upd_idx_reg[lq*IDX_W+:IDX_W] == idx;
+          fwd[lq] = rec_fwd_reg[gp*2+lq];
           if (fwd[lq]) begin
             ent_valid = 1'b1;
             ent_tag   = upd_tag_reg[lq*TAG_W+:TAG_W];
@@ -273,7 +281,7 @@ module lvl_pf #(
 
   always @(posedge clk) begin
     upd_tid_reg <= rec_tid_reg;
-    upd_idx_reg <= rec_idx_reg;
+
     upd_tag_reg <= rec_tag_reg;
     upd_hit_reg <= look_hit;
     upd_zero_reg <= look_zero;
