@@ -64,12 +64,6 @@ module lvl_pf #(
   localparam PROD_W = STRIDE_W + DIST_W + 1;
   localparam [CONF_W-1:0] CONF_MAX = 2'd3;
 
-  // Thread numbers widened to integers, so that every thread count indexes without truncation.
-  function integer thread;
-    input [TID_W-1:0] index;
-    thread = {{(32 - TID_W) {1'b0}}, index};
-  endfunction
-
   integer e;
   integer p;
   integer t;
@@ -176,7 +170,6 @@ module lvl_pf #(
   // ---------------------------------------------------------------------------
   reg  [           1:0] upd_valid_reg;
   reg  [   2*TID_W-1:0] upd_tid_reg;
-
   reg  [   2*TAG_W-1:0] upd_tag_reg;
   reg  [           1:0] upd_hit_reg;
   reg  [           1:0] upd_zero_reg;
@@ -198,20 +191,17 @@ module lvl_pf #(
   wire [           1:0] look_kill;
   wire [2*STRIDE_W-1:0] look_stride;
   wire [  2*CONF_W-1:0] look_conf;
-  wire [       2*2-1:0] look_fwd;
 
   genvar gp;
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_look
       wire    [   TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
-
       wire    [    XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
       reg                    ent_valid;
       reg     [   TAG_W-1:0] ent_tag;
       reg     [    XLEN-1:0] ent_last;
       reg     [STRIDE_W-1:0] ent_stride;
       reg     [  CONF_W-1:0] ent_conf;
-      reg     [         1:0] fwd;
       reg                    killed;
       integer                le;
       integer                lq;
@@ -238,8 +228,7 @@ module lvl_pf #(
           end
         end
         for (lq = 0; lq < 2; lq = lq + 1) begin
-          fwd[lq] = rec_fwd_reg[gp*2+lq];
-          if (fwd[lq]) begin
+          if (rec_fwd_reg[gp*2+lq]) begin
             ent_valid = 1'b1;
             ent_tag   = upd_tag_reg[lq*TAG_W+:TAG_W];
             ent_last  = upd_va_reg[lq*XLEN+:XLEN];
@@ -270,7 +259,6 @@ module lvl_pf #(
       assign look_kill[gp] = killed;
       assign look_stride[gp*STRIDE_W+:STRIDE_W] = ent_stride;
       assign look_conf[gp*CONF_W+:CONF_W] = ent_conf;
-      assign look_fwd[gp*2+:2] = fwd;
     end
   endgenerate
 
@@ -281,7 +269,6 @@ module lvl_pf #(
 
   always @(posedge clk) begin
     upd_tid_reg <= rec_tid_reg;
-
     upd_tag_reg <= rec_tag_reg;
     upd_hit_reg <= look_hit;
     upd_zero_reg <= look_zero;
@@ -294,7 +281,7 @@ module lvl_pf #(
     upd_sel_reg <= rec_sel_reg;
     upd_stride_reg <= look_stride;
     upd_conf_reg <= look_conf;
-    upd_fwd_reg <= look_fwd;
+    upd_fwd_reg <= rec_fwd_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -313,8 +300,6 @@ module lvl_pf #(
   reg  [           1:0] tgt_sent_valid_reg;  // the entry's last request
   reg  [  2*SENT_W-1:0] tgt_sent_line_reg;
   wire [  2*SENT_W-1:0] tgt_sent;  // this stage's request, written to the table
-
-
 
   wire [           1:0] upd_write;
   wire [           1:0] upd_alloc;
