@@ -489,28 +489,32 @@ The entry's one-hot select is decoded from the record's ports in P1 and
 travels with the record, so no later stage decodes a thread and index. P2
 needs no 64-bit subtract. The delta is under 4 KiB in magnitude exactly when
 the record's page number minus the entry's equals the borrow of the page
-offsets, or one less than it with unequal offsets, and P2 compares the entry's page number with the
-record's page number and its two neighbours, which are formed while the
-entry is read.
+offsets, or one less than it with unequal offsets. P2 compares the entry's
+page number with the record's page number and its two neighbours, which are
+formed while the entry is read.
 
 P2 reads an entry that P3 may write at the end of the same cycle. Every
 update leaves the entry valid with the record's tag and ``last = va``, so P2
 takes these three fields from P3's registers and needs nothing that P3
 computes. Whether P3 holds the record's entry is found in P1, against the
 records then in P2, so the select of the 64-bit address comes from a
-register. P2 also reads the stride and confidence, and notes which pipe of P3
-held the entry. In P3 such a record takes the stride and confidence that
-that record left, which P4 holds, and every other record takes what P2 read,
-so P3 starts from registers. The last
-request is read in P3 and written in P4, and P3 takes it from P4 when P4
-writes the same entry in that cycle. A new allocation in P3 clears it in
-the same cycle in which an older record of the same entry writes it in P4,
-and the allocation wins. The multiply of the distance and the stride is
-4 by 13 bits and sits in P3 beside the multiple compare. In P4 a kept target
-lies in the training page, so its line number above the 1 GiB page offset is
-the record's. The page check and the last-request compare therefore use a
-26-bit add of the low 24 bits, and the carry into the high part is resolved
-only for the table write.
+register. P2 also reads the stride and confidence. A record whose entry P3
+held takes in P3 the stride and confidence that the older record left, which
+P4 holds, and every other record takes what P2 read, so P3 starts from
+registers. The last request is read in P3 and written in P4, and P3 takes it
+from P4 when P4 writes the same entry in that cycle. A new allocation in P3
+clears it in the same cycle in which an older record of the same entry writes
+it in P4, and the allocation wins.
+
+The multiply of the distance and the stride is 4 by 13 bits and sits in P3
+beside the multiple compare. P4 adds the target distance to the low 12 bits
+of the record's line number, and the carry of -1, 0 or +1 selects the next
+12 bits or one of their neighbours, which are formed from the register. A
+kept target lies in the training page, so above the 1 GiB page offset its
+line number is the record's. The page checks and the last-request compare
+use the carry and compares made in advance against all three neighbours, so
+the decision waits only for the 12-bit add. The table keeps the last request
+with the carry out of its low 24 bits unresolved, in two extra bits.
 
 A target is always a line offset from the training address, so the physical
 line is the record's physical page with the target's offset in the page,
