@@ -184,6 +184,7 @@ module lvl_miss #(
   wire [N-1:0] mshr_upgrade;
   wire [N-1:0] mshr_pf;
   wire req_spare;
+  wire new_room;
   wire fill_free_valid;
   wire [`LVL_MSHR_ID_W-1:0] fill_free_id;
   wire err_free_valid;
@@ -342,6 +343,7 @@ module lvl_miss #(
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
       .req_spare      (req_spare),
+      .new_room       (new_room),
       .new_valid      (new_valid),
       .new_id         (new_id),
       .new_line       (new_line),
@@ -527,6 +529,7 @@ module lvl_miss #(
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
       .req_spare      (req_spare),
+      .new_room       (new_room),
       .new_valid      (new_valid),
       .new_id         (new_id),
       .new_line       (new_line),

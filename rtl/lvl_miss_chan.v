@@ -33,6 +33,7 @@ module lvl_miss_chan #(
     output                                req_sent_valid,
     output [          `LVL_MSHR_ID_W-1:0] req_sent_id,
     output                                req_spare,
+    output                                new_room,
     input                                 new_valid,
     input  [          `LVL_MSHR_ID_W-1:0] new_id,
     input  [             `LVL_LINE_W-1:0] new_line,
@@ -174,7 +175,10 @@ module lvl_miss_chan #(
   // when nothing older waits, which saves a cycle of every MSHR period. It
   // comes after the PutM, which keeps the load pipes' allocation out of the
   // PutM start that the probe pipe sees in the same cycle.
-  wire pick_new = req_free && !pick_get && !pick_putm && new_valid;
+  // The room is taken from registered state alone, because a prefetch
+  // request allocates its MSHR only when its GetS can leave at once.
+  assign new_room = req_free && !pick_get && !pick_putm;
+  wire pick_new = new_room && new_valid;
   wire pick_ucr = req_free && !pick_putm && !pick_get && !pick_new && ucr_pend_reg;
   wire pick_ucw = req_free && !pick_putm && !pick_get && !pick_new && !pick_ucr && ucw_pend_reg;
   wire send_ack = pick_pack || pick_gack;

@@ -104,6 +104,7 @@ module lvl_miss_mshr #(
     input                       req_sent_valid,
     input  [`LVL_MSHR_ID_W-1:0] req_sent_id,
     input                       req_spare,
+    input                       new_room,
     output                      new_valid,
     output [`LVL_MSHR_ID_W-1:0] new_id,
     output [   `LVL_LINE_W-1:0] new_line,
@@ -317,8 +318,12 @@ module lvl_miss_mshr #(
   );
 
   wire side_getm = !side_mw && !side_pfq;
-  // A prefetch request whose line or victim fails in V1 writes no entry.
-  wire side_alloc = allocs && !(side_pfq && !pfq_fit);
+  // A prefetch request whose line or victim fails in V1 writes no entry, and
+  // neither does one whose GetS cannot leave in this cycle. Its MMIO check
+  // and cancel then hold for the GetS, which an MMIO register write could
+  // otherwise overtake.
+  wire pfq_go = pfq_fit && new_room;
+  wire side_alloc = allocs && !(side_pfq && !pfq_go);
   wire pfq_alloc = side_pfq && side_alloc;
 
   // VICTIMS FROM THE LOADS' OWN TAG READS
@@ -616,7 +621,7 @@ module lvl_miss_mshr #(
   wire [N-1:0] joins = (side_mw && mshr_hits[ID_W]) ? entry_bit(mshr_hits[ID_W-1:0]) : {N{1'b0}};
   wire [N-1:0] mark_join = mark_reg & (join0 | join1 | joins);
   wire [N-1:0] mark_set = pfq_alloc ? entry_bit(slots) : {N{1'b0}};
-  wire pfq_sent_now = (pfq_alloc && new_sent) || (req_sent_valid && (|(mark_reg & entry_bit(req_sent_id))));
+
   reg [1:0] useful_count;
   integer u;
 
@@ -634,7 +639,7 @@ module lvl_miss_mshr #(
       pfq_useful <= 2'd0;
     end else begin
       mark_reg   <= (mark_reg & ~mark_join & ~alloc_mask) | mark_set;
-      pfq_sent   <= pfq_sent_now;
+      pfq_sent   <= pfq_alloc;
       pfq_useful <= useful_count;
     end
   end
