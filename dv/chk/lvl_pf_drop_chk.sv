@@ -28,7 +28,12 @@ module lvl_pf_drop_chk #(
     input logic [                            3:0] m_mr_status,
     input logic [            2*`LVL_MSHR_ID_W-1:0] m_mr_id,
     input logic                                    m_mg_valid,
-    input logic [              `LVL_MSHR_ID_W-1:0] m_mg_mshr_id
+    input logic [              `LVL_MSHR_ID_W-1:0] m_mg_mshr_id,
+    input logic                                    m_pfq_sent,
+    input logic                                    m_l2req_valid,
+    input logic [                `LVL_L2REQ_W-1:0] m_l2req_op,
+    input logic [                `LVL_L2_ID_W-1:0] m_l2req_id,
+    input logic [                   `LVL_PA_W-1:0] m_l2req_addr
 );
 
   localparam int N = MSHR_ENTRIES;
@@ -84,8 +89,8 @@ module lvl_pf_drop_chk #(
     cancel_qq  <= cancel_q;
   end
 
-  // The MMIO registers of the allocation cycle are compared with the lines
-  // the entries hold one cycle later.
+  // The MMIO registers of the allocation cycle, in which the GetS is sent,
+  // are compared with the line of the message one cycle later.
   logic [2*PA_W-1:0] base_q;
   logic [2*PA_W-1:0] mask_q;
   logic [1:0] en_q;
@@ -96,7 +101,11 @@ module lvl_pf_drop_chk #(
     en_q   <= s_mmio_en;
   end
 
+  wire [LINE_W-1:0] req_line = m_l2req_addr[PA_W-1:OFF_W];
+  logic req_mmio_q;
+
   always_comb begin
+    req_mmio_q = 1'b0;
     for (int i = 0; i < N; i++) begin
       mmio_q[i] = 1'b0;
       for (int r = 0; r < 2; r++) begin
@@ -105,7 +114,26 @@ module lvl_pf_drop_chk #(
           mmio_q[i] = 1'b1;
       end
     end
+    for (int r = 0; r < 2; r++) begin
+      if (en_q[r] && (((req_line ^ base_q[r*PA_W+OFF_W+:LINE_W]) & mask_q[r*PA_W+OFF_W+:LINE_W]) == '0))
+        req_mmio_q = 1'b1;
+    end
   end
+
+  // PREFETCH GETS
+  // An entry allocated by a prefetch stays owned by it until it is freed.
+  // Its only request is the GetS of its allocation cycle, which is on the
+  // channel in the cycle after.
+  logic [N-1:0] pf_owned;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      pf_owned[i] <= rst ? 1'b0 : pf_new[i] || (pf_owned[i] && mshr_valid[i]);
+    end
+  end
+
+  wire req_get = m_l2req_valid && (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM);
+  wire req_pf_gets = req_get && (m_l2req_id < N) && pf_new[m_l2req_id];
 
   genvar e;
   generate
@@ -115,6 +143,13 @@ module lvl_pf_drop_chk #(
 
       a_pf_alloc_not_mmio :
       assert property (pf_new[e] |-> !mmio_q[e] && !cancel_q && !cancel_qq);
+
+      a_pf_gets_at_alloc :
+      assert property (pf_new[e] |-> req_get && (m_l2req_op == `LVL_L2REQ_GETS) &&
+                       (m_l2req_id == e) && (req_line == mshr_line[e*LINE_W+:LINE_W]));
+
+      a_pf_gets_once :
+      assert property (req_get && (m_l2req_id == e) |-> !pf_owned[e]);
 
       // Taken in V0, allocated in V1: a prefetch never waits in the pipe.
       a_pf_alloc_in_v1 :
@@ -128,6 +163,13 @@ module lvl_pf_drop_chk #(
 
   a_pf_one_alloc :
   assert property ($onehot0(pf_new));
+
+  a_pf_gets_not_mmio :
+  assert property (req_pf_gets |-> !req_mmio_q);
+
+  // PERF_PF_GETS counts each prefetch GetS, joined or not.
+  a_pf_sent_count :
+  assert property (m_pfq_sent == req_pf_gets);
 
   a_pf_ready_valid :
   assert property (m_pfq_ready |-> s_pfq_valid);
@@ -172,5 +214,10 @@ bind lvl_miss lvl_pf_drop_chk #(
     .m_mr_status  (m_mr_status),
     .m_mr_id      (m_mr_id),
     .m_mg_valid   (m_mg_valid),
-    .m_mg_mshr_id (m_mg_mshr_id)
+    .m_mg_mshr_id (m_mg_mshr_id),
+    .m_pfq_sent   (m_pfq_sent),
+    .m_l2req_valid(m_l2req_valid),
+    .m_l2req_op   (m_l2req_op),
+    .m_l2req_id   (m_l2req_id),
+    .m_l2req_addr (m_l2req_addr)
 );

@@ -21,7 +21,7 @@ module lvl_miss_cov #(
     input logic                                   req_want,
     input logic [               MSHR_ENTRIES-1:0] mshr_mark,
     input logic                                   pf_v1,
-    input logic [                           13:0] pf_drop,
+    input logic [                           14:0] pf_drop,
     input logic                                   pf_alloc,
     input logic [               MSHR_ENTRIES-1:0] pf_join0,
     input logic [               MSHR_ENTRIES-1:0] pf_join1,
@@ -81,6 +81,7 @@ module lvl_miss_cov #(
   c_pf_drop_mmio: cover property (pf_v1 && pf_drop[11]);
   c_pf_drop_cancel: cover property (pf_v1 && pf_drop[12]);
   c_pf_drop_side_busy: cover property (pf_v1 && pf_drop[13]);
+  c_pf_drop_channel_busy: cover property (pf_v1 && pf_drop[14]);
   c_pf_alloc: cover property (pf_alloc);
   c_pf_join_pipe0: cover property (|(mshr_mark & pf_join0));
   c_pf_join_pipe1: cover property (|(mshr_mark & pf_join1));
@@ -117,7 +118,8 @@ bind lvl_miss lvl_miss_cov #(
                    u_chan.ucr_pend_reg || u_chan.ucw_pend_reg),
     .mshr_mark    (u_mshr.mark_reg),
     .pf_v1        (u_mshr.u_pipe.v1_pfq_reg),
-    .pf_drop      ({u_mshr.side_own,
+    .pf_drop      ({u_mshr.side_pfq && u_mshr.allocs && u_mshr.pfq_fit && !u_mshr.new_room,
+                    u_mshr.side_own,
                     u_mshr.u_pipe.pfq_cancelled,
                     u_mshr.u_pipe.pfq_mmio,
                     u_mshr.u_pipe.pfq_credit_low,

@@ -261,6 +261,7 @@ module tb_miss;
       .s_fil_way      (fil_way),
       .s_fil_tag      (fil_tag),
       .s_fil_state    (fil_state),
+      .s_fil_pf       (fil_pf),
       .s_mrd_valid    (mrd_valid),
       .s_mrd_part     (mrd_part),
       .s_mrd_set      (mrd_set),
@@ -275,6 +276,98 @@ module tb_miss;
       .s_psw_way      (psw_way),
       .s_psw_state    (psw_state)
   );
+
+  // PREFETCH REQUESTS
+  // With +prefetch the random phases also offer prefetch requests, and the
+  // MMIO registers move under them. A register write pulses the cancel in
+  // the first cycle of the new values, as the register file does.
+  localparam int PA_W = `LVL_PA_W;
+  localparam int OFF_W = `LVL_LINE_OFF_W;
+
+  bit cfg_prefetch;
+  initial cfg_prefetch = $test$plusargs("prefetch");
+
+  logic pfq_valid = 1'b0;
+  logic [`LVL_LINE_W-1:0] pfq_line;
+  logic pfq_ready;
+  logic pfq_cancel = 1'b0;
+  logic [`LVL_MSHR_ID_W-1:0] pfq_reserve = '0;
+  logic [2*PA_W-1:0] mmio_base = '0;
+  logic [2*PA_W-1:0] mmio_mask = '0;
+  logic [1:0] mmio_en = '0;
+  logic [`LVL_MAX_THREADS-1:0] resv_valid = '0;
+  logic [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line = '0;
+  logic pfq_sent;
+  logic [1:0] pfq_useful;
+  logic fil_pf;
+  logic pf_useful_line;
+
+  int stat_pfq_taken;
+  int stat_pfq_sent;
+  int stat_pfq_useful;
+  int stat_pfq_fills;
+  int stat_pfq_mmio;
+  int cov_pfq_channel_busy;
+  int cov_pfq_cancel;
+  bit pfq_asked[int];
+
+  // A region covers four sets of one tag, so requests inside it are common.
+  function automatic logic [PA_W-1:0] region_mask();
+    return {{(PA_W - OFF_W - 2) {1'b1}}, 2'b00, {OFF_W{1'b0}}};
+  endfunction
+
+  function automatic bit line_mmio(logic [`LVL_LINE_W-1:0] line);
+    for (int r = 0; r < 2; r++) begin
+      if (mmio_en[r] && (((line ^ mmio_base[r*PA_W+OFF_W+:`LVL_LINE_W]) &
+                          mmio_mask[r*PA_W+OFF_W+:`LVL_LINE_W]) == '0))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    pfq_cancel <= 1'b0;
+    if (rst) begin
+      pfq_valid <= 1'b0;
+    end else begin
+      if (pfq_valid && pfq_ready) begin
+        stat_pfq_taken++;
+        pfq_asked[line_index(pfq_line)] = 1'b1;
+        if (line_mmio(pfq_line)) stat_pfq_mmio++;
+      end
+      if (!pfq_valid || pfq_ready) begin
+        pfq_valid <= cfg_prefetch && cfg_random && ($urandom_range(99) < 40);
+        if (mmio_en[0] && $urandom_range(7) == 0)
+          pfq_line <= mmio_base[OFF_W+:`LVL_LINE_W] | `LVL_LINE_W'($urandom_range(3));
+        else pfq_line <= line_addr(pick_line());
+      end
+      if (cfg_prefetch && $urandom_range(999) < 4) begin
+        automatic int r = $urandom_range(1);
+        mmio_base[r*PA_W+:PA_W] <= {line_addr(pick_line()) & ~`LVL_LINE_W'(3), {OFF_W{1'b0}}};
+        mmio_mask[r*PA_W+:PA_W] <= region_mask();
+        mmio_en[r] <= ($urandom_range(3) != 0);
+        pfq_cancel <= 1'b1;
+      end
+      if (cfg_prefetch && $urandom_range(99) < 3) begin
+        automatic int t = $urandom_range(`LVL_MAX_THREADS - 1);
+        resv_valid[t] <= $urandom_range(1);
+        resv_line[t*`LVL_LINE_W+:`LVL_LINE_W] <= line_addr(pick_line());
+      end
+      if (u_miss.u_mshr.u_pipe.v1_pfq_reg && pfq_cancel) cov_pfq_cancel++;
+      if (u_miss.u_mshr.side_pfq && u_miss.u_mshr.allocs && u_miss.u_mshr.pfq_fit && !u_miss.u_mshr.new_room)
+        cov_pfq_channel_busy++;
+    end
+    if (pfq_sent) stat_pfq_sent++;
+    stat_pfq_useful += pfq_useful;
+    if (fil_valid && fil_pf) begin
+      stat_pfq_fills++;
+      if (!pfq_asked.exists(line_index({fil_tag, fil_set}))) fail("prefetched fill of a line never requested by a prefetch");
+    end
+  end
+
+  initial begin
+    if (cfg_prefetch) pfq_reserve = `LVL_MSHR_ID_W'($urandom_range(MSHR_ENTRIES / 4));
+  end
 
   lvl_miss #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
@@ -307,19 +400,18 @@ module tb_miss;
       .m_own_id       (own_id),
       .s_pf_valid     (pf_valid),
       .s_pf_line      (pf_line),
-      // prefetch requests idle
-      .s_pfq_valid    (1'b0),
-      .s_pfq_line     ('0),
-      .m_pfq_ready    (),
-      .s_pfq_cancel   (1'b0),
-      .s_pfq_reserve  ('0),
-      .s_mmio_base    ('0),
-      .s_mmio_mask    ('0),
-      .s_mmio_en      ('0),
-      .s_resv_valid   ('0),
-      .s_resv_line    ('0),
-      .m_pfq_sent     (),
-      .m_pfq_useful   (),
+      .s_pfq_valid    (pfq_valid),
+      .s_pfq_line     (pfq_line),
+      .m_pfq_ready    (pfq_ready),
+      .s_pfq_cancel   (pfq_cancel),
+      .s_pfq_reserve  (pfq_reserve),
+      .s_mmio_base    (mmio_base),
+      .s_mmio_mask    (mmio_mask),
+      .s_mmio_en      (mmio_en),
+      .s_resv_valid   (resv_valid),
+      .s_resv_line    (resv_line),
+      .m_pfq_sent     (pfq_sent),
+      .m_pfq_useful   (pfq_useful),
       .s_ucw_valid    (ucw_valid),
       .s_ucw_addr     (ucw_addr),
       .s_ucw_size     (`LVL_SIZE_D),
@@ -388,7 +480,7 @@ module tb_miss;
       .m_fil_way      (fil_way),
       .m_fil_tag      (fil_tag),
       .m_fil_state    (fil_state),
-      .m_fil_pf       (),
+      .m_fil_pf       (fil_pf),
       .m_mrd_valid    (mrd_valid),
       .m_mrd_part     (mrd_part),
       .m_mrd_set      (mrd_set),
@@ -1903,6 +1995,14 @@ module tb_miss;
         stat_unused_grants == 0 || cov_bank_replay == 0 || cov_bank_miss == 0 || cov_fill_attach == 0 ||
         cov_skip_hit == 0 || cov_skip_replay == 0)
       fail("a race of the specification was not reached");
+    if (cfg_prefetch) begin
+      $display("tb_miss: prefetch %0d taken (%0d in MMIO), %0d GetS, %0d useful, %0d fills, %0d cancelled, %0d on a busy channel",
+               stat_pfq_taken, stat_pfq_mmio, stat_pfq_sent, stat_pfq_useful, stat_pfq_fills, cov_pfq_cancel,
+               cov_pfq_channel_busy);
+      if (stat_pfq_taken == 0 || stat_pfq_mmio == 0 || stat_pfq_sent == 0 || stat_pfq_useful == 0 ||
+          stat_pfq_fills == 0 || cov_pfq_cancel == 0 || cov_pfq_channel_busy == 0)
+        fail("a prefetch case was not reached");
+    end
     if (errors != 0) $fatal(1, "tb_miss: %0d errors", errors);
     $display("tb_miss: PASS");
     $finish;
