@@ -418,6 +418,14 @@ V1, where it either takes an MSHR or is dropped. The reservations are
 compared with every way beside the victim choice, so the V1 decision gains
 only a select by the victim way.
 
+A prefetch takes its MSHR only in a cycle in which the request channel sends
+its GetS at once, and is dropped when the channel is busy with a second beat,
+an acknowledgement, an older request or has no credit. The channel derives
+this from its registered state, so the answer does not depend on the
+allocation. The MMIO check and the cancel of a register write therefore
+hold for the cycle in which the GetS is sent, and a load can join the MSHR
+only after its GetS has left.
+
 Writeback entries free their data once their PutM beats are sent and keep
 the address until PutAck. The protocol and its races are described in the
 protocol note.

@@ -95,9 +95,10 @@ module lvl_miss_fill #(
 
   // PREFETCH MARK
   // An error on a marked MSHR is reported as a plain fill, which installs
-  // nothing. The mark is read again in F1 for the prefetched bit, so a load
-  // that joins in the cycle of the last beat keeps the line from counting
-  // as prefetched a second time.
+  // nothing. A load that joins in the cycle of the last beat is not seen
+  // here, so it is woken without the fault, replays and takes its own miss.
+  // The mark is read again in F1 for the prefetched bit, so such a load
+  // keeps the line from counting as prefetched a second time.
   wire                   grant_pf = |(mshr_pf & entry_bit(rsp_id));
   wire                   err_report = err_any && !grant_pf;
 
