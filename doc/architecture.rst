@@ -29,6 +29,7 @@ dependence predictor             lvl_mdp                                store se
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
 miss handling                    lvl_miss                               MSHRs, fill pipeline, writeback buffer, probes, L2 channels
 atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
+prefetcher                       lvl_pf, lvl_pf_queue                   stride table, stride and next-line targets, request queues, arbiter
 core interface                   lvl_core_if                            dispatch, issue ready, result ports, squash, commit, flush
 registers                        lvl_csr                                control and status registers
 ================================ ====================================== ===============================================
@@ -408,6 +409,23 @@ victim, with no pass through a load pipe. An ownership request of the drain
 or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses.
 
+Prefetch requests come last in the miss pipe. One is taken only in a cycle
+in which no pending entry, waiting load or ownership prefetch reads the third
+tag copy, and it yields to the drain there. Its line is checked against the
+MMIO registers in V0, and against the tags, the victim, the LR reservations
+and the MSHRs, writeback entries and REQ credits kept for demand misses in
+V1, where it either takes an MSHR or is dropped. The reservations are
+compared with every way beside the victim choice, so the V1 decision gains
+only a select by the victim way.
+
+A prefetch takes its MSHR only in a cycle in which the request channel sends
+its GetS at once, and is dropped when the channel is busy with a second beat,
+an acknowledgement, an older request or has no credit. The channel derives
+this from its registered state, so the answer does not depend on the
+allocation. The MMIO check and the cancel of a register write therefore
+hold for the cycle in which the GetS is sent, and a load can join the MSHR
+only after its GetS has left.
+
 Writeback entries free their data once their PutM beats are sent and keep
 the address until PutAck. The protocol and its races are described in the
 protocol note.
@@ -435,6 +453,111 @@ of its thread until every older store has drained.
 
 An MMIO load is one uncached read at its turn. An MMIO store drains in order
 as an uncached write, and the thread's next store waits for its response.
+
+Prefetcher
+----------
+
+Each thread has a stride prefetcher and a next-line prefetcher, both in
+``lvl_pf``. They only ask the miss pipe for lines, so a prefetch adds no path
+to the load pipes, no L2 message and no MSHR kind, and it never touches a load
+value or an ordering rule. Both are off after reset. The unit sees three
+things: one training record per load pipe and cycle, the thread's PF_CTRL
+byte, and the MMIO registers.
+
+The load pipes register the record after LS3. A load sends one on its first
+pass that returns its data or leaves it waiting for a fill, and its LQ entry
+then keeps a trained bit so that its replays send none. Replays after a fill
+arrive long after younger loads of the same PC have trained, and they would
+otherwise undo the stride. The record carries the PC hash, the virtual address,
+the physical page and page size of the first part, and whether the pass took
+a new MSHR.
+
+Every thread has eight table entries in flops, indexed by PC hash bits [2:0]
+and tagged with bits [7:3]. An entry holds the whole 64-bit last address, a
+13-bit signed stride, a 2-bit confidence and the virtual line number of its
+last request. The full address costs 51 flops per entry over a 13-bit one,
+but without it a delta of 4 KiB or more can alias to a short stride. The
+update rule is the one of the interface specification. A delta that is one to
+four times the stride counts as a match, because two loads of one PC can issue
+in one cycle and pipe 1's record is dropped when both address one entry.
+
+The unit is a pipeline of five stages:
+
+===== ============================================================================
+stage work
+===== ============================================================================
+P1    records registered with their entry decoded; pipe 1's dropped when it shares pipe 0's entry
+P2    entry read, tag compare, low 13 bits of the delta, zero and near (under 4 KiB) flags
+P3    update rule and table write, stride multiples, target distance in lines
+P4    target line, last-request compare and write, page check, physical line
+P5    MMIO check, duplicate and full check, push into the thread's queue
+===== ============================================================================
+
+The entry's one-hot select is decoded from the record's ports in P1 and
+travels with the record, so no later stage decodes a thread and index. P2
+needs no 64-bit subtract. The delta is under 4 KiB in magnitude exactly when
+the record's page number minus the entry's equals the borrow of the page
+offsets, or one less than it with unequal offsets. P2 compares the entry's
+page number with the record's page number and its two neighbours, which are
+formed while the entry is read.
+
+P2 reads an entry that P3 may write at the end of the same cycle. Every
+update leaves the entry valid with the record's tag and ``last = va``, so P2
+takes these three fields from P3's registers and needs nothing that P3
+computes. Whether P3 holds the record's entry is found in P1, against the
+records then in P2, so the select of the 64-bit address comes from a
+register. P2 also reads the stride and confidence. A record whose entry P3
+held takes in P3 the stride and confidence that the older record left, which
+P4 holds, and every other record takes what P2 read, so P3 starts from
+registers. The last request is read in P3 and written in P4, and P3 takes it
+from P4 when P4 writes the same entry in that cycle. A new allocation in P3
+clears it in the same cycle in which an older record of the same entry writes
+it in P4, and the allocation wins.
+
+The multiply of the distance and the stride is 4 by 13 bits and sits in P3
+beside the multiple compare. P4 adds the target distance to the low 12 bits
+of the record's line number, and the carry of -1, 0 or +1 selects the next
+12 bits or one of their neighbours, which are formed from the register. A
+kept target lies in the training page, so above the 1 GiB page offset its
+line number is the record's. The page checks and the last-request compare
+use the carry and compares made in advance against all three neighbours, so
+the decision waits only for the 12-bit add. The table keeps the last request
+with the carry out of its low 24 bits unresolved, in two extra bits.
+
+A target is always a line offset from the training address, so the physical
+line is the record's physical page with the target's offset in the page,
+taken at 4 KiB, 2 MiB or 1 GiB. A target outside that page is dropped, and
+no translation is ever needed. The MMIO check compares line bits [55:6] under
+the mask, so a line that shares any byte with a region is dropped.
+
+Each thread's queue holds four lines, head first. P5 compares both pipes'
+targets with every queued line of their thread in parallel and picks pipe 0's
+target over pipe 1's afterwards. The arbiter keeps its offer in a register
+that drives the miss pipe. The offered line stays at the head of its queue
+until the miss pipe takes it, so a new target of that line is still seen as
+a duplicate. The next offer is chosen as if the present one were taken, with
+the offered thread showing its second entry, and the ready input only
+selects between holding and loading. One request can therefore leave in
+every cycle.
+
+A clear of a thread (its PF_CTRL byte changed, or its active bit fell)
+empties its table and queue at the next edge, drops its records in P1 to P5
+and drops its offer unless the miss pipe takes it in that cycle. A write to an
+MMIO register empties every queue. The offer is withheld in the write's
+cycle and the miss pipe sees the cancel, which stops a prefetch that it holds
+before an MSHR is given.
+
+The flops of the default build are:
+
+=========================================== ======
+part                                        flops
+=========================================== ======
+stride table, 32 entries of 146             4,672
+request queues, 4 of 203                    812
+pipeline P1 to P5, 2 pipes of 621           1,242
+offer, arbiter and active bits              59
+total                                       6,785
+=========================================== ======
 
 Budgets
 -------

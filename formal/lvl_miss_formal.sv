@@ -160,6 +160,18 @@ module lvl_miss_formal (
       .m_own_id       (),
       .s_pf_valid     (pf_valid),
       .s_pf_line      (line_of(pf_line)),
+      .s_pfq_valid    (1'b0),
+      .s_pfq_line     ('0),
+      .m_pfq_ready    (),
+      .s_pfq_cancel   (1'b0),
+      .s_pfq_reserve  ('0),
+      .s_mmio_base    ('0),
+      .s_mmio_mask    ('0),
+      .s_mmio_en      ('0),
+      .s_resv_valid   ('0),
+      .s_resv_line    ('0),
+      .m_pfq_sent     (),
+      .m_pfq_useful   (),
       .s_ucw_valid    (1'b0),
       .s_ucw_addr     ('0),
       .s_ucw_size     ('0),
@@ -228,6 +240,7 @@ module lvl_miss_formal (
       .m_fil_way      (),
       .m_fil_tag      (),
       .m_fil_state    (),
+      .m_fil_pf       (),
       .m_mrd_valid    (),
       .m_mrd_part     (),
       .m_mrd_set      (),
@@ -458,9 +471,9 @@ module lvl_miss_formal (
         assert (l2req_id < `LVL_L2_ID_W'(M) && mshr_valid[l2req_id[1:0]] && !error_pend[l2req_id[1:0]] &&
                 mshr_phase[l2req_id[1:0]*2+:2] == PHASE_SENT &&
                 mshr_line[l2req_id[1:0]*LINE_W+:LINE_W] == req_line);
-      if (u_miss.u_mshr.v1_valid_reg && !u_miss.u_mshr.v1_mw_reg)
-        assert (u_miss.u_mshr.v1_id_reg < `LVL_MSHR_ID_W'(M) && mshr_valid[u_miss.u_mshr.v1_id_reg[1:0]] &&
-                mshr_phase[u_miss.u_mshr.v1_id_reg[1:0]*2+:2] == PHASE_VICTIM);
+      if (u_miss.u_mshr.u_pipe.v1_valid_reg && !u_miss.u_mshr.u_pipe.v1_mw_reg)
+        assert (u_miss.u_mshr.u_pipe.v1_id_reg < `LVL_MSHR_ID_W'(M) && mshr_valid[u_miss.u_mshr.u_pipe.v1_id_reg[1:0]] &&
+                mshr_phase[u_miss.u_mshr.u_pipe.v1_id_reg[1:0]*2+:2] == PHASE_VICTIM);
       for (int i = 0; i < M; i++) begin
         if (get_out_reg[i])
           assert (mshr_valid[i] && mshr_phase[i*2+:2] == PHASE_SENT && !error_pend[i] &&

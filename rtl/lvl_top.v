@@ -339,6 +339,10 @@ module lvl_top #(
   wire own_valid;
   wire [`LVL_LINE_W-1:0] pf_line;
   wire pf_valid;
+  wire pfq_ready;
+  wire pfq_sent;
+  wire [1:0] pfq_useful;
+  wire fil_pf;
   wire [`LVL_EXC_W-1:0] pr0_cause;
   wire [`LVL_XLEN-1:0] pr0_data;
   wire pr0_exc;
@@ -384,13 +388,9 @@ module lvl_top #(
   wire [2*`LVL_XLEN-1:0] res_tval;
   wire [2-1:0] res_valid;
   wire [2-1:0] rp_err;
-  // Prefetcher training fields of the LQ, read by no unit until the load
-  // pipes carry them to the prefetcher.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*`LVL_PCH_W-1:0] rd_pch;
   wire [2*`LVL_PCH_W-1:0] rp_pch;
   wire [2-1:0] rp_trained;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*`LVL_LQ_ID_W-1:0] rp_lq_id;
   wire [2-1:0] rp_next;
   wire [2*`LVL_OP_W-1:0] rp_op;
@@ -476,20 +476,12 @@ module lvl_top #(
   wire [3-1:0] tlbr_miss;
   wire [3-1:0] tlbr_mq_full;
   wire [3*`LVL_PA_W-1:0] tlbr_pa;
-  // The store pipe takes no page size, and the training records and the
-  // useful count have no reader in this build.
+  // The store pipe takes no page size.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3*`LVL_PGSZ_W-1:0] tlbr_pgsz;
-  wire [1:0] lqu_trained;
-  wire [1:0] pft_valid;
-  wire [2*`LVL_TID_W-1:0] pft_tid;
-  wire [2*`LVL_PCH_W-1:0] pft_pch;
-  wire [2*`LVL_XLEN-1:0] pft_va;
-  wire [2*(`LVL_PA_W-12)-1:0] pft_page;
-  wire [2*`LVL_PGSZ_W-1:0] pft_pgsz;
-  wire [1:0] pft_alloc;
-  wire [1:0] pf_useful;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] lqu_trained;
+  wire [1:0] pf_useful;
   wire [3-1:0] tlbr_pf;
   wire [3*`LVL_WALK_ID_W-1:0] tlbr_walk_id;
   wire [`LVL_PCH_W-1:0] train_ld_pch;
@@ -524,6 +516,27 @@ module lvl_top #(
   wire [THREADS-1:0] perf_squash;
   wire perf_fill;
   wire perf_probe;
+
+  // PREFETCH
+  wire [1:0] pft_valid;
+  wire [2*`LVL_TID_W-1:0] pft_tid;
+  wire [2*`LVL_PCH_W-1:0] pft_pch;
+  wire [2*`LVL_XLEN-1:0] pft_va;
+  wire [2*(`LVL_PA_W-`LVL_PAGE_OFF_W)-1:0] pft_page;
+  wire [2*`LVL_PGSZ_W-1:0] pft_pgsz;
+  wire [1:0] pft_alloc;
+  wire [THREADS*`LVL_PF_CTRL_W-1:0] csr_pf_ctrl;
+  wire [THREADS-1:0] csr_pf_clear;
+  wire [`LVL_PF_RSV_W-1:0] csr_pf_reserve;
+  wire pfq_valid;
+  wire [`LVL_LINE_W-1:0] pfq_line;
+  wire pfq_cancel;
+  wire [THREADS-1:0] resv_valid;
+  wire [THREADS*`LVL_LINE_W-1:0] resv_line;
+  wire [`LVL_MAX_THREADS-1:0] resv_valid_all;
+  wire [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line_all;
+  wire csr_mmio_write;
+  wire [2:0] perf_pf_useful;
 
   // EVENT BUSES
   wire [2:0] snp_valid;
@@ -574,6 +587,21 @@ module lvl_top #(
   // THIRD TAG COPY REQUESTERS
   assign t3q_valid_all = {t3m_valid, t3q_valid, t3p_valid};
   assign t3q_set_all = {t3m_set, t3q_set, t3p_set};
+
+  // PREFETCH
+  // The miss pipe sees the reservations of four threads, those of absent
+  // threads held clear.
+  generate
+    if (THREADS < `LVL_MAX_THREADS) begin : g_resv_pad
+      assign resv_valid_all = {{(`LVL_MAX_THREADS - THREADS) {1'b0}}, resv_valid};
+      assign resv_line_all = {{((`LVL_MAX_THREADS - THREADS) * `LVL_LINE_W) {1'b0}}, resv_line};
+    end else begin : g_resv_all
+      assign resv_valid_all = resv_valid;
+      assign resv_line_all = resv_line;
+    end
+  endgenerate
+
+  assign perf_pf_useful = {1'b0, pf_useful} + {1'b0, pfq_useful};
 
   // PERFORMANCE EVENTS
   reg [THREADS-1:0] squash_seen_reg;
@@ -754,7 +782,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[0]),
       .s_rd_pred_pos(rd_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[0]),
-      .s_rd_pch({`LVL_PCH_W{1'b0}}),
+      .s_rd_pch(rd_pch[0*`LVL_PCH_W +: `LVL_PCH_W]),
       .s_rp_valid(rp_valid[0]),
       .s_rp_lq_id(rp_lq_id[0*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -768,8 +796,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[0]),
       .s_rp_pred_pos(rp_pred_pos[0*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[0]),
-      .s_rp_pch({`LVL_PCH_W{1'b0}}),
-      .s_rp_trained(1'b0),
+      .s_rp_pch(rp_pch[0*`LVL_PCH_W +: `LVL_PCH_W]),
+      .s_rp_trained(rp_trained[0]),
       .m_tlbq_valid(tlbq_valid[0]),
       .m_tlbq_tid(tlbq_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[0*`LVL_XLEN +: `LVL_XLEN]),
@@ -921,7 +949,7 @@ module lvl_top #(
       .s_rd_pred_valid(rd_pred_valid[1]),
       .s_rd_pred_pos(rd_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rd_err(rd_err[1]),
-      .s_rd_pch({`LVL_PCH_W{1'b0}}),
+      .s_rd_pch(rd_pch[1*`LVL_PCH_W +: `LVL_PCH_W]),
       .s_rp_valid(rp_valid[1]),
       .s_rp_lq_id(rp_lq_id[1*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .s_rp_va(rp_va[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -935,8 +963,8 @@ module lvl_top #(
       .s_rp_pred_valid(rp_pred_valid[1]),
       .s_rp_pred_pos(rp_pred_pos[1*`LVL_SQ_POS_W +: `LVL_SQ_POS_W]),
       .s_rp_err(rp_err[1]),
-      .s_rp_pch({`LVL_PCH_W{1'b0}}),
-      .s_rp_trained(1'b0),
+      .s_rp_pch(rp_pch[1*`LVL_PCH_W +: `LVL_PCH_W]),
+      .s_rp_trained(rp_trained[1]),
       .m_tlbq_valid(tlbq_valid[1]),
       .m_tlbq_tid(tlbq_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_tlbq_base(tlbq_base[1*`LVL_XLEN +: `LVL_XLEN]),
@@ -1257,7 +1285,7 @@ module lvl_top #(
       .s_lqu_fwd_pos(lqu_fwd_pos),
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
-      .s_lqu_trained(2'b00),
+      .s_lqu_trained(lqu_trained),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
@@ -1530,7 +1558,7 @@ module lvl_top #(
       .s_fil_way(fil_way),
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
-      .s_fil_pf(1'b0),
+      .s_fil_pf(fil_pf),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
@@ -1579,6 +1607,18 @@ module lvl_top #(
       .m_own_id(own_id),
       .s_pf_valid(pf_valid),
       .s_pf_line(pf_line),
+      .s_pfq_valid(pfq_valid),
+      .s_pfq_line(pfq_line),
+      .m_pfq_ready(pfq_ready),
+      .s_pfq_cancel(pfq_cancel),
+      .s_pfq_reserve(csr_pf_reserve),
+      .s_mmio_base(csr_mmio_base),
+      .s_mmio_mask(csr_mmio_mask),
+      .s_mmio_en(csr_mmio_en),
+      .s_resv_valid(resv_valid_all),
+      .s_resv_line(resv_line_all),
+      .m_pfq_sent(pfq_sent),
+      .m_pfq_useful(pfq_useful),
       .s_ucw_valid(ucw_valid),
       .s_ucw_addr(ucw_addr),
       .s_ucw_size(ucw_size),
@@ -1647,6 +1687,7 @@ module lvl_top #(
       .m_fil_way(fil_way),
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
+      .m_fil_pf(fil_pf),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),
@@ -1680,6 +1721,8 @@ module lvl_top #(
       .s_flush_rob(flush_rob),
       .s_turn_valid(s_turn_valid),
       .s_turn_rob(s_turn_rob),
+      .m_resv_valid(resv_valid),
+      .m_resv_line(resv_line),
       .s_scq_valid(scq_valid),
       .s_scq_tid(scq_tid),
       .s_scq_line(scq_line),
@@ -1730,8 +1773,34 @@ module lvl_top #(
       .s_ares_ready(ares_ready)
   );
 
-  lvl_csr #(
+  lvl_pf #(
       .THREADS(THREADS)
+  ) u_pf (
+      .clk(clk),
+      .rst(rst),
+      .s_pft_valid(pft_valid),
+      .s_pft_tid(pft_tid),
+      .s_pft_pch(pft_pch),
+      .s_pft_va(pft_va),
+      .s_pft_page(pft_page),
+      .s_pft_pgsz(pft_pgsz),
+      .s_pft_alloc(pft_alloc),
+      .s_active(s_active),
+      .s_csr_pf_ctrl(csr_pf_ctrl),
+      .s_csr_pf_clear(csr_pf_clear),
+      .s_csr_mmio_base(csr_mmio_base),
+      .s_csr_mmio_mask(csr_mmio_mask),
+      .s_csr_mmio_en(csr_mmio_en),
+      .s_csr_mmio_write(csr_mmio_write),
+      .m_pfq_valid(pfq_valid),
+      .m_pfq_line(pfq_line),
+      .s_pfq_ready(pfq_ready),
+      .m_pfq_cancel(pfq_cancel)
+  );
+
+  lvl_csr #(
+      .THREADS(THREADS),
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_csr (
       .clk(clk),
       .rst(rst),
@@ -1747,6 +1816,10 @@ module lvl_top #(
       .m_csr_mmio_en(csr_mmio_en),
       .m_csr_share_thresh(csr_share_thresh),
       .m_csr_mdp_interval(csr_mdp_interval),
+      .m_csr_mmio_write(csr_mmio_write),
+      .m_csr_pf_ctrl(csr_pf_ctrl),
+      .m_csr_pf_clear(csr_pf_clear),
+      .m_csr_pf_reserve(csr_pf_reserve),
       .s_active(s_active),
       .s_alloc_sq_parts(alloc_sq_parts),
       .s_share_cap(share_cap),
@@ -1758,7 +1831,9 @@ module lvl_top #(
       .s_perf_replays(rpl_valid),
       .s_perf_squashes(perf_squash),
       .s_perf_fills(perf_fill),
-      .s_perf_probes(perf_probe)
+      .s_perf_probes(perf_probe),
+      .s_perf_pf_gets(pfq_sent),
+      .s_perf_pf_useful(perf_pf_useful)
   );
 
 endmodule

@@ -9,7 +9,9 @@ rtl/lvl_dcache_data.v
 rtl/lvl_dcache_state.v
 rtl/lvl_dcache.v
 rtl/lvl_miss_victim.v
+rtl/lvl_miss_cam.v
 rtl/lvl_miss_mshr.v
+rtl/lvl_miss_pipe.v
 rtl/lvl_miss_fill.v
 rtl/lvl_miss_wb.v
 rtl/lvl_miss_probe.v
@@ -19,3 +21,4 @@ rtl/lvl_miss.v
 dv/unit/miss/tb_miss.sv
 dv/chk/lvl_dcache_chk.sv
 dv/chk/lvl_miss_chk.sv
+dv/chk/lvl_pf_drop_chk.sv
