@@ -764,8 +764,10 @@ Otherwise the prefetch takes an MSHR, evicts its clean victim like any miss,
 and sends GETS in the same cycle. The MSHR is marked as a prefetch.
 
 A load miss of any thread to the line of a marked MSHR joins it as a
-secondary miss and clears the mark. So does a load that finds the line in
-the fill pipeline of a marked MSHR. A store, AMO or SC that needs ownership
+secondary miss and clears the mark. A load that finds the line in the fill
+pipeline after the last GRANT beat has not joined: it waits for the install
+like any load there, and the mark stays. A load that joins in the cycle of
+the last GRANT beat has also joined after the GRANT ended. A store, AMO or SC that needs ownership
 of the line meets it as it meets any MSHR whose GETS is outstanding, and the
 mark stays. A probe meets it as any MSHR with no waiter. When the GRANT of a
 marked MSHR arrives, the line is installed with its prefetched bit set, and
@@ -773,7 +775,9 @@ its fill wakes whatever waits on the line, as every fill does (a store, AMO
 or SC that met the MSHR). A GRANT with error on a marked MSHR installs
 nothing and reports nothing, and a waiting store asks for the line again.
 Once a load has joined, the MSHR is an ordinary load miss, and a GRANT error
-gives the joined loads an access fault.
+gives the joined loads an access fault. A load that met the marked MSHR after
+the GRANT ended is woken without a fault when that GRANT has an error, replays
+and takes the outcome of its own miss.
 
 The prefetched bit of a line is cleared by the first load pass (a load or an
 LR) that finds the line present in the L1D, by the eviction of the line and
