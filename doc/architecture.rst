@@ -424,7 +424,10 @@ an acknowledgement, an older request or has no credit. The channel derives
 this from its registered state, so the answer does not depend on the
 allocation. The MMIO check and the cancel of a register write therefore
 hold for the cycle in which the GetS is sent, and a load can join the MSHR
-only after its GetS has left.
+only after its GetS has left. A prefetch also yields the cycle's allocation
+to a load pipe that allocates, and it needs two REQ credits beyond one for
+every MSHR whose request has not been sent. That count is deep, so like the
+tag checks it gates only the entry write and stays off the side's line CAM.
 
 Writeback entries free their data once their PutM beats are sent and keep
 the address until PutAck. The protocol and its races are described in the

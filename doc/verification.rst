@@ -738,7 +738,7 @@ unit_miss_4      4 MSHRs                                      20,000 cycles, see
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
 unit_miss_viol   16 MSHRs                                     the L2 sends an uncached read and write response, a PutAck and Grant beats that nothing asked for, and one probe past its credits. The miss checker must flag each
 unit_miss_pf_1   16 MSHRs                                     20,000 cycles with prefetch requests and moving MMIO regions, seed 5
-unit_miss_pf_4   4 MSHRs                                      60,000 cycles with prefetch requests and moving MMIO regions, seed 6
+unit_miss_pf_4   4 MSHRs                                      150,000 cycles with prefetch requests and moving MMIO regions, seed 6
 ================ ============================================ ====================================================================
 
 Parameter sweep

@@ -183,7 +183,7 @@ module lvl_miss #(
   wire [N-1:0] mshr_getm;
   wire [N-1:0] mshr_upgrade;
   wire [N-1:0] mshr_pf;
-  wire req_spare;
+  wire [5:0] req_credit;
   wire new_room;
   wire fill_free_valid;
   wire [`LVL_MSHR_ID_W-1:0] fill_free_id;
@@ -342,7 +342,7 @@ module lvl_miss #(
       .evict_line     (evict_line),
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
-      .req_spare      (req_spare),
+      .req_credit     (req_credit),
       .new_room       (new_room),
       .new_valid      (new_valid),
       .new_id         (new_id),
@@ -528,7 +528,7 @@ module lvl_miss #(
       .mshr_getm      (mshr_getm),
       .req_sent_valid (req_sent_valid),
       .req_sent_id    (req_sent_id),
-      .req_spare      (req_spare),
+      .req_credit     (req_credit),
       .new_room       (new_room),
       .new_valid      (new_valid),
       .new_id         (new_id),

@@ -32,7 +32,7 @@ module lvl_miss_chan #(
     input  [            MSHR_ENTRIES-1:0] mshr_getm,
     output                                req_sent_valid,
     output [          `LVL_MSHR_ID_W-1:0] req_sent_id,
-    output                                req_spare,
+    output [                         5:0] req_credit,
     output                                new_room,
     input                                 new_valid,
     input  [          `LVL_MSHR_ID_W-1:0] new_id,
@@ -163,8 +163,7 @@ module lvl_miss_chan #(
   wire free = !beat1_reg;
   wire ack_ok = (ack_credit_reg != {CREDIT_W{1'b0}});
   wire req_ok = (req_credit_reg != {CREDIT_W{1'b0}});
-  // A prefetch needs a REQ credit beyond the one a demand miss would take.
-  assign req_spare = (req_credit_reg >= 6'd2);
+  assign req_credit = req_credit_reg;
   wire pick_gack = free && ack_ok && (|gack_pend_reg);
   wire pick_pack = free && ack_ok && !pick_gack && ack_valid;
   wire req_free = free && !pick_pack && !pick_gack && req_ok;

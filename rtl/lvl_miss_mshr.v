@@ -103,7 +103,7 @@ module lvl_miss_mshr #(
     // REQUEST CHANNEL
     input                       req_sent_valid,
     input  [`LVL_MSHR_ID_W-1:0] req_sent_id,
-    input                       req_spare,
+    input  [               5:0] req_credit,
     input                       new_room,
     output                      new_valid,
     output [`LVL_MSHR_ID_W-1:0] new_id,
@@ -321,8 +321,9 @@ module lvl_miss_mshr #(
   // A prefetch request whose line or victim fails in V1 writes no entry, and
   // neither does one whose GetS cannot leave in this cycle. Its MMIO check
   // and cancel then hold for the GetS, which an MMIO register write could
-  // otherwise overtake.
-  wire pfq_go = pfq_fit && new_room;
+  // otherwise overtake. It also yields the cycle to a load pipe that
+  // allocates.
+  wire pfq_go = pfq_fit && new_room && !alloc0 && !alloc1;
   wire side_alloc = allocs && !(side_pfq && !pfq_go);
   wire pfq_alloc = side_pfq && side_alloc;
 
@@ -458,7 +459,7 @@ module lvl_miss_mshr #(
       .snq_room      (snq_room),
       .load_takes    (load_takes),
       .own_pend      (own_pend_reg),
-      .req_spare     (req_spare),
+      .req_credit    (req_credit),
       .v1_load       (v1_load),
       .v1_pf         (v1_pf),
       .v1_lq_id      (v1_lq_id),

@@ -69,7 +69,7 @@ module lvl_miss_pipe #(
 
     // OTHER DEMAND AND REQUEST CREDITS
     input own_pend,
-    input req_spare,
+    input [5:0] req_credit,
 
     // V1 LOOKUP FOR THE WAITING LOAD OR THE PREFETCH
     output                    v1_load,
@@ -108,6 +108,7 @@ module lvl_miss_pipe #(
   localparam OFF_W = `LVL_LINE_OFF_W;
 
   localparam [1:0] PHASE_VICTIM = 2'd0;
+  localparam [1:0] PHASE_SENT = 2'd3;
 
   // One-hot select of an entry by its ID, which is wider than needed when
   // there are fewer than 16 MSHRs.
@@ -327,13 +328,16 @@ module lvl_miss_pipe #(
 
   // MSHRs, writeback entries and credits kept for demand misses
   reg [ID_W:0] free_count;
+  reg [6:0] credit_need;  // one REQ credit per unsent MSHR request, and two more
   reg [2:0] wb_free_count;
   integer c;
 
   always @* begin
-    free_count = {(ID_W + 1) {1'b0}};
+    free_count  = {(ID_W + 1) {1'b0}};
+    credit_need = 7'd2;
     for (c = 0; c < N; c = c + 1) begin
-      free_count = free_count + {{ID_W{1'b0}}, !mshr_valid[c]};
+      free_count  = free_count + {{ID_W{1'b0}}, !mshr_valid[c]};
+      credit_need = credit_need + {6'd0, mshr_valid[c] && (mshr_phase[c*2+:2] != PHASE_SENT)};
     end
     wb_free_count = 3'd0;
     for (c = 0; c < `LVL_WB_ENTRIES; c = c + 1) begin
@@ -349,16 +353,16 @@ module lvl_miss_pipe #(
   wire pfq_reserve_low = (free_count <= {1'b0, pfq_reserve});
   wire pfq_waiter = mw_valid || own_pend;
   wire pfq_wb_low = (wb_free_count < 3'd2);
-  wire pfq_credit_low = !req_spare;
+  wire pfq_credit_low = ({1'b0, req_credit} < credit_need);
   wire pfq_mmio = v1_mmio_reg;
   wire pfq_cancelled = v1_cancel_reg || pfq_cancel;
 
   // The checks on registered state decide whether the request asks for the
   // side at all, and those on the tag read only gate its entry write, which
-  // keeps the tag read off the side's line CAM.
-  assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_credit_low && !pfq_mmio &&
-                    !pfq_cancelled;
+  // keeps the tag read off the side's line CAM. The credit count is deep
+  // enough to be kept off it too.
+  assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_mmio && !pfq_cancelled;
   assign v1_pfq = v1_pfq_reg;
-  assign pfq_fit = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved;
+  assign pfq_fit = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved && !pfq_credit_low;
 
 endmodule

@@ -18,6 +18,7 @@ module lvl_pf_drop_chk #(
     input logic                                    s_mw_valid,
     input logic                                    own_pend,
     input logic [               MSHR_ENTRIES-1:0] mshr_valid,
+    input logic [             MSHR_ENTRIES*2-1:0] mshr_phase,
     input logic [   MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
     input logic [               MSHR_ENTRIES-1:0] mshr_mark,
     input logic [             `LVL_WB_ENTRIES-1:0] wb_busy,
@@ -47,13 +48,20 @@ module lvl_pf_drop_chk #(
   default disable iff (rst);
 
   // RULES OF THE CURRENT CYCLE
+  localparam logic [1:0] PHASE_SENT = 2'd3;
+
   int free_mshrs;
+  int unsent;
   int free_wb;
   logic victim_reserved;
 
   always_comb begin
     free_mshrs = 0;
-    for (int i = 0; i < N; i++) free_mshrs += !mshr_valid[i];
+    unsent = 0;
+    for (int i = 0; i < N; i++) begin
+      free_mshrs += !mshr_valid[i];
+      unsent += mshr_valid[i] && (mshr_phase[i*2+:2] != PHASE_SENT);
+    end
     free_wb = 0;
     for (int b = 0; b < `LVL_WB_ENTRIES; b++) free_wb += !wb_busy[b];
     victim_reserved = 1'b0;
@@ -62,7 +70,7 @@ module lvl_pf_drop_chk #(
     end
   end
 
-  wire rules_ok = (free_mshrs > int'(s_pfq_reserve)) && (free_wb >= 2) && (req_credit >= 6'd2) && !s_mw_valid &&
+  wire rules_ok = (free_mshrs > int'(s_pfq_reserve)) && (free_wb >= 2) && (int'(req_credit) >= unsent + 2) && !s_mw_valid &&
                   !own_pend && !wba_valid && !victim_reserved;
 
   // PREFETCH ALLOCATIONS
@@ -164,6 +172,10 @@ module lvl_pf_drop_chk #(
   a_pf_one_alloc :
   assert property ($onehot0(pf_new));
 
+  // A prefetch never takes the allocation of a load miss in LS1.
+  a_pf_no_load_alloc :
+  assert property ((|pf_new) |-> (m_mr_status[1:0] != MR_ALLOC) && (m_mr_status[3:2] != MR_ALLOC));
+
   a_pf_gets_not_mmio :
   assert property (req_pf_gets |-> !req_mmio_q);
 
@@ -204,6 +216,7 @@ bind lvl_miss lvl_pf_drop_chk #(
     .s_mw_valid   (s_mw_valid),
     .own_pend     (u_mshr.own_pend_reg),
     .mshr_valid   (u_mshr.valid_reg),
+    .mshr_phase   (u_mshr.phase_reg),
     .mshr_line    (u_mshr.line_reg),
     .mshr_mark    (u_mshr.mark_reg),
     .wb_busy      (wb_busy),
