@@ -362,7 +362,7 @@ module lvl_miss_pipe #(
   // keeps the tag read off the side's line CAM. The credit count is deep
   // enough to be kept off it too.
   assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_mmio && !pfq_cancelled;
-  assign v1_pfq = v1_pfq_reg;
-  assign pfq_fit = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved && !pfq_credit_low;
+  assign v1_pfq   = v1_pfq_reg;
+  assign pfq_fit  = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved && !pfq_credit_low;
 
 endmodule
