@@ -287,16 +287,16 @@ module tb_miss;
   bit cfg_prefetch;
   initial cfg_prefetch = $test$plusargs("prefetch");
 
-  logic pfq_valid = 1'b0;
+  logic pfq_valid;
   logic [`LVL_LINE_W-1:0] pfq_line;
   logic pfq_ready;
-  logic pfq_cancel = 1'b0;
-  logic [`LVL_MSHR_ID_W-1:0] pfq_reserve = '0;
-  logic [2*PA_W-1:0] mmio_base = '0;
-  logic [2*PA_W-1:0] mmio_mask = '0;
-  logic [1:0] mmio_en = '0;
-  logic [`LVL_MAX_THREADS-1:0] resv_valid = '0;
-  logic [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line = '0;
+  logic pfq_cancel;
+  logic [`LVL_MSHR_ID_W-1:0] pfq_reserve;
+  logic [2*PA_W-1:0] mmio_base;
+  logic [2*PA_W-1:0] mmio_mask;
+  logic [1:0] mmio_en;
+  logic [`LVL_MAX_THREADS-1:0] resv_valid;
+  logic [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line;
   logic pfq_sent;
   logic [1:0] pfq_useful;
   logic fil_pf;
@@ -328,7 +328,13 @@ module tb_miss;
   always @(posedge clk) begin
     pfq_cancel <= 1'b0;
     if (rst) begin
-      pfq_valid <= 1'b0;
+      pfq_valid  <= 1'b0;
+      pfq_line   <= '0;
+      mmio_base  <= '0;
+      mmio_mask  <= '0;
+      mmio_en    <= '0;
+      resv_valid <= '0;
+      resv_line  <= '0;
     end else begin
       if (pfq_valid && pfq_ready) begin
         stat_pfq_taken++;
@@ -365,9 +371,7 @@ module tb_miss;
     end
   end
 
-  initial begin
-    if (cfg_prefetch) pfq_reserve = `LVL_MSHR_ID_W'($urandom_range(MSHR_ENTRIES / 4));
-  end
+  initial pfq_reserve = $test$plusargs("prefetch") ? `LVL_MSHR_ID_W'($urandom_range(MSHR_ENTRIES / 4)) : '0;
 
   lvl_miss #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
