@@ -168,7 +168,7 @@ module lvl_pf_queue #(
     pick_tid   = {TID_W{1'b0}};
     pick_line  = head[0+:LINE_W];
     for (j = THREADS; j >= 1; j = j - 1) begin
-      turn = ({{(32 - TID_W) {1'b0}}, last_tid_reg} + j) % THREADS;
+      turn = ({{(32 - TID_W) {1'b0}}, last_tid_reg} + j) & (THREADS - 1);
       for (t = 0; t < THREADS; t = t + 1) begin
         if (t == turn && ready[t]) begin
           pick_valid = 1'b1;
