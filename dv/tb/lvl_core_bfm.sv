@@ -986,6 +986,8 @@ module lvl_core_bfm
         ld_uop[p].ld_issued = 1;
         ld_uop[p].issue_cycle = cycle;
         ld_uop[p].ld_pipe = p;
+        if (ld_issue_logging)
+          ld_issue_log.push_back('{cycle: cycle, pipe: p, tid: TID, uop: ld_uop[p]});
         if (ld_uop[p].check_fwd) begin
           lvl_uop u;
           u = ld_uop[p];

@@ -144,7 +144,9 @@ module lvl_l2_bfm
                "L2: %s for %s while a request for it is outstanding", kind, line_name(line)));
     if (state.putm_wait)
       tb_error($sformatf("L2: %s for %s before its PutAck", kind, line_name(line)));
-    if (is_mmio(msg.addr)) tb_error($sformatf("L2: %s for %s, which is MMIO space", kind, line_name(line)));
+    if (is_mmio_reg_prev(msg.addr))
+      tb_error($sformatf("L2: %s for %s, which is MMIO space under the registers", kind, line_name(line)));
+    if (l2_get_logging) l2_get_log.push_back('{cycle: cycle, op: msg.op, id: msg.id, line: line});
     model.miss_sent(line);
     if (get_id_line.exists(msg.id))
       tb_error($sformatf(
@@ -172,6 +174,8 @@ module lvl_l2_bfm
       tb_error($sformatf("L2: second PutM for %s or writeback ID %0d", line_name(line), msg.id));
     if (state.gets.size() > 0)
       tb_error($sformatf("L2: PutM for %s with a miss outstanding", line_name(line)));
+    if (is_mmio_reg_prev(msg.addr))
+      tb_error($sformatf("L2: PutM for %s, which is MMIO space under the registers", line_name(line)));
     void'(model.check_line(line, msg.data, "PutM data"));
     model.putm_sent(line);
     l2_mem[line] = msg.data;
@@ -697,6 +701,7 @@ module lvl_l2_bfm
       end
     end
     stat_gets_outstanding += get_id_line.size();
+    l2_gets_open = get_id_line.size();
     // quiet and recalled, worked out only at the end of a test
     l2_credits_home = credit_due[REQ].size() == 0 && credit_due[ACK].size() == 0 && credit_pulse == 0;
     if (l2_drain) begin

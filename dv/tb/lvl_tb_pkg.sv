@@ -315,6 +315,27 @@ package lvl_tb_pkg;
   bit l2_credits_home = 0;  // no credit return pending or in flight
   bit walker_idle = 0;
 
+  // Misses on the request channel in order, kept while l2_get_logging is set
+  typedef struct {
+    longint cycle;
+    int op;  // GETS or GETM
+    int id;
+    bit [`LVL_LINE_W-1:0] line;
+  } l2_get_t;
+  l2_get_t l2_get_log[$];
+  bit l2_get_logging = 0;
+  int l2_gets_open = 0;  // misses sent and not yet granted
+
+  // Loads taken on the load ports from the core, kept while ld_issue_logging is set
+  typedef struct {
+    longint cycle;
+    int pipe;
+    int tid;
+    lvl_uop uop;
+  } ld_issue_t;
+  ld_issue_t ld_issue_log[$];
+  bit ld_issue_logging = 0;
+
   // Error records that make an exception or a dropped store legal
   longint grant_err_at[bit [`LVL_LINE_W-1:0]];
   longint uc_err_at[bit [`LVL_PA_W-1:0]];
@@ -377,6 +398,31 @@ package lvl_tb_pkg;
     for (int region = 0; region < 2; region++)
     if (mmio_mask[region] != 0 && ((64'(pa) & mmio_mask[region]) == (mmio_base[region] & mmio_mask[region])))
       return 1;
+    return 0;
+  endfunction
+
+  // MMIO regions as the LSU's registers hold them. The bench follows every
+  // write on the register port, so this copy never waits for the test's own
+  // view above. A message on the request channel leaves a flop, so it is
+  // judged by the registers of the cycle before it (mmio_reg_prev).
+  bit [63:0] mmio_reg_base[2] = '{default: 0};
+  bit [63:0] mmio_reg_mask[2] = '{default: 0};
+  bit [63:0] mmio_reg_prev_base[2] = '{default: 0};
+  bit [63:0] mmio_reg_prev_mask[2] = '{default: 0};
+
+  function automatic bit in_region(bit [`LVL_PA_W-1:0] pa, bit [63:0] base, bit [63:0] mask);
+    return mask != 0 && ((64'(pa) & mask) == (base & mask));
+  endfunction
+
+  function automatic bit is_mmio_reg(bit [`LVL_PA_W-1:0] pa);
+    for (int region = 0; region < 2; region++)
+    if (in_region(pa, mmio_reg_base[region], mmio_reg_mask[region])) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit is_mmio_reg_prev(bit [`LVL_PA_W-1:0] pa);
+    for (int region = 0; region < 2; region++)
+    if (in_region(pa, mmio_reg_prev_base[region], mmio_reg_prev_mask[region])) return 1;
     return 0;
   endfunction
 

@@ -1588,6 +1588,11 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
+    "dir_pf_stride", "dir_pf_next_line", "dir_pf_page", "dir_pf_large_stride", "dir_pf_replay_train",
+        "dir_pf_mmio", "dir_pf_mmio_move", "dir_pf_ctrl": begin
+      pf_run(test_name);
+      finish_test();
+    end
     "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",
         "rv_fwd_drain_window", "rv_fwd_flush", "rv_fwd_probe": begin
       wait_reset_done();

@@ -4,6 +4,7 @@
 module tb
   import lvl_tb_pkg::*;
   import lvl_tso_pkg::*;
+  import lvl_pf_pkg::*;
 #(
     parameter int THREADS = 4,
     parameter int LQ_ENTRIES = 72,
@@ -567,6 +568,27 @@ module tb
     csr_access(0, addr, 0, value);
   endtask
 
+  // MMIO REGISTER IMAGE
+  always @(posedge clk) begin
+    if (rst) begin
+      mmio_reg_base <= '{default: 0};
+      mmio_reg_mask <= '{default: 0};
+      mmio_reg_prev_base <= '{default: 0};
+      mmio_reg_prev_mask <= '{default: 0};
+    end else begin
+      mmio_reg_prev_base <= mmio_reg_base;
+      mmio_reg_prev_mask <= mmio_reg_mask;
+      if (s_csr_valid && m_csr_ready && s_csr_write)
+        case (s_csr_addr)
+          8'h10: mmio_reg_base[0] <= s_csr_wdata;
+          8'h18: mmio_reg_mask[0] <= s_csr_wdata;
+          8'h20: mmio_reg_base[1] <= s_csr_wdata;
+          8'h28: mmio_reg_mask[1] <= s_csr_wdata;
+          default: ;
+        endcase
+    end
+  end
+
   // MONITORS
   // Sticky store errors need an injected error; the watchdog needs commits while work is in flight.
   always @(posedge clk) begin
@@ -648,5 +670,6 @@ module tb
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
   `include "rv_tests.sv"
+  `include "lvl_dir_pf.svh"
 
 endmodule
