@@ -1590,7 +1590,7 @@ initial begin
     end
     "dir_pf_stride", "dir_pf_next_line", "dir_pf_page", "dir_pf_large_stride", "dir_pf_replay_train",
         "dir_pf_mmio", "dir_pf_mmio_move", "dir_pf_ctrl": begin
-      pf_run(test_name);
+      prefetch_run(test_name);
       finish_test();
     end
     "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",

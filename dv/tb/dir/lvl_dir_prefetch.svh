@@ -1,27 +1,27 @@
 // Directed tests of the prefetcher, included inside module tb.
 
 // ADDRESS MAP
-localparam bit [63:0] PF_BASE = 64'h9000_0000;  // 16 MiB used by no other test, untranslated
-localparam bit [63:0] PF_VA4K = 64'h0_1000_0000;  // 4 KiB pages of the translated tests
-localparam bit [63:0] PF_PA4K = 64'h9100_0000;
-localparam bit [63:0] PF_VA2M = 64'h0_4000_0000;  // 2 MiB pages
-localparam bit [63:0] PF_PA2M = 64'h9400_0000;
-localparam bit [63:0] PF_VA1G = 64'h10_0000_0000;  // 1 GiB pages
-localparam bit [63:0] PF_PA1G = 64'h2_0000_0000;
-localparam bit [63:0] PF_VA1G_SV48 = 64'h4000_4000_0000;
-localparam bit [63:0] PF_VA2M_SV48 = 64'h3000_0020_0000;
+localparam bit [63:0] PREFETCH_BASE = 64'h9000_0000;  // 16 MiB used by no other test, untranslated
+localparam bit [63:0] PREFETCH_VA4K = 64'h0_1000_0000;  // 4 KiB pages of the translated tests
+localparam bit [63:0] PREFETCH_PA4K = 64'h9100_0000;
+localparam bit [63:0] PREFETCH_VA2M = 64'h0_4000_0000;  // 2 MiB pages
+localparam bit [63:0] PREFETCH_PA2M = 64'h9400_0000;
+localparam bit [63:0] PREFETCH_VA1G = 64'h10_0000_0000;  // 1 GiB pages
+localparam bit [63:0] PREFETCH_PA1G = 64'h2_0000_0000;
+localparam bit [63:0] PREFETCH_VA1G_SV48 = 64'h4000_4000_0000;
+localparam bit [63:0] PREFETCH_VA2M_SV48 = 64'h3000_0020_0000;
 
-localparam bit [`LVL_CSR_ADDR_W-1:0] PF_CTRL = 8'h58;
-localparam bit [`LVL_CSR_ADDR_W-1:0] PERF_PF_GETS = 8'hb0;
-localparam bit [`LVL_CSR_ADDR_W-1:0] PERF_PF_USEFUL = 8'hb8;
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_CTRL_ADDR = 8'h58;
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_GETS_ADDR = 8'hb0;
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_USEFUL_ADDR = 8'hb8;
 
-lvl_pf_model pf_model;
-int pf_issue_next = 0;  // first load issue not yet given to the model
-longint pf_demand_at[bit [`LVL_LINE_W-1:0]];  // first core issue of a load to each line
-int pf_mismatches = 0;
+lvl_pf_model prefetch_model;
+int prefetch_issue_next = 0;  // first load issue not yet given to the model
+longint prefetch_demand_at[bit [`LVL_LINE_W-1:0]];  // first core issue of a load to each line
+int prefetch_mismatches = 0;
 
 // FEEDING THE MODEL
-function automatic int pf_page_bits(int tid, bit [63:0] va);
+function automatic int prefetch_page_bits(int tid, bit [63:0] va);
   bit fault;
   bit [63:0] leaf;
   int level;
@@ -33,18 +33,18 @@ endfunction
 // Turn the loads taken from the core since the last call into training
 // records, one cycle at a time. In these tests a load trains on its first
 // pass, or, with one load in flight, on a later pass in the same order.
-function automatic void pf_feed();
+function automatic void prefetch_feed();
   pf_record_t recs[$];
   longint at = -1;
-  while (pf_issue_next < ld_issue_log.size()) begin
-    ld_issue_t issue = ld_issue_log[pf_issue_next++];
+  while (prefetch_issue_next < ld_issue_log.size()) begin
+    ld_issue_t issue = ld_issue_log[prefetch_issue_next++];
     lvl_uop u = issue.uop;
     bit exc;
     bit [`LVL_EXC_W-1:0] cause;
     bit [`LVL_PA_W-1:0] pa;
     pf_record_t rec;
     if (issue.cycle != at && recs.size() > 0) begin
-      pf_model.cycle_records(recs);
+      prefetch_model.cycle_records(recs);
       recs.delete();
     end
     at = issue.cycle;
@@ -56,89 +56,89 @@ function automatic void pf_feed();
     rec.tid = issue.tid;
     rec.pch = u.pch;
     rec.va = u.va;
-    rec.page_bits = pf_page_bits(issue.tid, u.va);
+    rec.page_bits = prefetch_page_bits(issue.tid, u.va);
     rec.page_pa = pa & ~((`LVL_PA_W'(1) << rec.page_bits) - 1);
-    rec.alloc = !pf_model.present.exists(pa[`LVL_PA_W-1:6]);
-    pf_model.present[pa[`LVL_PA_W-1:6]] = 1;
-    if (!pf_demand_at.exists(pa[`LVL_PA_W-1:6])) pf_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
+    rec.alloc = !prefetch_model.present.exists(pa[`LVL_PA_W-1:6]);
+    prefetch_model.present[pa[`LVL_PA_W-1:6]] = 1;
+    if (!prefetch_demand_at.exists(pa[`LVL_PA_W-1:6])) prefetch_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
     recs.push_back(rec);
   end
-  if (recs.size() > 0) pf_model.cycle_records(recs);
+  if (recs.size() > 0) prefetch_model.cycle_records(recs);
 endfunction
 
 // A GETS is a demand miss when a load of its line was taken before it, and a prefetch otherwise.
-function automatic bit pf_is_prefetch(l2_get_t get);
+function automatic bit prefetch_is_prefetch(l2_get_t get);
   if (get.op != `LVL_L2REQ_GETS) return 0;
-  return !(pf_demand_at.exists(get.line) && pf_demand_at[get.line] < get.cycle);
+  return !(prefetch_demand_at.exists(get.line) && prefetch_demand_at[get.line] < get.cycle);
 endfunction
 
-function automatic void pf_observed(int from, output l2_get_t seen[$]);
+function automatic void prefetch_observed(int from, output l2_get_t seen[$]);
   seen.delete();
   for (int i = from; i < l2_get_log.size(); i++)
-  if (pf_is_prefetch(l2_get_log[i])) seen.push_back(l2_get_log[i]);
+  if (prefetch_is_prefetch(l2_get_log[i])) seen.push_back(l2_get_log[i]);
 endfunction
 
 // Prefetch GETS from log entry get_from on against the model's targets from expected_from on.
-function automatic int pf_compare(string what, int expected_from, int get_from);
+function automatic int prefetch_compare(string what, int expected_from, int get_from);
   l2_get_t seen[$];
-  int expected = pf_model.expected.size() - expected_from;
+  int expected = prefetch_model.expected.size() - expected_from;
   int bad = 0;
-  pf_observed(get_from, seen);
+  prefetch_observed(get_from, seen);
   for (int i = 0; i < expected || i < seen.size(); i++) begin
     string want = "none";
     string got = "none";
     if (i < expected) begin
-      pf_target_t target = pf_model.expected[expected_from+i];
+      pf_target_t target = prefetch_model.expected[expected_from+i];
       want = $sformatf("line %h (%s, thread %0d, trained at %0d)", {target.line, 6'b0},
                        target.stride ? "stride" : "next line", target.tid, target.cycle);
     end
     if (i < seen.size()) got = $sformatf("line %h at %0d", {seen[i].line, 6'b0}, seen[i].cycle);
-    if (i >= expected || i >= seen.size() || seen[i].line != pf_model.expected[expected_from+i].line) begin
+    if (i >= expected || i >= seen.size() || seen[i].line != prefetch_model.expected[expected_from+i].line) begin
       if (bad < 4) tb_error($sformatf("%s: prefetch %0d: expected %s, seen %s", what, i, want, got));
       bad++;
     end
   end
   tb_info($sformatf("%s: %0d prefetch GETS expected, %0d seen, %0d differ", what, expected,
                     seen.size(), bad));
-  pf_mismatches += bad;
+  prefetch_mismatches += bad;
   return seen.size();
 endfunction
 
 // CONTROL AND PACING
-task automatic pf_begin();
-  pf_model = new(T, MSHR_ENTRIES);
+task automatic prefetch_begin();
+  prefetch_model = new(T, MSHR_ENTRIES);
   ld_issue_logging = 1;
   l2_get_logging = 1;
-  pf_issue_next = 0;
+  prefetch_issue_next = 0;
   ld_issue_log.delete();
   l2_get_log.delete();
-  pf_demand_at.delete();
+  prefetch_demand_at.delete();
 endtask
 
-task automatic pf_ctrl_write(bit [63:0] value);
-  pf_feed();
-  csr_write_reg(PF_CTRL, value);
-  pf_model.write_ctrl(value);
+task automatic prefetch_ctrl_write(bit [63:0] value);
+  prefetch_feed();
+  csr_write_reg(PF_CTRL_ADDR, value);
+  prefetch_model.write_ctrl(value);
   wait_cycles(2);
 endtask
 
-function automatic bit [63:0] pf_byte(int tid, bit stride, bit next_line, int ahead,
+function automatic bit [63:0] prefetch_byte(int tid, bit stride, bit next_line, int ahead,
                                       bit [63:0] value = 64'h0000_0004_8080_8080);
   value[8*tid+:8] = {4'(ahead), 2'b00, next_line, stride};
   return value;
 endfunction
 
 // Keep the reserve at its reset value unless a test says otherwise.
-function automatic bit [63:0] pf_ctrl_now();
-  return pf_model.ctrl_value();
+function automatic bit [63:0] prefetch_ctrl_now();
+  return prefetch_model.ctrl_value();
 endfunction
 
-task automatic pf_set(int tid, bit stride, bit next_line, int ahead);
-  pf_ctrl_write(pf_byte(tid, stride, next_line, ahead, pf_ctrl_now()));
+task automatic prefetch_set(int tid, bit stride, bit next_line, int ahead);
+  prefetch_ctrl_write(prefetch_byte(tid, stride, next_line, ahead, prefetch_ctrl_now()));
 endtask
 
 // Wait until no miss has been outstanding for 40 cycles.
-task automatic pf_settle();
+task automatic prefetch_settle();
   int idle = 0;
   int waited = 0;
   while (idle < 40) begin
@@ -152,42 +152,42 @@ task automatic pf_settle();
 endtask
 
 // One load alone: its result, then no miss for a while.
-task automatic pf_load(int tid, bit [63:0] va, bit [7:0] pch);
+task automatic prefetch_load(int tid, bit [63:0] va, bit [7:0] pch);
   lvl_uop u = dir_uop(tid, `LVL_OP_LOAD, 8, va);
   u.pch = pch;
   push(tid, u);
   dir_wait_result(u, $sformatf("load of %h", va));
   dir_quiet(tid);
-  pf_settle();
+  prefetch_settle();
 endtask
 
-task automatic pf_stream(int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch);
-  for (int i = 0; i < loads; i++) pf_load(tid, va + 64'(longint'(i) * stride), pch);
+task automatic prefetch_stream(int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch);
+  for (int i = 0; i < loads; i++) prefetch_load(tid, va + 64'(longint'(i) * stride), pch);
 endtask
 
 // A stream of loads alone, then the prefetch GETS against the model's targets.
-task automatic pf_case(string what, int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch,
+task automatic prefetch_case(string what, int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch,
                        bit need_targets = 1);
   int expected_from;
   int get_from;
-  pf_feed();
-  expected_from = pf_model.expected.size();
+  prefetch_feed();
+  expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
-  pf_stream(tid, va, stride, loads, pch);
-  pf_feed();
-  void'(pf_compare(what, expected_from, get_from));
+  prefetch_stream(tid, va, stride, loads, pch);
+  prefetch_feed();
+  void'(prefetch_compare(what, expected_from, get_from));
   if (need_targets)
-    dir_require(pf_model.expected.size() > expected_from, {what, ": stride targets expected"});
+    dir_require(prefetch_model.expected.size() > expected_from, {what, ": stride targets expected"});
 endtask
 
-function automatic void pf_map(bit [63:0] va, bit [63:0] pa, int level);
+function automatic void prefetch_map(bit [63:0] va, bit [63:0] pa, int level);
   pt_map(ctx_root[0], ctx_mode[0], va, pa, level, 8'hcf);
 endfunction
 
-task automatic pf_report();
-  pf_feed();
-  tb_info({"prefetch model: ", pf_model.summary()});
-  if (pf_mismatches > 0) tb_error($sformatf("%0d prefetch GETS differ from the model", pf_mismatches));
+task automatic prefetch_report();
+  prefetch_feed();
+  tb_info({"prefetch model: ", prefetch_model.summary()});
+  if (prefetch_mismatches > 0) tb_error($sformatf("%0d prefetch GETS differ from the model", prefetch_mismatches));
 endtask
 
 // STRIDES AND DISTANCES
@@ -209,77 +209,77 @@ task automatic dir_pf_stride();
       bit [63:0] va;
       bit [7:0] pch = 8'(16 + slot * 9);
       if (small_page) begin
-        va = PF_VA4K + 64'(slot) * 64'h1_0000;
-        pf_map(va, PF_PA4K + 64'(slot) * 64'h1_0000 + 64'h7000, 0);
+        va = PREFETCH_VA4K + 64'(slot) * 64'h1_0000;
+        prefetch_map(va, PREFETCH_PA4K + 64'(slot) * 64'h1_0000 + 64'h7000, 0);
         if (stride < 0) va = va + 4096 - 64;
       end else begin
-        va = PF_VA2M + 64'(slot) * 64'h20_0000;
-        pf_map(va, PF_PA2M + 64'(slot) * 64'h20_0000, 1);
+        va = PREFETCH_VA2M + 64'(slot) * 64'h20_0000;
+        prefetch_map(va, PREFETCH_PA2M + 64'(slot) * 64'h20_0000, 1);
         va = va + 64'h1_0000 + (stride < 0 ? 64'h1_0000 : 0);
       end
-      pf_set(0, 1, 0, dists[d]);
-      pf_case($sformatf("stride %0d distance %0d (%s page)", stride, dists[d], small_page ? "4 KiB" : "2 MiB"),
+      prefetch_set(0, 1, 0, dists[d]);
+      prefetch_case($sformatf("stride %0d distance %0d (%s page)", stride, dists[d], small_page ? "4 KiB" : "2 MiB"),
               0, va + 8 * (slot % 4), stride, loads[s], pch);
       slot++;
     end
   end
-  pf_report();
+  prefetch_report();
 endtask
 
 // NEXT LINE
 // NEXT on and STRIDE off. A load that allocates an MSHR requests the next
 // line, and one that hits or joins a miss requests nothing.
 task automatic dir_pf_next_line();
-  bit [63:0] base = PF_BASE + 64'h10_0000;
+  bit [63:0] base = PREFETCH_BASE + 64'h10_0000;
   int expected_from;
   int get_from;
   int seen;
   lvl_uop first, joined;
-  pf_set(0, 0, 1, 8);
-  expected_from = pf_model.expected.size();
+  prefetch_set(0, 0, 1, 8);
+  expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
 
   // miss, then a hit on the prefetched line, then a hit on the first line
-  pf_load(0, base, 8'h11);
-  pf_load(0, base + 64 + 8, 8'h12);
-  pf_load(0, base + 16, 8'h13);
+  prefetch_load(0, base, 8'h11);
+  prefetch_load(0, base + 64 + 8, 8'h12);
+  prefetch_load(0, base + 16, 8'h13);
 
   // a hit on a line whose next line is absent
-  pf_set(0, 0, 0, 8);
-  pf_load(0, base + 64 * 8, 8'h14);
-  pf_set(0, 0, 1, 8);
-  pf_load(0, base + 64 * 8 + 24, 8'h15);
+  prefetch_set(0, 0, 0, 8);
+  prefetch_load(0, base + 64 * 8, 8'h14);
+  prefetch_set(0, 0, 1, 8);
+  prefetch_load(0, base + 64 * 8 + 24, 8'h15);
 
   // a miss that joins another load's miss, whose Grant is held back
-  pf_set(0, 0, 0, 8);
+  prefetch_set(0, 0, 0, 8);
   l2_line_latency[(base + 64 * 16) >> 6] = 300;
   first = dir_uop(0, `LVL_OP_LOAD, 8, base + 64 * 16);
   first.pch = 8'h16;
   push(0, first);
   wait_cycles(30);
-  pf_set(0, 0, 1, 8);
+  prefetch_set(0, 0, 1, 8);
   joined = dir_uop(0, `LVL_OP_LOAD, 8, base + 64 * 16 + 32);
   joined.pch = 8'h17;
   push(0, joined);
   dir_wait_result(joined, "load that joins a miss");
   dir_quiet(0);
-  pf_settle();
+  prefetch_settle();
   l2_line_latency.delete((base + 64 * 16) >> 6);
   dir_require(joined.res_cycle > joined.issue_cycle + 4, "a load that joined an outstanding miss");
 
   // a miss whose next line is present, and one on the last line of the page
-  pf_load(0, base + 64 * 24, 8'h18);
-  pf_load(0, base + 64 * 23, 8'h19);
-  pf_load(0, base + 4096 - 64, 8'h1a);
+  prefetch_load(0, base + 64 * 24, 8'h18);
+  prefetch_load(0, base + 64 * 23, 8'h19);
+  prefetch_load(0, base + 4096 - 64, 8'h1a);
 
   // random lines of a small region, so that misses and hits mix
-  for (int i = 0; i < 48; i++) pf_load(0, base + 8192 + 64 * rnd(24) + 8 * rnd(8), 8'(rnd(256)));
+  for (int i = 0; i < 48; i++) prefetch_load(0, base + 8192 + 64 * rnd(24) + 8 * rnd(8), 8'(rnd(256)));
 
-  pf_feed();
-  seen = pf_compare("next line", expected_from, get_from);
+  prefetch_feed();
+  seen = prefetch_compare("next line", expected_from, get_from);
   dir_require(seen >= 8, $sformatf("%0d next-line prefetches", seen));
-  dir_require(pf_model.dropped_present > 0, "next-line targets to lines already held");
-  pf_report();
+  dir_require(prefetch_model.dropped_present > 0, "next-line targets to lines already held");
+  prefetch_report();
 endtask
 
 // PAGES
@@ -290,8 +290,8 @@ task automatic dir_pf_page();
   bit [63:0] va;
   for (int mode = 0; mode < 2; mode++) begin
     bit sv48 = mode == 1;
-    bit [63:0] va1g = sv48 ? PF_VA1G_SV48 : PF_VA1G;
-    bit [63:0] va2m = sv48 ? PF_VA2M_SV48 : PF_VA2M;
+    bit [63:0] va1g = sv48 ? PREFETCH_VA1G_SV48 : PREFETCH_VA1G;
+    bit [63:0] va2m = sv48 ? PREFETCH_VA2M_SV48 : PREFETCH_VA2M;
     if (sv48) begin
       dir_quiet(0);
       ctx_mode[0] = `LVL_SATP_SV48;
@@ -301,32 +301,32 @@ task automatic dir_pf_page();
     end
 
     // pairs of 4 KiB pages, adjacent in VA and not in PA
-    va = PF_VA4K + (sv48 ? 64'h10_0000 : 0);
+    va = PREFETCH_VA4K + (sv48 ? 64'h10_0000 : 0);
     for (int page = 0; page < 4; page++)
-      pf_map(va + 4096 * page, PF_PA4K + 64'h40_0000 + (sv48 ? 64'h10_0000 : 0) + 64'(3 - page) * 64'h2000, 0);
-    pf_set(0, 1, 0, 4);
-    pf_case("4 KiB page end, stride 64", 0, va + 4096 - 64 * 12, 64, 24, 8'h21);
-    pf_set(0, 1, 0, 6);
-    pf_case("4 KiB page end, stride 8", 0, va + 4096 * 3 - 64 * 3 - 16, 8, 48, 8'h22);
-    pf_set(0, 1, 0, 2);
-    pf_case("4 KiB page start, stride -128", 0, va + 4096 * 3 + 128 * 5, -128, 12, 8'h28);
+      prefetch_map(va + 4096 * page, PREFETCH_PA4K + 64'h40_0000 + (sv48 ? 64'h10_0000 : 0) + 64'(3 - page) * 64'h2000, 0);
+    prefetch_set(0, 1, 0, 4);
+    prefetch_case("4 KiB page end, stride 64", 0, va + 4096 - 64 * 12, 64, 24, 8'h21);
+    prefetch_set(0, 1, 0, 6);
+    prefetch_case("4 KiB page end, stride 8", 0, va + 4096 * 3 - 64 * 3 - 16, 8, 48, 8'h22);
+    prefetch_set(0, 1, 0, 2);
+    prefetch_case("4 KiB page start, stride -128", 0, va + 4096 * 3 + 128 * 5, -128, 12, 8'h28);
 
     // a 2 MiB page: 4 KiB boundaries inside, and its own end
-    pf_map(va2m, PF_PA2M + 64'h100_0000 + (sv48 ? 64'h40_0000 : 0), 1);
-    pf_set(0, 1, 0, 8);
-    pf_case("2 MiB page, 4 KiB boundaries, stride 64", 0, va2m + 64'h3000 - 64 * 6, 64, 24, 8'h23);
-    pf_set(0, 1, 0, 5);
-    pf_case("2 MiB page, 4 KiB boundaries, stride 1,024", 0, va2m + 64'h6000 + 8, 1024, 16, 8'h24);
-    pf_case("2 MiB page end, stride 192", 0, va2m + 64'h20_0000 - 192 * 14, 192, 13, 8'h25);
+    prefetch_map(va2m, PREFETCH_PA2M + 64'h100_0000 + (sv48 ? 64'h40_0000 : 0), 1);
+    prefetch_set(0, 1, 0, 8);
+    prefetch_case("2 MiB page, 4 KiB boundaries, stride 64", 0, va2m + 64'h3000 - 64 * 6, 64, 24, 8'h23);
+    prefetch_set(0, 1, 0, 5);
+    prefetch_case("2 MiB page, 4 KiB boundaries, stride 1,024", 0, va2m + 64'h6000 + 8, 1024, 16, 8'h24);
+    prefetch_case("2 MiB page end, stride 192", 0, va2m + 64'h20_0000 - 192 * 14, 192, 13, 8'h25);
 
     // a 1 GiB page: 4 KiB and 2 MiB boundaries inside
-    pf_map(va1g, PF_PA1G + (sv48 ? 64'h4000_0000 : 0), 2);
-    pf_set(0, 1, 0, 15);
-    pf_case("1 GiB page, 4 KiB boundaries, stride 512", 0, va1g + 64'h1_0000 - 512 * 3, 512, 16, 8'h26);
-    pf_set(0, 1, 0, 3);
-    pf_case("1 GiB page, 2 MiB boundary, stride -64", 0, va1g + 64'h20_0000 + 64 * 4, -64, 16, 8'h27);
+    prefetch_map(va1g, PREFETCH_PA1G + (sv48 ? 64'h4000_0000 : 0), 2);
+    prefetch_set(0, 1, 0, 15);
+    prefetch_case("1 GiB page, 4 KiB boundaries, stride 512", 0, va1g + 64'h1_0000 - 512 * 3, 512, 16, 8'h26);
+    prefetch_set(0, 1, 0, 3);
+    prefetch_case("1 GiB page, 2 MiB boundary, stride -64", 0, va1g + 64'h20_0000 + 64 * 4, -64, 16, 8'h27);
   end
-  pf_report();
+  prefetch_report();
 endtask
 
 // LARGE STRIDES
@@ -335,14 +335,14 @@ endtask
 // not stop a wrong target. The same entry then learns a 1,024-byte stride,
 // which shows that the stream would be seen.
 task automatic dir_pf_large_stride();
-  bit [63:0] va = PF_VA2M + 64'h80_0000;
-  pf_map(va, PF_PA2M + 64'h80_0000, 1);
-  pf_set(0, 1, 0, 4);
-  pf_case("stride 9,216", 0, va + 64'h1000, 9216, 16, 8'h31, 0);
-  pf_case("stride 6,144", 0, va + 64'h4_0000, 6144, 16, 8'h31, 0);
-  pf_case("stride -9,216", 0, va + 64'h10_0000, -9216, 12, 8'h31, 0);
-  pf_case("stride 1,024 after them", 0, va + 64'h18_0000, 1024, 12, 8'h31);
-  pf_report();
+  bit [63:0] va = PREFETCH_VA2M + 64'h80_0000;
+  prefetch_map(va, PREFETCH_PA2M + 64'h80_0000, 1);
+  prefetch_set(0, 1, 0, 4);
+  prefetch_case("stride 9,216", 0, va + 64'h1000, 9216, 16, 8'h31, 0);
+  prefetch_case("stride 6,144", 0, va + 64'h4_0000, 6144, 16, 8'h31, 0);
+  prefetch_case("stride -9,216", 0, va + 64'h10_0000, -9216, 12, 8'h31, 0);
+  prefetch_case("stride 1,024 after them", 0, va + 64'h18_0000, 1024, 12, 8'h31);
+  prefetch_report();
 endtask
 
 // REPLAYS AND PAIRS
@@ -360,13 +360,13 @@ task automatic dir_pf_replay_train();
   int seen;
   int replayed = 0;
   int pairs = 0;
-  pf_ctrl_write(pf_byte(0, 1, 0, 15, 64'h0));
-  expected_from = pf_model.expected.size();
+  prefetch_ctrl_write(prefetch_byte(0, 1, 0, 15, 64'h0));
+  expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
   for (int s = 0; s < 4; s++) begin
-    bit [63:0] base = PF_BASE + 64'h20_0000 + 64'(s) * 64'h1_0000;
+    bit [63:0] base = PREFETCH_BASE + 64'h20_0000 + 64'(s) * 64'h1_0000;
     int first = ld_issue_log.size();
-    pf_set(0, 1, 0, dists[s]);
+    prefetch_set(0, 1, 0, dists[s]);
     if (late[s] > 0)
       for (int line = 20; line < 32; line += late[s]) l2_line_latency[(base + 64 * line) >> 6] = 120;
     for (int i = 0; i < 256; i++) begin
@@ -376,7 +376,7 @@ task automatic dir_pf_replay_train();
       push(0, u);
     end
     dir_quiet(0);
-    pf_settle();
+    prefetch_settle();
     l2_line_latency.delete();
 
     // reach: loads that waited for a fill while younger loads issued, and pairs
@@ -388,12 +388,12 @@ task automatic dir_pf_replay_train();
         replayed++;
     end
   end
-  pf_feed();
-  seen = pf_compare("replays and pairs", expected_from, get_from);
+  prefetch_feed();
+  seen = prefetch_compare("replays and pairs", expected_from, get_from);
   dir_require(replayed >= 64, $sformatf("%0d loads replayed after a fill with younger loads trained", replayed));
   dir_require(pairs >= 32, $sformatf("%0d cycles with two loads of the PC", pairs));
   dir_require(seen >= 60, $sformatf("%0d stride prefetches", seen));
-  pf_report();
+  prefetch_report();
 endtask
 
 // MMIO EDGES
@@ -402,8 +402,8 @@ endtask
 // lower quarter of every page of another. Every target in a region is
 // dropped, so the streams stop at the regions' edges.
 task automatic dir_pf_mmio();
-  bit [63:0] up = PF_BASE + 64'h30_0000;
-  bit [63:0] down = PF_BASE + 64'h31_0000;
+  bit [63:0] up = PREFETCH_BASE + 64'h30_0000;
+  bit [63:0] down = PREFETCH_BASE + 64'h31_0000;
   mmio_base[0] = up + 64'h800;
   mmio_mask[0] = 64'hffff_ffff_ffff_0800;
   mmio_base[1] = down;
@@ -413,16 +413,16 @@ task automatic dir_pf_mmio();
   csr_write_reg(8'h20, mmio_base[1]);
   csr_write_reg(8'h28, mmio_mask[1]);
   wait_cycles(2);
-  pf_set(0, 1, 0, 4);
-  pf_case("up to region 0, stride 64", 0, up + 64'h800 - 64 * 14, 64, 14, 8'h41);
-  pf_set(0, 1, 0, 2);
-  pf_case("up to region 0, stride 8", 0, up + 64'h1800 - 8 * 32, 8, 32, 8'h42);
-  pf_set(0, 1, 0, 3);
-  pf_case("down to region 1, stride -192", 0, down + 64'h2400 + 192 * 12, -192, 12, 8'h43);
-  pf_set(0, 1, 0, 1);
-  pf_case("down to region 1, stride -64", 0, down + 64'h3400 + 64 * 8, -64, 10, 8'h44);
-  dir_require(pf_model.dropped_mmio >= 4, $sformatf("%0d targets in MMIO space", pf_model.dropped_mmio));
-  pf_report();
+  prefetch_set(0, 1, 0, 4);
+  prefetch_case("up to region 0, stride 64", 0, up + 64'h800 - 64 * 14, 64, 14, 8'h41);
+  prefetch_set(0, 1, 0, 2);
+  prefetch_case("up to region 0, stride 8", 0, up + 64'h1800 - 8 * 32, 8, 32, 8'h42);
+  prefetch_set(0, 1, 0, 3);
+  prefetch_case("down to region 1, stride -192", 0, down + 64'h2400 + 192 * 12, -192, 12, 8'h43);
+  prefetch_set(0, 1, 0, 1);
+  prefetch_case("down to region 1, stride -64", 0, down + 64'h3400 + 64 * 8, -64, 10, 8'h44);
+  dir_require(prefetch_model.dropped_mmio >= 4, $sformatf("%0d targets in MMIO space", prefetch_model.dropped_mmio));
+  prefetch_report();
 endtask
 
 // REGION MOVED UNDER QUEUED PREFETCHES
@@ -438,7 +438,7 @@ task automatic dir_pf_mmio_move();
   int sent_early = 0;
   int sent_late = 0;
   dir_need_threads(2);
-  pf_ctrl_write(pf_byte(1, 1, 0, 8, pf_byte(0, 1, 0, 8, 64'h0)));
+  prefetch_ctrl_write(prefetch_byte(1, 1, 0, 8, prefetch_byte(0, 1, 0, 8, 64'h0)));
   for (int round = 0; round < 24; round++) begin
     bit [63:0] page[2];
     longint moved_at[2];
@@ -446,7 +446,7 @@ task automatic dir_pf_mmio_move();
     int log_from = l2_get_log.size();
     int issue_from = ld_issue_log.size();
     for (int t = 0; t < 2; t++) begin
-      page[t] = PF_BASE + 64'h40_0000 + 64'(round * 2 + t) * 64'h1000;
+      page[t] = PREFETCH_BASE + 64'h40_0000 + 64'(round * 2 + t) * 64'h1000;
       mmio_base[t] = page[t] + 64 * 40;
       csr_write_reg(t == 0 ? 8'h10 : 8'h20, mmio_base[t]);
     end
@@ -479,11 +479,11 @@ task automatic dir_pf_mmio_move();
     if (moved_at[0] - trained_at <= 12) near++;
     dir_quiet(0);
     dir_quiet(1);
-    pf_settle();
+    prefetch_settle();
     for (int i = log_from; i < l2_get_log.size(); i++)
     for (int t = 0; t < 2; t++)
     if (in_region({l2_get_log[i].line, 6'b0}, mmio_base[t], mmio_mask[t])) begin
-      if (l2_get_log[i].cycle > moved_at[t] + 1) sent_late++;
+      if (l2_get_log[i].cycle >= moved_at[t] + 1) sent_late++;
       else sent_early++;
     end
 
@@ -499,31 +499,31 @@ task automatic dir_pf_mmio_move();
   if (sent_late > 0) tb_error($sformatf("%0d GETS to lines that were MMIO when they were sent", sent_late));
   dir_require(sent_early > 0, "prefetches into the lines before the region moved over them");
   dir_require(near >= 8, "region writes close behind the training of a target in the region");
-  pf_report();
+  prefetch_report();
 endtask
 
 // CONTROL AND COUNTERS
-// PF_CTRL after reset and after writes, then a stream whose prefetch GETS
+// PF_CTRL_ADDR after reset and after writes, then a stream whose prefetch GETS
 // and useful prefetches are counted by the testbench and read from the
 // counters. Writes that change a thread's byte and a park of the thread
 // clear its table mid-stream; a write that leaves the byte alone does not.
 task automatic dir_pf_ctrl();
   bit [63:0] value;
   bit [63:0] gets0, useful0, gets1, useful1;
-  bit [63:0] base = PF_BASE + 64'h50_0000;
+  bit [63:0] base = PREFETCH_BASE + 64'h50_0000;
   int expected_from;
   int get_from;
   int useful = 0;
   l2_get_t seen[$];
   dir_need_threads(2);
 
-  csr_read_reg(PF_CTRL, value);
-  if (value[35:0] != pf_model.ctrl_value()[35:0])
-    tb_error($sformatf("PF_CTRL after reset reads %h, expected %h", value[35:0], pf_model.ctrl_value()[35:0]));
-  tb_info($sformatf("PF_CTRL after reset: %h, reserve %0d of %0d MSHRs", value[35:0], value[35:32],
+  csr_read_reg(PF_CTRL_ADDR, value);
+  if (value[35:0] != prefetch_model.ctrl_value()[35:0])
+    tb_error($sformatf("PF_CTRL_ADDR after reset reads %h, expected %h", value[35:0], prefetch_model.ctrl_value()[35:0]));
+  tb_info($sformatf("PF_CTRL_ADDR after reset: %h, reserve %0d of %0d MSHRs", value[35:0], value[35:32],
                     MSHR_ENTRIES));
-  csr_read_reg(PERF_PF_GETS, gets0);
-  csr_read_reg(PERF_PF_USEFUL, useful0);
+  csr_read_reg(PF_GETS_ADDR, gets0);
+  csr_read_reg(PF_USEFUL_ADDR, useful0);
   if (gets0 != 0 || useful0 != 0)
     tb_error($sformatf("prefetch counters after reset read %0d and %0d", gets0, useful0));
 
@@ -533,20 +533,20 @@ task automatic dir_pf_ctrl();
     if (i % 4 == 0) write[7:4] = 0;
     if (i % 3 == 0) write[35:32] = 4'd15;
     if (i % 5 == 0) write[35:32] = 4'(MSHR_ENTRIES - 1);
-    pf_ctrl_write(write);
-    csr_read_reg(PF_CTRL, value);
-    if (value[35:0] != pf_model.ctrl_value()[35:0])
-      tb_error($sformatf("PF_CTRL written %h reads %h, expected %h", write[35:0], value[35:0],
-                         pf_model.ctrl_value()[35:0]));
+    prefetch_ctrl_write(write);
+    csr_read_reg(PF_CTRL_ADDR, value);
+    if (value[35:0] != prefetch_model.ctrl_value()[35:0])
+      tb_error($sformatf("PF_CTRL_ADDR written %h reads %h, expected %h", write[35:0], value[35:0],
+                         prefetch_model.ctrl_value()[35:0]));
   end
-  pf_ctrl_write(pf_byte(0, 1, 0, 2, 64'(MSHR_ENTRIES / 4) << 32));
+  prefetch_ctrl_write(prefetch_byte(0, 1, 0, 2, 64'(MSHR_ENTRIES / 4) << 32));
 
   // counters over a stream that stays in one page
-  expected_from = pf_model.expected.size();
+  expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
-  csr_read_reg(PERF_PF_GETS, gets0);
-  csr_read_reg(PERF_PF_USEFUL, useful0);
-  pf_stream(0, base, 64, 20, 8'h71);
+  csr_read_reg(PF_GETS_ADDR, gets0);
+  csr_read_reg(PF_USEFUL_ADDR, useful0);
+  prefetch_stream(0, base, 64, 20, 8'h71);
   // both pipes on one prefetched line in one cycle count once
   begin
     lvl_uop a = dir_uop(0, `LVL_OP_LOAD, 8, base + 64 * 20);
@@ -558,12 +558,12 @@ task automatic dir_pf_ctrl();
     push(0, a);
     push(0, b);
     dir_quiet(0);
-    pf_settle();
+    prefetch_settle();
     if (a.issue_cycle == b.issue_cycle) tb_info("two loads of one prefetched line in one cycle");
   end
-  pf_feed();
-  void'(pf_compare("counted stream", expected_from, get_from));
-  pf_observed(get_from, seen);
+  prefetch_feed();
+  void'(prefetch_compare("counted stream", expected_from, get_from));
+  prefetch_observed(get_from, seen);
   foreach (seen[i])
   for (int k = 0; k < ld_issue_log.size(); k++) begin
     bit exc;
@@ -575,45 +575,45 @@ task automatic dir_pf_ctrl();
       break;
     end
   end
-  csr_read_reg(PERF_PF_GETS, gets1);
-  csr_read_reg(PERF_PF_USEFUL, useful1);
-  tb_info($sformatf("PERF_PF_GETS %0d, PERF_PF_USEFUL %0d; testbench counts %0d and %0d",
+  csr_read_reg(PF_GETS_ADDR, gets1);
+  csr_read_reg(PF_USEFUL_ADDR, useful1);
+  tb_info($sformatf("PF_GETS_ADDR %0d, PF_USEFUL_ADDR %0d; testbench counts %0d and %0d",
                     gets1 - gets0, useful1 - useful0, seen.size(), useful));
   if (gets1 - gets0 != seen.size())
-    tb_error($sformatf("PERF_PF_GETS counted %0d, the testbench saw %0d prefetch GETS", gets1 - gets0,
+    tb_error($sformatf("PF_GETS_ADDR counted %0d, the testbench saw %0d prefetch GETS", gets1 - gets0,
                        seen.size()));
   if (useful1 - useful0 != useful)
-    tb_error($sformatf("PERF_PF_USEFUL counted %0d, the testbench counts %0d useful prefetches",
+    tb_error($sformatf("PF_USEFUL_ADDR counted %0d, the testbench counts %0d useful prefetches",
                        useful1 - useful0, useful));
   dir_require(useful > 0, "useful prefetches");
 
   // a write that leaves thread 0's byte alone keeps its table
-  expected_from = pf_model.expected.size();
+  expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
-  pf_stream(0, base + 64'h1000, 64, 6, 8'h73);
-  pf_set(1, 1, 1, 3);
-  pf_ctrl_write(pf_ctrl_now());
-  pf_stream(0, base + 64'h1000 + 64 * 6, 64, 6, 8'h73);
+  prefetch_stream(0, base + 64'h1000, 64, 6, 8'h73);
+  prefetch_set(1, 1, 1, 3);
+  prefetch_ctrl_write(prefetch_ctrl_now());
+  prefetch_stream(0, base + 64'h1000 + 64 * 6, 64, 6, 8'h73);
   // a changed byte clears it
-  pf_set(0, 1, 0, 3);
-  pf_stream(0, base + 64'h1000 + 64 * 12, 64, 6, 8'h73);
+  prefetch_set(0, 1, 0, 3);
+  prefetch_stream(0, base + 64'h1000 + 64 * 12, 64, 6, 8'h73);
   // a park clears it
   park_req[0] = 1;
   while (!parked[0]) @(posedge clk);
-  pf_feed();
-  pf_model.clear_thread(0);
+  prefetch_feed();
+  prefetch_model.clear_thread(0);
   wait_cycles(20);
   park_req[0] = 0;
   while (parked[0] || !m_disp_ready[0]) @(posedge clk);
-  pf_stream(0, base + 64'h1000 + 64 * 18, 64, 8, 8'h73);
-  pf_feed();
-  void'(pf_compare("stream over writes and a park", expected_from, get_from));
-  pf_report();
+  prefetch_stream(0, base + 64'h1000 + 64 * 18, 64, 8, 8'h73);
+  prefetch_feed();
+  void'(prefetch_compare("stream over writes and a park", expected_from, get_from));
+  prefetch_report();
 endtask
 
 // SELECTOR
-task automatic pf_run(string name);
-  pf_begin();
+task automatic prefetch_run(string name);
+  prefetch_begin();
   case (name)
     "dir_pf_stride", "dir_pf_large_stride": begin
       set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
