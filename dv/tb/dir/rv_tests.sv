@@ -138,6 +138,10 @@ endtask
 // come from the L1D, so a load that misses O's write returns a stale half. A third form has O
 // cover the whole word and Y one half, and a fourth has a split O that ends in W. Values are
 // checked by the reference model, and the forwarding model checks each load's latency class.
+// The drain is timed by construction: a held load ahead of O keeps it uncommitted until the
+// sweep starts, and in the held rounds a second one between O and Y keeps Y undrained until the
+// load has read the L1D, so every load issued after O's record takes part of Y. In the free rounds
+// both stores drain from the start of the sweep, and the late ones find both visible.
 task automatic rv_fwd_drain_window();
   bit [63:0] base = RV_BASE + 64'h3_0000;
   longint partial = stat_fwd_class[FWD_PARTIAL];
@@ -145,10 +149,12 @@ task automatic rv_fwd_drain_window();
   longint none = stat_fwd_class[FWD_NONE];
   warm_lines(base, 17);
   for (int form = 0; form < 4; form++) begin
-    for (int delay = 0; delay < 24; delay++) begin
-      bit [63:0] w = base + 64 * (1 + (delay % 16)) + 8 * ((form * 3 + delay) % 8);
-      bit low_first = delay[0];
-      lvl_uop older, younger, load;
+    for (int round = 0; round < 36; round++) begin
+      bit hold_younger = round < 24;
+      int delay = round < 24 ? round : round < 32 ? round - 24 : 40 + round;
+      bit [63:0] w = base + 64 * (1 + (round % 16)) + 8 * ((form * 3 + round) % 8);
+      bit low_first = round[0];
+      lvl_uop first_hold, second_hold, older, younger, load;
       case (form)
         0: older = dir_uop(0, `LVL_OP_STORE, 4, low_first ? w : w + 4, rnd64());
         1: older = dir_uop(0, `LVL_OP_STORE, 2, low_first ? w + 1 : w + 5, rnd64());
@@ -158,15 +164,35 @@ task automatic rv_fwd_drain_window();
       younger = dir_uop(0, `LVL_OP_STORE, 4, low_first ? w + 4 : w, rnd64());
       older.sta_delay = 0;
       older.std_delay = 0;
-      younger.sta_delay = delay % 3;
+      younger.sta_delay = round % 3;
       younger.std_delay = 0;
-      push(0, older);
-      push(0, younger);
+      first_hold = dir_uop(0, `LVL_OP_LOAD, 8, base);
+      first_hold.ld_hold = 1;
+      second_hold = dir_uop(0, `LVL_OP_LOAD, 8, base + 8);
+      second_hold.ld_hold = 1;
       load = dir_uop(0, `LVL_OP_LOAD, 8, w);
-      load.ld_delay = delay;
+      load.ld_delay = 0;
+      load.ld_hold = 1;
       load.check_fwd = 1;
       load.resident = 1;
+      push(0, first_hold);
+      push(0, older);
+      push(0, second_hold);
+      push(0, younger);
       push(0, load);
+
+      // both stores have address and data well before the sweep starts
+      while (!(older.sta_issued && older.std_issued && younger.sta_issued && younger.std_issued))
+        @(posedge clk);
+      wait_cycles(8);
+      first_hold.ld_hold = 0;
+      if (!hold_younger) second_hold.ld_hold = 0;
+      wait_cycles(delay);
+      load.ld_hold = 0;
+      while (!load.ld_issued) @(posedge clk);
+      // a load that waits, waits for Y, so Y is let go soon after the load's read
+      wait_cycles(6);
+      second_hold.ld_hold = 0;
       dir_quiet(0);
     end
   end
