@@ -257,6 +257,7 @@ endtask
 
 task automatic wait_reset_done();
   do @(posedge clk); while (rst);
+  if (pf_startup) pf_set(pf_byte, pf_rsv);
 endtask
 
 function automatic int total_inflight();
@@ -800,7 +801,7 @@ endtask
 // Fill rate with independent load misses to lines never seen before; hits mixes in
 // L1-resident loads between them.
 task automatic measure_fills(string name, bit hits, bit dirty_victims, real limit, int cycles);
-  longint grants0, gets0, start;
+  longint grants0, gets0, start, fills;
   int next_line = 0;
   int made = 0;
   if (hits) warm_lines(HOT_BASE, 16);
@@ -826,20 +827,29 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
   grants0 = stat_grants;
   gets0   = stat_gets_outstanding;
   start   = cycle;
+  if (pf_startup) begin
+    pf_log_clear();
+    pf_log_on = 1;
+  end
   wait_cycles(cycles);
+  fills = stat_grants - grants0;
   tb_info($sformatf(
           "window of %0d cycles: %0.1f misses outstanding at the L2 on average, %0d replays",
           cycle - start,
           real'(stat_gets_outstanding - gets0) / real'(cycle - start),
           stat_replays
           ));
-  if (limit > 0) target(name, real'(stat_grants - grants0) / real'(cycle - start), limit);
-  else
-    tb_info($sformatf(
-            "MEASURE %s %0.3f fills per cycle",
-            name,
-            real'(stat_grants - grants0) / real'(cycle - start)
-            ));
+  // With prefetch on, only fills of lines that loads read count. The lines
+  // filled in the window get 500 more cycles to be read.
+  if (pf_startup) begin
+    longint window_fills = fills;
+    wait_cycles(500);
+    fills = pf_read_fills(start, start + cycles);
+    tb_info($sformatf("%s: %0d fills in the window, %0d of them of lines that loads read", name,
+                      window_fills, fills));
+  end
+  if (limit > 0) target(name, real'(fills) / real'(cycles), limit);
+  else tb_info($sformatf("MEASURE %s %0.3f fills per cycle", name, real'(fills) / real'(cycles)));
   disable fork;
   stream[0].delete();
   finish_test();
@@ -1497,6 +1507,8 @@ initial begin
   void'($value$plusargs("ops=%d", count));
   void'($value$plusargs("threads=%d", threads_used));
   if ($test$plusargs("debug")) debug = 1;
+  if ($value$plusargs("pf=%h", pf_byte)) pf_startup = 1;
+  void'($value$plusargs("pf_rsv=%d", pf_rsv));
   rng_seed(seed);
   model = new();
   for (int t = 0; t < threads_used; t++) thread_on[t] = 1;
@@ -1646,6 +1658,18 @@ initial begin
       end
       wait_reset_done();
       err_dir_run(test_name);
+      finish_test();
+    end
+    "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_probe", "dir_pf_grant_err",
+        "dir_pf_victim", "dir_pf_reset", "tgt_pf_stream", "tgt_pf_stream_4k", "tgt_pf_stream_s192",
+        "tgt_pf_stream_m64": begin
+      if (test_name.substr(0, 2) == "tgt") begin
+        perf_setup();
+        cfg_window = 8;
+        set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      end
+      wait_reset_done();
+      pf_run(test_name);
       finish_test();
     end
     "tgt_fair": begin

@@ -648,5 +648,6 @@ module tb
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
   `include "rv_tests.sv"
+  `include "lvl_dir_pf.svh"
 
 endmodule

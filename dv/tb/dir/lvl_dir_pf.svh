@@ -1,0 +1,943 @@
+// Prefetcher tests and the PF_CTRL start-up write, included inside module tb.
+
+// ADDRESS MAP
+localparam bit [63:0] PF_BASE = 64'h9000_0000;  // 128 MiB used by no other test
+localparam bit [63:0] PF_STREAM_VA = 64'h31_0000_0000;  // streams under Sv39, 2 MiB aligned
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_CTRL = 8'h58;
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_GETS = 8'hB0;
+localparam bit [`LVL_CSR_ADDR_W-1:0] PF_USEFUL = 8'hB8;
+
+typedef bit [`LVL_LINE_W-1:0] pf_line_t;
+
+// START-UP WRITE
+// +pf=XX writes byte XX (hex) for every thread after each reset, and
+// +pf_rsv=N the reserve, MSHR_ENTRIES / 4 unless given.
+bit pf_startup = 0;
+bit [7:0] pf_byte = 8'h83;
+int pf_rsv = MSHR_ENTRIES / 4;
+
+function automatic bit [63:0] pf_ctrl_value(bit [7:0] thread_byte, int rsv);
+  bit [63:0] value = 0;
+  for (int t = 0; t < `LVL_MAX_THREADS; t++) value[8*t+:8] = thread_byte;
+  value[35:32] = 4'(rsv);
+  return value;
+endfunction
+
+// The value PF_CTRL reads back after a write, by the register rules.
+function automatic bit [63:0] pf_ctrl_expect(bit [63:0] written);
+  bit [63:0] value = 0;
+  for (int t = 0; t < T; t++) begin
+    bit [7:0] field = written[8*t+:8];
+    field[3:2] = 0;
+    if (field[7:4] == 0) field[7:4] = 1;
+    value[8*t+:8] = field;
+  end
+  value[35:32] = written[35:32] > MSHR_ENTRIES - 1 ? 4'(MSHR_ENTRIES - 1) : written[35:32];
+  return value;
+endfunction
+
+function automatic bit [63:0] pf_ctrl_reset();
+  bit [63:0] value = 0;
+  for (int t = 0; t < T; t++) value[8*t+:8] = 8'h80;
+  value[35:32] = 4'(MSHR_ENTRIES / 4);
+  return value;
+endfunction
+
+task automatic pf_write_ctrl(bit [63:0] value);
+  bit [63:0] back;
+  csr_write_reg(PF_CTRL, value);
+  csr_read_reg(PF_CTRL, back);
+  if (back != pf_ctrl_expect(value))
+    tb_error($sformatf("PF_CTRL reads %h after a write of %h, expected %h", back, value,
+                       pf_ctrl_expect(value)));
+endtask
+
+task automatic pf_set(bit [7:0] thread_byte, int rsv = MSHR_ENTRIES / 4);
+  pf_write_ctrl(pf_ctrl_value(thread_byte, rsv));
+endtask
+
+// One byte per thread, the rest of the register as pf_set.
+task automatic pf_set_threads(bit [7:0] bytes[`LVL_MAX_THREADS], int rsv = MSHR_ENTRIES / 4);
+  bit [63:0] value = pf_ctrl_value(0, rsv);
+  for (int t = 0; t < `LVL_MAX_THREADS; t++) value[8*t+:8] = bytes[t];
+  pf_write_ctrl(value);
+endtask
+
+task automatic pf_read(bit [`LVL_CSR_ADDR_W-1:0] addr, output longint value);
+  bit [63:0] raw;
+  csr_read_reg(addr, raw);
+  value = longint'(raw);
+endtask
+
+// L2 AND LOAD PORT LOG
+// GETS, GETM, PUTM and Grants per physical line, and the first load issue per
+// virtual line, since the last pf_log_clear.
+bit pf_log_on = 0;
+int pf_gets[pf_line_t];
+longint pf_gets_first[pf_line_t];
+int pf_getm[pf_line_t];
+int pf_putm[pf_line_t];
+longint pf_grant_last[pf_line_t];
+int pf_grant_errors[pf_line_t];
+pf_line_t pf_id_line[int];
+longint pf_load_first[pf_line_t];
+longint pf_fill_cycle[$];
+pf_line_t pf_fill_line[$];
+longint pf_gets_cycle[$];
+pf_line_t pf_gets_line[$];
+
+function automatic void pf_log_clear();
+  pf_gets.delete();
+  pf_gets_first.delete();
+  pf_getm.delete();
+  pf_putm.delete();
+  pf_grant_last.delete();
+  pf_grant_errors.delete();
+  pf_load_first.delete();
+  pf_fill_cycle.delete();
+  pf_fill_line.delete();
+  pf_gets_cycle.delete();
+  pf_gets_line.delete();
+endfunction
+
+localparam int PF_LOG_GETS = 0;
+localparam int PF_LOG_GETM = 1;
+localparam int PF_LOG_PUTM = 2;
+localparam int PF_LOG_GRANT_ERR = 3;
+
+function automatic void pf_bump(int kind, pf_line_t line);
+  case (kind)
+    PF_LOG_GETS: pf_gets[line] = pf_gets.exists(line) ? pf_gets[line] + 1 : 1;
+    PF_LOG_GETM: pf_getm[line] = pf_getm.exists(line) ? pf_getm[line] + 1 : 1;
+    PF_LOG_PUTM: pf_putm[line] = pf_putm.exists(line) ? pf_putm[line] + 1 : 1;
+    default: pf_grant_errors[line] = pf_grant_errors.exists(line) ? pf_grant_errors[line] + 1 : 1;
+  endcase
+endfunction
+
+pf_line_t pf_req_line;
+pf_line_t pf_rsp_line;
+bit [63:0] pf_ld_va;
+
+always @(posedge clk) begin
+  if (rst) begin
+    pf_id_line.delete();
+  end else if (pf_log_on) begin
+    if (m_l2req_valid && !m_l2req_beat) begin
+      pf_req_line = m_l2req_addr[`LVL_PA_W-1:6];
+      if (m_l2req_op == `LVL_L2REQ_GETS) begin
+        pf_bump(PF_LOG_GETS, pf_req_line);
+        if (!pf_gets_first.exists(pf_req_line)) pf_gets_first[pf_req_line] = cycle;
+        pf_gets_cycle.push_back(cycle);
+        pf_gets_line.push_back(pf_req_line);
+        pf_id_line[m_l2req_id] = pf_req_line;
+      end
+      if (m_l2req_op == `LVL_L2REQ_GETM) begin
+        pf_bump(PF_LOG_GETM, pf_req_line);
+        pf_id_line[m_l2req_id] = pf_req_line;
+      end
+      if (m_l2req_op == `LVL_L2REQ_PUTM) pf_bump(PF_LOG_PUTM, pf_req_line);
+    end
+    if (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && s_l2rsp_beat &&
+        pf_id_line.exists(s_l2rsp_id)) begin
+      pf_rsp_line = pf_id_line[s_l2rsp_id];
+      pf_grant_last[pf_rsp_line] = cycle;
+      if (s_l2rsp_error) pf_bump(PF_LOG_GRANT_ERR, pf_rsp_line);
+      else begin
+        pf_fill_cycle.push_back(cycle);
+        pf_fill_line.push_back(pf_rsp_line);
+      end
+    end
+    for (int p = 0; p < 2; p++)
+    if (s_ld_valid[p] && m_ld_ready[p]) begin
+      pf_ld_va = s_ld_base[p*64+:64] +
+          {{52{s_ld_offset[p*`LVL_OFF_W+`LVL_OFF_W-1]}}, s_ld_offset[p*`LVL_OFF_W+:`LVL_OFF_W]};
+      if (!pf_load_first.exists(pf_ld_va[`LVL_PA_W-1:6]))
+        pf_load_first[pf_ld_va[`LVL_PA_W-1:6]] = cycle;
+    end
+  end
+end
+
+function automatic int pf_count(int kind, bit [63:0] pa);
+  pf_line_t line = pa[`LVL_PA_W-1:6];
+  case (kind)
+    PF_LOG_GETS: return pf_gets.exists(line) ? pf_gets[line] : 0;
+    PF_LOG_GETM: return pf_getm.exists(line) ? pf_getm[line] : 0;
+    PF_LOG_PUTM: return pf_putm.exists(line) ? pf_putm[line] : 0;
+    default: return pf_grant_errors.exists(line) ? pf_grant_errors[line] : 0;
+  endcase
+endfunction
+
+// Fills in [from, to) of lines that a load has read by now.
+function automatic longint pf_read_fills(longint from, longint to);
+  longint count = 0;
+  foreach (pf_fill_cycle[i])
+  if (pf_fill_cycle[i] >= from && pf_fill_cycle[i] < to && pf_load_first.exists(pf_fill_line[i]))
+    count++;
+  return count;
+endfunction
+
+// Wait until the line has had count GETS since the log was cleared.
+task automatic pf_wait_gets(bit [63:0] pa, int count, string what, int timeout = 400,
+                            bit quiet = 0);
+  int waited = 0;
+  while (pf_count(PF_LOG_GETS, pa) < count) begin
+    @(posedge clk);
+    #1;
+    if (++waited > timeout) begin
+      if (!quiet) tb_error($sformatf("pf: no %s within %0d cycles", what, timeout));
+      return;
+    end
+  end
+endtask
+
+task automatic pf_wait_grant(bit [63:0] pa, longint after, string what, int timeout = 2000);
+  int waited = 0;
+  while (!pf_grant_last.exists(line_of(pa)) || pf_grant_last[line_of(pa)] <= after) begin
+    @(posedge clk);
+    #1;
+    if (++waited > timeout) begin
+      tb_error($sformatf("pf: no Grant of %s within %0d cycles", what, timeout));
+      return;
+    end
+  end
+endtask
+
+function automatic lvl_uop pf_load(int tid, bit [63:0] va);
+  lvl_uop u = dir_uop(tid, `LVL_OP_LOAD, 8, va);
+  push(tid, u);
+  return u;
+endfunction
+
+// Load a line with the prefetcher of the thread off, so it is resident and clean.
+task automatic pf_bring(int tid, bit [63:0] va);
+  void'(pf_load(tid, va));
+endtask
+
+// DIRTY VICTIMS
+// Every line of the L1D is dirty except in the odd sets from 33 up, which hold
+// clean lines. Demand loads and stores then miss in the even sets, and every
+// load's next-line target falls in the odd set above it. A prefetch into a
+// lower odd set finds only dirty victims and must be dropped, one into an
+// upper odd set may take a clean victim, so no odd set ever sends PUTM. The
+// same accesses run with the prefetcher off after a reset, and their
+// latencies are compared. Margin of the comparison: 10% plus 2 cycles.
+task automatic pf_dirty_run(bit on, output real load_lat, output real store_lat,
+                            output int low_gets, output int high_gets, output int odd_putm);
+  lvl_uop loads[$];
+  lvl_uop stores[$];
+  longint perf_gets;
+  real load_sum = 0, store_sum = 0;
+  int stores_seen = 0;
+  for (int k = 0; k < 512; k++) begin
+    int set = k % 64;
+    bit [63:0] va = PF_BASE + 64 * k;
+    if (set % 2 == 1 && set >= 33) pf_bring(0, va);
+    else push(0, dir_uop(0, `LVL_OP_STORE, 8, va, rnd64()));
+  end
+  dir_quiet(0, 60000);
+  wait_cycles(50);
+  pf_log_clear();
+  pf_log_on = 1;
+  if (on) pf_set(8'h82);
+  for (int k = 0; k < 32; k++) begin
+    lvl_uop load = dir_uop(0, `LVL_OP_LOAD, 8, PF_BASE + 64'h10_0000 + 128 * k);
+    lvl_uop store = dir_uop(0, `LVL_OP_STORE, 8, PF_BASE + 64'h20_0000 + 128 * k + 8, rnd64());
+    load.ld_delay = 0;
+    store.sta_delay = 0;
+    store.std_delay = 0;
+    push(0, load);
+    push(0, store);
+    loads.push_back(load);
+    stores.push_back(store);
+    wait_cycles(40);
+  end
+  dir_quiet(0);
+  wait_cycles(100);
+  foreach (loads[i]) load_sum += real'(loads[i].res_cycle - loads[i].issue_cycle);
+  foreach (stores[i]) begin
+    pf_line_t line = line_of(stores[i].va);
+    if (proto_vis_at.exists(0) && proto_vis_at[0].exists(line)) begin
+      store_sum += real'(proto_vis_at[0][line] - stores[i].sta_cycle);
+      stores_seen++;
+    end
+  end
+  if (stores_seen != stores.size())
+    tb_error($sformatf("pf_dirty_victim: %0d of %0d stores seen on the visibility port", stores_seen,
+                       stores.size()));
+  load_lat  = load_sum / loads.size();
+  store_lat = store_sum / (stores_seen > 0 ? stores_seen : 1);
+  low_gets  = 0;
+  high_gets = 0;
+  odd_putm  = 0;
+  foreach (pf_gets[line]) begin
+    int set = line[5:0];
+    if (set % 2 == 1 && set < 33) low_gets += pf_gets[line];
+    if (set % 2 == 1 && set >= 33) high_gets += pf_gets[line];
+  end
+  foreach (pf_putm[line]) if (line[0]) odd_putm += pf_putm[line];
+  pf_read(PF_GETS, perf_gets);
+  if (perf_gets != low_gets + high_gets)
+    tb_error($sformatf("pf_dirty_victim: PERF_PF_GETS %0d, %0d GETS of next lines seen", perf_gets,
+                       low_gets + high_gets));
+  pf_log_on = 0;
+  tb_info($sformatf(
+          "MEASURE dir_pf_dirty_victim prefetch %s: load latency %0.1f, store latency %0.1f, GETS in dirty odd sets %0d, in clean odd sets %0d, PUTM in odd sets %0d",
+          on ? "on" : "off", load_lat, store_lat, low_gets, high_gets, odd_putm));
+endtask
+
+task automatic dir_pf_dirty_victim();
+  real load_lat[2], store_lat[2];
+  int low_gets[2], high_gets[2], odd_putm[2];
+  cfg_exclusive_pct = 100;
+  pf_dirty_run(0, load_lat[0], store_lat[0], low_gets[0], high_gets[0], odd_putm[0]);
+  reset_until = cycle + 4;
+  do @(negedge clk); while (!rst);
+  wait_reset_done();
+  pf_dirty_run(1, load_lat[1], store_lat[1], low_gets[1], high_gets[1], odd_putm[1]);
+  if (low_gets[0] + high_gets[0] != 0)
+    tb_error($sformatf("pf_dirty_victim: %0d next-line GETS with the prefetcher off",
+                       low_gets[0] + high_gets[0]));
+  if (low_gets[1] != 0)
+    tb_error($sformatf("pf_dirty_victim: %0d prefetches took a dirty victim", low_gets[1]));
+  if (odd_putm[0] + odd_putm[1] != 0)
+    tb_error($sformatf("pf_dirty_victim: %0d PUTM from sets only prefetches reach",
+                       odd_putm[0] + odd_putm[1]));
+  if (load_lat[1] > 1.1 * load_lat[0] + 2.0)
+    tb_error($sformatf("pf_dirty_victim: demand load latency %0.1f with prefetches, %0.1f without",
+                       load_lat[1], load_lat[0]));
+  if (store_lat[1] > 1.1 * store_lat[0] + 2.0)
+    tb_error($sformatf("pf_dirty_victim: store drain latency %0.1f with prefetches, %0.1f without",
+                       store_lat[1], store_lat[0]));
+  dir_require(high_gets[1] > 0, "prefetches with clean victims beside the dirty sets");
+endtask
+
+// MSHR RESERVE
+// A load of a held line leaves n MSHRs busy, then the last of them, with
+// next-line prefetch on, allocates the n-th. Its prefetch needs more than RSV
+// free MSHRs, so it is sent for n = MSHR_ENTRIES - RSV - 1 and dropped for
+// n = MSHR_ENTRIES - RSV.
+task automatic pf_reserve_case(int rsv, int busy, int round);
+  bit [63:0] base = PF_BASE + 64'h40_0000 + 64'(round) * 64'h2_0000;
+  bit [63:0] trigger = base + 64'(busy - 1) * 64'h1000 + 64'(busy - 1) * 128;
+  bit expect_sent = MSHR_ENTRIES - busy > rsv;
+  longint gets0, gets1;
+  pf_set(8'h80, rsv);
+  pf_log_clear();
+  for (int i = 0; i < busy; i++) l2_line_hold[line_of(base + 64'(i) * 64'h1000 + 64'(i) * 128)] = 1;
+  for (int i = 0; i < busy - 1; i++) void'(pf_load(0, base + 64'(i) * 64'h1000 + 64'(i) * 128));
+  for (int i = 0; i < busy - 1; i++)
+  pf_wait_gets(base + 64'(i) * 64'h1000 + 64'(i) * 128, 1, "GETS of a held line");
+  wait_cycles(4);
+  pf_set(8'h82, rsv);
+  pf_read(PF_GETS, gets0);
+  void'(pf_load(0, trigger));
+  pf_wait_gets(trigger, 1, "GETS of the trigger line");
+  pf_wait_gets(trigger + 64, 1, "GETS of the next line", 120, 1);
+  pf_read(PF_GETS, gets1);
+  tb_info($sformatf("pf_reserve: RSV %0d, %0d busy after the trigger: next line %s, PERF_PF_GETS +%0d",
+                    rsv, busy, pf_count(PF_LOG_GETS, trigger + 64) > 0 ? "sent" : "dropped",
+                    gets1 - gets0));
+  if ((pf_count(PF_LOG_GETS, trigger + 64) > 0) != expect_sent)
+    tb_error($sformatf("pf_reserve: RSV %0d with %0d of %0d MSHRs busy: prefetch %s, expected %s",
+                       rsv, busy, MSHR_ENTRIES, pf_count(PF_LOG_GETS, trigger + 64) > 0 ? "sent" : "dropped",
+                       expect_sent ? "sent" : "dropped"));
+  if (gets1 - gets0 != (expect_sent ? 1 : 0))
+    tb_error($sformatf("pf_reserve: PERF_PF_GETS rose by %0d", gets1 - gets0));
+  for (int i = 0; i < busy; i++) l2_line_hold.delete(line_of(base + 64'(i) * 64'h1000 + 64'(i) * 128));
+  dir_quiet(0);
+  pf_set(8'h80, rsv);
+endtask
+
+// Every MSHR is busy on held lines and four loads wait for one. Thread 1
+// streams hits with stride prefetch on, whose targets are not resident, so
+// prefetches are offered all the time. The held lines are released one by
+// one, and no prefetch may send GETS before every waiting load has sent its
+// own. RSV is 0, so a freed MSHR is the only thing that holds prefetches back.
+task automatic pf_reserve_waiters(int round);
+  bit [63:0] held_base = PF_BASE + 64'h60_0000 + 64'(round) * 64'h4_0000;
+  bit [63:0] wait_base = PF_BASE + 64'h70_0000 + 64'(round) * 64'h1_0000;
+  bit [63:0] hit_base = PF_BASE + 64'h78_0000 + 64'(round) * 64'h1_0000;
+  bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h80, 8'h81, 8'h80, 8'h80};
+  bit [63:0] held[$];
+  bit [63:0] waiter[$];
+  bit is_waiter[pf_line_t];
+  bit is_target[pf_line_t];
+  longint last_waiter = -1, first_prefetch = -1;
+  bit done = 0;
+  int pages = 4;
+
+  // thread 1's resident lines: 0 to 55 of four pages, sets 0 to 55
+  pf_set(8'h80, 0);
+  for (int p = 0; p < pages; p++)
+  for (int l = 0; l < 56; l++) pf_bring(1, hit_base + 64'(p) * 64'h1000 + 64'(l) * 64);
+  dir_quiet(1);
+  for (int p = 0; p < pages; p++)
+  for (int l = 56; l < 64; l++) is_target[line_of(hit_base + 64'(p) * 64'h1000 + 64'(l) * 64)] = 1;
+
+  pf_log_clear();
+  for (int i = 0; i < MSHR_ENTRIES; i++) begin
+    held.push_back(held_base + 64'(i) * 64'h1000 + 64'(i % 40) * 64);
+    l2_line_hold[line_of(held[i])] = 1;
+    void'(pf_load(0, held[i]));
+  end
+  foreach (held[i]) pf_wait_gets(held[i], 1, "GETS of a held line");
+  for (int j = 0; j < 4; j++) begin
+    waiter.push_back(wait_base + 64'(j) * 64'h1000 + 64'(j % 40) * 64);
+    is_waiter[line_of(waiter[j])] = 1;
+    void'(pf_load(0, waiter[j]));
+  end
+  wait_cycles(30);
+  pf_set_threads(bytes, 0);
+
+  fork
+    begin
+      int step = 0;
+      while (!done) begin
+        while (stream[1].size() < 32) begin
+          bit [63:0] page = hit_base + 64'((step / 128) % pages) * 64'h1000;
+          lvl_uop u = dir_uop(1, `LVL_OP_LOAD, 8, page + 64'd40 * 64 + 64'(8 * (step % 128)));
+          u.pch = 8'h5c;
+          u.ld_delay = 0;
+          push(1, u);
+          step++;
+        end
+        @(posedge clk);
+      end
+    end
+    begin
+      wait_cycles(200);
+      foreach (held[i]) begin
+        l2_line_hold.delete(line_of(held[i]));
+        wait_cycles(60);
+      end
+      dir_quiet(0);
+      wait_cycles(300);
+      done = 1;
+    end
+  join
+  dir_quiet(1);
+  foreach (pf_gets_cycle[i]) begin
+    if (is_waiter.exists(pf_gets_line[i])) last_waiter = pf_gets_cycle[i];
+    if (is_target.exists(pf_gets_line[i]) && first_prefetch < 0) first_prefetch = pf_gets_cycle[i];
+  end
+  tb_info($sformatf("pf_reserve round %0d: last waiting load's GETS at %0d, first prefetch GETS at %0d",
+                    round, last_waiter, first_prefetch));
+  if (last_waiter < 0) tb_error("pf_reserve: a waiting load never sent GETS");
+  if (first_prefetch >= 0 && first_prefetch < last_waiter)
+    tb_error($sformatf("pf_reserve: a prefetch sent GETS at %0d while a load still waited for an MSHR",
+                       first_prefetch));
+  dir_require(first_prefetch > last_waiter, "prefetches sent once no load waits for an MSHR");
+  pf_set(8'h80);
+endtask
+
+task automatic dir_pf_reserve();
+  int rsvs[$] = '{0, 1, MSHR_ENTRIES / 4, MSHR_ENTRIES / 2, MSHR_ENTRIES - 2, MSHR_ENTRIES - 1};
+  int round = 0;
+  bit [63:0] value;
+  dir_need_threads(2);
+  cfg_issue_delay_max = 0;
+  csr_read_reg(PF_CTRL, value);
+  if (value != pf_ctrl_reset())
+    tb_error($sformatf("PF_CTRL reads %h after reset, expected %h", value, pf_ctrl_reset()));
+  pf_set(8'h80, 15);
+  pf_set(8'h00, MSHR_ENTRIES + 3);
+  foreach (rsvs[i]) begin
+    if (MSHR_ENTRIES - rsvs[i] - 1 >= 1) pf_reserve_case(rsvs[i], MSHR_ENTRIES - rsvs[i] - 1, round++);
+    pf_reserve_case(rsvs[i], MSHR_ENTRIES - rsvs[i], round++);
+  end
+  for (int r = 0; r < 2; r++) pf_reserve_waiters(r);
+endtask
+
+// JOIN
+// Thread 0's load of X allocates, and its next-line prefetch of P = X + 64 is
+// held at the L2. Thread 1 then loads P, which joins the prefetch MSHR and
+// counts as useful, or stores to P, which meets the MSHR and keeps its mark.
+// Only one GETS of P may leave. With a unique Grant the store writes the
+// prefetched line without GETM and a later load counts it as useful. With a
+// shared Grant the store sends exactly one GETM after the Grant.
+task automatic dir_pf_join();
+  bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h82, 8'h80, 8'h80, 8'h80};
+  int joined = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  pf_set_threads(bytes);
+  pf_log_on = 1;
+  for (int round = 0; round < 12; round++) begin
+    int kind = round % 3;  // 0 load, 1 store with a unique Grant, 2 store with a shared Grant
+    bit [63:0] x = PF_BASE + 64'h100_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
+    bit [63:0] p = x + 64;
+    bit [63:0] value = 64'hF00D_0000 + round;
+    longint useful0, useful1, useful2, granted;
+    lvl_uop access, reload;
+
+    cfg_exclusive_pct = kind == 2 ? 0 : 100;
+    pf_log_clear();
+    l2_line_hold[line_of(p)] = 1;
+    void'(pf_load(0, x));
+    pf_wait_gets(p, 1, "prefetch GETS of the next line");
+    pf_read(PF_USEFUL, useful0);
+    if (kind == 0) access = pf_load(1, p + 8 * (round % 8));
+    else begin
+      access = dir_uop(1, `LVL_OP_STORE, 8, p + 8 * (round % 8), value);
+      push(1, access);
+    end
+    // the load joins and waits, the store completes, commits and meets the MSHR
+    wait_cycles(40);
+    pf_read(PF_USEFUL, useful1);
+    if (useful1 - useful0 != (kind == 0 ? 1 : 0))
+      tb_error($sformatf("pf_join round %0d: PERF_PF_USEFUL rose by %0d at the %s", round,
+                         useful1 - useful0, kind == 0 ? "joining load" : "store"));
+    if (pf_count(PF_LOG_GETM, p) != 0)
+      tb_error($sformatf("pf_join round %0d: GETM of P while its prefetch GETS is outstanding", round));
+    granted = cycle;
+    l2_line_hold.delete(line_of(p));
+    pf_wait_grant(p, granted - 1, "the prefetched line");
+    dir_quiet(1);
+    dir_quiet(0);
+    reload = pf_load(0, p + 8 * (round % 8));
+    dir_quiet(0);
+    pf_read(PF_USEFUL, useful2);
+    if (pf_count(PF_LOG_GETS, p) != 1)
+      tb_error($sformatf("pf_join round %0d: %0d GETS of P", round, pf_count(PF_LOG_GETS, p)));
+    if (kind == 1 && pf_count(PF_LOG_GETM, p) != 0)
+      tb_error($sformatf("pf_join round %0d: GETM after a unique Grant", round));
+    if (kind == 2 && pf_count(PF_LOG_GETM, p) != 1)
+      tb_error($sformatf("pf_join round %0d: %0d GETM after a shared Grant", round,
+                         pf_count(PF_LOG_GETM, p)));
+    if (kind != 0 && dir_value(0, reload, "load after the store") != value)
+      tb_error($sformatf("pf_join round %0d: load after the store returned %h, the store wrote %h",
+                         round, dir_value(0, reload, "load after the store"), value));
+    if (kind == 0 && useful2 != useful1)
+      tb_error($sformatf("pf_join round %0d: a line whose mark the join cleared counted as useful again",
+                         round));
+    if (kind == 1 && useful2 - useful1 != 1)
+      tb_error($sformatf("pf_join round %0d: PERF_PF_USEFUL rose by %0d at the first load of the prefetched line",
+                         round, useful2 - useful1));
+    if (kind == 0 && access.res_valid && !access.res_exc) joined++;
+  end
+  pf_log_on = 0;
+  dir_require(joined > 0, "load of another thread joining a prefetch MSHR");
+endtask
+
+// PROBES
+// Before the Grant: P was shared and silently dropped, so the L2 still lists
+// the L1D as a sharer. The prefetch of P is held, and another core's write
+// probes P to I while the GETS is outstanding. The Grant then brings the new
+// value, which a later load returns without a second GETS.
+// After the Grant: another core writes Q, whose prefetch has been granted,
+// k cycles after the Grant, so the probe comes right after GRANT_ACK. The
+// line is gone, a later load misses and does not count as useful. A read by
+// another core (a probe to S) leaves the prefetched bit, so a later load hits
+// and counts.
+task automatic dir_pf_probe();
+  int early = 0, late = 0;
+  cfg_keep_retired = 1;
+  pf_log_on = 1;
+  for (int round = 0; round < 6; round++) begin
+    bit [63:0] p = PF_BASE + 64'h200_0000 + 64'(round) * 64'h1000 + 64'(round % 8) * 128 + 64;
+    bit [63:0] value = 64'hBEEF_0000 + round;
+    longint gets_at, useful0, useful1;
+    lvl_uop reload;
+
+    pf_set(8'h80);
+    cfg_exclusive_pct = 0;
+    proto_drop_shared(p);
+    pf_set(8'h82);
+    pf_log_clear();
+    l2_line_hold[line_of(p)] = 1;
+    void'(pf_load(0, p - 64));
+    pf_wait_gets(p, 1, "prefetch GETS of P");
+    gets_at = cycle;
+    proto_ext_write(p + 8, value);
+    if (proto_probed(p) > gets_at && !pf_grant_last.exists(line_of(p))) early++;
+    l2_line_hold.delete(line_of(p));
+    pf_wait_grant(p, gets_at, "P");
+    dir_quiet(0);
+    wait_cycles(10);
+    pf_read(PF_USEFUL, useful0);
+    reload = pf_load(0, p + 8);
+    dir_quiet(0);
+    pf_read(PF_USEFUL, useful1);
+    if (dir_value(0, reload, "load of P") != value)
+      tb_error($sformatf("pf_probe round %0d: P reads %h after the probe, the other core wrote %h", round,
+                         dir_value(0, reload, "load of P"), value));
+    if (pf_count(PF_LOG_GETS, p) != 1)
+      tb_error($sformatf("pf_probe round %0d: %0d GETS of P", round, pf_count(PF_LOG_GETS, p)));
+    if (useful1 - useful0 != 1)
+      tb_error($sformatf("pf_probe round %0d: PERF_PF_USEFUL rose by %0d at the first load of P", round,
+                         useful1 - useful0));
+  end
+  for (int round = 0; round < 16; round++) begin
+    bit to_shared = round >= 12;
+    bit [63:0] q = PF_BASE + 64'h210_0000 + 64'(round) * 64'h1000 + 64'(round % 8) * 128 + 64;
+    bit [63:0] value = 64'hCAFE_0000 + round;
+    longint gets_at, granted, useful0, useful1;
+    lvl_uop reload;
+
+    cfg_exclusive_pct = 100;
+    pf_log_clear();
+    gets_at = cycle;
+    void'(pf_load(0, q - 64));
+    pf_wait_gets(q, 1, "prefetch GETS of Q");
+    pf_wait_grant(q, gets_at, "Q");
+    granted = cycle;
+    wait_cycles(round % 8);
+    if (to_shared) begin
+      ext_req_t request;
+      request.line = line_of(q);
+      request.read = 1;
+      request.mask = 0;
+      request.data = 0;
+      ext_reqs.push_back(request);
+      dir_ext_wait();
+    end else begin
+      proto_ext_write(q + 8, value);
+    end
+    dir_quiet(0);
+    wait_cycles(10);
+    if (proto_probed(q) > granted) late++;
+    pf_read(PF_USEFUL, useful0);
+    reload = pf_load(0, q + 8);
+    dir_quiet(0);
+    pf_read(PF_USEFUL, useful1);
+    if (!to_shared && dir_value(0, reload, "load of Q") != value)
+      tb_error($sformatf("pf_probe round %0d: Q reads %h, the other core wrote %h", round,
+                         dir_value(0, reload, "load of Q"), value));
+    if (pf_count(PF_LOG_GETS, q) != (to_shared ? 1 : 2))
+      tb_error($sformatf("pf_probe round %0d: %0d GETS of Q after a probe to %s", round,
+                         pf_count(PF_LOG_GETS, q), to_shared ? "S" : "I"));
+    if (useful1 - useful0 != (to_shared ? 1 : 0))
+      tb_error($sformatf("pf_probe round %0d: PERF_PF_USEFUL rose by %0d at the load after a probe to %s",
+                         round, useful1 - useful0, to_shared ? "S" : "I"));
+  end
+  pf_log_on = 0;
+  dir_require(early > 0, "probe to I of a line whose prefetch GETS is outstanding");
+  dir_require(late > 0, "probe of a prefetched line after its Grant");
+endtask
+
+// GRANT ERRORS
+// A prefetch whose Grant carries an error and that no load joined installs
+// nothing and reports nothing, so a later load of the line misses again and
+// returns its value. A load that joined it takes the access fault.
+task automatic dir_pf_grant_err();
+  bit [63:0] value;
+  int faults = 0;
+  cfg_keep_retired = 1;
+  pf_set(8'h82);
+  pf_log_on = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit joined = round % 2;
+    bit [63:0] x = PF_BASE + 64'h300_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
+    bit [63:0] p = x + 64;
+    longint gets_at;
+    lvl_uop trigger, access, reload;
+
+    pf_log_clear();
+    l2_grant_error[line_of(p)] = 1;
+    if (joined) l2_line_hold[line_of(p)] = 1;
+    gets_at = cycle;
+    trigger = pf_load(0, x);
+    pf_wait_gets(p, 1, "prefetch GETS of P");
+    if (joined) begin
+      access = dir_uop(0, `LVL_OP_LOAD, 8, p + 16);
+      push(0, access);
+      wait_cycles(30);
+      l2_line_hold.delete(line_of(p));
+      dir_wait_result(access, "load that joined the prefetch");
+      if (!access.res_exc || access.res_cause != `LVL_EXC_LD_ACCESS || access.res_tval != access.va)
+        tb_error($sformatf("pf_grant_err round %0d: joined load got exc %0d cause %0d tval %h, expected an access fault at %h",
+                           round, access.res_exc, access.res_cause, access.res_tval, access.va));
+      else faults++;
+    end
+    pf_wait_grant(p, gets_at, "P");
+    dir_quiet(0);
+    wait_cycles(20);
+    l2_grant_error.delete(line_of(p));
+    if (trigger.res_exc) tb_error($sformatf("pf_grant_err round %0d: the trigger load faulted", round));
+    if (m_st_error != 0) tb_error($sformatf("pf_grant_err round %0d: sticky store error set", round));
+    reload = pf_load(0, p + 24);
+    dir_quiet(0);
+    if (reload.res_exc)
+      tb_error($sformatf("pf_grant_err round %0d: load after the failed prefetch faulted", round));
+    if (pf_count(PF_LOG_GETS, p) != 2)
+      tb_error($sformatf("pf_grant_err round %0d: %0d GETS of P, the failed Grant installs nothing",
+                         round, pf_count(PF_LOG_GETS, p)));
+  end
+  csr_read_reg(8'h40, value);
+  if (value != 0) tb_error($sformatf("pf_grant_err: ST_ERROR reads %h", value));
+  pf_log_on = 0;
+  dir_require(faults == 4, $sformatf("access fault of a load that joined a failed prefetch (%0d of 4)",
+                                     faults));
+endtask
+
+// VICTIMS
+// Set S holds eight clean lines of thread 0. Thread 1's loads miss on line
+// S - 1 of fresh pages, and each one's next-line prefetch goes to set S.
+// Round kinds: an LR reservation on one line of S whose SC is held back until
+// the prefetches are done and must then succeed; an AMO, and a store drain, on
+// a line of S while the prefetches arrive; a demand miss of S held at the L2,
+// so a way of S is reserved for its fill. The reference model checks every
+// value.
+localparam int PF_SET = 40;
+
+int pf_trigger_page = 0;
+
+task automatic pf_victim_triggers(int count, int spacing);
+  for (int k = 0; k < count; k++) begin
+    void'(pf_load(1, PF_BASE + 64'h400_0000 + 64'(pf_trigger_page++) * 64'h1000 + 64'(PF_SET - 1) * 64));
+    wait_cycles(spacing);
+  end
+endtask
+
+function automatic int pf_set_gets(longint from, longint to);
+  int count = 0;
+  foreach (pf_gets_cycle[i])
+  if (pf_gets_cycle[i] >= from && pf_gets_cycle[i] <= to && pf_gets_line[i][5:0] == PF_SET) count++;
+  return count;
+endfunction
+
+task automatic dir_pf_victim();
+  bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h80, 8'h82, 8'h80, 8'h80};
+  int lr_rounds = 0, in_window = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 100;
+  pf_log_on = 1;
+  for (int round = 0; round < 16; round++) begin
+    int kind = round % 4;
+    bit [63:0] page0 = PF_BASE + 64'h500_0000 + 64'(round) * 64'h10_0000;
+    bit [63:0] line[8];
+    longint from;
+    lvl_uop lr, sc, atomic, miss;
+
+    pf_set(8'h80);
+    for (int w = 0; w < 8; w++) begin
+      line[w] = page0 + 64'(w) * 64'h1000 + 64'(PF_SET) * 64;
+      pf_bring(0, line[w]);
+    end
+    dir_quiet(0);
+    pf_log_clear();
+    pf_set_threads(bytes);
+    from = cycle;
+    case (kind)
+      0: begin
+        lr = dir_uop(0, `LVL_OP_LR, 8, line[0]);
+        sc = dir_uop(0, `LVL_OP_SC, 8, line[0], 64'h5C00 + round);
+        sc.sta_hold = 1;
+        sc.std_hold = 1;
+        push(0, lr);
+        push(0, sc);
+        dir_wait_result(lr, "LR");
+        pf_victim_triggers(16, 8);
+        dir_quiet(1);
+        wait_cycles(50);
+        sc.sta_hold = 0;
+        sc.std_hold = 0;
+        dir_quiet(0);
+        if (!sc.res_valid || sc.res_exc || sc.res_data != 0)
+          tb_error($sformatf("pf_victim round %0d: SC after prefetches into the set of its LR returned %h exc %0d",
+                             round, sc.res_data, sc.res_exc));
+        else lr_rounds++;
+      end
+      1: begin
+        // the AMO follows the trigger by 0 to 15 cycles over the rounds
+        for (int k = 0; k < 8; k++) begin
+          atomic = dir_amo(0, `LVL_AMO_ADD, 8, line[k] + 8, 64'(round + 1));
+          pf_victim_triggers(1, 2 * k + round / 4 % 2);
+          push(0, atomic);
+          dir_wait_result(atomic, "AMO");
+          if (pf_set_gets(atomic.start_cycle, atomic.res_cycle) > 0) in_window++;
+          dir_quiet(1);
+        end
+      end
+      2: begin
+        for (int k = 0; k < 8; k++) begin
+          push(0, dir_uop(0, `LVL_OP_STORE, 8, line[k] + 16, rnd64()));
+          pf_victim_triggers(2, k % 4);
+        end
+      end
+      default: begin
+        bit [63:0] fresh = page0 + 64'h8000 + 64'(PF_SET) * 64;
+        l2_line_hold[line_of(fresh)] = 1;
+        miss = pf_load(0, fresh);
+        pf_wait_gets(fresh, 1, "GETS of the held demand miss");
+        pf_victim_triggers(12, 6);
+        dir_quiet(1);
+        l2_line_hold.delete(line_of(fresh));
+      end
+    endcase
+    dir_quiet(1);
+    dir_quiet(0);
+    // everything of the set read again, under the reference model
+    for (int w = 0; w < 8; w++) void'(pf_load(0, line[w] + 8 * (w % 8)));
+    dir_quiet(0);
+    tb_info($sformatf("pf_victim round %0d kind %0d: %0d prefetch GETS into the set", round, kind,
+                      pf_set_gets(from, cycle)));
+  end
+  pf_set(8'h80);
+  pf_log_on = 0;
+  dir_require(lr_rounds == 4, "SC success after prefetches into the set of its LR");
+  dir_require(in_window > 0, "prefetch into the set of a running AMO");
+endtask
+
+// RESET
+// Threads stream loads with every prefetcher on while other traffic runs, and
+// reset comes once prefetch GETS have left, so prefetches are queued and in
+// flight. A register read and the pending micro-ops are presented during reset
+// and must be taken in the first cycle after it, PF_CTRL and the two counters
+// read their reset values, and traffic with the prefetchers on resumes.
+task automatic dir_pf_reset();
+  bit [63:0] value;
+  longint gets;
+  default_regions();
+  ext_from_regions(64);
+  cfg_ext_per_mille = 10;
+  for (int round = 0; round < 3; round++) begin
+    int waited = 0;
+    pf_set(8'h83);
+    fork
+      feed_random(300);
+    join_none
+    for (int t = 0; t < threads_used; t++)
+    for (int k = 0; k < 64; k++) begin
+      lvl_uop u = make_uop(t, `LVL_OP_LOAD, 8,
+                           PF_BASE + 64'h600_0000 + 64'(round * 4 + t) * 64'h1_0000 + 64'(k) * 16);
+      u.pch = 8'h71;
+      push(t, u);
+    end
+    do begin
+      pf_read(PF_GETS, gets);
+      waited++;
+    end while (gets < 4 && waited < 2000);
+    if (gets < 4) tb_error($sformatf("pf_reset round %0d: only %0d prefetch GETS before the reset", round, gets));
+    reset_until = cycle + 3 + rnd(3);
+    do @(negedge clk); while (!rst);
+    disable fork;
+    for (int t = 0; t < threads_used; t++) for (int k = 0; k < 4; k++) gen_random(t);
+    csr_write = 0;
+    csr_addr = PF_CTRL;
+    csr_go = 1;
+    do @(negedge clk); while (rst);
+    if (m_disp_ready != {T{1'b1}} || m_ld_ready != 2'b11 || !m_sta_ready || !m_std_ready || !m_csr_ready)
+      tb_error($sformatf("pf_reset: first cycle after reset: readies disp %b ld %b sta %b std %b csr %b",
+                         m_disp_ready, m_ld_ready, m_sta_ready, m_std_ready, m_csr_ready));
+    @(posedge clk);
+    if (!m_csr_ready) tb_error("pf_reset: register read not taken in the first cycle after reset");
+    @(negedge clk);
+    csr_go = 0;
+    @(posedge clk);
+    value = m_csr_rdata;
+    if (!m_csr_rvalid || value != pf_ctrl_reset())
+      tb_error($sformatf("pf_reset: PF_CTRL read in the first cycle after reset: valid %b data %h, expected %h",
+                         m_csr_rvalid, value, pf_ctrl_reset()));
+    pf_read(PF_USEFUL, gets);
+    if (gets != 0) tb_error($sformatf("pf_reset: PERF_PF_USEFUL reads %0d after reset", gets));
+    csr_read_reg(PF_GETS, value);
+    if (value != 0)
+      tb_error($sformatf("pf_reset: PERF_PF_GETS reads %0d with the prefetchers off since reset", value));
+    wait_idle(8000, "traffic after the reset");
+  end
+  pf_set(8'h83);
+  feed_random(400);
+  for (int t = 0; t < threads_used; t++)
+  for (int k = 0; k < 64; k++) begin
+    lvl_uop u = make_uop(t, `LVL_OP_LOAD, 8, PF_BASE + 64'h680_0000 + 64'(t) * 64'h1_0000 + 64'(k) * 16);
+    u.pch = 8'h71;
+    push(t, u);
+  end
+  wait_idle(8000, "traffic after the last reset");
+  pf_read(PF_GETS, gets);
+  if (gets == 0) tb_error("pf_reset: no prefetch GETS after the last reset");
+endtask
+
+// STREAM
+// One thread loads 8 bytes at a time through a buffer mapped with 2 MiB (or
+// 4 KiB) pages, with at most eight loads in flight. A line is covered when its
+// GETS left before the first load of the line was issued, or it needed none.
+localparam bit [63:0] PF_STREAM_PA = 64'h9200_0000;  // 2 MiB aligned, 16 MiB
+
+task automatic pf_stream_map(bit [63:0] va, bit [63:0] pa, int kib, bit small_pages);
+  if (!small_pages) begin
+    for (int k = 0; k < (kib + 2047) / 2048; k++)
+    pt_map(ctx_root[0], ctx_mode[0], va + 64'(k) * 64'h20_0000, pa + 64'(k) * 64'h20_0000, 1, 8'hcf);
+  end else begin
+    // neighbouring pages swapped, so a target past a page edge cannot reach the right line
+    for (int k = 0; k < kib / 4; k++)
+    pt_map(ctx_root[0], ctx_mode[0], va + 64'(k) * 64'h1000, pa + 64'(k ^ 1) * 64'h1000, 0, 8'hcf);
+  end
+endtask
+
+task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bit [7:0] thread_byte,
+                             output real rate, output real covered);
+  longint count = longint'(kib) * 1024 / (stride < 0 ? -stride : stride);
+  longint loads0, start, lines = 0, hits = 0;
+  bit [63:0] first = stride > 0 ? va : va + longint'(kib) * 1024 + stride;
+  bit done = 0;
+  pf_set(thread_byte);
+  pf_log_clear();
+  pf_log_on = 1;
+  loads0 = stat_loads_committed[0];
+  start = cycle;
+  fork
+    begin
+      for (longint i = 0; i < count; i++) begin
+        lvl_uop u = dir_uop(0, `LVL_OP_LOAD, 8, first + i * stride);
+        u.pch = 8'h2a;
+        while (stream[0].size() >= 32) @(posedge clk);
+        push(0, u);
+      end
+    end
+  join
+  wait_idle(20000, name);
+  rate = real'(stat_loads_committed[0] - loads0) / real'(cycle - start);
+  foreach (pf_load_first[vline]) begin
+    bit exc;
+    bit [`LVL_EXC_W-1:0] cause;
+    bit [`LVL_PA_W-1:0] pa;
+    pf_line_t line;
+    translate(0, {8'b0, vline, 6'b0}, 0, exc, cause, pa);
+    line = pa[`LVL_PA_W-1:6];
+    lines++;
+    if (!pf_gets_first.exists(line) || pf_gets_first[line] < pf_load_first[vline]) hits++;
+  end
+  covered = lines > 0 ? real'(hits) / real'(lines) : 0.0;
+  pf_log_on = 0;
+  tb_info($sformatf("MEASURE %s prefetch %s: %0.3f loads per cycle, %0d loads, %0d lines, %0.1f%% covered",
+                    name, thread_byte[0] ? "on" : "off", rate, count, lines, 100.0 * covered));
+endtask
+
+task automatic tgt_pf_stream();
+  int stride = 8;
+  int kib = 1024;
+  int off_kib = 64;
+  bit small_pages = 0;
+  string name = test_name;
+  real rate_off, covered_off, rate_on, covered_on;
+  void'($value$plusargs("pf_stride=%d", stride));
+  void'($value$plusargs("pf_kib=%d", kib));
+  void'($value$plusargs("pf_off_kib=%d", off_kib));
+  if ($test$plusargs("pf_pages_4k")) small_pages = 1;
+  pf_stream_map(PF_STREAM_VA, PF_STREAM_PA, off_kib, small_pages);
+  pf_stream_map(PF_STREAM_VA + 64'h100_0000, PF_STREAM_PA + 64'h80_0000, kib, small_pages);
+  pf_stream_run(name, PF_STREAM_VA, off_kib, stride, 8'h80, rate_off, covered_off);
+  pf_stream_run(name, PF_STREAM_VA + 64'h100_0000, kib, stride, 8'h81, rate_on, covered_on);
+  if (name == "tgt_pf_stream") begin
+    target("tgt_pf_stream_loads", rate_on, 1.0);
+    target("tgt_pf_stream_covered", covered_on, 0.9);
+  end
+endtask
+
+// SELECTOR
+task automatic pf_run(string name);
+  case (name)
+    "dir_pf_dirty_victim": dir_pf_dirty_victim();
+    "dir_pf_reserve": dir_pf_reserve();
+    "dir_pf_join": dir_pf_join();
+    "dir_pf_probe": dir_pf_probe();
+    "dir_pf_grant_err": dir_pf_grant_err();
+    "dir_pf_victim": dir_pf_victim();
+    "dir_pf_reset": dir_pf_reset();
+    default: tgt_pf_stream();
+  endcase
+  cfg_keep_retired = 0;
+endtask
