@@ -623,6 +623,36 @@ tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle wa
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
 
+Prefetcher
+~~~~~~~~~~
+
+``+pf=XX`` makes the testbench write PF_CTRL after every reset with the byte
+``XX`` (hex) for every thread and RSV at its reset value, or at
+``+pf_rsv=N``. ``+pf=83`` turns on stride and next-line prefetch at distance
+8. The rows named ``_pf`` run the random tests of four threads, two parameter
+sweeps with few MSHRs, the litmus suite and the three targets that way, with
+the same thresholds. In tgt_fill_bw_pf only fills of lines that loads read
+count. The directed tests log every GETS, GETM, PUTM and Grant per line and
+the first load issue per line, and tell a prefetch from a demand miss by
+which lines the test accesses.
+
+=================== ====================================================================
+test                checks
+=================== ====================================================================
+tgt_pf_stream       one thread, 40-cycle L2, at most eight loads in flight, 8-byte loads in order through 1 MiB in 2 MiB pages under Sv39. Loads per cycle with stride prefetch at distance 8 (target 1.0) and the share of lines covered (target 0.9), where a line is covered when its GETS left before the first load of the line issued or it needed none. The same stream without prefetch over 64 KiB is printed
+tgt_pf_stream_4k    as tgt_pf_stream over 256 KiB in 4 KiB pages, neighbouring pages swapped, no threshold
+tgt_pf_stream_s192  as tgt_pf_stream with a stride of 192 bytes, no threshold
+tgt_pf_stream_m64   as tgt_pf_stream with a stride of minus 64 bytes, no threshold
+dir_pf_dirty_victim every line of the L1D dirty except in the odd sets from 33 up, which are clean. 32 paced load misses and store drains to even sets, whose next lines fall in the odd sets. No GETS may reach a dirty odd set and no odd set may send PUTM, PERF_PF_GETS must equal the next-line GETS, and some prefetch must reach a clean odd set. The same accesses run without prefetch after a reset, and demand load and drain latencies with prefetch may exceed those without by at most 10% plus 2 cycles
+dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS, and some must leave after it
+dir_pf_reserve_m4   dir_pf_reserve with four MSHRs
+dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. One GETS per line
+dir_pf_probe        another core writes a line whose prefetch GETS is held, so the probe to I meets the MSHR, and the Grant's new value is read without a second GETS. Another core writes or reads a prefetched line 0 to 7 cycles after its Grant: after a probe to I the next load misses and is not useful, after a probe to S it hits and is
+dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
+dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
+dir_pf_reset        four threads with every prefetcher on and random traffic, reset once prefetch GETS have left. In the first cycle after reset every ready is 1 and a PF_CTRL read presented during reset is taken and returns the reset value, and both counters read zero
+=================== ====================================================================
+
 Spike traces
 ~~~~~~~~~~~~
 
