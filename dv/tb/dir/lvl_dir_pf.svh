@@ -436,6 +436,7 @@ task automatic dir_pf_reserve();
   bit [63:0] value;
   dir_need_threads(2);
   cfg_issue_delay_max = 0;
+  pf_log_on = 1;
   csr_read_reg(PF_CTRL, value);
   if (value != pf_ctrl_reset())
     tb_error($sformatf("PF_CTRL reads %h after reset, expected %h", value, pf_ctrl_reset()));
