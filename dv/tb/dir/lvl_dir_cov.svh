@@ -58,6 +58,9 @@ task automatic cov_csr();
   cov_expect_reg(8'h40, 64'd0, "ST_ERROR after reset");
   cov_expect_reg(8'h50, 64'd0, "LQ_COUNT after reset");
   foreach (counters[i]) cov_expect_reg(counters[i], 64'd0, "counter after reset");
+  cov_expect_reg(8'h58, pf_ctrl_reset(), "PF_CTRL after reset");
+  cov_expect_reg(8'hB0, 64'd0, "PERF_PF_GETS after reset");
+  cov_expect_reg(8'hB8, 64'd0, "PERF_PF_USEFUL after reset");
 
   // read-write registers, within the PA for the MMIO regions
   foreach (read_write[i]) begin
@@ -79,11 +82,11 @@ task automatic cov_csr();
   cov_expect_reg(8'h00, id, "ID after a write");
   csr_write_reg(8'h40, 64'hffff_ffff_ffff_ffff);
   cov_expect_reg(8'h40, 64'd0, "ST_ERROR after writing ones");
-  for (int addr = 8'h58; addr < 8'h80; addr += 8) begin
+  for (int addr = 8'h60; addr < 8'h80; addr += 8) begin
     csr_write_reg(addr[7:0], rnd64());
     cov_expect_reg(addr[7:0], 64'd0, "unused offset");
   end
-  for (int addr = 8'hB0; addr <= 8'hF8; addr += 8) begin
+  for (int addr = 8'hC0; addr <= 8'hF8; addr += 8) begin
     csr_write_reg(addr[7:0], rnd64());
     cov_expect_reg(addr[7:0], 64'd0, "unused offset");
   end
