@@ -823,14 +823,14 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
       end
     end
   join_none
-  wait_cycles(3000);
-  grants0 = stat_grants;
-  gets0   = stat_gets_outstanding;
-  start   = cycle;
   if (pf_startup) begin
     pf_log_clear();
     pf_log_on = 1;
   end
+  wait_cycles(3000);
+  grants0 = stat_grants;
+  gets0   = stat_gets_outstanding;
+  start   = cycle;
   wait_cycles(cycles);
   fills = stat_grants - grants0;
   tb_info($sformatf(
