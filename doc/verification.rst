@@ -651,6 +651,7 @@ dir_pf_probe        another core writes a line whose prefetch GETS is held, so t
 dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
 dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
 dir_pf_reset        four threads with every prefetcher on and random traffic, reset once prefetch GETS have left. In the first cycle after reset every ready is 1 and a PF_CTRL read presented during reset is taken and returns the reset value, and both counters read zero
+dir_reset_mid_pf    dir_reset_mid with ``+pf=83``, so the prefetcher is on before the reset and again after it
 =================== ====================================================================
 
 Spike traces
