@@ -85,6 +85,8 @@ longint pf_fill_cycle[$];
 pf_line_t pf_fill_line[$];
 longint pf_gets_cycle[$];
 pf_line_t pf_gets_line[$];
+longint pf_getm_cycle[$];
+pf_line_t pf_getm_line[$];
 
 function automatic void pf_log_clear();
   pf_gets.delete();
@@ -98,6 +100,8 @@ function automatic void pf_log_clear();
   pf_fill_line.delete();
   pf_gets_cycle.delete();
   pf_gets_line.delete();
+  pf_getm_cycle.delete();
+  pf_getm_line.delete();
 endfunction
 
 localparam int PF_LOG_GETS = 0;
@@ -133,6 +137,8 @@ always @(posedge clk) begin
       end
       if (m_l2req_op == `LVL_L2REQ_GETM) begin
         pf_bump(PF_LOG_GETM, pf_req_line);
+        pf_getm_cycle.push_back(cycle);
+        pf_getm_line.push_back(pf_req_line);
         pf_id_line[m_l2req_id] = pf_req_line;
       end
       if (m_l2req_op == `LVL_L2REQ_PUTM) pf_bump(PF_LOG_PUTM, pf_req_line);
@@ -348,11 +354,13 @@ task automatic pf_reserve_case(int rsv, int busy, int round);
   pf_set(8'h80, rsv);
 endtask
 
-// Every MSHR is busy on held lines and four loads wait for one. Thread 1
-// streams hits with stride prefetch on, whose targets are not resident, so
-// prefetches are offered all the time. The held lines are released one by
-// one, and no prefetch may send GETS before every waiting load has sent its
-// own. RSV is 0, so a freed MSHR is the only thing that holds prefetches back.
+// Every MSHR is busy on held lines, four loads of thread 0 wait for one and
+// so does the drain of a committed store of thread 1. Thread 1 then streams
+// hits with stride prefetch on, whose targets are not resident, so prefetches
+// are offered all the time. The held lines are released one by one, and no
+// prefetch may send GETS before every waiting load and the store have sent
+// their own requests. RSV is 0, so a freed MSHR is the only thing that holds
+// prefetches back.
 task automatic pf_reserve_waiters(int round);
   bit [63:0] held_base = PF_BASE + 64'h60_0000 + 64'(round) * 64'h4_0000;
   bit [63:0] wait_base = PF_BASE + 64'h70_0000 + 64'(round) * 64'h1_0000;
@@ -386,6 +394,8 @@ task automatic pf_reserve_waiters(int round);
     is_waiter[line_of(waiter[j])] = 1;
     void'(pf_load(0, waiter[j]));
   end
+  waiter.push_back(wait_base + 64'h8000 + 64'd50 * 64);
+  push(1, dir_uop(1, `LVL_OP_STORE, 8, waiter[4], 64'h5707E));
   wait_cycles(30);
   pf_set_threads(bytes, 0);
 
@@ -420,13 +430,21 @@ task automatic pf_reserve_waiters(int round);
     if (is_waiter.exists(pf_gets_line[i])) last_waiter = pf_gets_cycle[i];
     if (is_target.exists(pf_gets_line[i]) && first_prefetch < 0) first_prefetch = pf_gets_cycle[i];
   end
-  tb_info($sformatf("pf_reserve round %0d: last waiting load's GETS at %0d, first prefetch GETS at %0d",
+  if (pf_count(PF_LOG_GETM, waiter[4]) == 0) begin
+    tb_error("pf_reserve: the waiting store never sent GETM");
+    last_waiter = -1;
+  end
+  foreach (pf_getm_cycle[i])
+  if (pf_getm_line[i] == line_of(waiter[4]) && pf_getm_cycle[i] > last_waiter)
+    last_waiter = pf_getm_cycle[i];
+  tb_info($sformatf("pf_reserve round %0d: last request of a waiting access at %0d, first prefetch GETS at %0d",
                     round, last_waiter, first_prefetch));
-  if (last_waiter < 0) tb_error("pf_reserve: a waiting load never sent GETS");
+  foreach (waiter[j])
+  if (j < 4 && pf_count(PF_LOG_GETS, waiter[j]) == 0) tb_error("pf_reserve: a waiting load never sent GETS");
   if (first_prefetch >= 0 && first_prefetch < last_waiter)
-    tb_error($sformatf("pf_reserve: a prefetch sent GETS at %0d while a load still waited for an MSHR",
+    tb_error($sformatf("pf_reserve: a prefetch sent GETS at %0d while a load or store still waited for an MSHR",
                        first_prefetch));
-  dir_require(first_prefetch > last_waiter, "prefetches sent once no load waits for an MSHR");
+  dir_require(first_prefetch > last_waiter, "prefetches sent once no access waits for an MSHR");
   pf_set(8'h80);
 endtask
 
@@ -459,6 +477,7 @@ endtask
 task automatic dir_pf_join();
   bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h82, 8'h80, 8'h80, 8'h80};
   int joined = 0;
+  int paired = 0;
   dir_need_threads(2);
   cfg_keep_retired = 1;
   pf_set_threads(bytes);
@@ -516,8 +535,47 @@ task automatic dir_pf_join();
                          round, useful2 - useful1));
     if (kind == 0 && access.res_valid && !access.res_exc) joined++;
   end
+
+  // two loads that find one prefetched line in one cycle count once
+  cfg_group_random = 0;
+  for (int round = 0; round < 8; round++) begin
+    bit [63:0] x = PF_BASE + 64'h180_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
+    bit [63:0] p = x + 64;
+    longint gets_at, useful0, useful1;
+    lvl_uop first, second;
+
+    pf_log_clear();
+    gets_at = cycle;
+    void'(pf_load(0, x));
+    pf_wait_gets(p, 1, "prefetch GETS of the next line");
+    pf_wait_grant(p, gets_at, "the prefetched line");
+    dir_quiet(0);
+    wait_cycles(10);
+    pf_read(PF_USEFUL, useful0);
+    first = dir_uop(0, `LVL_OP_LOAD, 8, p + 8);
+    second = dir_uop(0, `LVL_OP_LOAD, 8, p + 8);
+    first.ld_delay = 0;
+    second.ld_delay = 0;
+    push(0, first);
+    push(0, second);
+    dir_quiet(0);
+    pf_read(PF_USEFUL, useful1);
+    if (first.issue_cycle == second.issue_cycle) begin
+      paired++;
+      if (useful1 - useful0 != 1)
+        tb_error($sformatf("pf_join pair round %0d: two loads of a prefetched line in one cycle counted %0d times",
+                           round, useful1 - useful0));
+    end else if (useful1 - useful0 != 1) begin
+      tb_error($sformatf("pf_join pair round %0d: PERF_PF_USEFUL rose by %0d for one prefetched line",
+                         round, useful1 - useful0));
+    end
+    if (pf_count(PF_LOG_GETS, p) != 1)
+      tb_error($sformatf("pf_join pair round %0d: %0d GETS of the prefetched line", round,
+                         pf_count(PF_LOG_GETS, p)));
+  end
   pf_log_on = 0;
   dir_require(joined > 0, "load of another thread joining a prefetch MSHR");
+  dir_require(paired > 0, "two loads of one prefetched line in one cycle");
 endtask
 
 // PROBES
