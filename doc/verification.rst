@@ -139,8 +139,11 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
-  MMIO line,
+- uncached accesses only inside the MMIO regions, and no GetS, GetM or PutM
+  of a line that is MMIO under the region registers of the cycle before the
+  message. The testbench follows every write on the register port for this,
+  so a region moved under a queued prefetch is judged from the cycle in
+  which the write takes effect,
 - each uncached read is the MMIO load of a thread that has the turn, with its
   physical address and size, issued once and only after every older store
   of that thread is visible. When two threads wait at their turns with the
@@ -651,8 +654,37 @@ dir_pf_probe        another core writes a line whose prefetch GETS is held, so t
 dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
 dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
 dir_pf_reset        four threads with every prefetcher on and random traffic, reset once prefetch GETS have left. In the first cycle after reset every ready is 1 and a PF_CTRL read presented during reset is taken and returns the reset value, and both counters read zero
-dir_reset_mid_pf    dir_reset_mid with ``+pf=83``, so the prefetcher is on before the reset and again after it
 =================== ====================================================================
+
+The tests below check the prefetch GETS against a prefetch model. The model
+is written from the interface specification (section Prefetch) and keeps,
+for each thread, PF_CTRL as the register holds it and the stride table of
+eight entries. It takes one training record per load, with the load's
+thread, PC hash, virtual address, physical page and page size from the
+testbench's own translation. The record order is the order in which the
+core BFMs issued the loads, by cycle and pipe 0 first, which is the order of
+the first passes when every first pass hits or misses. It applies the table
+update, the pair and queue rules of one cycle, the targets and the page and
+MMIO rules, and drops a target to a line that the test has read or
+prefetched already, as the miss pipe would. It does not model the request
+queue's occupancy or the miss pipe's resources, so the tests that compare
+the lists either run one load at a time and wait until no miss has been
+outstanding for 40 cycles, or keep the MSHRs and credits ample. A GETS
+counts as a prefetch when no load of its line issued before it.
+
+==================== ==============================================================================
+test                 checks
+==================== ==============================================================================
+dir_pf_stride        strides of 8, 64, 192, 1,024 and minus 64 bytes at distances 1, 8 and 15, one load at a time under Sv39. A stream runs in a 4 KiB page when every target stays in it (8, 64 and minus 64 bytes, and 192 bytes at distance 1) and in a 2 MiB page otherwise. The prefetch GETS must be the model's lines, in order
+dir_pf_next_line     NEXT alone: a miss that allocates requests the next line, a hit, a hit on a prefetched line and a load that joins a held miss do not, a next line already held is not fetched again, and the last line of a page requests nothing. Then 48 loads over 24 lines
+dir_pf_page          under Sv39 and then Sv48: streams that reach the end of a 4 KiB page and go on in the next page, mapped elsewhere, streams across 4 KiB boundaries in 2 MiB and 1 GiB pages, across a 2 MiB boundary in a 1 GiB page, and up to the end of a 2 MiB page
+dir_pf_large_stride  strides of 9,216, 6,144 and minus 9,216 bytes in a 2 MiB page request nothing. The same entry then learns a 1,024-byte stride and prefetches
+dir_pf_replay_train  four streams of 256 8-byte loads of one PC, two a cycle, at distances 8 and 15, with some lines held 120 cycles at the L2. Loads miss and replay after the fill while younger loads of the PC train, and both pipes carry the PC in one cycle. The prefetch GETS must be the model's lines in order
+dir_pf_mmio          streams up to an MMIO region over the upper half of each page of a block and down to one over the lower quarter. No GETS to an MMIO line, and the lines before the edges as the model gives them
+dir_pf_mmio_move     two threads with stride streams, and each round region t moved over the eight lines ahead of thread t's stream, with the write swept over 16 cycles after the training of the first target in the region. No GETS to those lines from the cycle after the write takes effect, and some before it
+dir_pf_ctrl          PF_CTRL after reset and after 24 random writes (DIST 0 reads 1, RSV above MSHR_ENTRIES - 1 reads MSHR_ENTRIES - 1, bits 8t+3 and 8t+2 and the bytes of absent threads read zero). PERF_PF_GETS and PERF_PF_USEFUL against the testbench's counts over a stream, with two loads of one prefetched line in one cycle. A write of another thread's byte or of the same value keeps the stride entry, and a changed byte or a park clears it
+dir_pf_ctrl_m4       dir_pf_ctrl with four MSHRs, where RSV resets to 1
+==================== ==============================================================================
 
 Spike traces
 ~~~~~~~~~~~~
