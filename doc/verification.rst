@@ -647,13 +647,14 @@ tgt_pf_stream_4k    as tgt_pf_stream over 256 KiB in 4 KiB pages, neighbouring p
 tgt_pf_stream_s192  as tgt_pf_stream with a stride of 192 bytes, no threshold
 tgt_pf_stream_m64   as tgt_pf_stream with a stride of minus 64 bytes, no threshold
 dir_pf_dirty_victim every line of the L1D dirty except in the odd sets from 33 up, which are clean. 32 paced load misses and store drains to even sets, whose next lines fall in the odd sets. No GETS may reach a dirty odd set and no odd set may send PUTM, PERF_PF_GETS must equal the next-line GETS, and some prefetch must reach a clean odd set. The same accesses run without prefetch after a reset, and demand load and drain latencies with prefetch may exceed those without by at most 10% plus 2 cycles
-dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS, and some must leave after it
+dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS or a waiting store's GETM, and some must leave after them
 dir_pf_reserve_m4   dir_pf_reserve with four MSHRs
-dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. One GETS per line
+dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. Then two loads of one prefetched line in one cycle count once. One GETS per line
 dir_pf_probe        another core writes a line whose prefetch GETS is held, so the probe to I meets the MSHR, and the Grant's new value is read without a second GETS. Another core writes or reads a prefetched line 0 to 7 cycles after its Grant: after a probe to I the next load misses and is not useful, after a probe to S it hits and is
 dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
 dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
 dir_pf_reset        four threads with every prefetcher on and random traffic, reset once prefetch GETS have left. In the first cycle after reset every ready is 1 and a PF_CTRL read presented during reset is taken and returns the reset value, and both counters read zero
+dir_reset_mid_pf    dir_reset_mid with ``+pf=83``, so the prefetcher is on before the reset and again after it
 =================== ====================================================================
 
 The tests below check the prefetch GETS against a prefetch model. The model
