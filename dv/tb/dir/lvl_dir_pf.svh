@@ -459,7 +459,8 @@ task automatic dir_pf_reserve();
   if (value != pf_ctrl_reset())
     tb_error($sformatf("PF_CTRL reads %h after reset, expected %h", value, pf_ctrl_reset()));
   pf_set(8'h80, 15);
-  pf_set(8'h00, MSHR_ENTRIES + 3);
+  pf_set(8'h00, 15);
+  pf_set(8'h0c, MSHR_ENTRIES);
   foreach (rsvs[i]) begin
     if (MSHR_ENTRIES - rsvs[i] - 1 >= 1) pf_reserve_case(rsvs[i], MSHR_ENTRIES - rsvs[i] - 1, round++);
     pf_reserve_case(rsvs[i], MSHR_ENTRIES - rsvs[i], round++);
