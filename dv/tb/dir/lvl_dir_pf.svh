@@ -374,10 +374,10 @@ task automatic pf_reserve_waiters(int round);
   bit done = 0;
   int pages = 4;
 
-  // thread 1's resident lines: 0 to 55 of four pages, sets 0 to 55
+  // thread 1's resident lines: 40 to 55 of four pages, so sets 0 to 39 stay free for the rest
   pf_set(8'h80, 0);
   for (int p = 0; p < pages; p++)
-  for (int l = 0; l < 56; l++) pf_bring(1, hit_base + 64'(p) * 64'h1000 + 64'(l) * 64);
+  for (int l = 40; l < 56; l++) pf_bring(1, hit_base + 64'(p) * 64'h1000 + 64'(l) * 64);
   dir_quiet(1);
   for (int p = 0; p < pages; p++)
   for (int l = 56; l < 64; l++) is_target[line_of(hit_base + 64'(p) * 64'h1000 + 64'(l) * 64)] = 1;
@@ -394,7 +394,7 @@ task automatic pf_reserve_waiters(int round);
     is_waiter[line_of(waiter[j])] = 1;
     void'(pf_load(0, waiter[j]));
   end
-  waiter.push_back(wait_base + 64'h8000 + 64'd50 * 64);
+  waiter.push_back(wait_base + 64'h8000 + 64'd20 * 64);
   push(1, dir_uop(1, `LVL_OP_STORE, 8, waiter[4], 64'h5707E));
   wait_cycles(30);
   pf_set_threads(bytes, 0);
