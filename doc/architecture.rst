@@ -22,7 +22,8 @@ address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, sta
                                  lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
-load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
+load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries, age matrix, replay picker, ordering checks, squash requests
+                                 lvl_lq_pick, lvl_lq_requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
@@ -300,6 +301,14 @@ squash replaces the pending one, and the core may not commit at or past the
 request's ROB ID, so a load that must be squashed cannot commit while an
 earlier request is outstanding.
 
+Each entry also keeps a trained bit for the prefetcher. It is cleared when
+the entry is allocated and set by a load pipe's LS3 update that trains, so a
+load trains its thread's prefetcher on one pass only. The entry read gives
+the PC hash with the other fields of a core issue. A replay's PC hash and
+trained bit are read by the registered replay ID in the replay cycle instead
+of being selected with the replay record, to keep the picker's outputs, which
+start the longest path into LS1, at their present load.
+
 Store queue and forwarding
 --------------------------
 
@@ -478,8 +487,10 @@ entry is read.
 P2 reads an entry that P3 may write at the end of the same cycle. Every
 update leaves the entry valid with the record's tag and ``last = va``, so P2
 takes these three fields from P3's registers and needs nothing that P3
-computes. P3 reads the stride and confidence from the table itself, because
-any update of the entry by an older record has landed by then. The last
+computes. P2 also reads the stride and confidence, and notes which pipe of P3
+held the entry. In P3 such a record takes the stride and confidence that
+that record left, which P4 holds, and every other record takes what P2 read,
+so P3 starts from registers. The last
 request is read and written only in P4. A new allocation in P3 clears it in
 the same cycle in which an older record of the same entry writes it in P4,
 and the allocation wins. The multiply of the distance and the stride is
@@ -517,11 +528,11 @@ The flops of the default build are:
 =========================================== ======
 part                                        flops
 =========================================== ======
-stride table, 32 entries of 144             4,608
+stride table, 32 entries of 146             4,672
 request queues, 4 of 203                    812
-pipeline P1 to P5, 2 pipes of 529           1,058
+pipeline P1 to P5, 2 pipes of 561           1,122
 offer, arbiter and active bits              59
-total                                       6,537
+total                                       6,665
 =========================================== ======
 
 Budgets

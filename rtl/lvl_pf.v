@@ -53,6 +53,7 @@ module lvl_pf #(
   localparam MID_W = 15;
   localparam LOW_W = 24;
   localparam HIGH_W = VLINE_W - LOW_W;
+  localparam SENT_W = VLINE_W + 2;  // last request with its carry unresolved
   localparam CONF_W = 2;
   localparam CTRL_W = `LVL_PF_CTRL_W;
   localparam DIST_W = `LVL_PF_DIST_W;
@@ -103,7 +104,7 @@ module lvl_pf #(
   reg [ENTRIES*STRIDE_W-1:0] tab_stride_reg;
   reg [  ENTRIES*CONF_W-1:0] tab_conf_reg;
   reg [         ENTRIES-1:0] tab_sent_valid_reg;
-  reg [ ENTRIES*VLINE_W-1:0] tab_sent_line_reg;
+  reg [  ENTRIES*SENT_W-1:0] tab_sent_line_reg;
 
   // ---------------------------------------------------------------------------
   // STAGE 1: RECORD
@@ -175,44 +176,60 @@ module lvl_pf #(
   reg  [  2*PGSZ_W-1:0] upd_pgsz_reg;
   reg  [           1:0] upd_alloc_reg;
   reg  [ 2*ENTRIES-1:0] upd_sel_reg;
+  reg  [2*STRIDE_W-1:0] upd_stride_reg;
+  reg  [  2*CONF_W-1:0] upd_conf_reg;
+  reg  [       2*2-1:0] upd_fwd_reg;  // the pipe in the next stage whose update to take
 
   wire [           1:0] look_hit;
   wire [           1:0] look_zero;
   wire [           1:0] look_near;
   wire [2*STRIDE_W-1:0] look_delta;
   wire [           1:0] look_kill;
+  wire [2*STRIDE_W-1:0] look_stride;
+  wire [  2*CONF_W-1:0] look_conf;
+  wire [       2*2-1:0] look_fwd;
 
   genvar gp;
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_look
-      wire    [TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
-      wire    [IDX_W-1:0] idx = rec_idx_reg[gp*IDX_W+:IDX_W];
-      wire    [ XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
-      reg                 ent_valid;
-      reg     [TAG_W-1:0] ent_tag;
-      reg     [ XLEN-1:0] ent_last;
-      reg                 killed;
-      integer             le;
-      integer             lq;
+      wire    [   TID_W-1:0] tid = rec_tid_reg[gp*TID_W+:TID_W];
+      wire    [   IDX_W-1:0] idx = rec_idx_reg[gp*IDX_W+:IDX_W];
+      wire    [    XLEN-1:0] va = rec_va_reg[gp*XLEN+:XLEN];
+      reg                    ent_valid;
+      reg     [   TAG_W-1:0] ent_tag;
+      reg     [    XLEN-1:0] ent_last;
+      reg     [STRIDE_W-1:0] ent_stride;
+      reg     [  CONF_W-1:0] ent_conf;
+      reg     [         1:0] fwd;
+      reg                    killed;
+      integer                le;
+      integer                lq;
 
       // An entry written at the end of this cycle by the stage ahead is taken
       // from that stage. Its tag, address and valid bit are known before its
-      // update, because an update always leaves last = va.
+      // update, because an update always leaves last = va. Its stride and
+      // confidence are not, and the next stage takes them from the stage
+      // after.
       always @(*) begin
         ent_valid = 1'b0;
         ent_tag = {TAG_W{1'b0}};
         ent_last = {XLEN{1'b0}};
+        ent_stride = {STRIDE_W{1'b0}};
+        ent_conf = {CONF_W{1'b0}};
         killed = 1'b0;
         for (le = 0; le < ENTRIES; le = le + 1) begin
           if (rec_sel_reg[gp*ENTRIES+le]) begin
             ent_valid = tab_valid_reg[le];
-            ent_tag   = tab_tag_reg[le*TAG_W+:TAG_W];
-            ent_last  = tab_last_reg[le*XLEN+:XLEN];
+            ent_tag = tab_tag_reg[le*TAG_W+:TAG_W];
+            ent_last = tab_last_reg[le*XLEN+:XLEN];
+            ent_stride = tab_stride_reg[le*STRIDE_W+:STRIDE_W];
+            ent_conf = tab_conf_reg[le*CONF_W+:CONF_W];
           end
         end
         for (lq = 0; lq < 2; lq = lq + 1) begin
-          if (upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
-              upd_idx_reg[lq*IDX_W+:IDX_W] == idx) begin
+          fwd[lq] = upd_valid_reg[lq] && upd_tid_reg[lq*TID_W+:TID_W] == tid &&
+              upd_idx_reg[lq*IDX_W+:IDX_W] == idx;
+          if (fwd[lq]) begin
             ent_valid = 1'b1;
             ent_tag   = upd_tag_reg[lq*TAG_W+:TAG_W];
             ent_last  = upd_va_reg[lq*XLEN+:XLEN];
@@ -241,6 +258,9 @@ module lvl_pf #(
           page_same || (page_below && !offset_same);
       assign look_delta[gp*STRIDE_W+:STRIDE_W] = va[STRIDE_W-1:0] - ent_last[STRIDE_W-1:0];
       assign look_kill[gp] = killed;
+      assign look_stride[gp*STRIDE_W+:STRIDE_W] = ent_stride;
+      assign look_conf[gp*CONF_W+:CONF_W] = ent_conf;
+      assign look_fwd[gp*2+:2] = fwd;
     end
   endgenerate
 
@@ -262,6 +282,9 @@ module lvl_pf #(
     upd_pgsz_reg <= rec_pgsz_reg;
     upd_alloc_reg <= rec_alloc_reg;
     upd_sel_reg <= rec_sel_reg;
+    upd_stride_reg <= look_stride;
+    upd_conf_reg <= look_conf;
+    upd_fwd_reg <= look_fwd;
   end
 
   // ---------------------------------------------------------------------------
@@ -270,12 +293,14 @@ module lvl_pf #(
   reg  [           1:0] tgt_valid_reg;
   reg  [           1:0] tgt_stride_reg;  // stride target, else next line
   reg  [   2*TID_W-1:0] tgt_tid_reg;
-
   reg  [ 2*DELTA_W-1:0] tgt_delta_reg;
   reg  [ 2*VLINE_W-1:0] tgt_vline_reg;
   reg  [  2*PAGE_W-1:0] tgt_page_reg;
   reg  [  2*PGSZ_W-1:0] tgt_pgsz_reg;
   reg  [ 2*ENTRIES-1:0] tgt_sel_reg;
+  reg  [2*STRIDE_W-1:0] tgt_new_stride_reg;  // the entry after the update
+  reg  [  2*CONF_W-1:0] tgt_new_conf_reg;
+
 
   wire [           1:0] upd_write;
   wire [           1:0] upd_alloc;
@@ -289,7 +314,6 @@ module lvl_pf #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_upd
       wire    [     TID_W-1:0] tid = upd_tid_reg[gp*TID_W+:TID_W];
-
       wire    [LINE_OFF_W-1:0] offset = upd_va_reg[gp*XLEN+:LINE_OFF_W];
       wire                     hit = upd_hit_reg[gp];
       wire                     zero = upd_zero_reg[gp];
@@ -305,12 +329,12 @@ module lvl_pf #(
       integer                  ut;
 
       always @(*) begin
-        stride = {STRIDE_W{1'b0}};
-        conf   = {CONF_W{1'b0}};
-        for (ue = 0; ue < ENTRIES; ue = ue + 1) begin
-          if (upd_sel_reg[gp*ENTRIES+ue]) begin
-            stride = tab_stride_reg[ue*STRIDE_W+:STRIDE_W];
-            conf   = tab_conf_reg[ue*CONF_W+:CONF_W];
+        stride = upd_stride_reg[gp*STRIDE_W+:STRIDE_W];
+        conf   = upd_conf_reg[gp*CONF_W+:CONF_W];
+        for (ue = 0; ue < 2; ue = ue + 1) begin
+          if (upd_fwd_reg[gp*2+ue]) begin
+            stride = tgt_new_stride_reg[ue*STRIDE_W+:STRIDE_W];
+            conf   = tgt_new_conf_reg[ue*CONF_W+:CONF_W];
           end
         end
         distance = {DIST_W{1'b0}};
@@ -406,26 +430,27 @@ module lvl_pf #(
   always @(posedge clk) begin
     tgt_stride_reg <= upd_stride_tgt;
     tgt_tid_reg <= upd_tid_reg;
-
     tgt_delta_reg <= upd_delta;
     for (p = 0; p < 2; p = p + 1)
     tgt_vline_reg[p*VLINE_W+:VLINE_W] <= upd_va_reg[p*XLEN+LINE_OFF_W+:VLINE_W];
     tgt_page_reg <= upd_page_reg;
     tgt_pgsz_reg <= upd_pgsz_reg;
-    tgt_sel_reg  <= upd_sel_reg;
+    tgt_sel_reg <= upd_sel_reg;
+    tgt_new_stride_reg <= upd_stride;
+    tgt_new_conf_reg <= upd_conf;
   end
 
   // ---------------------------------------------------------------------------
   // STAGE 4: TARGET
   // ---------------------------------------------------------------------------
-  reg  [          1:0] enq_valid_reg;
-  reg  [  2*TID_W-1:0] enq_tid_reg;
-  reg  [ 2*LINE_W-1:0] enq_line_reg;
+  reg  [         1:0] enq_valid_reg;
+  reg  [ 2*TID_W-1:0] enq_tid_reg;
+  reg  [2*LINE_W-1:0] enq_line_reg;
 
-  wire [          1:0] tgt_take;
-  wire [          1:0] tgt_repeat;
-  wire [2*VLINE_W-1:0] tgt_vline;
-  wire [ 2*LINE_W-1:0] tgt_line;
+  wire [         1:0] tgt_take;
+  wire [         1:0] tgt_repeat;
+  wire [2*SENT_W-1:0] tgt_sent;
+  wire [2*LINE_W-1:0] tgt_line;
 
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_tgt
@@ -435,21 +460,21 @@ module lvl_pf #(
       wire [PAGE_W-1:0] page = tgt_page_reg[gp*PAGE_W+:PAGE_W];
       wire [PGSZ_W-1:0] pgsz = tgt_pgsz_reg[gp*PGSZ_W+:PGSZ_W];
 
-      // The target is formed in two parts. A target that is kept lies in the
-      // page of the training address, so its line number above the offset of
-      // the largest page is the record's, and the page check and the compare
-      // with the last request need only the low part's add. The high part's
-      // carry is resolved only for the table write.
+      // The target line is the record's line number above the offset of the
+      // largest page plus the low part's sum, whose top two bits are the
+      // carry of -1, 0 or +1. The table keeps the target unresolved, so no
+      // carry runs through the high part. A kept target lies in the training
+      // page and has no carry, so the last request equals it when the low
+      // parts agree and the stored high part plus its carry is the record's,
+      // which is compared against the record's high part and its neighbours.
       wire [LOW_W+1:0] low = {2'b00, base[LOW_W-1:0]} +
           {{(LOW_W + 2 - DELTA_W) {delta[DELTA_W-1]}}, delta};
       wire [HIGH_W-1:0] high = base[VLINE_W-1:LOW_W];
       wire [HIGH_W-1:0] high_up = high + 1'b1;
       wire [HIGH_W-1:0] high_down = high - 1'b1;
-      wire [VLINE_W-1:0] vline = {
-        low[LOW_W+1] ? high_down : low[LOW_W] ? high_up : high, low[LOW_W-1:0]
-      };
       reg sent_valid;
-      reg [VLINE_W-1:0] sent_line;
+      reg [SENT_W-1:0] sent_line;
+      reg sent_high;
       reg killed;
       reg in_page;
       reg [LINE_W-1:0] line;
@@ -457,15 +482,23 @@ module lvl_pf #(
 
       always @(*) begin
         sent_valid = 1'b0;
-        sent_line  = {VLINE_W{1'b0}};
+        sent_line  = {SENT_W{1'b0}};
         for (te = 0; te < ENTRIES; te = te + 1) begin
           if (tgt_sel_reg[gp*ENTRIES+te]) begin
             sent_valid = tab_sent_valid_reg[te];
-            sent_line  = tab_sent_line_reg[te*VLINE_W+:VLINE_W];
+            sent_line  = tab_sent_line_reg[te*SENT_W+:SENT_W];
           end
         end
         killed = 1'b0;
         for (te = 0; te < THREADS; te = te + 1) if (tid == te[TID_W-1:0]) killed = clear[te];
+      end
+
+      always @(*) begin
+        case (sent_line[LOW_W+1:LOW_W])
+          2'b01:   sent_high = sent_line[SENT_W-1:LOW_W+2] == high_down;
+          2'b11:   sent_high = sent_line[SENT_W-1:LOW_W+2] == high_up;
+          default: sent_high = sent_line[SENT_W-1:LOW_W+2] == high;
+        endcase
       end
 
       // Page check and physical line, with the page size of the training access
@@ -486,10 +519,10 @@ module lvl_pf #(
         endcase
       end
 
-      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid &&
-          sent_line == {high, low[LOW_W-1:0]};
+      assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_high &&
+          sent_line[LOW_W-1:0] == low[LOW_W-1:0];
       assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page && !killed;
-      assign tgt_vline[gp*VLINE_W+:VLINE_W] = vline;
+      assign tgt_sent[gp*SENT_W+:SENT_W] = {high, low};
       assign tgt_line[gp*LINE_W+:LINE_W] = line;
     end
   endgenerate
@@ -540,7 +573,7 @@ module lvl_pf #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (tgt_valid_reg[p] && tgt_stride_reg[p] && tgt_sel_reg[p*ENTRIES+e])
-          tab_sent_line_reg[e*VLINE_W+:VLINE_W] <= tgt_vline[p*VLINE_W+:VLINE_W];
+          tab_sent_line_reg[e*SENT_W+:SENT_W] <= tgt_sent[p*SENT_W+:SENT_W];
         if (upd_valid_reg[p] && upd_write[p] && upd_sel_reg[p*ENTRIES+e]) begin
           tab_tag_reg[e*TAG_W+:TAG_W] <= upd_tag_reg[p*TAG_W+:TAG_W];
           tab_last_reg[e*XLEN+:XLEN] <= upd_va_reg[p*XLEN+:XLEN];
