@@ -339,6 +339,10 @@ module lvl_top #(
   wire own_valid;
   wire [`LVL_LINE_W-1:0] pf_line;
   wire pf_valid;
+  wire pfq_ready;
+  wire pfq_sent;
+  wire [1:0] pfq_useful;
+  wire fil_pf;
   wire [`LVL_EXC_W-1:0] pr0_cause;
   wire [`LVL_XLEN-1:0] pr0_data;
   wire pr0_exc;
@@ -523,18 +527,15 @@ module lvl_top #(
   wire [1:0] pft_alloc;
   wire [THREADS*`LVL_PF_CTRL_W-1:0] csr_pf_ctrl;
   wire [THREADS-1:0] csr_pf_clear;
-  // The miss pipe does not yet take prefetches.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`LVL_PF_RSV_W-1:0] csr_pf_reserve;
   wire pfq_valid;
   wire [`LVL_LINE_W-1:0] pfq_line;
   wire pfq_cancel;
   wire [THREADS-1:0] resv_valid;
   wire [THREADS*`LVL_LINE_W-1:0] resv_line;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`LVL_MAX_THREADS-1:0] resv_valid_all;
+  wire [`LVL_MAX_THREADS*`LVL_LINE_W-1:0] resv_line_all;
   wire csr_mmio_write;
-  wire pfq_ready;
-  wire perf_pf_gets;
   wire [2:0] perf_pf_useful;
 
   // EVENT BUSES
@@ -587,11 +588,20 @@ module lvl_top #(
   assign t3q_valid_all = {t3m_valid, t3q_valid, t3p_valid};
   assign t3q_set_all = {t3m_set, t3q_set, t3p_set};
 
-  // PREFETCH TIE-OFFS
-  // The miss pipe does not yet take prefetches.
-  assign pfq_ready = 1'b0;
-  assign perf_pf_gets = 1'b0;
-  assign perf_pf_useful = {1'b0, pf_useful};
+  // PREFETCH
+  // The miss pipe sees the reservations of four threads, those of absent
+  // threads held clear.
+  generate
+    if (THREADS < `LVL_MAX_THREADS) begin : g_resv_pad
+      assign resv_valid_all = {{(`LVL_MAX_THREADS - THREADS) {1'b0}}, resv_valid};
+      assign resv_line_all = {{((`LVL_MAX_THREADS - THREADS) * `LVL_LINE_W) {1'b0}}, resv_line};
+    end else begin : g_resv_all
+      assign resv_valid_all = resv_valid;
+      assign resv_line_all = resv_line;
+    end
+  endgenerate
+
+  assign perf_pf_useful = {1'b0, pf_useful} + {1'b0, pfq_useful};
 
   // PERFORMANCE EVENTS
   reg [THREADS-1:0] squash_seen_reg;
@@ -1548,7 +1558,7 @@ module lvl_top #(
       .s_fil_way(fil_way),
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
-      .s_fil_pf(1'b0),
+      .s_fil_pf(fil_pf),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
@@ -1597,6 +1607,18 @@ module lvl_top #(
       .m_own_id(own_id),
       .s_pf_valid(pf_valid),
       .s_pf_line(pf_line),
+      .s_pfq_valid(pfq_valid),
+      .s_pfq_line(pfq_line),
+      .m_pfq_ready(pfq_ready),
+      .s_pfq_cancel(pfq_cancel),
+      .s_pfq_reserve(csr_pf_reserve),
+      .s_mmio_base(csr_mmio_base),
+      .s_mmio_mask(csr_mmio_mask),
+      .s_mmio_en(csr_mmio_en),
+      .s_resv_valid(resv_valid_all),
+      .s_resv_line(resv_line_all),
+      .m_pfq_sent(pfq_sent),
+      .m_pfq_useful(pfq_useful),
       .s_ucw_valid(ucw_valid),
       .s_ucw_addr(ucw_addr),
       .s_ucw_size(ucw_size),
@@ -1665,6 +1687,7 @@ module lvl_top #(
       .m_fil_way(fil_way),
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
+      .m_fil_pf(fil_pf),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),
@@ -1809,7 +1832,7 @@ module lvl_top #(
       .s_perf_squashes(perf_squash),
       .s_perf_fills(perf_fill),
       .s_perf_probes(perf_probe),
-      .s_perf_pf_gets(perf_pf_gets),
+      .s_perf_pf_gets(pfq_sent),
       .s_perf_pf_useful(perf_pf_useful)
   );
 
