@@ -456,6 +456,9 @@ task automatic dir_pf_reserve();
   cfg_issue_delay_max = 0;
   pf_log_on = 1;
   csr_read_reg(PF_CTRL, value);
+  // Thread 0 keeps up to 21 loads waiting on misses. A miss-bound thread's LQ
+  // cap would hold some of them back at dispatch, so no thread is miss-bound.
+  csr_write_reg(8'h30, 64'hffff_ffff);
   if (value != pf_ctrl_reset())
     tb_error($sformatf("PF_CTRL reads %h after reset, expected %h", value, pf_ctrl_reset()));
   pf_set(8'h80, 15);
