@@ -339,6 +339,7 @@ task automatic pf_reserve_case(int rsv, int busy, int round);
   void'(pf_load(0, trigger));
   pf_wait_gets(trigger, 1, "GETS of the trigger line");
   pf_wait_gets(trigger + 64, 1, "GETS of the next line", 120, 1);
+  wait_cycles(8);
   pf_read(PF_GETS, gets1);
   tb_info($sformatf("pf_reserve: RSV %0d, %0d busy after the trigger: next line %s, PERF_PF_GETS +%0d",
                     rsv, busy, pf_count(PF_LOG_GETS, trigger + 64) > 0 ? "sent" : "dropped",
