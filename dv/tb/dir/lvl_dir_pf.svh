@@ -611,7 +611,7 @@ task automatic dir_pf_probe();
     l2_line_hold[line_of(p)] = 1;
     void'(pf_load(0, p - 64));
     pf_wait_gets(p, 1, "prefetch GETS of P");
-    gets_at = cycle;
+    gets_at = pf_gets_first.exists(line_of(p)) ? pf_gets_first[line_of(p)] : cycle;
     proto_ext_write(p + 8, value);
     if (proto_probed(p) > gets_at && !pf_grant_last.exists(line_of(p))) early++;
     l2_line_hold.delete(line_of(p));
