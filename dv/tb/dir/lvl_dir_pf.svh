@@ -933,10 +933,11 @@ endtask
 
 task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bit [7:0] thread_byte,
                              output real rate, output real covered);
-  longint count = longint'(kib) * 1024 / (stride < 0 ? -stride : stride);
+  longint span = longint'(kib) * 1024;
+  longint step = stride;  // signed, so a negative stride is not zero-extended below
+  longint count = span / (step < 0 ? -step : step);
   longint loads0, start, lines = 0, hits = 0;
-  bit [63:0] first = stride > 0 ? va : va + longint'(kib) * 1024 + stride;
-  bit done = 0;
+  bit [63:0] first = step > 0 ? va : va + 64'(span + step);
   pf_set(thread_byte);
   pf_log_clear();
   pf_log_on = 1;
@@ -945,7 +946,8 @@ task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bi
   fork
     begin
       for (longint i = 0; i < count; i++) begin
-        lvl_uop u = dir_uop(0, `LVL_OP_LOAD, 8, first + i * stride);
+        longint offset = i * step;
+        lvl_uop u = dir_uop(0, `LVL_OP_LOAD, 8, first + 64'(offset));
         u.pch = 8'h2a;
         while (stream[0].size() >= 32) @(posedge clk);
         push(0, u);
