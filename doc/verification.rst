@@ -635,7 +635,9 @@ Prefetcher
 8. The rows named ``_pf`` run the random tests of four threads, two parameter
 sweeps with few MSHRs, the litmus suite and the three targets that way, with
 the same thresholds. In tgt_fill_bw_pf only fills of lines that loads read
-count. The directed tests log every GETS, GETM, PUTM and Grant per line and
+count. Such a test prints PERF_PF_GETS and PERF_PF_USEFUL at its end, and a
+random test over the cold lines with no reset in the middle fails if no
+prefetch was sent. The directed tests log every GETS, GETM, PUTM and Grant per line and
 the first load issue per line, and tell a prefetch from a demand miss by
 which lines the test accesses.
 

@@ -257,7 +257,10 @@ endtask
 
 task automatic wait_reset_done();
   do @(posedge clk); while (rst);
-  if (pf_startup) pf_set(pf_byte, pf_rsv);
+  if (pf_startup) begin
+    pf_set(pf_byte, pf_rsv);
+    pf_resets++;
+  end
 endtask
 
 function automatic int total_inflight();
@@ -356,6 +359,7 @@ task automatic finish_test();
     if (value[8*t+:8] != 0)
       tb_error($sformatf("thread %0d: %0d LQ entries held with no load in flight", t, value[8*t+:8]
                ));
+  if (pf_startup) pf_report();
   report();
   if (errors == 0) $display("TEST PASSED %s", test_name);
   else $display("TEST FAILED %s with %0d errors", test_name, errors);

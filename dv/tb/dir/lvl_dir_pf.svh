@@ -15,6 +15,7 @@ typedef bit [`LVL_LINE_W-1:0] pf_line_t;
 bit pf_startup = 0;
 bit [7:0] pf_byte = 8'h83;
 int pf_rsv = MSHR_ENTRIES / 4;
+int pf_resets = 0;  // start-up writes, one per reset
 
 function automatic bit [63:0] pf_ctrl_value(bit [7:0] thread_byte, int rsv);
   bit [63:0] value = 0;
@@ -67,6 +68,21 @@ task automatic pf_read(bit [`LVL_CSR_ADDR_W-1:0] addr, output longint value);
   bit [63:0] raw;
   csr_read_reg(addr, raw);
   value = longint'(raw);
+endtask
+
+// The counters at the end of a test run with +pf. A random test over the
+// cold lines without a reset in the middle must have sent some prefetch. The
+// other tests can have none: the fill test keeps nearly every MSHR busy, and
+// the litmus and atomic tests use a few lines.
+task automatic pf_report();
+  longint gets, useful;
+  pf_read(PF_GETS, gets);
+  pf_read(PF_USEFUL, useful);
+  tb_info($sformatf("prefetch: PERF_PF_GETS %0d, PERF_PF_USEFUL %0d since the last reset", gets, useful));
+  if (gets == 0 && pf_resets == 1 && pf_byte[1:0] != 0 &&
+      (test_name == "rnd_basic" || test_name == "rnd_probe" || test_name == "rnd_park" ||
+       test_name == "rnd_mix" || test_name == "rnd_mix_sv39"))
+    tb_error("prefetch on, but no prefetch GETS was sent");
 endtask
 
 // L2 AND LOAD PORT LOG
