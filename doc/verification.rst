@@ -1767,7 +1767,10 @@ and merging and 1,624 running. The builds were ready after 1,730 s.
 ready to send, is now hit by lvl_dir_probe_unsent_get. In the same run
 rv_fwd_drain_window failed its reach check (6 partial-cover loads of the 10
 it asks for, where the simulator reaches exactly 10), and it is listed in
-the known issues. The uncovered lines of this run were not read one by one.
+the known issues. The test now times the older store's drain by
+construction, and alone in the Verilator build of ``make coverage`` it
+reaches 61 such loads, against 64 in the simulator, so it has left the known
+issues. The uncovered lines of this run were not read one by one.
 In the previous run the lines and branches left were corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
