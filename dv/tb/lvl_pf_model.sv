@@ -182,7 +182,7 @@ package lvl_pf_pkg;
         return 0;
       end
       pa = (rec.page_pa & ~`LVL_PA_W'(page_mask)) | `LVL_PA_W'(target_va & page_mask);
-      if (is_mmio_reg(pa)) begin
+      if (is_mmio_reg_line(pa[`LVL_PA_W-1:6])) begin
         dropped_mmio++;
         return 0;
       end

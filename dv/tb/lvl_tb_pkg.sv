@@ -420,6 +420,16 @@ package lvl_tb_pkg;
     return 0;
   endfunction
 
+  // Some byte of the line is MMIO, which drops a prefetch of the line.
+  function automatic bit is_mmio_reg_line(bit [`LVL_LINE_W-1:0] line);
+    bit [63:0] pa = 64'({line, 6'b0});
+    for (int region = 0; region < 2; region++)
+    if (mmio_reg_mask[region] != 0 &&
+        (pa & mmio_reg_mask[region] & ~64'h3f) == (mmio_reg_base[region] & mmio_reg_mask[region] & ~64'h3f))
+      return 1;
+    return 0;
+  endfunction
+
   function automatic bit is_mmio_reg_prev(bit [`LVL_PA_W-1:0] pa);
     for (int region = 0; region < 2; region++)
     if (in_region(pa, mmio_reg_prev_base[region], mmio_reg_prev_mask[region])) return 1;

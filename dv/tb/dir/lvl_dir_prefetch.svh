@@ -400,7 +400,9 @@ endtask
 // Untranslated streams run up to MMIO region 0, which covers the upper half
 // of every page of a 64 KiB block, and down to region 1, which covers the
 // lower quarter of every page of another. Every target in a region is
-// dropped, so the streams stop at the regions' edges.
+// dropped, so the streams stop at the regions' edges. Region 0 then covers
+// one word of each line of the upper halves, and a target line is dropped
+// for that word.
 task automatic dir_pf_mmio();
   bit [63:0] up = PREFETCH_BASE + 64'h30_0000;
   bit [63:0] down = PREFETCH_BASE + 64'h31_0000;
@@ -421,7 +423,16 @@ task automatic dir_pf_mmio();
   prefetch_case("down to region 1, stride -192", 0, down + 64'h2400 + 192 * 12, -192, 12, 8'h43);
   prefetch_set(0, 1, 0, 1);
   prefetch_case("down to region 1, stride -64", 0, down + 64'h3400 + 64 * 8, -64, 10, 8'h44);
-  dir_require(prefetch_model.dropped_mmio >= 4, $sformatf("%0d targets in MMIO space", prefetch_model.dropped_mmio));
+
+  // one word of every line of the upper halves, so the targets' first bytes are not MMIO
+  mmio_base[0] = up + 64'h808;
+  mmio_mask[0] = 64'hffff_ffff_ffff_0838;
+  csr_write_reg(8'h10, mmio_base[0]);
+  csr_write_reg(8'h18, mmio_mask[0]);
+  wait_cycles(2);
+  prefetch_set(0, 1, 0, 5);
+  prefetch_case("up to a word in each line, stride 128", 0, up + 64'h2800 - 128 * 10, 128, 10, 8'h45);
+  dir_require(prefetch_model.dropped_mmio >= 6, $sformatf("%0d targets in MMIO space", prefetch_model.dropped_mmio));
   prefetch_report();
 endtask
 
