@@ -670,7 +670,9 @@ prefetched already, as the miss pipe would. It does not model the request
 queue's occupancy or the miss pipe's resources, so the tests that compare
 the lists either run one load at a time and wait until no miss has been
 outstanding for 40 cycles, or keep the MSHRs and credits ample. A GETS
-counts as a prefetch when no load of its line issued before it.
+counts as a prefetch when no load of its line issued before it. The model's
+own test (``pf_model``) feeds it records worked by hand from the
+specification and checks every target line.
 
 ==================== ==============================================================================
 test                 checks
