@@ -530,8 +530,8 @@ task automatic dir_pf_ctrl();
 
   csr_read_reg(PF_CTRL_ADDR, value);
   if (value[35:0] != prefetch_model.ctrl_value()[35:0])
-    tb_error($sformatf("PF_CTRL_ADDR after reset reads %h, expected %h", value[35:0], prefetch_model.ctrl_value()[35:0]));
-  tb_info($sformatf("PF_CTRL_ADDR after reset: %h, reserve %0d of %0d MSHRs", value[35:0], value[35:32],
+    tb_error($sformatf("PF_CTRL after reset reads %h, expected %h", value[35:0], prefetch_model.ctrl_value()[35:0]));
+  tb_info($sformatf("PF_CTRL after reset: %h, reserve %0d of %0d MSHRs", value[35:0], value[35:32],
                     MSHR_ENTRIES));
   csr_read_reg(PF_GETS_ADDR, gets0);
   csr_read_reg(PF_USEFUL_ADDR, useful0);
@@ -547,7 +547,7 @@ task automatic dir_pf_ctrl();
     prefetch_ctrl_write(write);
     csr_read_reg(PF_CTRL_ADDR, value);
     if (value[35:0] != prefetch_model.ctrl_value()[35:0])
-      tb_error($sformatf("PF_CTRL_ADDR written %h reads %h, expected %h", write[35:0], value[35:0],
+      tb_error($sformatf("PF_CTRL written %h reads %h, expected %h", write[35:0], value[35:0],
                          prefetch_model.ctrl_value()[35:0]));
   end
   prefetch_ctrl_write(prefetch_byte(0, 1, 0, 2, 64'(MSHR_ENTRIES / 4) << 32));
@@ -588,13 +588,13 @@ task automatic dir_pf_ctrl();
   end
   csr_read_reg(PF_GETS_ADDR, gets1);
   csr_read_reg(PF_USEFUL_ADDR, useful1);
-  tb_info($sformatf("PF_GETS_ADDR %0d, PF_USEFUL_ADDR %0d; testbench counts %0d and %0d",
+  tb_info($sformatf("PERF_PF_GETS %0d, PERF_PF_USEFUL %0d; testbench counts %0d and %0d",
                     gets1 - gets0, useful1 - useful0, seen.size(), useful));
   if (gets1 - gets0 != seen.size())
-    tb_error($sformatf("PF_GETS_ADDR counted %0d, the testbench saw %0d prefetch GETS", gets1 - gets0,
+    tb_error($sformatf("PERF_PF_GETS counted %0d, the testbench saw %0d prefetch GETS", gets1 - gets0,
                        seen.size()));
   if (useful1 - useful0 != useful)
-    tb_error($sformatf("PF_USEFUL_ADDR counted %0d, the testbench counts %0d useful prefetches",
+    tb_error($sformatf("PERF_PF_USEFUL counted %0d, the testbench counts %0d useful prefetches",
                        useful1 - useful0, useful));
   dir_require(useful > 0, "useful prefetches");
 
