@@ -670,7 +670,11 @@ prefetched already, as the miss pipe would. It does not model the request
 queue's occupancy or the miss pipe's resources, so the tests that compare
 the lists either run one load at a time and wait until no miss has been
 outstanding for 40 cycles, or keep the MSHRs and credits ample. A GETS
-counts as a prefetch when no load of its line issued before it. The model's
+counts as a prefetch when no load of its line issued before it. Where loads
+run free, a first pass can replay for a reason other than a miss, and the
+model then takes the passes from the wakeup ports with their result or
+replay four cycles later: a pass trains when it returns a result, or when it
+replays and its line had no fill written before it entered the pipe. The model's
 own test (``pf_model``) feeds it records worked by hand from the
 specification and checks every target line.
 
@@ -681,9 +685,9 @@ dir_pf_stride        strides of 8, 64, 192, 1,024 and minus 64 bytes at distance
 dir_pf_next_line     NEXT alone: a miss that allocates requests the next line, a hit, a hit on a prefetched line and a load that joins a held miss do not, a next line already held is not fetched again, and the last line of a page requests nothing. Then 48 loads over 24 lines
 dir_pf_page          under Sv39 and then Sv48: streams that reach the end of a 4 KiB page and go on in the next page, mapped elsewhere, streams across 4 KiB boundaries in 2 MiB and 1 GiB pages, across a 2 MiB boundary in a 1 GiB page, and up to the end of a 2 MiB page
 dir_pf_large_stride  strides of 9,216, 6,144 and minus 9,216 bytes in a 2 MiB page request nothing. The same entry then learns a 1,024-byte stride and prefetches
-dir_pf_replay_train  four streams of 256 8-byte loads of one PC, two a cycle, at distances 8 and 15, with some lines held 120 cycles at the L2. Loads miss and replay after the fill while younger loads of the PC train, and both pipes carry the PC in one cycle. The prefetch GETS must be the model's lines in order
+dir_pf_replay_train  four streams of 256 8-byte loads of one PC, two a cycle, at distances 8 and 15, with some lines held 120 cycles at the L2. Loads miss and replay after the fill while younger loads of the PC train, and both pipes carry the PC in one cycle. The model takes each load's training pass from the ports (below), and the prefetch GETS must be its lines in order
 dir_pf_mmio          streams up to an MMIO region over the upper half of each page of a block, down to one over the lower quarter, and up to a region of one word in each line of the upper halves. The prefetch GETS must be the model's lines, which leave out every line with an MMIO byte
-dir_pf_mmio_move     two threads with stride streams, and each round region t moved over the eight lines ahead of thread t's stream, with the write swept over 16 cycles after the training of the first target in the region. No GETS to those lines from the cycle after the write takes effect, and some before it
+dir_pf_mmio_move     two threads with stride streams, and each round region t moved over the eight lines ahead of thread t's stream, with the write swept over 24 cycles after the training of the first target in the region. No GETS to those lines from the cycle after the write takes effect, some before it, and in every round a target in the region trained at most 12 cycles before the write
 dir_pf_ctrl          PF_CTRL after reset and after 24 random writes (DIST 0 reads 1, RSV above MSHR_ENTRIES - 1 reads MSHR_ENTRIES - 1, bits 8t+3 and 8t+2 and the bytes of absent threads read zero). PERF_PF_GETS and PERF_PF_USEFUL against the testbench's counts over a stream, with two loads of one prefetched line in one cycle. A write of another thread's byte or of the same value keeps the stride entry, and a changed byte or a park clears it
 dir_pf_ctrl_m4       dir_pf_ctrl with four MSHRs, where RSV resets to 1
 ==================== ==============================================================================

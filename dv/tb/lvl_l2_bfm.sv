@@ -469,6 +469,8 @@ module lvl_l2_bfm
     rsp.unique_grant = unique_grant;
     stat_grants++;
     model.miss_granted(rsp.line);
+    // beats are taken in this cycle and the next, and the tag is written two cycles later
+    if (l2_get_logging && !rsp.err) l2_fill_at[rsp.line] = cycle + 3;
     if (rsp.err) begin
       model.grant_error(rsp.line);
       data = 0;

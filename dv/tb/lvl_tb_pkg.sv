@@ -336,6 +336,21 @@ package lvl_tb_pkg;
   ld_issue_t ld_issue_log[$];
   bit ld_issue_logging = 0;
 
+  // Every pass of a load through a pipe, from its wakeup, with its outcome
+  localparam int PASS_OPEN = 0;
+  localparam int PASS_RESULT = 1;
+  localparam int PASS_EXCEPTION = 2;
+  localparam int PASS_REPLAY = 3;
+  typedef struct {
+    longint cycle;  // the cycle the pass entered its pipe
+    int pipe;
+    int tid;
+    bit [`LVL_ROB_W-1:0] rob;
+    int outcome;
+  } ld_pass_t;
+  ld_pass_t ld_pass_log[$];
+  longint l2_fill_at[bit [`LVL_LINE_W-1:0]];  // cycle in which the last Grant's tag is written
+
   // Error records that make an exception or a dropped store legal
   longint grant_err_at[bit [`LVL_LINE_W-1:0]];
   longint uc_err_at[bit [`LVL_PA_W-1:0]];

@@ -568,6 +568,24 @@ module tb
     csr_access(0, addr, 0, value);
   endtask
 
+  // LOAD PASSES
+  always @(posedge clk) begin
+    if (!rst && ld_issue_logging)
+      for (int p = 0; p < 2; p++) begin
+        if (m_wake_valid[p])
+          ld_pass_log.push_back('{cycle: cycle - 2, pipe: p, tid: m_wake_tid[p*`LVL_TID_W+:`LVL_TID_W],
+                                  rob: m_wake_rob[p*`LVL_ROB_W+:`LVL_ROB_W], outcome: PASS_OPEN});
+        if (m_ldres_valid[p] || m_replay_valid[p])
+          for (int i = ld_pass_log.size() - 1; i >= 0 && ld_pass_log[i].cycle >= cycle - 6; i--)
+          if (ld_pass_log[i].cycle == cycle - 4 && ld_pass_log[i].pipe == p &&
+              ld_pass_log[i].outcome == PASS_OPEN &&
+              ld_pass_log[i].rob == (m_replay_valid[p] ? m_replay_rob[p*`LVL_ROB_W+:`LVL_ROB_W] :
+                                     m_ldres_rob[p*`LVL_ROB_W+:`LVL_ROB_W]))
+            ld_pass_log[i].outcome = m_replay_valid[p] ? PASS_REPLAY :
+                m_ldres_exc[p] ? PASS_EXCEPTION : PASS_RESULT;
+      end
+  end
+
   // MMIO REGISTER IMAGE
   always @(posedge clk) begin
     if (rst) begin

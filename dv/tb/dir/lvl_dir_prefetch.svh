@@ -36,6 +36,10 @@ endfunction
 function automatic void prefetch_feed();
   pf_record_t recs[$];
   longint at = -1;
+  if (prefetch_by_pass) begin
+    prefetch_feed_passes();
+    return;
+  end
   while (prefetch_issue_next < ld_issue_log.size()) begin
     ld_issue_t issue = ld_issue_log[prefetch_issue_next++];
     lvl_uop u = issue.uop;
@@ -61,6 +65,72 @@ function automatic void prefetch_feed();
     rec.alloc = !prefetch_model.present.exists(pa[`LVL_PA_W-1:6]);
     prefetch_model.present[pa[`LVL_PA_W-1:6]] = 1;
     if (!prefetch_demand_at.exists(pa[`LVL_PA_W-1:6])) prefetch_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
+    recs.push_back(rec);
+  end
+  if (recs.size() > 0) prefetch_model.cycle_records(recs);
+endfunction
+
+// TRAINING PASSES SEEN AT THE PORTS
+// Where loads run free, a first pass can replay for a reason other than a
+// miss (a fill's tag write, for one), and the load then trains on a later
+// pass. The passes are taken from the wakeup ports with their outcome four
+// cycles later. A pass trains when it returns a result, or when it replays
+// and its line had no fill written before the pass entered the pipe, which
+// leaves the load waiting for that fill. Such a record allocates nothing as
+// far as the model knows, so these tests run with NEXT off.
+bit prefetch_by_pass = 0;
+int prefetch_pass_next = 0;
+int prefetch_pass_issue = 0;  // load issues already matched to passes
+lvl_uop prefetch_uop_of[int];  // latest load issued by the core, by thread and ROB ID
+bit prefetch_trained[longint];  // loads that have trained, by thread and sequence number
+
+function automatic void prefetch_feed_passes();
+  pf_record_t recs[$];
+  longint at = -1;
+  while (prefetch_pass_next < ld_pass_log.size() && ld_pass_log[prefetch_pass_next].cycle + 4 < cycle) begin
+    ld_pass_t pass = ld_pass_log[prefetch_pass_next++];
+    lvl_uop u;
+    bit exc;
+    bit [`LVL_EXC_W-1:0] cause;
+    bit [`LVL_PA_W-1:0] pa;
+    longint key;
+    pf_record_t rec;
+    while (prefetch_pass_issue < ld_issue_log.size() && ld_issue_log[prefetch_pass_issue].cycle <= pass.cycle) begin
+      ld_issue_t issue = ld_issue_log[prefetch_pass_issue++];
+      prefetch_uop_of[issue.tid*256+int'(issue.uop.rob)] = issue.uop;
+      translate(issue.tid, issue.uop.va, 0, exc, cause, pa);
+      if (!exc) begin
+        prefetch_model.present[pa[`LVL_PA_W-1:6]] = 1;
+        if (!prefetch_demand_at.exists(pa[`LVL_PA_W-1:6])) prefetch_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
+      end
+    end
+    if (pass.cycle != at && recs.size() > 0) begin
+      prefetch_model.cycle_records(recs);
+      recs.delete();
+    end
+    at = pass.cycle;
+    if (!prefetch_uop_of.exists(pass.tid*256+int'(pass.rob))) continue;
+    u = prefetch_uop_of[pass.tid*256+int'(pass.rob)];
+    key = (longint'(pass.tid) << 32) | longint'(u.seq);
+    if (u.op != `LVL_OP_LOAD || prefetch_trained.exists(key)) continue;
+    translate(pass.tid, u.va, 0, exc, cause, pa);
+    if (exc || is_mmio_reg(pa) || pass.outcome == PASS_OPEN) continue;
+    if (pass.outcome == PASS_EXCEPTION) begin
+      prefetch_trained[key] = 1;
+      continue;
+    end
+    if (pass.outcome == PASS_REPLAY && l2_fill_at.exists(pa[`LVL_PA_W-1:6]) &&
+        l2_fill_at[pa[`LVL_PA_W-1:6]] <= pass.cycle)
+      continue;
+    prefetch_trained[key] = 1;
+    rec.cycle = pass.cycle;
+    rec.pipe = pass.pipe;
+    rec.tid = pass.tid;
+    rec.pch = u.pch;
+    rec.va = u.va;
+    rec.page_bits = prefetch_page_bits(pass.tid, u.va);
+    rec.page_pa = pa & ~((`LVL_PA_W'(1) << rec.page_bits) - 1);
+    rec.alloc = 0;
     recs.push_back(rec);
   end
   if (recs.size() > 0) prefetch_model.cycle_records(recs);
@@ -100,6 +170,23 @@ function automatic int prefetch_compare(string what, int expected_from, int get_
   end
   tb_info($sformatf("%s: %0d prefetch GETS expected, %0d seen, %0d differ", what, expected,
                     seen.size(), bad));
+  if (bad > 0) begin
+    bit wanted[bit [`LVL_LINE_W-1:0]];
+    bit got[bit [`LVL_LINE_W-1:0]];
+    string missing = "";
+    string extra = "";
+    for (int i = expected_from; i < prefetch_model.expected.size(); i++)
+      wanted[prefetch_model.expected[i].line] = 1;
+    foreach (seen[i]) got[seen[i].line] = 1;
+    for (int i = expected_from; i < prefetch_model.expected.size(); i++)
+      if (!got.exists(prefetch_model.expected[i].line))
+        missing = {missing, $sformatf(" %h@%0d", {prefetch_model.expected[i].line, 6'b0},
+                                      prefetch_model.expected[i].cycle)};
+    foreach (seen[i])
+      if (!wanted.exists(seen[i].line)) extra = {extra, $sformatf(" %h@%0d", {seen[i].line, 6'b0}, seen[i].cycle)};
+    tb_info($sformatf("%s: expected and not seen (line@training cycle):%s", what, missing));
+    tb_info($sformatf("%s: seen and not expected (line@GETS cycle):%s", what, extra));
+  end
   prefetch_mismatches += bad;
   return seen.size();
 endfunction
@@ -110,6 +197,10 @@ task automatic prefetch_begin();
   ld_issue_logging = 1;
   l2_get_logging = 1;
   prefetch_issue_next = 0;
+  prefetch_pass_next = 0;
+  prefetch_pass_issue = 0;
+  ld_pass_log.delete();
+  l2_fill_at.delete();
   ld_issue_log.delete();
   l2_get_log.delete();
   prefetch_demand_at.delete();
@@ -360,6 +451,7 @@ task automatic dir_pf_replay_train();
   int seen;
   int replayed = 0;
   int pairs = 0;
+  prefetch_by_pass = 1;
   prefetch_ctrl_write(prefetch_byte(0, 1, 0, 15, 64'h0));
   expected_from = prefetch_model.expected.size();
   get_from = l2_get_log.size();
@@ -439,8 +531,8 @@ endtask
 // REGION MOVED UNDER QUEUED PREFETCHES
 // Two threads run 64-byte strides in their own pages, and region t is then
 // moved over the eight lines ahead of thread t's stream, which only its
-// prefetches read. Over the rounds the region write sweeps the cycles around
-// the training of the first target in the region, so targets for those lines
+// prefetches read. Over the rounds the region write sweeps 24 cycles from the
+// training of the first target in the region, so targets for those lines
 // are in the queues or the miss pipe at the write. The L2 model flags every
 // GETS to a line that is MMIO under the registers when it is sent, and the
 // test counts such GETS too.
@@ -469,7 +561,7 @@ task automatic dir_pf_mmio_move();
           u.ld_delay = 0;
           push(t, u);
         end
-        wait_cycles(3);
+        wait_cycles(8);
       end
       begin
         int waited = 0;
@@ -479,7 +571,7 @@ task automatic dir_pf_mmio_move();
           if (ld_issue_log[i].tid == 0 && ld_issue_log[i].uop.va == page[0] + 64 * 32 + 8)
             trained_at = ld_issue_log[i].cycle;
         end
-        wait_cycles(round % 16);
+        wait_cycles(round % 24);
         for (int t = 0; t < 2; t++) begin
           mmio_mask[t] = 64'hffff_ffff_ffff_fe00;
           csr_write_reg(t == 0 ? 8'h18 : 8'h28, mmio_mask[t]);
@@ -487,7 +579,15 @@ task automatic dir_pf_mmio_move();
         end
       end
     join
-    if (moved_at[0] - trained_at <= 12) near++;
+    // a target in the region trained shortly before the write, so it was queued or in the miss pipe
+    begin
+      bit close = 0;
+      for (int i = issue_from; i < ld_issue_log.size(); i++)
+      if (ld_issue_log[i].tid == 0 && ld_issue_log[i].uop.va >= page[0] + 64 * 32 &&
+          ld_issue_log[i].cycle <= moved_at[0] && ld_issue_log[i].cycle + 12 >= moved_at[0])
+        close = 1;
+      if (close) near++;
+    end
     dir_quiet(0);
     dir_quiet(1);
     prefetch_settle();
@@ -504,6 +604,13 @@ task automatic dir_pf_mmio_move();
       csr_write_reg(t == 0 ? 8'h18 : 8'h28, 0);
     end
     wait_cycles(2);
+  end
+  begin
+    l2_get_t seen[$];
+    prefetch_feed();
+    prefetch_observed(0, seen);
+    tb_info($sformatf("MMIO move: %0d prefetch GETS in all", seen.size()));
+    dir_require(seen.size() > 0, "prefetch GETS of the streams");
   end
   tb_info($sformatf("MMIO move: %0d GETS to the lines before the move, %0d after, %0d rounds moved within 12 cycles of the first target's training",
                     sent_early, sent_late, near));
