@@ -20,6 +20,9 @@ const
   USE_AMO: 0;
   USE_SC: 0;
   USE_PROBES: 1;
+  USE_PREFETCH: 0;         -- prefetch requests offered to the miss pipe
+  USE_GRANT_ERRORS: 0;     -- the L2 may fail a GetS Grant
+  PF_RESERVE: 0;           -- MSHRs kept for demand misses
 
   -- rule switches
   WB_CHECK: 1;             -- misses compare with the writeback buffer
@@ -32,11 +35,20 @@ const
   EVICT_CLEARS_RESV: 1;
   FAIR_WRITERS: 1;         -- writers get a freed MSHR after bounded load grants
   LOCK_SAME_CYCLE: 1;      -- victim choice sees locks taken in the same cycle
+  PF_FILL_WAKES: 0;        -- a prefetch fill wakes the waits on its line
+  PF_ENTRY_YIELDS: 0;      -- LS1 and D1 allocate past a prefetch in the miss pipe
+  PF_YIELDS_LS1: 0;        -- a prefetch drops when LS1 allocates in its cycle
+  PF_DROP_PRESENT: 1;      -- a prefetch drops on a line held, in an MSHR, fill or writeback
+  PF_DROP_WAITING: 1;      -- a prefetch drops while an op waits for an MSHR
+  PF_COUNT_UNSENT: 0;      -- the credit check counts requests not yet sent
+  MISS_PROBE_LOCK: 0;      -- the probe lock also holds off M1 for its line
 
   ISSUE_KINDS: 4 + VALUES;  -- load, LR, AMO, SC, store of each value
   ISSUE_CHOICES: 1 + THREADS * LINES * ISSUE_KINDS;
+  PF_CHOICES: LINES;
+  SERVE_CHOICES: 3;         -- Grant S, Grant E or Grant with error
   L2_LINE_CHOICES: 3 + VALUES;
-  L2_CHOICES: 1 + 2 * REQ_CREDITS + LINES * L2_LINE_CHOICES;
+  L2_CHOICES: 1 + SERVE_CHOICES * REQ_CREDITS + LINES * L2_LINE_CHOICES;
 
 type
   Thread: 0..THREADS-1;
@@ -73,6 +85,7 @@ type
     tag: Line;
     data: Value;
     reserved: boolean;     -- victim waiting for its fill
+    prefetched: boolean;   -- installed by a prefetch, not yet read
     young: 0..FILL_GUARD;  -- cycles left in which the fill is not a victim
   end;
 
@@ -83,6 +96,8 @@ type
     way: Way;
     sent: boolean;
     beat: 0..1;
+    prefetch: boolean;     -- prefetch mark, cleared by a joining load
+    origin: boolean;       -- allocated by a prefetch
   end;
 
   FillEntry: record
@@ -91,6 +106,8 @@ type
     way: Way;
     st: L1State;
     data: Value;
+    prefetch: boolean;
+    failed: boolean;
   end;
 
   WbEntry: record
@@ -117,6 +134,8 @@ type
 
   MissEntry: record
     valid: boolean;
+    prefetch: boolean;
+    line: Line;            -- prefetch line
     thread: Thread;
     mshr: MshrId;
   end;
@@ -147,6 +166,7 @@ type
     kind: ReqKind;
     line: Line;
     data: Value;
+    prefetch: boolean;     -- GetS of a prefetch
   end;
 
   Probe: record
@@ -165,6 +185,7 @@ type
     st: L1State;
     data: Value;
     beat: 0..1;
+    failed: boolean;
   end;
 
   State: record
@@ -276,6 +297,32 @@ begin
   return MSHRS;
 end;
 
+function free_count(): 0..MSHRS;
+var
+  count: 0..MSHRS;
+begin
+  count := 0;
+  for m: MshrId do
+    if s.mshr[m].st = MS_FREE then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function unsent_count(): 0..MSHRS;
+var
+  count: 0..MSHRS;
+begin
+  count := 0;
+  for m: MshrId do
+    if s.mshr[m].st = MS_BUSY & !s.mshr[m].sent then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
 function any_waiting(): boolean;
 begin
   for t: Thread do
@@ -338,6 +385,7 @@ end;
 procedure clear_way(var c: CacheWay);
 begin
   c.st := L1_I;
+  c.prefetched := false;
   undefine c.tag;
   undefine c.data;
 end;
@@ -350,6 +398,8 @@ begin
   undefine m.way;
   undefine m.sent;
   undefine m.beat;
+  undefine m.prefetch;
+  undefine m.origin;
 end;
 
 procedure clear_wb(var e: WbEntry);
@@ -384,11 +434,15 @@ begin
   undefine e.way;
   undefine e.st;
   undefine e.data;
+  undefine e.prefetch;
+  undefine e.failed;
 end;
 
 procedure clear_miss(var e: MissEntry);
 begin
   e.valid := false;
+  undefine e.prefetch;
+  undefine e.line;
   undefine e.thread;
   undefine e.mshr;
 end;
@@ -429,6 +483,40 @@ begin
   n.mshr[m].way := w;
   n.mshr[m].sent := false;
   n.mshr[m].beat := 0;
+  n.mshr[m].prefetch := false;
+  n.mshr[m].origin := false;
+end;
+
+-- A load or LR that waits on an MSHR joins it and clears its prefetch mark
+procedure join(var n: State; l: Line);
+begin
+  for m: MshrId do
+    if s.mshr[m].st = MS_BUSY & s.mshr[m].line = l & n.mshr[m].st = MS_BUSY then
+      n.mshr[m].prefetch := false;
+    endif;
+  endfor;
+end;
+
+-- LS1 allocates in this cycle unless the miss pipe or D1 takes the allocation
+function ls1_allocates(locked_now: array [Line] of boolean): boolean;
+var
+  t: Thread;
+  l: Line;
+  w: 0..WAYS;
+begin
+  if !s.ls[1].valid | s.ls[1].replay then
+    return false;
+  endif;
+  t := s.ls[1].thread;
+  l := s.op[t].line;
+  if !isundefined(s.ls[1].way) then
+    w := s.ls[1].way;
+    if s.way[w].st != L1_I & s.way[w].tag = l then
+      return false;
+    endif;
+  endif;
+  return !mshr_holds(l) & !fill_holds(l) & !wb_holds(l)
+         & free_mshr() < MSHRS & !any_waiting() & victim(locked_now) < WAYS;
 end;
 
 -- INPUT CHOICES
@@ -472,10 +560,10 @@ var
 begin
   if c = 0 then
     return 0;
-  elsif c <= 2 * REQ_CREDITS then
+  elsif c <= SERVE_CHOICES * REQ_CREDITS then
     return 1;
   endif;
-  j := (c - 1 - 2 * REQ_CREDITS) % L2_LINE_CHOICES;
+  j := (c - 1 - SERVE_CHOICES * REQ_CREDITS) % L2_LINE_CHOICES;
   switch j
   case 0: return 2;
   case 1: return 3;
@@ -486,25 +574,26 @@ end;
 
 function l2_line_of(c: 0..L2_CHOICES-1): Line;
 begin
-  return c <= 2 * REQ_CREDITS ? 0
-         : (c - 1 - 2 * REQ_CREDITS) / L2_LINE_CHOICES;
+  return c <= SERVE_CHOICES * REQ_CREDITS ? 0
+         : (c - 1 - SERVE_CHOICES * REQ_CREDITS) / L2_LINE_CHOICES;
 end;
 
 function l2_index_of(c: 0..L2_CHOICES-1): ReqIndex;
 begin
-  return (c = 0 | c > 2 * REQ_CREDITS) ? 0 : (c - 1) / 2;
+  return (c = 0 | c > SERVE_CHOICES * REQ_CREDITS) ? 0
+         : (c - 1) / SERVE_CHOICES;
 end;
 
-function l2_value_of(c: 0..L2_CHOICES-1): 0..VALUES;
+function l2_value_of(c: 0..L2_CHOICES-1): 0..VALUES+1;
 var
   j: 0..L2_LINE_CHOICES-1;
 begin
   if c = 0 then
     return 0;
-  elsif c <= 2 * REQ_CREDITS then
-    return (c - 1) % 2;
+  elsif c <= SERVE_CHOICES * REQ_CREDITS then
+    return (c - 1) % SERVE_CHOICES;
   endif;
-  j := (c - 1 - 2 * REQ_CREDITS) % L2_LINE_CHOICES;
+  j := (c - 1 - SERVE_CHOICES * REQ_CREDITS) % L2_LINE_CHOICES;
   return j < 3 ? 0 : j - 3;
 end;
 
@@ -541,7 +630,8 @@ begin
   switch l2_action_of(c)
   case 0: return true;
   case 1: return l2_may_take(l2_index_of(c))
-                 & (l2_value_of(c) = 0 | s.req[l2_index_of(c)].kind = REQ_GETS);
+                 & (l2_value_of(c) = 0 | s.req[l2_index_of(c)].kind = REQ_GETS)
+                 & (l2_value_of(c) != 2 | USE_GRANT_ERRORS = 1);
   case 2: return s.grant[l].valid & forall x: Line do
                                        !(x != l & s.grant[x].valid
                                          & s.grant[x].beat = 1) end;
@@ -581,6 +671,7 @@ begin
     undefine s.grant[l].st;
     undefine s.grant[l].data;
     undefine s.grant[l].beat;
+    undefine s.grant[l].failed;
     s.put_ack[l] := false;
     s.dir[l] := DIR_I;
     s.mem[l] := 0;
@@ -615,11 +706,14 @@ end;
 -- One rule firing is one clock cycle. The core and the L2 between them give
 -- at most one input per cycle, chosen freely. Every stage then computes the
 -- next state from the current one.
-ruleset input: 0..ISSUE_CHOICES+L2_CHOICES-2 do
+ruleset input: 0..ISSUE_CHOICES+PF_CHOICES+L2_CHOICES-2 do
 
 rule "cycle"
   (input < ISSUE_CHOICES -> issue_allowed(input))
-  & (input >= ISSUE_CHOICES -> l2_allowed(input - ISSUE_CHOICES + 1))
+  & ((input >= ISSUE_CHOICES & input < ISSUE_CHOICES + PF_CHOICES)
+     -> USE_PREFETCH = 1)
+  & (input >= ISSUE_CHOICES + PF_CHOICES
+     -> l2_allowed(input - ISSUE_CHOICES - PF_CHOICES + 1))
 ==>
 var
   issue: 0..ISSUE_CHOICES-1;
@@ -631,7 +725,11 @@ var
   l2_action: 0..5;
   l2_line: Line;
   l2_index: ReqIndex;
-  l2_value: 0..VALUES;  -- E or S for a GetS, or the value written
+  l2_value: 0..VALUES+1;  -- S, E or error for a Grant, or the value written
+  pf_offer: boolean;
+  pf_line: Line;
+  pf_allocated: boolean;
+  fault: array [Line] of boolean;  -- waiting loads take an access fault
   locked_now: array [Line] of boolean;  -- locks taken in this cycle
   n: State;
   event: array [Line] of array [Thread] of boolean;  -- snoop events
@@ -697,8 +795,60 @@ begin
   cover "snoop event replays a load in LS2 or LS3"
     USE_LOAD = 0 | (s.ls[3].valid & s.ls[3].replay);
 
+  cover "probe meets a prefetch MSHR"
+    USE_PREFETCH = 0 | USE_PROBES = 0
+    | (s.p1.valid
+       & exists x: MshrId do
+           s.mshr[x].st = MS_BUSY & s.mshr[x].line = s.p1.line
+           & s.mshr[x].prefetch
+         end);
+  cover "probe meets a prefetch MSHR that a load joined"
+    USE_PREFETCH = 0 | USE_PROBES = 0 | USE_LOAD = 0
+    | (s.p1.valid
+       & exists x: MshrId do
+           s.mshr[x].st = MS_BUSY & s.mshr[x].line = s.p1.line
+           & s.mshr[x].origin & !s.mshr[x].prefetch
+         end);
+  cover "probe meets a prefetched line"
+    USE_PREFETCH = 0 | USE_PROBES = 0
+    | (s.p1.valid
+       & exists x: Way do
+           s.way[x].st != L1_I & s.way[x].tag = s.p1.line & s.way[x].prefetched
+         end);
+  cover "load joins a prefetch"
+    USE_PREFETCH = 0 | USE_LOAD = 0
+    | exists x: MshrId do
+        s.mshr[x].st = MS_BUSY & s.mshr[x].origin & !s.mshr[x].prefetch
+      end;
+  cover "writer waits on a prefetch"
+    USE_PREFETCH = 0 | USE_STORE + USE_AMO + USE_SC = 0
+    | exists x: MshrId do
+        s.mshr[x].st = MS_BUSY & s.mshr[x].prefetch
+        & exists y: Thread do
+            is_writer(s.op[y].kind) & s.op[y].line = s.mshr[x].line
+            & s.op[y].st = OS_WAIT_LINE
+          end
+      end;
+  cover "Grant error on a prefetch with no waiter"
+    USE_PREFETCH = 0 | USE_GRANT_ERRORS = 0
+    | (s.fill[3].valid & s.fill[3].failed & s.fill[3].prefetch
+       & forall y: Thread do
+           !(s.op[y].kind != OP_NONE & s.op[y].line = s.fill[3].line
+             & s.op[y].st = OS_WAIT_LINE)
+         end);
+  cover "Grant error on a joined load"
+    USE_GRANT_ERRORS = 0 | USE_LOAD = 0
+    | (s.fill[3].valid & s.fill[3].failed
+       & exists y: Thread do
+           s.op[y].kind = OP_LOAD & s.op[y].line = s.fill[3].line
+           & s.op[y].st = OS_WAIT_LINE
+         end);
+
   issue := input < ISSUE_CHOICES ? input : 0;
-  l2 := input < ISSUE_CHOICES ? 0 : input - ISSUE_CHOICES + 1;
+  pf_offer := input >= ISSUE_CHOICES & input < ISSUE_CHOICES + PF_CHOICES;
+  pf_line := pf_offer ? input - ISSUE_CHOICES : 0;
+  l2 := input < ISSUE_CHOICES + PF_CHOICES ? 0
+        : input - ISSUE_CHOICES - PF_CHOICES + 1;
   issue_kind := issue_kind_of(issue);
   issue_thread := issue_thread_of(issue);
   issue_line := issue_line_of(issue);
@@ -712,6 +862,7 @@ begin
   for x: Line do
     locked_now[x] := false;
     wake[x] := false;
+    fault[x] := false;
     for y: Thread do
       event[x][y] := false;
       clear_resv[x][y] := false;
@@ -725,6 +876,7 @@ begin
   endfor;
   port_taken := false;
   allocated := false;
+  pf_allocated := false;
   tag_write := false;
 
   -- L2 TAKES ACKNOWLEDGEMENTS
@@ -776,14 +928,21 @@ begin
     switch s.req[l2_index].kind
     case REQ_GETS, REQ_GETM:
       n.grant[l].valid := true;
-      n.grant[l].data := s.mem[l];
       n.grant[l].beat := 0;
-      if s.req[l2_index].kind = REQ_GETM | l2_value = 1 then
-        n.grant[l].st := L1_E;
-        n.dir[l] := DIR_O;
+      n.grant[l].failed := l2_value = 2;
+      if l2_value = 2 then
+        -- the directory keeps its entry
+        undefine n.grant[l].data;
+        undefine n.grant[l].st;
       else
-        n.grant[l].st := L1_S;
-        n.dir[l] := DIR_S;
+        n.grant[l].data := s.mem[l];
+        if s.req[l2_index].kind = REQ_GETM | l2_value = 1 then
+          n.grant[l].st := L1_E;
+          n.dir[l] := DIR_O;
+        else
+          n.grant[l].st := L1_S;
+          n.dir[l] := DIR_S;
+        endif;
       endif;
       n.busy[l] := BUSY_GRANTACK;
     case REQ_PUTM:
@@ -821,13 +980,21 @@ begin
       n.fill[1].valid := true;
       n.fill[1].line := l;
       n.fill[1].way := s.mshr[m].way;
-      n.fill[1].st := s.grant[l].st;
-      n.fill[1].data := s.grant[l].data;
+      n.fill[1].prefetch := s.mshr[m].prefetch;
+      n.fill[1].failed := s.grant[l].failed;
+      if s.grant[l].failed then
+        undefine n.fill[1].st;
+        undefine n.fill[1].data;
+      else
+        n.fill[1].st := s.grant[l].st;
+        n.fill[1].data := s.grant[l].data;
+      endif;
       free_mshr_entry(n.mshr[m]);
       n.grant[l].valid := false;
       undefine n.grant[l].st;
       undefine n.grant[l].data;
       undefine n.grant[l].beat;
+      undefine n.grant[l].failed;
       if GRANTACK_AFTER_TAG = 0 then
         n.grant_ack_due[l] := true;
       endif;
@@ -883,13 +1050,20 @@ begin
     l := s.fill[3].line;
     w := s.fill[3].way;
     assert s.way[w].reserved "fill into a way that is not reserved";
-    n.way[w].st := s.fill[3].st;
-    n.way[w].tag := l;
-    n.way[w].data := s.fill[3].data;
     n.way[w].reserved := false;
-    n.way[w].young := FILL_GUARD;
+    if s.fill[3].failed then
+      -- install nothing; a GetS never upgrades a shared copy
+      assert s.way[w].st = L1_I "error Grant over a valid way";
+    else
+      n.way[w].st := s.fill[3].st;
+      n.way[w].tag := l;
+      n.way[w].data := s.fill[3].data;
+      n.way[w].prefetched := s.fill[3].prefetch;
+      n.way[w].young := FILL_GUARD;
+    endif;
     way_written[w] := true;
-    wake[l] := true;
+    wake[l] := PF_FILL_WAKES = 1 | !s.fill[3].prefetch;
+    fault[l] := wake[l] & s.fill[3].failed;
     if GRANTACK_AFTER_TAG = 1 then
       n.grant_ack_due[l] := true;
     endif;
@@ -1058,7 +1232,8 @@ begin
          | (WB_CHECK = 1 & wb_holds(l)) then
         n.op[t].st := OS_WAIT_LINE;
         late_wait[t] := true;
-      elsif m < MSHRS & !allocated & !any_waiting() & !n.mp.valid then
+      elsif m < MSHRS & !allocated & !any_waiting()
+            & !(n.mp.valid & !(PF_ENTRY_YIELDS = 1 & n.mp.prefetch)) then
         if w = WAYS then
           w := victim(locked_now);
         endif;
@@ -1079,6 +1254,10 @@ begin
           n.op[t].st := OS_WAIT_LINE;
         endif;
       else
+        if m < MSHRS & !allocated & !any_waiting()
+           & n.mp.valid & n.mp.prefetch then
+          error "a prefetch holds a demand miss behind it";
+        endif;
         n.op[t].st := OS_WAIT_MSHR;
         n.op[t].passed := 0;
       endif;
@@ -1100,7 +1279,8 @@ begin
   endfor;
 
   -- MISS PIPE M1
-  if s.mp.valid & !port_taken & !allocated then
+  if s.mp.valid & !s.mp.prefetch & !port_taken & !allocated
+     & !(MISS_PROBE_LOCK = 1 & s.probe_lock[s.op[s.mp.thread].line]) then
     port_taken := true;
     t := s.mp.thread;
     l := s.op[t].line;
@@ -1110,6 +1290,9 @@ begin
        | (WB_CHECK = 1 & wb_holds(l)) then
       n.op[t].st := OS_WAIT_LINE;
       late_wait[t] := true;
+      if !is_writer(s.op[t].kind) then
+        join(n, l);
+      endif;
     elsif w < WAYS & (!is_writer(s.op[t].kind) | unique(s.way[w].st)) then
       n.op[t].st := is_writer(s.op[t].kind) ? OS_DRAIN : OS_ISSUE;
     else
@@ -1147,10 +1330,56 @@ begin
     clear_miss(n.mp);
   endif;
 
+  -- MISS PIPE M1, PREFETCH
+  -- A prefetch reads the tag copy after every other reader and never waits.
+  -- One writeback entry stands for the two that a prefetch leaves free.
+  if s.mp.valid & s.mp.prefetch then
+    l := s.mp.line;
+    if !(port_taken | allocated) then
+      port_taken := true;
+      w := victim(locked_now);
+      if PF_DROP_PRESENT = 1
+         & (way_of(l) < WAYS | mshr_holds(l) | fill_holds(l) | wb_holds(l)) then
+      elsif w = WAYS then
+      elsif s.way[w].st = L1_M then
+      elsif free_count() <= PF_RESERVE then
+      elsif PF_DROP_WAITING = 1 & any_waiting() then
+      elsif s.wb.st != WB_NONE then
+      elsif REQ_CREDITS - s.req_count
+            - (PF_COUNT_UNSENT = 1 ? unsent_count() : 0) < 2 then
+      elsif PF_YIELDS_LS1 = 1 & ls1_allocates(locked_now) then
+      else
+        m := free_mshr();
+        allocate(n, m, l, REQ_GETS, w, evicted, evict_line);
+        n.mshr[m].prefetch := true;
+        n.mshr[m].origin := true;
+        assert !way_written[w] "two writes to one way in a cycle";
+        way_written[w] := true;
+        if evicted then
+          for y: Thread do
+            event[evict_line][y] := true;
+            clear_resv[evict_line][y] := EVICT_CLEARS_RESV = 1;
+          endfor;
+        endif;
+        allocated := true;
+        pf_allocated := true;
+      endif;
+    endif;
+    clear_miss(n.mp);
+  endif;
+
   -- MISS PIPE M0
   -- A freed MSHR goes to a waiting op through the miss pipe. A writer that
   -- has seen FAIR_LOAD_GRANTS loads served before it goes first.
-  m := free_mshr();
+  m := MSHRS;
+  for x: MshrId do
+    if m = MSHRS & s.mshr[x].st = MS_FREE & n.mshr[x].st = MS_FREE then
+      m := x;
+    endif;
+  endfor;
+  if m = MSHRS & pf_allocated & any_waiting() then
+    error "a prefetch takes the MSHR of a waiting op";
+  endif;
   if m < MSHRS & !n.mp.valid & any_waiting() then
     found := false;
     if FAIR_WRITERS = 1 then
@@ -1177,9 +1406,14 @@ begin
     endfor;
     n.mshr[m].st := MS_CLAIMED;
     n.mp.valid := true;
+    n.mp.prefetch := false;
     n.mp.thread := t;
     n.mp.mshr := m;
     n.op[t].st := OS_MISS_PIPE;
+  elsif pf_offer & !n.mp.valid then
+    n.mp.valid := true;
+    n.mp.prefetch := true;
+    n.mp.line := pf_line;
   endif;
 
   -- LOAD PIPE LS3
@@ -1233,11 +1467,18 @@ begin
     elsif w < WAYS then
       n.ls[2] := s.ls[1];
       n.ls[2].way := w;
+      n.way[w].prefetched := false;
     elsif mshr_holds(l) | (FILL_CAM = 1 & fill_holds(l))
           | (WB_CHECK = 1 & wb_holds(l)) then
       n.op[t].st := OS_WAIT_LINE;
-    elsif allocated | n.mp.valid then
+      join(n, l);
+    elsif allocated
+          | (n.mp.valid & !(PF_ENTRY_YIELDS = 1 & n.mp.prefetch)) then
       -- the miss pipe or a drain took the allocation: resource replay
+      if (pf_allocated | (!allocated & n.mp.prefetch))
+         & m < MSHRS & !any_waiting() & victim(locked_now) < WAYS then
+        error "a prefetch holds a demand miss behind it";
+      endif;
       n.op[t].st := OS_ISSUE;
     elsif m < MSHRS & !any_waiting() & victim(locked_now) < WAYS then
       w := victim(locked_now);
@@ -1294,10 +1535,24 @@ begin
         found := true;
         n.req[n.req_count].kind := s.mshr[x].kind;
         n.req[n.req_count].line := s.mshr[x].line;
+        n.req[n.req_count].prefetch := s.mshr[x].origin;
         n.req_count := n.req_count + 1;
         n.mshr[x].sent := true;
       endif;
     endfor;
+    -- a prefetch leaves a credit for the next demand request
+    if exists x: MshrId do
+         s.mshr[x].st = MS_BUSY & !s.mshr[x].sent & !s.mshr[x].origin
+       end
+       & s.req_count = REQ_CREDITS
+       & (exists j: ReqIndex do
+            j < s.req_count & s.req[j].kind = REQ_GETS & s.req[j].prefetch
+          end)
+       & !(exists j: ReqIndex do
+             j < s.req_count & s.req[j].kind != REQ_PUTM & !s.req[j].prefetch
+           end) then
+      error "a prefetch GetS holds the credit of a demand request";
+    endif;
     if !found & s.wb.st = WB_DATA & n.wb.st = WB_DATA
        & s.req_count < REQ_CREDITS & !n.probe_lock[s.wb.line] then
       -- the probe lock holds off the first beat; the L2 takes the PutM only
@@ -1306,6 +1561,7 @@ begin
       n.req[n.req_count - 1].kind := REQ_PUTM;
       n.req[n.req_count - 1].line := s.wb.line;
       n.req[n.req_count - 1].data := s.wb.data;
+      n.req[n.req_count - 1].prefetch := false;
       n.putm_half := true;
       n.wb.st := WB_HALF;
     endif;
@@ -1362,7 +1618,12 @@ begin
       for y: Thread do
         if n.op[y].kind != OP_NONE & n.op[y].line = x
            & n.op[y].st = OS_WAIT_LINE & (WAKE_BYPASS = 1 | !late_wait[y]) then
-          n.op[y].st := is_writer(n.op[y].kind) ? OS_DRAIN : OS_ISSUE;
+          if fault[x] & !is_writer(n.op[y].kind) then
+            -- access fault: the load leaves without data
+            clear_op(n.op[y]);
+          else
+            n.op[y].st := is_writer(n.op[y].kind) ? OS_DRAIN : OS_ISSUE;
+          endif;
         endif;
       endfor;
     endif;
