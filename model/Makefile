@@ -8,6 +8,12 @@ PIPE_LRSC := VALUES=1 USE_LOAD=0 USE_LR=1 USE_SC=1 USE_STORE=2 REQ_CREDITS=1 PRO
 PIPE_WIDE := LINES=3 WAYS=2 VALUES=1 USE_LOAD=1 USE_STORE=2 USE_PROBES=0 REQ_CREDITS=1 PROBE_CREDITS=1
 PIPE_FAIR := THREADS=3 VALUES=1 USE_LOAD=3 USE_STORE=4 USE_PROBES=0 MSHRS=1 REQ_CREDITS=1 PROBE_CREDITS=1
 
+# prefetch configurations, with two request credits so that a prefetch can issue
+PIPE_PF := VALUES=1 USE_LOAD=1 USE_STORE=2 USE_PREFETCH=1 USE_GRANT_ERRORS=1 REQ_CREDITS=2 PROBE_CREDITS=1
+PIPE_PF_LOAD := THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PREFETCH=1 USE_GRANT_ERRORS=1 REQ_CREDITS=2 PROBE_CREDITS=1
+PIPE_PF_WIDE := LINES=3 WAYS=2 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PROBES=0 USE_PREFETCH=1 REQ_CREDITS=2 PROBE_CREDITS=1
+PIPE_PF_CREDIT := LINES=3 WAYS=3 MSHRS=3 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PROBES=0 USE_PREFETCH=1 REQ_CREDITS=2 PROBE_CREDITS=1
+
 PROTO_CHECKS := proto proto_wb_until_putm proto_miss_on_writeback \
   proto_probe_passes_putm proto_probe_passes_grant proto_getm_without_data \
   proto_putm_behind_busy_line
@@ -16,7 +22,11 @@ PIPE_CHECKS := pipe_miss pipe_wide pipe_lock pipe_lrsc pipe_fair \
   pipe_miss_on_writeback pipe_fill_not_in_cam pipe_probe_unlocked \
   pipe_snoop_misses_pipe pipe_lock_next_cycle pipe_wait_misses_wake \
   pipe_probe_frees_writeback pipe_fill_evicted_at_once \
-  pipe_eviction_keeps_reservation pipe_loads_first
+  pipe_eviction_keeps_reservation pipe_loads_first \
+  pipe_pf pipe_pf_load pipe_pf_wide \
+  pipe_pf_entry_holds_miss pipe_pf_takes_allocation pipe_pf_fill_wakes_nothing \
+  pipe_miss_pipe_probe_unlocked pipe_pf_credit_unsent pipe_pf_on_present_line \
+  pipe_pf_takes_waiting_mshr
 
 .PHONY: all message pipeline $(PROTO_CHECKS) $(PIPE_CHECKS)
 
@@ -99,3 +109,34 @@ pipe_eviction_keeps_reservation:
 
 pipe_loads_first:
 	$(RUN) $@ lvl_pipe 'invariant "writer waits for a bounded number of load grants" failed' $(PIPE_FAIR) FAIR_WRITERS=0
+
+# PREFETCH
+pipe_pf:
+	$(RUN) $@ lvl_pipe pass $(PIPE_PF)
+
+pipe_pf_load:
+	$(RUN) $@ lvl_pipe pass $(PIPE_PF_LOAD)
+
+pipe_pf_wide:
+	$(RUN) $@ lvl_pipe pass $(PIPE_PF_WIDE)
+
+pipe_pf_entry_holds_miss:
+	$(RUN) $@ lvl_pipe 'a prefetch holds a demand miss behind it' $(PIPE_PF_LOAD) PF_ENTRY_YIELDS=0
+
+pipe_pf_takes_allocation:
+	$(RUN) $@ lvl_pipe 'a prefetch holds a demand miss behind it' $(PIPE_PF_LOAD) PF_YIELDS_LS1=0
+
+pipe_pf_fill_wakes_nothing:
+	$(RUN) $@ lvl_pipe 'invariant "every wait has a wake in flight" failed' $(PIPE_PF_LOAD) PF_FILL_WAKES=0
+
+pipe_miss_pipe_probe_unlocked:
+	$(RUN) $@ lvl_pipe 'two writes to one way in a cycle' $(PIPE_PF) MISS_PROBE_LOCK=0
+
+pipe_pf_credit_unsent:
+	$(RUN) $@ lvl_pipe 'a prefetch GetS holds the credit of a demand request' $(PIPE_PF_CREDIT) PF_COUNT_UNSENT=0
+
+pipe_pf_on_present_line:
+	$(RUN) $@ lvl_pipe 'invariant "single writer" failed' $(PIPE_PF) PF_DROP_PRESENT=0
+
+pipe_pf_takes_waiting_mshr:
+	$(RUN) $@ lvl_pipe 'a prefetch takes the MSHR of a waiting op' $(PIPE_PF_WIDE) PF_DROP_WAITING=0

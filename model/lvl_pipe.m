@@ -35,13 +35,13 @@ const
   EVICT_CLEARS_RESV: 1;
   FAIR_WRITERS: 1;         -- writers get a freed MSHR after bounded load grants
   LOCK_SAME_CYCLE: 1;      -- victim choice sees locks taken in the same cycle
-  PF_FILL_WAKES: 0;        -- a prefetch fill wakes the waits on its line
-  PF_ENTRY_YIELDS: 0;      -- LS1 and D1 allocate past a prefetch in the miss pipe
-  PF_YIELDS_LS1: 0;        -- a prefetch drops when LS1 allocates in its cycle
+  PF_FILL_WAKES: 1;        -- a prefetch fill wakes the waits on its line
+  PF_ENTRY_YIELDS: 1;      -- LS1 and D1 allocate past a prefetch in the miss pipe
+  PF_YIELDS_LS1: 1;        -- a prefetch drops when LS1 allocates in its cycle
   PF_DROP_PRESENT: 1;      -- a prefetch drops on a line held, in an MSHR, fill or writeback
   PF_DROP_WAITING: 1;      -- a prefetch drops while an op waits for an MSHR
-  PF_COUNT_UNSENT: 0;      -- the credit check counts requests not yet sent
-  MISS_PROBE_LOCK: 0;      -- the probe lock also holds off M1 for its line
+  PF_COUNT_UNSENT: 1;      -- the credit check counts requests not yet sent
+  MISS_PROBE_LOCK: 1;      -- the probe lock also holds off M1 for its line
 
   ISSUE_KINDS: 4 + VALUES;  -- load, LR, AMO, SC, store of each value
   ISSUE_CHOICES: 1 + THREADS * LINES * ISSUE_KINDS;
