@@ -1621,6 +1621,13 @@ initial begin
       race_dir_run(test_name);
       finish_test();
     end
+    "lvl_dir_pf_demand_first", "lvl_dir_pf_fill_wakes", "lvl_dir_pf_miss_pipe_lock", "lvl_dir_pf_credits",
+        "lvl_dir_pf_joined_probe", "lvl_dir_pf_grant_error": begin
+      if (test_name == "lvl_dir_pf_credits") cfg_req_credits = 3;
+      wait_reset_done();
+      pfp_dir_run(test_name);
+      finish_test();
+    end
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();

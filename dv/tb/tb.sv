@@ -643,6 +643,7 @@ module tb
   `include "lvl_dir_miss.svh"
   `include "lvl_dir_mdp.svh"
   `include "lvl_dir_proto.svh"
+  `include "lvl_dir_pf_proto.svh"
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
