@@ -21,13 +21,17 @@ rtl/lvl_lq.v
 rtl/lvl_lq_age.v
 rtl/lvl_lq_entry.v
 rtl/lvl_lq_pick.v
+rtl/lvl_lq_requests.v
 rtl/lvl_mdp.v
 rtl/lvl_misalign.v
+rtl/lvl_pf.v
+rtl/lvl_pf_queue.v
 rtl/lvl_miss.v
 rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v
 rtl/lvl_miss_fill.v
 rtl/lvl_miss_mshr.v
+rtl/lvl_miss_pipe.v
 rtl/lvl_miss_probe.v
 rtl/lvl_miss_victim.v
 rtl/lvl_miss_wb.v
