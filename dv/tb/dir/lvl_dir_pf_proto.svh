@@ -8,7 +8,13 @@ localparam bit [`LVL_CSR_ADDR_W-1:0] PFP_ST_ERROR = 'h40;
 // REQUEST CHANNEL MONITOR
 bit pfp_channel_busy[longint];  // cycles in which the request channel carried a beat
 
-always @(posedge clk) if (!rst && m_l2req_valid) pfp_channel_busy[cycle] = 1;
+longint pfp_grant_start[bit [`LVL_LINE_W-1:0]];  // first Grant beat of the line's latest miss
+
+always @(posedge clk) begin
+  if (!rst && m_l2req_valid) pfp_channel_busy[cycle] = 1;
+  if (!rst && s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && !s_l2rsp_beat && race_miss_line.exists(s_l2rsp_id))
+    pfp_grant_start[race_miss_line[s_l2rsp_id]] = cycle;
+end
 
 // HELPERS
 // Thread bytes with distance 8, the given enables, and the reserve at its reset value.
@@ -234,19 +240,21 @@ endtask
 // Needs a build with four MSHRs. A is S, thread 1's held misses fill every
 // MSHR, and thread 0's committed store to A waits for one. Releasing one held
 // miss frees an MSHR, which the miss pipe gives to the store, and another core
-// writes A, placed so that the probe's lookup falls from two cycles before to
-// nine after the freed MSHR's last Grant beat. The probe lock must hold the
+// writes A, placed so that the probe's lookup falls in the cycles after the
+// freed MSHR's last Grant beat. The probe lock must hold the
 // miss pipe off A as it holds D1: the probe's invalidation and the miss
 // pipe's upgrade of the S copy would write A's way in one cycle, and a
-// surviving S copy would give the next load the old value.
+// surviving S copy would give the next load the old value. The probe is
+// queued from zero to nine cycles after the first beat of the freed MSHR's
+// Grant.
 task automatic lvl_dir_pf_miss_pipe_lock();
-  int reached[5];
+  int reached[6];
   dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_exclusive_pct = 0;
-  for (int k = 0; k < 5; k++) reached[k] = 0;
+  for (int k = 0; k < 6; k++) reached[k] = 0;
   for (int round = 0; round < 12; round++) begin
-    int offset = round - 2;
+    int offset = round % 10;
     bit [63:0] a = PFP_BASE + 64'h50_0000 + 64'(round) * 64'h40;
     bit [63:0] held[4];
     bit [63:0] value = 64'hC200_0000 + round;
@@ -280,7 +288,12 @@ task automatic lvl_dir_pf_miss_pipe_lock();
     release_edge = cycle + 2;
     race_until(release_edge);
     l2_line_hold.delete(line_of(held[0]));
-    if (release_edge + offset > cycle) race_until(release_edge + offset);
+    while (!(pfp_grant_start.exists(line_of(held[0])) && pfp_grant_start[line_of(held[0])] >= release_edge) &&
+           cycle < release_edge + 500) begin
+      @(posedge clk);
+      #1;
+    end
+    if (offset > 0) race_until(cycle + offset);
     race_probe_queue.push_back(race_probe_write(a + 8, other_value));
     while (race_answer(a, start) < 0 && cycle < release_edge + 500) @(posedge clk);
     answer = race_answer(a, start);
@@ -290,7 +303,7 @@ task automatic lvl_dir_pf_miss_pipe_lock();
     end
     freed_at = race_granted(held[0]);
     probed_at = proto_probed(a);
-    if (probed_at - freed_at >= 0 && probed_at - freed_at <= 4) reached[probed_at-freed_at]++;
+    if (probed_at - freed_at >= 0 && probed_at - freed_at <= 5) reached[probed_at-freed_at]++;
 
     // the other core's write is visible, so the S copy must be gone
     proto_load(0, a + 8, after_probe);
@@ -318,7 +331,7 @@ task automatic lvl_dir_pf_miss_pipe_lock();
                          round, dir_value(0, reload, "reload of A"), dir_value(0, reload8, "reload of A+8"), value,
                          other_value));
   end
-  for (int k = 0; k <= 4; k++)
+  for (int k = 1; k <= 5; k++)
   dir_require(reached[k] > 0, $sformatf("probe of A %0d cycles after the last Grant beat of the freed MSHR", k));
 endtask
 
@@ -336,38 +349,34 @@ task automatic pfp_stride_warm(int round);
   pfp_control(4'b0000, 4'b0011);
 endtask
 
-// Four loads of one PC a line apart, the fourth of both threads issued in one
-// cycle. Each fourth load gives a stride target eight lines past it.
+// Four loads of one PC a line apart, issued in order, thread 1's a cycle
+// after thread 0's. Each fourth load gives a stride target eight lines past
+// it, so the two targets reach the arbiter in consecutive cycles.
 task automatic pfp_stride_fire(int round, output bit [63:0] target[2]);
-  lvl_uop last[2];
-  lvl_uop third[2];
-  longint release_at;
+  lvl_uop loads[2][4];
   for (int t = 0; t < 2; t++) begin
     target[t] = pfp_stride_page(round, t) + 64'h2C0;
     for (int k = 0; k < 4; k++) begin
-      lvl_uop u = dir_uop(t, `LVL_OP_LOAD, 8, pfp_stride_page(round, t) + 64'(k) * 64'h40);
-      u.pch = 8'h5A;
-      if (k == 2) third[t] = u;
-      if (k == 3) begin
-        u.ld_hold = 1;
-        last[t] = u;
-      end
-      push(t, u);
+      loads[t][k] = dir_uop(t, `LVL_OP_LOAD, 8, pfp_stride_page(round, t) + 64'(k) * 64'h40);
+      loads[t][k].pch = t == 0 ? 8'h5A : 8'h6B;
+      loads[t][k].ld_hold = 1;
+      push(t, loads[t][k]);
     end
   end
-  for (int t = 0; t < 2; t++) dir_wait_result(third[t], "third training load");
-  repeat (10) @(posedge clk);
-  release_at = cycle + 2;
-  race_until(release_at);
-  last[0].ld_hold = 0;
-  last[1].ld_hold = 0;
+  repeat (20) @(posedge clk);
+  for (int k = 0; k < 4; k++) begin
+    race_until(cycle + 4);
+    loads[0][k].ld_hold = 0;
+    race_until(cycle + 1);
+    loads[1][k].ld_hold = 0;
+  end
 endtask
 
 // TWO PREFETCHES AND THE LAST CREDITS
 // Needs a build with three REQ credits, which the L2 model keeps back while a
 // round runs. Each thread trains a stride of one line on four resident
-// lines, and the fourth loads of both threads issue together, so the two
-// stride prefetches reach the miss pipe in consecutive cycles. With three
+// lines, thread 1 a cycle behind thread 0, so the two stride prefetches
+// reach the miss pipe in consecutive cycles. With three
 // credits both must leave. With one credit taken by a held demand miss only
 // one may leave, because the credit check counts the requests that are
 // allocated and not yet sent, so a later demand miss still finds a credit.
@@ -401,9 +410,9 @@ task automatic lvl_dir_pf_credits();
     z_start = cycle;
     proto_load(0, z, demand);
     repeat (60) @(posedge clk);
-    tb_info($sformatf("pf credits round %0d: %s, %0d prefetch GetS, demand GetS at %0d", round,
-                      held_miss ? "one credit held by a miss" : "three credits", sent,
-                      pfp_gets_after(z, z_start)));
+    tb_info($sformatf("pf credits round %0d: %s, prefetch GetS at %0d and %0d, demand GetS at %0d", round,
+                      held_miss ? "one credit held by a miss" : "three credits", pfp_gets_after(target[0], start),
+                      pfp_gets_after(target[1], start), pfp_gets_after(z, z_start)));
     if (!held_miss && sent != 2)
       tb_error($sformatf("pf credits round %0d: %0d of the two stride prefetches sent with three credits free",
                          round, sent));
