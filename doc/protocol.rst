@@ -347,6 +347,63 @@ The L2 is a testbench model, and it must follow these rules.
 - A GETS or GETM from an L1D recorded as owner means that the L1D dropped a
   clean E copy, and the L2's own copy is current. A PROBE_ACK means the same.
 
+Prefetch
+--------
+
+A prefetch enters the miss pipe in a cycle in which no waiting operation
+takes it, and it has no waiter. In M1 it reads the third tag copy after
+every other reader and either takes an MSHR at once or is dropped. Its MSHR
+sends GETS and keeps the prefetch mark until a load joins it. The pipeline
+model settled these rules, which continue the list above.
+
+22. A prefetch in the miss pipe holds off neither LS1 nor D1. Only a waiting
+    operation that the miss pipe has taken keeps them from allocating.
+    Otherwise a load miss in LS1 in the cycle a prefetch enters M0 replays.
+23. The MSHR allocation of a cycle goes to D1, then to an operation in M1,
+    then to LS1, and only then to a prefetch. A prefetch that meets an
+    allocating LS1 or D1 in M1 is dropped. Otherwise a load miss in LS1 in
+    the prefetch's M1 cycle replays.
+24. The fill of a prefetch MSHR raises the wake event of its line like every
+    other fill. No load waits on an MSHR that still has its mark, but a
+    store, AMO or SC that met it waits for the fill (rule 8), and so does a
+    load that finds the line in the fill pipeline. Without the wake both
+    wait forever.
+25. The probe lock also holds off the miss pipe's M1 for its line (rule 12).
+    A store that gets a freed MSHR through the miss pipe for a line in S
+    would otherwise reserve the way in the cycle in which the probe
+    invalidates it. Prefetch traffic exposed this at the model's size, but
+    the rule holds for every upgrade through the miss pipe.
+26. The credit check of a prefetch counts the credits that allocated and
+    unsent requests will take, and the prefetch is dropped unless two REQ
+    credits are left after them. Otherwise two prefetches in consecutive
+    cycles both see two credits, and the demand miss that follows finds
+    none.
+27. A prefetch is dropped when its line is in the L1D, an MSHR, the fill
+    pipeline or the writeback buffer. A GETS for a line held in E or M makes
+    the L2 record the L1D as a sharer while it can still write the line.
+28. A prefetch is dropped while an operation waits for an MSHR, so a freed
+    MSHR always goes to the waiting operation.
+
+A GRANT with error on a prefetch MSHR installs nothing and frees the
+reserved way. Every load that waits on the line when the fill reaches its
+tag write takes the access fault, whether it joined the MSHR or found the
+fill in the fill pipeline, and a waiting store, AMO or SC is woken and asks
+again. With no waiter nothing is reported.
+
+We decided these points:
+
+- A load that finds a prefetch's line in the fill pipeline counts as
+  joined. It takes the access fault of a GRANT error, and its first pass
+  after the fill clears the prefetched bit.
+- A demand request finds the pipe free when no waiting operation uses the
+  miss pipe. Such a request never waits, replays or loses its allocation
+  because of a prefetch (rules 22, 23 and 28). A prefetch GETS can still go
+  ahead of a later demand GETS on the request channel, which delays it by
+  one beat, and the prefetch's MSHR stays busy until its fill, which the
+  MSHR reserve bounds.
+- A prefetch that loses the third tag copy to the fill, the probe pipe, D1
+  or a waiting operation is dropped and not retried.
+
 Models
 ------
 
@@ -393,128 +450,24 @@ these:
 - a waiting writer sees at most two load grants before it gets an MSHR,
 - every operation, probe and writeback can always still complete.
 
+With the prefetch source on, a prefetch of any line can be offered to the
+miss pipe in a cycle instead of a core operation, and the L2 can fail the
+GRANT of a GETS. The model then also checks that a prefetch never makes a
+load in LS1 replay, never keeps D1 from allocating, never takes the MSHR
+that a waiting operation is given, and never holds, with other prefetches
+and PUTMs, every REQ credit while a demand request waits for one. Cover
+points confirm that a load joins a prefetch, that a store waits on one,
+that a probe meets a prefetch MSHR before and after a load joins it, that a
+probe meets a prefetched line, and that a GRANT error meets a prefetch with
+no waiter and a joined load.
+
 Liveness is checked in rumur's sense, which is that completion stays
 reachable from every state. That does not prove that it happens under every
 schedule, so the fairness rule and the wake rules are checked as safety
 properties.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Size and operations
-     - States
-     - CPU time
-   * - proto
-     - message model as specified
-     - 602,484
-     - 25 s
-   * - proto_wb_until_putm
-     - message model, a miss held only until its line's PUTM is sent
-     - 1,323,213
-     - 54 s
-   * - pipe_miss
-     - 2 lines, 1 way, 2 MSHRs, thread 0 loads, thread 1 stores, probes
-     - 695,956
-     - 159 s
-   * - pipe_wide
-     - 3 lines, 2 ways, 2 MSHRs, thread 0 loads, thread 1 stores, no probes,
-       one value
-     - 192,622
-     - 32 s
-   * - pipe_lock
-     - 2 lines, 1 way, thread 0 stores, thread 1 AMOs, probes
-     - 614,600
-     - 145 s
-   * - pipe_lrsc
-     - 2 lines, 1 way, thread 0 LR and SC, thread 1 stores, probes, one value
-     - 181,070
-     - 38 s
-   * - pipe_fair
-     - 2 lines, 1 way, 1 MSHR, threads 0 and 1 load, thread 2 stores, no
-       probes, one value
-     - 76,491
-     - 17 s
-   * - pipe_grantack_at_last_beat
-     - pipe_miss with GRANT_ACK sent with the last GRANT beat
-     - 912,628
-     - 190 s
-
-Every pipeline configuration uses one REQ credit and one probe credit. The
-runs below switch one rule off and must stop on the error named. The states
-are those explored until the error was found.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Rule switched off
-     - Error found
-     - States
-   * - proto_miss_on_writeback
-     - 9
-     - L1 copy holds the last write
-     - 10,628
-   * - proto_probe_passes_putm
-     - 5
-     - other core reads a stale value
-     - 17,015
-   * - proto_probe_passes_grant
-     - 6 (L2 side)
-     - probe between Grant and GrantAck
-     - 445
-   * - proto_getm_without_data
-     - L2 answers GETM with data
-     - Grant without data for a line the L1 does not hold
-     - 3,619
-   * - proto_putm_behind_busy_line
-     - L2 serves PUTM past a busy line
-     - deadlock
-     - 272,152
-   * - pipe_miss_on_writeback
-     - 9
-     - PutM from an L1 that does not own the line
-     - 5,873
-   * - pipe_fill_not_in_cam
-     - 9 (fill pipeline compare)
-     - line held once
-     - 969
-   * - pipe_probe_unlocked
-     - 12
-     - two writes to one way in a cycle
-     - 387
-   * - pipe_snoop_misses_pipe
-     - 14
-     - executed load is covered
-     - 1,902
-   * - pipe_lock_next_cycle
-     - 13
-     - other core reads a stale value
-     - 43,900
-   * - pipe_wait_misses_wake
-     - 15
-     - every wait has a wake in flight
-     - 30,571
-   * - pipe_probe_frees_writeback
-     - 10
-     - every wait has a wake in flight
-     - 18,152
-   * - pipe_fill_evicted_at_once
-     - 16 (pipe_miss without probes)
-     - liveness
-     - 54,097
-   * - pipe_eviction_keeps_reservation
-     - 17
-     - reservation implies no foreign write
-     - 6,874
-   * - pipe_loads_first
-     - 19
-     - writer waits for a bounded number of load grants
-     - 28,499
-
-The figures were measured by ``make model``, whose whole run took 23 minutes
-on a machine shared with other jobs. A run that stops on an error explores a
-slightly different number of states each time, because two threads search.
+The runs, their sizes and their figures are listed in the verification note
+(section Protocol models).
 
 What the models leave out
 -------------------------
@@ -531,7 +484,7 @@ What the models leave out
   AMO lock of the RTL lasts eight, which changes the bound but no rule.
 - The pipeline model has no store queue (a load never forwards, and a
   thread's own drain never meets its own load), no coalescing, no
-  read-modify-write merge, no GRANT errors, no prefetch, and only one of the
+  read-modify-write merge, no GRANT error on a GETM, and only one of the
   core and the L2 acting in a cycle. Its LS0 picker always serves the lowest
   thread first, which is allowed only because liveness is checked as
   reachability.
@@ -540,6 +493,20 @@ What the models leave out
   pipe_wide has two ways, and it has no probes. The LR/SC, two-way and
   fairness configurations use a single data value, so they check protocol
   state and ordering but no data. The fairness configuration has no probes.
+- The prefetch source offers any line in any cycle, which covers whatever
+  training, the request queues and the arbiter produce. PF_CTRL writes,
+  MMIO regions and the cancel, and the counters are not modelled.
+- The MSHR reserve is 0. The one writeback entry stands for the two that a
+  prefetch must leave free, so a prefetch is dropped while the entry is
+  busy. The rule on victims with an LR reservation is left out, because no
+  prefetch configuration has LR. A dirty victim drops the prefetch, but no
+  switch removes that rule, because it protects throughput only.
+- Of the prefetch configurations, pipe_pf has stores and probes but one data
+  value, pipe_pf_load has probes and data but one thread, and pipe_pf_wide
+  has two ways but no probes. Rule 26 can only be broken with three ways,
+  where pipe_pf_credit_unsent stops on it, and the same size with the rule
+  in place did not finish in five minutes. The runs with rule 26 in place
+  therefore have at most two ways, where it is not exercised.
 
 Counterexamples and their tests
 -------------------------------
@@ -644,6 +611,56 @@ that set first so that the named line is the PLRU victim.
   every MSHR is busy and loads wait for one. Thread 3's committed store needs
   GETM and waits for an MSHR. The test checks that its GETM is sent after at
   most two further load misses get an MSHR.
+
+``lvl_dir_pf_demand_first`` (rules 22 and 23, runs pipe_pf_entry_holds_miss and pipe_pf_takes_allocation)
+  Thread 0 has next-line prefetch on, and its load miss on X sends a
+  prefetch of X + 64. Thread 1's load miss on Y is placed so that its LS1
+  falls from six cycles before to six after the prefetch's turn in the miss
+  pipe. The test checks that Y's GETS leaves as early as with the
+  prefetcher off, except for cycles in which the request channel carries
+  another beat. In the first draft of the model a prefetch entering M0, and
+  in the second a prefetch allocating in M1, made the load in LS1 replay.
+
+``lvl_dir_pf_fill_wakes`` (rule 24, run pipe_pf_fill_wakes_nothing)
+  The L2 model holds the prefetch of P. Thread 1's load of P reaches LS1 one
+  to three cycles after the last GRANT beat, or thread 1's store to P
+  commits while the GETS is outstanding. The test checks that the load
+  completes without a second GETS and that the store sends GETM after the
+  fill's tag write and becomes visible. With a prefetch fill that wakes
+  nothing, the model's load waited on the fill forever.
+
+``lvl_dir_pf_miss_pipe_lock`` (rule 25, run pipe_miss_pipe_probe_unlocked)
+  A build with four MSHRs. A is S, thread 1's held misses fill every MSHR,
+  and thread 0's store to A waits for one. One held miss is released, and
+  another core writes A so that the probe arrives one to nine cycles after
+  the freed MSHR's GRANT. The test checks that a load of A after the probe
+  returns the other core's value, that GETM A is sent once, and that A ends
+  with both writes. In the model the probe's invalidation and the miss
+  pipe's upgrade wrote A's way in one cycle.
+
+``lvl_dir_pf_credits`` (rule 26, run pipe_pf_credit_unsent)
+  A build with three REQ credits, which the L2 model keeps back during a
+  round. Both threads train a stride prefetcher, one cycle apart, so that
+  their prefetches reach the miss pipe in consecutive cycles. With three
+  credits both prefetches must be sent. With one credit taken by a demand
+  miss at most one may be sent, and a later demand miss must still find a
+  credit.
+
+Two more runs switch a drop rule off, pipe_pf_on_present_line (rule 27) and
+pipe_pf_takes_waiting_mshr (rule 28). The specification had both drops from
+the start, so no draft of the model broke them.
+
+These prefetch races need a directed test too, although no rule was switched
+off for them:
+
+- ``lvl_dir_pf_joined_probe``: the L2 model holds a prefetch of P, which it
+  records as shared, and another core writes P before or after a load of P
+  joins the prefetch. The probe is answered without data, the GRANT brings
+  the new value to the load, and a probe after the GRANT invalidates P.
+- ``lvl_dir_pf_grant_error``: the GRANT of a prefetch fails. With no load
+  joined, no fault and no store error is reported and the next load of P
+  sends GETS. With a joined load, that load takes the access fault at its
+  address.
 
 These races need a directed test too, although no rule was switched off for
 them:

@@ -692,6 +692,12 @@ lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 m
 lvl_dir_wake_same_cycle           2       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two. Then thread 0's load misses on A and thread 1's store to A reaches D1 from 2 cycles before to 1 after the last beat of the Grant, which brings A in S, each reached. The store becomes visible within 100 cycles of the later of D1 and that beat
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
 lvl_dir_writer_gets_mshr          4       build with 4 MSHRs. Threads 0 to 2 stream load misses, and thread 3 commits a store to a cold line with every MSHR busy, 8 times. Its GetM must use one of the first three MSHRs freed from three cycles after its D1, and in some round a load is given a freed MSHR first
+lvl_dir_pf_demand_first           2       thread 0's next-line prefetch and thread 1's load miss, whose LS1 is swept from 6 cycles before to 6 after the prefetch's turn in the miss pipe, 13 rounds. The load's GetS leaves as many cycles after its issue as with the prefetcher off (measured at the start), plus only cycles in which the request channel carries another beat. In some round the prefetch is dropped or its GetS leaves next to the load's
+lvl_dir_pf_fill_wakes             2       the L2 model holds thread 0's next-line prefetch of P. Thread 1's load of P reaches LS1 1, 2 and 3 cycles after the last Grant beat, each reached, or thread 1's store to P commits while the GetS waits. The load completes without a second GetS, and the store's GetM leaves once, after the fill's tag write
+lvl_dir_pf_miss_pipe_lock         2       build with 4 MSHRs. A is S, thread 1's held misses fill every MSHR and thread 0's store to A waits for one. One miss is released, and another core's write of A is probed 1 to 5 cycles after the freed MSHR's last Grant beat, each reached. A load of A after the probe returns the other core's value, GetM A leaves once, and A ends with both writes
+lvl_dir_pf_credits                2       build with 3 request credits, kept back during each round. Two stride prefetches of threads 0 and 1 reach the miss pipe a cycle apart. With all three credits free both are sent, and with one taken by a held miss exactly one is sent and a later demand miss still finds a credit
+lvl_dir_pf_joined_probe           2       the L2 model holds a prefetch of P, which it records as shared, and another core writes P before and after a load of P joins it. The probe is answered without data before the Grant, the joined load returns the new value without a GetS of its own, and a write after the Grant invalidates P
+lvl_dir_pf_grant_error            2       the Grant of a prefetch fails. With no load joined there is no fault and ST_ERROR stays clear, and the next load of P sends a GetS and returns P's value. With a joined load, that load takes an access fault at its address
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
@@ -954,6 +960,24 @@ miss-handling unit testbench shows the others from internal registers.
    * - A waiting writer gets an MSHR after at most two load grants (rule 19)
      - lvl_dir_writer_gets_mshr, dir_mshr_starve
      - reach check (a load takes a freed MSHR while the store waits)
+   * - A load miss in LS1 meets a prefetch in the miss pipe (rules 22 and 23)
+     - lvl_dir_pf_demand_first
+     - reach check (a prefetch GetS dropped or next to the load's)
+   * - A load or store waits on a prefetch's MSHR or fill (rule 24)
+     - lvl_dir_pf_fill_wakes
+     - reach check (LS1 1 to 3 cycles after the last Grant beat, store D1 before it)
+   * - A probe meets the miss pipe's upgrade of an S line (rule 25)
+     - lvl_dir_pf_miss_pipe_lock
+     - reach check (probe 1 to 5 cycles after the freed MSHR's last Grant beat)
+   * - Two prefetches meet the last two request credits (rule 26)
+     - lvl_dir_pf_credits
+     - counted on the request channel
+   * - A probe meets a prefetch MSHR before and after a load joins it
+     - lvl_dir_pf_joined_probe
+     - reach check (the answer before the Grant, in both orders)
+   * - A Grant error meets a prefetch with and without a joined load
+     - lvl_dir_pf_grant_error
+     - reach check
 
 Every counterexample of the protocol note has a directed top-level test
 under its own name. The probe passing a Grant and
@@ -1098,6 +1122,165 @@ The LQ allocation bound is held in simulation by a_lq_wait_bound above. The
 drain proof's bound on a thread's share of the queue (the head never passes
 the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
 count within its partition.
+
+Protocol models
+---------------
+
+The two Murphi models of the protocol note (section Models) run with
+``make model``, outside CI. Each run must end without error, or a run with
+one rule switched off must stop on the named error. Every pipeline run has
+one probe credit, and the runs without prefetch have one request credit.
+The figures below come from one ``make model`` run of 26 minutes on a
+machine shared with other jobs. A run that stops on an error explores a
+slightly different number of states each time, because two threads search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size and operations
+     - States
+     - CPU time
+   * - proto
+     - message model as specified
+     - 602,484
+     - 15 s
+   * - proto_wb_until_putm
+     - message model, a miss held only until its line's PUTM is sent
+     - 1,323,213
+     - 35 s
+   * - pipe_miss
+     - 2 lines, 1 way, 2 MSHRs, thread 0 loads, thread 1 stores, probes
+     - 733,780
+     - 124 s
+   * - pipe_wide
+     - 3 lines, 2 ways, 2 MSHRs, thread 0 loads, thread 1 stores, no probes, one value
+     - 192,622
+     - 22 s
+   * - pipe_lock
+     - 2 lines, 1 way, thread 0 stores, thread 1 AMOs, probes
+     - 628,616
+     - 104 s
+   * - pipe_lrsc
+     - 2 lines, 1 way, thread 0 LR and SC, thread 1 stores, probes, one value
+     - 196,724
+     - 29 s
+   * - pipe_fair
+     - 2 lines, 1 way, 1 MSHR, threads 0 and 1 load, thread 2 stores, no probes, one value
+     - 76,491
+     - 11 s
+   * - pipe_grantack_at_last_beat
+     - pipe_miss with GRANT_ACK sent with the last GRANT beat
+     - 933,092
+     - 155 s
+   * - pipe_pf
+     - 2 lines, 1 way, 2 MSHRs, 2 request credits, thread 0 loads, thread 1 stores, prefetches, GRANT errors, probes, one value
+     - 236,657
+     - 49 s
+   * - pipe_pf_load
+     - 2 lines, 1 way, 2 MSHRs, 2 request credits, one thread that loads, prefetches, GRANT errors, probes
+     - 161,308
+     - 21 s
+   * - pipe_pf_wide
+     - 3 lines, 2 ways, 2 MSHRs, 2 request credits, one thread that loads, prefetches, no probes, one value
+     - 578,947
+     - 95 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule switched off
+     - Error found
+     - States
+   * - proto_miss_on_writeback
+     - 9
+     - L1 copy holds the last write
+     - 33,077
+   * - proto_probe_passes_putm
+     - 5
+     - other core reads a stale value
+     - 14,483
+   * - proto_probe_passes_grant
+     - 6 (L2 side)
+     - probe between Grant and GrantAck
+     - 566
+   * - proto_getm_without_data
+     - L2 answers GETM with data
+     - Grant without data for a line the L1 does not hold
+     - 14,471
+   * - proto_putm_behind_busy_line
+     - L2 serves PUTM past a busy line
+     - deadlock
+     - 310,701
+   * - pipe_miss_on_writeback
+     - 9
+     - PutM from an L1 that does not own the line
+     - 7,435
+   * - pipe_fill_not_in_cam
+     - 9 (fill pipeline compare)
+     - line held once
+     - 560
+   * - pipe_probe_unlocked
+     - 12
+     - two writes to one way in a cycle
+     - 1,108
+   * - pipe_snoop_misses_pipe
+     - 14
+     - executed load is covered
+     - 21,104
+   * - pipe_lock_next_cycle
+     - 13
+     - other core reads a stale value
+     - 12,458
+   * - pipe_wait_misses_wake
+     - 15
+     - every wait has a wake in flight
+     - 28,743
+   * - pipe_probe_frees_writeback
+     - 10
+     - every wait has a wake in flight
+     - 31,322
+   * - pipe_fill_evicted_at_once
+     - 16 (pipe_miss without probes)
+     - liveness
+     - 54,097
+   * - pipe_eviction_keeps_reservation
+     - 17
+     - reservation implies no foreign write
+     - 6,615
+   * - pipe_loads_first
+     - 19
+     - writer waits for a bounded number of load grants
+     - 32,797
+   * - pipe_pf_entry_holds_miss
+     - 22 (pipe_pf_load)
+     - a prefetch holds a demand miss behind it
+     - 41
+   * - pipe_pf_takes_allocation
+     - 23 (pipe_pf_load)
+     - a prefetch holds a demand miss behind it
+     - 45
+   * - pipe_pf_fill_wakes_nothing
+     - 24 (pipe_pf_load)
+     - every wait has a wake in flight
+     - 4,516
+   * - pipe_miss_pipe_probe_unlocked
+     - 25 (pipe_pf)
+     - two writes to one way in a cycle
+     - 1,661
+   * - pipe_pf_credit_unsent
+     - 26 (3 lines, 3 ways, 3 MSHRs, one thread that loads, prefetches, no probes)
+     - a prefetch GetS holds the credit of a demand request
+     - 554
+   * - pipe_pf_on_present_line
+     - 27 (pipe_pf)
+     - single writer
+     - 23,124
+   * - pipe_pf_takes_waiting_mshr
+     - 28 (pipe_pf_wide)
+     - a prefetch takes the MSHR of a waiting op
+     - 28,247
 
 Formal proofs
 -------------

@@ -1338,6 +1338,7 @@ begin
     if !(port_taken | allocated) then
       port_taken := true;
       w := victim(locked_now);
+      -- every branch but the last drops the prefetch
       if PF_DROP_PRESENT = 1
          & (way_of(l) < WAYS | mshr_holds(l) | fill_holds(l) | wb_holds(l)) then
       elsif w = WAYS then
