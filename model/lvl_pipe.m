@@ -46,7 +46,7 @@ const
   ISSUE_KINDS: 4 + VALUES;  -- load, LR, AMO, SC, store of each value
   ISSUE_CHOICES: 1 + THREADS * LINES * ISSUE_KINDS;
   PF_CHOICES: LINES;
-  SERVE_CHOICES: 3;         -- Grant S, Grant E or Grant with error
+  SERVE_CHOICES: 3;        -- Grant S, Grant E or Grant with error
   L2_LINE_CHOICES: 3 + VALUES;
   L2_CHOICES: 1 + SERVE_CHOICES * REQ_CREDITS + LINES * L2_LINE_CHOICES;
 
