@@ -1622,7 +1622,7 @@ initial begin
       finish_test();
     end
     "lvl_dir_pf_demand_first", "lvl_dir_pf_fill_wakes", "lvl_dir_pf_miss_pipe_lock", "lvl_dir_pf_credits",
-        "lvl_dir_pf_joined_probe", "lvl_dir_pf_grant_error": begin
+        "lvl_dir_pf_joined_probe", "lvl_dir_pf_grant_error", "lvl_dir_pf_train_pair": begin
       if (test_name == "lvl_dir_pf_credits") cfg_req_credits = 3;
       wait_reset_done();
       pfp_dir_run(test_name);

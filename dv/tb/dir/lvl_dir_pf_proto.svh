@@ -349,10 +349,10 @@ task automatic pfp_stride_warm(int round);
   pfp_control(4'b0000, 4'b0011);
 endtask
 
-// Four loads of one PC a line apart, issued in order, thread 1's a cycle
+// Four loads of one PC a line apart, issued in order, thread 1's lag cycles
 // after thread 0's. Each fourth load gives a stride target eight lines past
-// it, so the two targets reach the arbiter in consecutive cycles.
-task automatic pfp_stride_fire(int round, output bit [63:0] target[2]);
+// it.
+task automatic pfp_stride_fire(int round, int lag, output bit [63:0] target[2]);
   lvl_uop loads[2][4];
   for (int t = 0; t < 2; t++) begin
     target[t] = pfp_stride_page(round, t) + 64'h2C0;
@@ -367,7 +367,7 @@ task automatic pfp_stride_fire(int round, output bit [63:0] target[2]);
   for (int k = 0; k < 4; k++) begin
     race_until(cycle + 4);
     loads[0][k].ld_hold = 0;
-    race_until(cycle + 1);
+    if (lag > 0) race_until(cycle + lag);
     loads[1][k].ld_hold = 0;
   end
 endtask
@@ -402,7 +402,7 @@ task automatic lvl_dir_pf_credits();
       proto_load(0, w, miss);
       proto_wait_req(`LVL_L2REQ_GETS, w, start, "GetS W");
     end
-    pfp_stride_fire(round, target);
+    pfp_stride_fire(round, 1, target);
     repeat (60) @(posedge clk);
     for (int t = 0; t < 2; t++) if (pfp_gets_after(target[t], start) >= 0) sent++;
 
@@ -424,6 +424,34 @@ task automatic lvl_dir_pf_credits();
     if (pfp_gets_after(z, z_start) < 0)
       tb_error($sformatf("pf credits round %0d: the demand miss found no REQ credit", round));
     l2_req_credit_hold = 0;
+    dir_quiet(0);
+    dir_quiet(1);
+  end
+  pfp_control(4'b0000, 4'b0000);
+endtask
+
+// TRAINING OF TWO THREADS IN ONE CYCLE
+// Both threads train a stride on four resident lines with their loads issued
+// in the same cycles, so the two load pipes give records of different
+// threads together. Only records of one thread for one entry displace each
+// other, so both threads' fourth loads must send a stride prefetch.
+task automatic lvl_dir_pf_train_pair();
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] target[2];
+    longint start;
+    pfp_stride_warm(8 + round);
+    start = cycle;
+    pfp_stride_fire(8 + round, 0, target);
+    repeat (60) @(posedge clk);
+    tb_info($sformatf("pf train_pair round %0d: prefetch GetS at %0d and %0d", round,
+                      pfp_gets_after(target[0], start), pfp_gets_after(target[1], start)));
+    for (int t = 0; t < 2; t++)
+    if (pfp_gets_after(target[t], start) < 0)
+      tb_error($sformatf("pf train_pair round %0d: no stride prefetch of thread %0d after training beside the other thread",
+                         round, t));
     dir_quiet(0);
     dir_quiet(1);
   end
@@ -589,6 +617,7 @@ task automatic pfp_dir_run(string name);
     "lvl_dir_pf_fill_wakes": lvl_dir_pf_fill_wakes();
     "lvl_dir_pf_miss_pipe_lock": lvl_dir_pf_miss_pipe_lock();
     "lvl_dir_pf_credits": lvl_dir_pf_credits();
+    "lvl_dir_pf_train_pair": lvl_dir_pf_train_pair();
     "lvl_dir_pf_joined_probe": lvl_dir_pf_joined_probe();
     "lvl_dir_pf_grant_error": lvl_dir_pf_grant_error();
     default: $fatal(1, "unknown prefetch protocol test %s", name);
