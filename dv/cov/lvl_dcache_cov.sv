@@ -19,12 +19,9 @@ module lvl_dcache_cov (
   default disable iff (rst);
 
   // PREFETCHED BIT CLEARS
-  c_pf_clear_load :
-  cover property (seen_pf != 2'b00);
-  c_pf_clear_evict :
-  cover property (s_vic_valid && line_pf[s_vic_set][s_vic_way]);
-  c_pf_clear_probe :
-  cover property (s_psw_valid && s_psw_state == `LVL_MESI_I && line_pf[s_psw_set][s_psw_way]);
+  c_pf_clear_load: cover property (seen_pf != 2'b00);
+  c_pf_clear_evict: cover property (s_vic_valid && line_pf[s_vic_set][s_vic_way]);
+  c_pf_clear_probe: cover property (s_psw_valid && s_psw_state == `LVL_MESI_I && line_pf[s_psw_set][s_psw_way]);
 
 endmodule
 

@@ -15,14 +15,10 @@ module lvl_ld_pipe_cov #(
   default disable iff (rst);
 
   // PREFETCH TRAINING
-  c_pft_pipe0 :
-  cover property (PIPE == 0 && m_pft_valid);
-  c_pft_pipe1 :
-  cover property (PIPE == 1 && m_pft_valid);
-  c_pft_alloc :
-  cover property (m_pft_valid && m_pft_alloc);
-  c_pft_pair :
-  cover property (m_pft_valid && $past(ls3_pair_reg));
+  c_pft_pipe0: cover property (PIPE == 0 && m_pft_valid);
+  c_pft_pipe1: cover property (PIPE == 1 && m_pft_valid);
+  c_pft_alloc: cover property (m_pft_valid && m_pft_alloc);
+  c_pft_pair: cover property (m_pft_valid && $past(ls3_pair_reg));
 
 endmodule
 

@@ -116,13 +116,16 @@ package lvl_pf_pkg;
 
     // TRAINING
     // Returns the table update of one record and its stride target, if any.
-    function bit train(pf_record_t rec, output bit [57:0] target_line);
+    // A stride target dropped as a repeat still sets repeated, because it
+    // takes the place of a next-line target.
+    function bit train(pf_record_t rec, output bit [57:0] target_line, output bit repeated);
       int index = rec.pch[2:0];
       bit [4:0] tag = rec.pch[7:3];
       longint delta;
       longint magnitude;
       bit match = 0;
       target_line = 0;
+      repeated = 0;
       records++;
       if (!table_entry[rec.tid][index].valid || table_entry[rec.tid][index].tag != tag) begin
         table_entry[rec.tid][index] = '{valid: 1, tag: tag, last: rec.va, default: 0};
@@ -155,6 +158,7 @@ package lvl_pf_pkg;
       end
       if (table_entry[rec.tid][index].req_valid && table_entry[rec.tid][index].req_line == target_line) begin
         dropped_same++;
+        repeated = 1;
         return 0;
       end
       table_entry[rec.tid][index].req_valid = 1;
@@ -169,10 +173,11 @@ package lvl_pf_pkg;
       bit [63:0] target_va;
       bit [63:0] page_mask = (64'd1 << rec.page_bits) - 1;
       bit [`LVL_PA_W-1:0] pa;
-      bit is_stride = train(rec, stride_line);
+      bit repeated;
+      bit is_stride = train(rec, stride_line, repeated);
       target = '{default: 0};
       if (is_stride) line = stride_line;
-      else if (next_on(rec.tid) && rec.alloc) line = rec.va[63:6] + 1;
+      else if (!repeated && next_on(rec.tid) && rec.alloc) line = rec.va[63:6] + 1;
       else return 0;
       if (is_stride) made_stride++;
       else made_next++;
