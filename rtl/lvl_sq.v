@@ -383,8 +383,6 @@ module lvl_sq #(
   wire    [    IDS*`LVL_OP_W-1:0] op_rd = {{(PAD * `LVL_OP_W) {1'b0}}, ent_op_reg};
   wire    [  IDS*`LVL_SIZE_W-1:0] size_rd = {{(PAD * `LVL_SIZE_W) {1'b0}}, ent_size_reg};
   wire    [   IDS*`LVL_PCH_W-1:0] pch_rd = {{(PAD * `LVL_PCH_W) {1'b0}}, ent_pch_reg};
-  wire    [   IDS*`LVL_ROB_W-1:0] rob_rd = {{(PAD * `LVL_ROB_W) {1'b0}}, ent_rob_reg};
-  wire    [   IDS*`LVL_EXC_W-1:0] cause_rd = {{(PAD * `LVL_EXC_W) {1'b0}}, ent_cause_reg};
   wire    [    IDS*`LVL_XLEN-1:0] data_rd = {{(PAD * `LVL_XLEN) {1'b0}}, ent_data_reg};
   wire    [            IDS*3-1:0] offset_rd = {{(PAD * 3) {1'b0}}, ent_offset_reg};
   wire    [  IDS*`LVL_WORD_W-1:0] word0_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word0_reg};
@@ -676,14 +674,53 @@ module lvl_sq #(
     if (!res_nonempty && s_amores_ready) exc_take = |(exc_pending & ~flush_kill);
   end
 
+  // Fields of both reports
+  // The fields are selected by comparing entry numbers rather than by indexing, because an
+  // encoded entry number has room past the end of a queue whose size is no power of two.
+  reg [`LVL_TID_W-1:0] done_tid;
+  reg [`LVL_ROB_W-1:0] done_rob;
+  reg                  done_err;
+  reg [`LVL_EXC_W-1:0] done_cause;
+  reg [ `LVL_XLEN-1:0] done_tval;
+  reg [`LVL_TID_W-1:0] exc_tid;
+  reg [`LVL_ROB_W-1:0] exc_rob;
+  reg [`LVL_EXC_W-1:0] exc_cause;
+  reg [ `LVL_XLEN-1:0] exc_tval;
+  always @(*) begin
+    done_tid   = {`LVL_TID_W{1'b0}};
+    done_rob   = {`LVL_ROB_W{1'b0}};
+    done_err   = 1'b0;
+    done_cause = {`LVL_EXC_W{1'b0}};
+    done_tval  = {`LVL_XLEN{1'b0}};
+    exc_tid    = {`LVL_TID_W{1'b0}};
+    exc_rob    = {`LVL_ROB_W{1'b0}};
+    exc_cause  = {`LVL_EXC_W{1'b0}};
+    exc_tval   = {`LVL_XLEN{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      if (done_idx == e[ID_W-1:0]) begin
+        done_tid   = ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W];
+        done_rob   = ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W];
+        done_err   = ent_err_reg[e];
+        done_cause = ent_cause_reg[e*`LVL_EXC_W+:`LVL_EXC_W];
+        done_tval  = ent_data_reg[e*`LVL_XLEN+:`LVL_XLEN];
+      end
+      if (exc_idx == e[ID_W-1:0]) begin
+        exc_tid   = ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W];
+        exc_rob   = ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W];
+        exc_cause = ent_cause_reg[e*`LVL_EXC_W+:`LVL_EXC_W];
+        exc_tval  = ent_data_reg[e*`LVL_XLEN+:`LVL_XLEN];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) m_stdone_valid <= 1'b0;
     else m_stdone_valid <= done_take;
-    m_stdone_tid   <= tid_rd[done_idx*`LVL_TID_W+:`LVL_TID_W];
-    m_stdone_rob   <= rob_rd[done_idx*`LVL_ROB_W+:`LVL_ROB_W];
-    m_stdone_exc   <= err_rd[done_idx];
-    m_stdone_cause <= cause_rd[done_idx*`LVL_EXC_W+:`LVL_EXC_W];
-    m_stdone_tval  <= data_rd[done_idx*`LVL_XLEN+:`LVL_XLEN];
+    m_stdone_tid   <= done_tid;
+    m_stdone_rob   <= done_rob;
+    m_stdone_exc   <= done_err;
+    m_stdone_cause <= done_cause;
+    m_stdone_tval  <= done_tval;
   end
 
   // ---------------------------------------------------------------------------
@@ -739,12 +776,12 @@ module lvl_sq #(
       m_amores_cause <= `LVL_EXC_ST_ACCESS;
       m_amores_tval  <= res_head_tval;
     end else begin
-      m_amores_tid   <= tid_rd[exc_idx*`LVL_TID_W+:`LVL_TID_W];
-      m_amores_rob   <= rob_rd[exc_idx*`LVL_ROB_W+:`LVL_ROB_W];
+      m_amores_tid   <= exc_tid;
+      m_amores_rob   <= exc_rob;
       m_amores_data  <= {`LVL_XLEN{1'b0}};
       m_amores_exc   <= 1'b1;
-      m_amores_cause <= cause_rd[exc_idx*`LVL_EXC_W+:`LVL_EXC_W];
-      m_amores_tval  <= data_rd[exc_idx*`LVL_XLEN+:`LVL_XLEN];
+      m_amores_cause <= exc_cause;
+      m_amores_tval  <= exc_tval;
     end
   end
 

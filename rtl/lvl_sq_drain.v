@@ -258,11 +258,6 @@ module lvl_sq_drain #(
     end
   end
 
-  // Thread numbers past the last thread, and steps past four entries, read zero positions.
-  localparam THREAD_IDS = 1 << `LVL_TID_W;
-  wire [(THREAD_IDS*5+3)*POS_W-1:0] dptr_step = {
-    {((THREAD_IDS - THREADS) * 5 + 3) * POS_W{1'b0}}, dptr_ahead
-  };
 
   // ---------------------------------------------------------------------------
   // UNCACHED WRITE
@@ -548,6 +543,54 @@ module lvl_sq_drain #(
     endcase
   end
 
+  // Drain pointer after the group that D0 takes, and after an uncached write
+  // The position is selected by comparing thread and step numbers, because the step count has
+  // room for more steps than a thread has positions.
+  reg [POS_W-1:0] pick_dptr_next;
+  reg [POS_W-1:0] uc_dptr_next;
+  always @(*) begin
+    pick_dptr_next = {POS_W{1'b0}};
+    uc_dptr_next   = {POS_W{1'b0}};
+    for (t = 0; t < THREADS; t = t + 1) begin
+      for (k = 0; k < 5; k = k + 1)
+      if (pick == t[`LVL_TID_W-1:0] && g_entries == k[2:0])
+        pick_dptr_next = dptr_ahead[(t*5+k)*POS_W+:POS_W];
+      if (uc_tid_reg == t[`LVL_TID_W-1:0]) uc_dptr_next = dptr_ahead[(t*5+1)*POS_W+:POS_W];
+    end
+  end
+
+  // Next wait of each thread, before a cancel or a restart
+  // The wait is worked out here with the current one as the default. Written in the clocked
+  // case, it took an x default in the waits that it keeps.
+  reg [THREADS*3-1:0] wait_next;
+  reg [  THREADS-1:0] wait_woken;
+  always @(*) begin
+    for (t = 0; t < THREADS; t = t + 1) begin
+      wait_next[t*3+:3] = wait_reg[t*3+:3];
+      wait_woken[t] = wake_match(
+        s_wk_valid,
+        s_wk_kind,
+        s_wk_id,
+        wait_reg[t*3+:3],
+        wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W]
+      );
+      case (wait_reg[t*3+:3])
+        W_STATUS:
+        if (own_pending_reg && own_tid_reg == t[`LVL_TID_W-1:0]) begin
+          if (wake_match(
+                  s_wk_valid, s_wk_kind, s_wk_id, status_wait, s_own_id
+              ) || wake_match(
+                  last_wk_valid_reg, last_wk_kind_reg, last_wk_id_reg, status_wait, s_own_id
+              ))
+            wait_next[t*3+:3] = W_NONE;
+          else wait_next[t*3+:3] = status_wait;
+        end
+        W_FILL, W_FREE, W_PUT: if (wait_woken[t]) wait_next[t*3+:3] = W_NONE;
+        default: ;
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       head_reg <= {THREADS * POS_W{1'b0}};
@@ -575,34 +618,18 @@ module lvl_sq_drain #(
         else head_reg[t*POS_W+:POS_W] <= head_ahead[(t*8+amount(free_count[t*3+:3]))*POS_W+:POS_W];
 
         // Drain waits
+        wait_reg[t*3+:3] <= wait_next[t*3+:3];
         case (wait_reg[t*3+:3])
-          W_STATUS: begin
-            if (own_pending_reg && own_tid_reg == t[`LVL_TID_W-1:0]) begin
-              wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W] <= s_own_id;
-              // A store drops only after a Grant error of its own request. An AMO or SC also
-              // faults when the MSHR it joined fails, or software would retry it for ever.
-              own_drop_reg[t] <= s_own_status == OWN_ALLOC || own_atomic_reg;
-              if (wake_match(
-                      s_wk_valid, s_wk_kind, s_wk_id, status_wait, s_own_id
-                  ) || wake_match(
-                      last_wk_valid_reg, last_wk_kind_reg, last_wk_id_reg, status_wait, s_own_id
-                  ))
-                wait_reg[t*3+:3] <= W_NONE;
-              else wait_reg[t*3+:3] <= status_wait;
-            end
+          W_STATUS:
+          if (own_pending_reg && own_tid_reg == t[`LVL_TID_W-1:0]) begin
+            wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W] <= s_own_id;
+            // A store drops only after a Grant error of its own request. An AMO or SC also
+            // faults when the MSHR it joined fails, or software would retry it for ever.
+            own_drop_reg[t] <= s_own_status == OWN_ALLOC || own_atomic_reg;
           end
-          W_FILL, W_FREE, W_PUT: begin
-            if (wake_match(
-                    s_wk_valid,
-                    s_wk_kind,
-                    s_wk_id,
-                    wait_reg[t*3+:3],
-                    wait_id_reg[t*`LVL_MSHR_ID_W+:`LVL_MSHR_ID_W]
-                )) begin
-              wait_reg[t*3+:3] <= W_NONE;
-              if (wait_reg[t*3+:3] == W_FILL && s_wk_err && own_drop_reg[t]) drop_reg[t] <= 1'b1;
-            end
-          end
+          W_FILL, W_FREE, W_PUT:
+          if (wait_woken[t] && wait_reg[t*3+:3] == W_FILL && s_wk_err && own_drop_reg[t])
+            drop_reg[t] <= 1'b1;
           default: ;
         endcase
 
@@ -622,7 +649,7 @@ module lvl_sq_drain #(
 
       // D0 pointer advance
       if (d0_group || d0_drop || d0_fence || d0_amo || d0_amo_drop) begin
-        dptr_reg[pick*POS_W+:POS_W] <= dptr_step[(thread(pick)*5+amount(g_entries))*POS_W+:POS_W];
+        dptr_reg[pick*POS_W+:POS_W] <= pick_dptr_next;
         dpart_reg[thread(pick)] <= g_next_part;
       end
       // A split store that loses part 0 loses part 1 as well, so the drop carries over to it.
@@ -632,8 +659,7 @@ module lvl_sq_drain #(
       end
       // An AMO or SC whose ownership failed faults on its result and loses no store.
       if (d0_amo_drop) drop_reg[thread(pick)] <= 1'b0;
-      if (uc_done)
-        dptr_reg[uc_tid_reg*POS_W+:POS_W] <= dptr_step[(thread(uc_tid_reg)*5+1)*POS_W+:POS_W];
+      if (uc_done) dptr_reg[uc_tid_reg*POS_W+:POS_W] <= uc_dptr_next;
     end
     own_tid_reg <= m_own_tid;
     own_atomic_reg <= own_atomic;
@@ -655,18 +681,20 @@ module lvl_sq_drain #(
           uc_state_reg <= UC_REQ;
           uc_tid_reg   <= pick;
           uc_idx_reg   <= g_e0;
-          uc_part_reg  <= 1'b0;
         end
         UC_REQ:  if (s_ucw_ready) uc_state_reg <= UC_RSP;
         UC_RSP:
         if (s_ucw_rsp_valid) begin
-          if (uc_more) begin
-            uc_state_reg <= UC_REQ;
-            uc_part_reg  <= 1'b1;
-          end else uc_state_reg <= UC_IDLE;
+          if (uc_more) uc_state_reg <= UC_REQ;
+          else uc_state_reg <= UC_IDLE;
         end
         default: uc_state_reg <= UC_IDLE;
       endcase
+
+      // The part flag is a plain select, because in the case above it took an x default in the
+      // states that keep it.
+      uc_part_reg <= (uc_state_reg == UC_IDLE) ? uc_part_reg && !d0_mmio :
+                     uc_part_reg || (uc_state_reg == UC_RSP && s_ucw_rsp_valid && uc_more);
     end
   end
 

@@ -661,6 +661,54 @@ module lvl_sq_group #(
   assign m_cancel_start_part = tag_start_part;
 
   // ---------------------------------------------------------------------------
+  // SLOT STEPS
+  // ---------------------------------------------------------------------------
+  // The next state and write pointer of each slot start from the current ones. In the clocked
+  // block, the state case left an x default in the states that keep their state.
+  reg [SLOTS*4-1:0] state_next;
+  reg [SLOTS*3-1:0] wptr_next;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      state_next[s*4+:4] = sl_state_reg[s];
+      wptr_next[s*3+:3]  = sl_wptr_reg[s];
+      case (sl_state_reg[s])
+        S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) state_next[s*4+:4] = S_TAG;
+        S_TAG: begin
+          if (sl_kind_reg[s] == K_SC && !s_sc_ok) state_next[s*4+:4] = S_FAIL;
+          else if (!tag_unique) state_next[s*4+:4] = S_IDLE;
+          else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
+            state_next[s*4+:4] = (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
+          else state_next[s*4+:4] = S_WRITE;
+        end
+        S_RDREQ: if (rd_granted && rd_slot == s[2:0]) state_next[s*4+:4] = S_RD1;
+        S_RD1:   state_next[s*4+:4] = S_RD2;
+        S_RD2: begin
+          if (sl_kind_reg[s] == K_AMO) state_next[s*4+:4] = S_CALC;
+          else if (wa_slot == s[2:0] && wa_go) begin
+            wptr_next[s*3+:3]  = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+            state_next[s*4+:4] = wa_done ? S_LAST : S_WRITE;
+          end else if (wb_slot == s[2:0] && wb_go) begin
+            wptr_next[s*3+:3]  = sl_wptr_reg[s] + 3'd1;
+            state_next[s*4+:4] = wb_done ? S_LAST : S_WRITE;
+          end else state_next[s*4+:4] = S_WRITE;
+        end
+        S_CALC:  state_next[s*4+:4] = S_WRITE;
+        S_WRITE:
+        if (wa_slot == s[2:0] && wa_go) begin
+          wptr_next[s*3+:3] = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+          if (wa_done) state_next[s*4+:4] = S_LAST;
+        end else if (wb_slot == s[2:0] && wb_go) begin
+          wptr_next[s*3+:3] = sl_wptr_reg[s] + 3'd1;
+          if (wb_done) state_next[s*4+:4] = S_LAST;
+        end
+        S_LAST:  state_next[s*4+:4] = S_IDLE;
+        S_FAIL:  if (wa_fail && wa_slot == s[2:0]) state_next[s*4+:4] = S_IDLE;
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SLOT UPDATE
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -673,55 +721,27 @@ module lvl_sq_group #(
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (sl_fresh_reg[s]) sl_fresh_reg[s] <= 1'b0;
-        case (sl_state_reg[s])
-          S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) sl_state_reg[s] <= S_TAG;
-          S_TAG: begin
-            sl_way_reg[s] <= tag_way;
-            if (sl_kind_reg[s] == K_SC && !s_sc_ok) sl_state_reg[s] <= S_FAIL;
-            else if (!tag_unique) sl_state_reg[s] <= S_IDLE;
-            else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
-              sl_state_reg[s] <= (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
-            else sl_state_reg[s] <= S_WRITE;
-          end
-          S_RDREQ: if (rd_granted && rd_slot == s[2:0]) sl_state_reg[s] <= S_RD1;
-          S_RD1:   sl_state_reg[s] <= S_RD2;
-          S_RD2: begin
-            sl_data_reg[s] <= merged;
-            sl_old_reg[s]  <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
-            if (sl_kind_reg[s] == K_AMO) sl_state_reg[s] <= S_CALC;
-            else if (wa_slot == s[2:0] && wa_go) begin
-              sl_wptr_reg[s]  <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-              sl_state_reg[s] <= wa_done ? S_LAST : S_WRITE;
-            end else if (wb_slot == s[2:0] && wb_go) begin
-              sl_wptr_reg[s]  <= sl_wptr_reg[s] + 3'd1;
-              sl_state_reg[s] <= wb_done ? S_LAST : S_WRITE;
-            end else sl_state_reg[s] <= S_WRITE;
-          end
-          S_CALC: begin
-            sl_data_reg[s][XLEN-1:0] <= calc_new_lanes;
-            sl_old_reg[s] <= calc_result;
-            sl_state_reg[s] <= S_WRITE;
-          end
-          S_WRITE:
-          if (wa_slot == s[2:0] && wa_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-            if (wa_done) sl_state_reg[s] <= S_LAST;
-          end else if (wb_slot == s[2:0] && wb_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + 3'd1;
-            if (wb_done) sl_state_reg[s] <= S_LAST;
-          end
-          S_LAST:  sl_state_reg[s] <= S_IDLE;
-          S_FAIL:  if (wa_fail && wa_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
-          default: ;
-        endcase
+        sl_state_reg[s] <= state_next[s*4+:4];
+        sl_wptr_reg[s]  <= wptr_next[s*3+:3];
+        if (sl_state_reg[s] == S_TAG) sl_way_reg[s] <= tag_way;
 
         // Fresh slot fill
         if (sl_fresh_reg[s]) begin
-          sl_data_reg[s] <= fill_data;
           sl_cmask_reg[s] <= fill_cmask;
           sl_rdneed_reg[s] <= fill_rdneed;
           sl_wrhalves_reg[s] <= fill_wrhalves;
         end
+
+        // Group data and old word
+        // Each is written by one select with a single enable. Written in the state case, they took an
+        // x default in the states that keep them.
+        if (sl_fresh_reg[s] || sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
+          sl_data_reg[s] <= sl_fresh_reg[s] ? fill_data :
+                            (sl_state_reg[s] == S_RD2) ? merged :
+                            {sl_data_reg[s][UNITS*XLEN-1:XLEN], calc_new_lanes};
+        if (sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
+          sl_old_reg[s] <= (sl_state_reg[s] == S_RD2) ? s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN] :
+                                                        calc_result;
 
         if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;
       end

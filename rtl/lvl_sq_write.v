@@ -95,25 +95,14 @@ module lvl_sq_write #(
   // ---------------------------------------------------------------------------
   // SLOT FIELDS
   // ---------------------------------------------------------------------------
-  // Slot numbers past the last slot read zeros, so that a slot number of any value reads a defined
-  // field.
-  localparam SLOT_IDS = 8;
-  reg [3:0] sl_state_reg[0:SLOT_IDS-1];
-  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOT_IDS-1];
-  reg [1:0] sl_kind_reg[0:SLOT_IDS-1];
-  reg [LINE_W-1:0] sl_line_reg[0:SLOT_IDS-1];
-  reg [`LVL_WAY_W-1:0] sl_way_reg[0:SLOT_IDS-1];
-  reg [2:0] sl_count_reg[0:SLOT_IDS-1];
-  reg [2:0] sl_wptr_reg[0:SLOT_IDS-1];
-  reg sl_pair_reg[0:SLOT_IDS-1];
-  reg sl_drop_reg[0:SLOT_IDS-1];
-  reg [UNITS*3-1:0] sl_bank_reg[0:SLOT_IDS-1];
-  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOT_IDS-1];
-  reg [UNITS*XLEN-1:0] sl_data_reg[0:SLOT_IDS-1];
-  reg [UNITS*ID_W-1:0] sl_idx_reg[0:SLOT_IDS-1];
-  reg [UNITS-1:0] sl_last_reg[0:SLOT_IDS-1];
-  reg [`LVL_ROB_W-1:0] sl_rob_reg[0:SLOT_IDS-1];
-  reg [XLEN-1:0] sl_old_reg[0:SLOT_IDS-1];
+  reg [3:0] sl_state_reg[0:SLOTS-1];
+  reg [`LVL_TID_W-1:0] sl_tid_reg[0:SLOTS-1];
+  reg [1:0] sl_kind_reg[0:SLOTS-1];
+  reg [2:0] sl_count_reg[0:SLOTS-1];
+  reg [2:0] sl_wptr_reg[0:SLOTS-1];
+  reg sl_pair_reg[0:SLOTS-1];
+  reg [UNITS*3-1:0] sl_bank_reg[0:SLOTS-1];
+  reg [UNITS*`LVL_MASK_W-1:0] sl_mask_reg[0:SLOTS-1];
   wire [SLOTS-1:0] sl_busy = s_busy;
   wire [SLOTS*SLOTS-1:0] older_reg = s_older;
   always @(*) begin
@@ -121,37 +110,11 @@ module lvl_sq_write #(
       sl_state_reg[s] = s_state[s*4+:4];
       sl_tid_reg[s]   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
       sl_kind_reg[s]  = s_kind[s*2+:2];
-      sl_line_reg[s]  = s_line[s*LINE_W+:LINE_W];
-      sl_way_reg[s]   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
       sl_count_reg[s] = s_count[s*3+:3];
       sl_wptr_reg[s]  = s_wptr[s*3+:3];
       sl_pair_reg[s]  = s_pair[s];
-      sl_drop_reg[s]  = s_drop[s];
       sl_bank_reg[s]  = s_bank[s*UNITS*3+:UNITS*3];
       sl_mask_reg[s]  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
-      sl_data_reg[s]  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
-      sl_idx_reg[s]   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
-      sl_last_reg[s]  = s_last[s*UNITS+:UNITS];
-      sl_rob_reg[s]   = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
-      sl_old_reg[s]   = s_old[s*XLEN+:XLEN];
-    end
-    for (s = SLOTS; s < SLOT_IDS; s = s + 1) begin
-      sl_state_reg[s] = 4'd0;
-      sl_tid_reg[s]   = {`LVL_TID_W{1'b0}};
-      sl_kind_reg[s]  = 2'd0;
-      sl_line_reg[s]  = {LINE_W{1'b0}};
-      sl_way_reg[s]   = {`LVL_WAY_W{1'b0}};
-      sl_count_reg[s] = 3'd0;
-      sl_wptr_reg[s]  = 3'd0;
-      sl_pair_reg[s]  = 1'b0;
-      sl_drop_reg[s]  = 1'b0;
-      sl_bank_reg[s]  = {UNITS * 3{1'b0}};
-      sl_mask_reg[s]  = {UNITS * `LVL_MASK_W{1'b0}};
-      sl_data_reg[s]  = {UNITS * XLEN{1'b0}};
-      sl_idx_reg[s]   = {UNITS * ID_W{1'b0}};
-      sl_last_reg[s]  = {UNITS{1'b0}};
-      sl_rob_reg[s]   = {`LVL_ROB_W{1'b0}};
-      sl_old_reg[s]   = {XLEN{1'b0}};
     end
   end
 
@@ -225,6 +188,84 @@ module lvl_sq_write #(
     other_bank[s*SLOTS+j] = next_bank[s*3+:3] != next_bank[j*3+:3];
   end
 
+  // Fields of both writers
+  // The fields are selected by comparing slot numbers rather than by indexing, because a slot
+  // number has room for two slots more than there are.
+  reg [1:0] a_wptr;
+  reg [`LVL_TID_W-1:0] a_tid;
+  reg [1:0] a_kind;
+  reg [LINE_W-1:0] a_line;
+  reg [`LVL_WAY_W-1:0] a_way;
+  reg a_drop;
+  reg [UNITS*3-1:0] a_bank;
+  reg [UNITS*`LVL_MASK_W-1:0] a_mask;
+  reg [UNITS*XLEN-1:0] a_data;
+  reg [UNITS*ID_W-1:0] a_idx;
+  reg [UNITS-1:0] a_last;
+  reg [`LVL_ROB_W-1:0] a_rob;
+  reg [XLEN-1:0] a_old;
+  reg [1:0] b_wptr;
+  reg [`LVL_TID_W-1:0] b_tid;
+  reg [LINE_W-1:0] b_line;
+  reg [`LVL_WAY_W-1:0] b_way;
+  reg [UNITS*3-1:0] b_bank;
+  reg [UNITS*`LVL_MASK_W-1:0] b_mask;
+  reg [UNITS*XLEN-1:0] b_data;
+  reg [UNITS*ID_W-1:0] b_idx;
+  reg [UNITS-1:0] b_last;
+  always @(*) begin
+    a_wptr = 2'd0;
+    a_tid  = {`LVL_TID_W{1'b0}};
+    a_kind = 2'd0;
+    a_line = {LINE_W{1'b0}};
+    a_way  = {`LVL_WAY_W{1'b0}};
+    a_drop = 1'b0;
+    a_bank = {UNITS * 3{1'b0}};
+    a_mask = {UNITS * `LVL_MASK_W{1'b0}};
+    a_data = {UNITS * XLEN{1'b0}};
+    a_idx  = {UNITS * ID_W{1'b0}};
+    a_last = {UNITS{1'b0}};
+    a_rob  = {`LVL_ROB_W{1'b0}};
+    a_old  = {XLEN{1'b0}};
+    b_wptr = 2'd0;
+    b_tid  = {`LVL_TID_W{1'b0}};
+    b_line = {LINE_W{1'b0}};
+    b_way  = {`LVL_WAY_W{1'b0}};
+    b_bank = {UNITS * 3{1'b0}};
+    b_mask = {UNITS * `LVL_MASK_W{1'b0}};
+    b_data = {UNITS * XLEN{1'b0}};
+    b_idx  = {UNITS * ID_W{1'b0}};
+    b_last = {UNITS{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (wr_slot == s[2:0]) begin
+        a_wptr = s_wptr[s*3+:2];
+        a_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        a_kind = s_kind[s*2+:2];
+        a_line = s_line[s*LINE_W+:LINE_W];
+        a_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        a_drop = s_drop[s];
+        a_bank = s_bank[s*UNITS*3+:UNITS*3];
+        a_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        a_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        a_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        a_last = s_last[s*UNITS+:UNITS];
+        a_rob  = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
+        a_old  = s_old[s*XLEN+:XLEN];
+      end
+      if (wrb_slot == s[2:0]) begin
+        b_wptr = s_wptr[s*3+:2];
+        b_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        b_line = s_line[s*LINE_W+:LINE_W];
+        b_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        b_bank = s_bank[s*UNITS*3+:UNITS*3];
+        b_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        b_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        b_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        b_last = s_last[s*UNITS+:UNITS];
+      end
+    end
+  end
+
   // Writer A
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1)
@@ -248,8 +289,8 @@ module lvl_sq_write #(
       if (wr_pick[s]) wr_h0 = wr_h0 | next_h0[s*HALVES+:HALVES];
       if (wr_pick[s]) wr_h1 = wr_h1 | next_h1[s*HALVES+:HALVES];
     end
-    wr_u0 = sl_wptr_reg[wr_slot][1:0];
-    wr_u1 = sl_wptr_reg[wr_slot][1:0] + 2'd1;
+    wr_u0 = a_wptr;
+    wr_u1 = a_wptr + 2'd1;
 
     // Second writer
     for (s = 0; s < SLOTS; s = s + 1)
@@ -268,8 +309,8 @@ module lvl_sq_write #(
     for (s = SLOTS - 1; s >= 0; s = s - 1) if (wrb_ok[s]) wrb_slot = s[2:0];
     wrb_h = {HALVES{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) if (wrb_pick[s]) wrb_h = wrb_h | next_h0[s*HALVES+:HALVES];
-    wrb_u = sl_wptr_reg[wrb_slot][1:0];
-    wrb_same = sl_tid_reg[wrb_slot] == sl_tid_reg[wr_slot];
+    wrb_u = b_wptr;
+    wrb_same = b_tid == a_tid;
 
     m_drb_wr_halves = (wr_fail ? {HALVES{1'b0}} : (wr_h0 | wr_h1)) | wrb_h;
   end
@@ -319,21 +360,21 @@ module lvl_sq_write #(
   reg [HALVES*32-1:0] wr_data;
   reg [XLEN-1:0] u0_data;
   reg [XLEN-1:0] u1_data;
-  reg [XLEN-1:0] b_data;
-  reg [2:0] b_bank;
-  reg b_last;
+  reg [XLEN-1:0] wrb_data;
+  reg [2:0] wrb_bank;
+  reg wrb_last;
   reg b_first;  // B's unit is record 0 because A does not write
   always @(*) begin
-    u0_data = sl_data_reg[wr_slot][wr_u0[1:0]*XLEN+:XLEN];
-    u1_data = sl_data_reg[wr_slot][wr_u1[1:0]*XLEN+:XLEN];
-    b_data = sl_data_reg[wrb_slot][wrb_u[1:0]*XLEN+:XLEN];
-    b_bank = sl_bank_reg[wrb_slot][wrb_u[1:0]*3+:3];
-    b_last = sl_last_reg[wrb_slot][wrb_u[1:0]];
+    u0_data = a_data[wr_u0[1:0]*XLEN+:XLEN];
+    u1_data = a_data[wr_u1[1:0]*XLEN+:XLEN];
+    wrb_data = b_data[wrb_u[1:0]*XLEN+:XLEN];
+    wrb_bank = b_bank[wrb_u[1:0]*3+:3];
+    wrb_last = b_last[wrb_u[1:0]];
     b_first = wrb_go && !wr_go0;
     wr_data = {HALVES * 32{1'b0}};
-    wr_data[sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
-    if (wr_go1) wr_data[sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
-    if (wrb_go) wr_data[b_bank*XLEN+:XLEN] = b_data;
+    wr_data[a_bank[wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
+    if (wr_go1) wr_data[a_bank[wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
+    if (wrb_go) wr_data[wrb_bank*XLEN+:XLEN] = wrb_data;
   end
 
   always @(posedge clk) begin
@@ -344,9 +385,9 @@ module lvl_sq_write #(
       w1_use_reg  <= {HALVES{1'b0}};
     end else begin
       w1_vis_reg <= {wr_go1 || (wrb_go && wr_go0), wr_go0 || wrb_go};
-      w1_free_reg[0] <= b_first ? b_last : ((wr_go0 && sl_last_reg[wr_slot][wr_u0[1:0]]) || wr_fail);
-      w1_free_reg[1] <= (wr_go1 && sl_last_reg[wr_slot][wr_u1[1:0]]) || (wrb_go && wr_go0 && b_last);
-      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && sl_kind_reg[wr_slot] != K_STORE;
+      w1_free_reg[0] <= b_first ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
+      w1_free_reg[1] <= (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
+      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && a_kind != K_STORE;
       w1_use_reg <= (wr_go0 ? (wr_h0 | (wr_go1 ? wr_h1 : {HALVES{1'b0}})) : {HALVES{1'b0}}) |
                     (wrb_go ? wrb_h : {HALVES{1'b0}});
     end
@@ -354,49 +395,48 @@ module lvl_sq_write #(
 
     // Record 0
     if (b_first) begin
-      w1_tid_reg[0+:`LVL_TID_W] <= sl_tid_reg[wrb_slot];
-      w1_line_reg[0+:LINE_W] <= sl_line_reg[wrb_slot];
-      w1_way_reg[0+:`LVL_WAY_W] <= sl_way_reg[wrb_slot];
-      w1_bank_reg[0+:3] <= b_bank;
-      w1_mask_reg[0+:`LVL_MASK_W] <= sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
-      w1_vdata_reg[0+:XLEN] <= b_data;
-      w1_idx_reg[0+:ID_W] <= sl_idx_reg[wrb_slot][wrb_u[1:0]*ID_W+:ID_W];
+      w1_tid_reg[0+:`LVL_TID_W] <= b_tid;
+      w1_line_reg[0+:LINE_W] <= b_line;
+      w1_way_reg[0+:`LVL_WAY_W] <= b_way;
+      w1_bank_reg[0+:3] <= wrb_bank;
+      w1_mask_reg[0+:`LVL_MASK_W] <= b_mask[wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[0+:XLEN] <= wrb_data;
+      w1_idx_reg[0+:ID_W] <= b_idx[wrb_u[1:0]*ID_W+:ID_W];
     end else begin
-      w1_tid_reg[0+:`LVL_TID_W] <= sl_tid_reg[wr_slot];
-      w1_line_reg[0+:LINE_W] <= sl_line_reg[wr_slot];
-      w1_way_reg[0+:`LVL_WAY_W] <= sl_way_reg[wr_slot];
-      w1_bank_reg[0+:3] <= sl_bank_reg[wr_slot][wr_u0[1:0]*3+:3];
-      w1_mask_reg[0+:`LVL_MASK_W] <= sl_mask_reg[wr_slot][wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_tid_reg[0+:`LVL_TID_W] <= a_tid;
+      w1_line_reg[0+:LINE_W] <= a_line;
+      w1_way_reg[0+:`LVL_WAY_W] <= a_way;
+      w1_bank_reg[0+:3] <= a_bank[wr_u0[1:0]*3+:3];
+      w1_mask_reg[0+:`LVL_MASK_W] <= a_mask[wr_u0[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
       w1_vdata_reg[0+:XLEN] <= u0_data;
-      w1_idx_reg[0+:ID_W] <= sl_idx_reg[wr_slot][wr_u0[1:0]*ID_W+:ID_W];
+      w1_idx_reg[0+:ID_W] <= a_idx[wr_u0[1:0]*ID_W+:ID_W];
     end
 
     // Record 1
     if (wr_go1 || !wrb_go) begin
-      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= sl_tid_reg[wr_slot];
-      w1_line_reg[LINE_W+:LINE_W] <= sl_line_reg[wr_slot];
-      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= sl_way_reg[wr_slot];
-      w1_bank_reg[3+:3] <= sl_bank_reg[wr_slot][wr_u1[1:0]*3+:3];
-      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= sl_mask_reg[wr_slot][wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= a_tid;
+      w1_line_reg[LINE_W+:LINE_W] <= a_line;
+      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= a_way;
+      w1_bank_reg[3+:3] <= a_bank[wr_u1[1:0]*3+:3];
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= a_mask[wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
       w1_vdata_reg[XLEN+:XLEN] <= u1_data;
-      w1_idx_reg[ID_W+:ID_W] <= sl_idx_reg[wr_slot][wr_u1[1:0]*ID_W+:ID_W];
+      w1_idx_reg[ID_W+:ID_W] <= a_idx[wr_u1[1:0]*ID_W+:ID_W];
     end else begin
-      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= sl_tid_reg[wrb_slot];
-      w1_line_reg[LINE_W+:LINE_W] <= sl_line_reg[wrb_slot];
-      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= sl_way_reg[wrb_slot];
-      w1_bank_reg[3+:3] <= b_bank;
-      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= sl_mask_reg[wrb_slot][wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
-      w1_vdata_reg[XLEN+:XLEN] <= b_data;
-      w1_idx_reg[ID_W+:ID_W] <= sl_idx_reg[wrb_slot][wrb_u[1:0]*ID_W+:ID_W];
+      w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= b_tid;
+      w1_line_reg[LINE_W+:LINE_W] <= b_line;
+      w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= b_way;
+      w1_bank_reg[3+:3] <= wrb_bank;
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= b_mask[wrb_u[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[XLEN+:XLEN] <= wrb_data;
+      w1_idx_reg[ID_W+:ID_W] <= b_idx[wrb_u[1:0]*ID_W+:ID_W];
     end
 
     // AMO and SC result, from A only
-    w1_res_tid_reg <= sl_tid_reg[wr_slot];
-    w1_rob_reg <= sl_rob_reg[wr_slot];
-    w1_res_exc_reg <= sl_drop_reg[wr_slot] &&
-        (sl_kind_reg[wr_slot] == K_AMO || sl_kind_reg[wr_slot] == K_SC);
-    if (sl_kind_reg[wr_slot] == K_SC) w1_res_data_reg <= {{(XLEN - 1) {1'b0}}, wr_fail};
-    else w1_res_data_reg <= sl_old_reg[wr_slot];
+    w1_res_tid_reg <= a_tid;
+    w1_rob_reg <= a_rob;
+    w1_res_exc_reg <= a_drop && (a_kind == K_AMO || a_kind == K_SC);
+    if (a_kind == K_SC) w1_res_data_reg <= {{(XLEN - 1) {1'b0}}, wr_fail};
+    else w1_res_data_reg <= a_old;
   end
 
   // Write address per bank
