@@ -33,6 +33,8 @@ module lvl_sq_fwd_formal (
   localparam N = 8;
   localparam PART = 4;
   localparam ID_W = `LVL_SQ_ID_W;
+  localparam IDS = 1 << ID_W;  // entry numbers, to which the entry inputs are padded
+  localparam TIDS = 1 << `LVL_TID_W;
   localparam POS_W = `LVL_SQ_POS_W;
   localparam WORD_W = `LVL_WORD_W;
   localparam IDX_W = `LVL_VADDR_IDX_W;
@@ -138,9 +140,9 @@ module lvl_sq_fwd_formal (
       .s_saw_part       (1'b0),
       .s_saw_low        (word_of({saw_line, saw_low})),
       .s_saw_mask       (saw_mask),
-      .s_ent_valid      (ent_valid),
-      .s_ent_wrap       (wrap),
-      .s_ent_tid        (ent_tid),
+      .s_ent_valid      (IDS'(ent_valid)),
+      .s_ent_wrap       (IDS'(wrap)),
+      .s_ent_tid        ((IDS * `LVL_TID_W)'(ent_tid)),
       .s_ent_amosc      ('0),
       .s_ent_fence      ('0),
       .s_ent_sc         ('0),
@@ -148,16 +150,16 @@ module lvl_sq_fwd_formal (
       .s_ent_part0      (part0_reg),
       .s_ent_part1      ('0),
       .s_ent_split      ('0),
-      .s_ent_addr_done  (part0_reg),
+      .s_ent_addr_done  (IDS'(part0_reg)),
       .s_ent_data_ready (ready_reg),
       .s_ent_word0      (ent_word0),
       .s_ent_word1      ('0),
       .s_ent_mask0      (mask_reg),
       .s_ent_mask1      ('0),
       .s_ent_data       (ent_data),
-      .s_head           (head_pos),
-      .s_part_base      ({ID_W'(PART), ID_W'(0)}),
-      .s_part_size      ({7'(PART), 7'(PART)})
+      .s_head           ((TIDS * POS_W)'(head_pos)),
+      .s_part_base      ((TIDS * ID_W)'({ID_W'(PART), ID_W'(0)})),
+      .s_part_size      ((TIDS * 7)'({7'(PART), 7'(PART)}))
   );
 
   // ---------------------------------------------------------------------------

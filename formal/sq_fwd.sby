@@ -7,7 +7,7 @@ abc pdr
 
 [script]
 read_verilog -I. lvl_sq_fwd.v
-chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_fwd
+chparam -set SQ_ENTRIES 8 lvl_sq_fwd
 read_slang -I. --top lvl_sq_fwd_formal lvl_sq_fwd_formal.sv
 prep -top lvl_sq_fwd_formal
 flatten

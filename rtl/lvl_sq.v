@@ -186,17 +186,6 @@ module lvl_sq #(
   localparam N = SQ_ENTRIES;
   localparam ID_W = `LVL_SQ_ID_W;
 
-  // Entry and thread numbers widened to integers, so that every queue size and thread count
-  // indexes its vectors without truncation.
-  function integer entry;
-    input [`LVL_SQ_ID_W-1:0] index;
-    entry = {{(32 - `LVL_SQ_ID_W) {1'b0}}, index};
-  endfunction
-
-  function integer thread;
-    input [`LVL_TID_W-1:0] index;
-    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
   localparam POS_W = `LVL_SQ_POS_W;
   localparam RES_DEPTH = 4;
 
@@ -353,6 +342,7 @@ module lvl_sq #(
   wire    [      THREADS-1:0] ahead_set;
   wire    [            N-1:0] drain_free;
   wire    [            N-1:0] drain_start;
+  reg     [    THREADS*7-1:0] sq_free;
 
   integer                     t;
   always @(*) begin
@@ -365,8 +355,9 @@ module lvl_sq #(
   // ---------------------------------------------------------------------------
   // PADDED READS
   // ---------------------------------------------------------------------------
-  // A read by entry or thread number takes its vector padded with zeros to every value of the
-  // number, so that no read past the end gives x.
+  // Every vector that this queue or its drain and forwarding units read by an entry or thread
+  // number is padded here with zeros to every value of the number, so that no read past the end
+  // gives x.
   localparam IDS = 1 << ID_W;
   localparam TIDS = 1 << `LVL_TID_W;
   localparam PAD = IDS - N;
@@ -374,25 +365,34 @@ module lvl_sq #(
 
   wire    [              IDS-1:0] valid_rd = {{PAD{1'b0}}, ent_valid_reg};
   wire    [              IDS-1:0] wrap_rd = {{PAD{1'b0}}, ent_wrap_reg};
-  wire    [              IDS-1:0] err_rd = {{PAD{1'b0}}, ent_err_reg};
-  wire    [              IDS-1:0] part0_rd = {{PAD{1'b0}}, ent_part0_reg};
+  wire    [              IDS-1:0] committed_rd = {{PAD{1'b0}}, ent_committed_reg};
+  wire    [              IDS-1:0] started_rd = {{PAD{1'b0}}, ent_started_reg};
+  wire    [              IDS-1:0] split_rd = {{PAD{1'b0}}, ent_split_reg};
+  wire    [              IDS-1:0] addr_done_rd = {{PAD{1'b0}}, ent_addr_done_reg};
   wire    [              IDS-1:0] data_ready_rd = {{PAD{1'b0}}, ent_data_ready_reg};
   wire    [              IDS-1:0] mmio_rd = {{PAD{1'b0}}, ent_mmio_reg};
+  wire    [              IDS-1:0] err_rd = {{PAD{1'b0}}, ent_err_reg};
+  wire    [              IDS-1:0] part0_rd = {{PAD{1'b0}}, ent_part0_reg};
   wire    [              IDS-1:0] amosc_rd = {{PAD{1'b0}}, ent_is_amosc};
   wire    [   IDS*`LVL_TID_W-1:0] tid_rd = {{(PAD * `LVL_TID_W) {1'b0}}, ent_tid_reg};
   wire    [    IDS*`LVL_OP_W-1:0] op_rd = {{(PAD * `LVL_OP_W) {1'b0}}, ent_op_reg};
   wire    [  IDS*`LVL_SIZE_W-1:0] size_rd = {{(PAD * `LVL_SIZE_W) {1'b0}}, ent_size_reg};
+  wire    [   IDS*`LVL_AMO_W-1:0] amo_rd = {{(PAD * `LVL_AMO_W) {1'b0}}, ent_amo_reg};
+  wire    [   IDS*`LVL_ROB_W-1:0] rob_rd = {{(PAD * `LVL_ROB_W) {1'b0}}, ent_rob_reg};
   wire    [   IDS*`LVL_PCH_W-1:0] pch_rd = {{(PAD * `LVL_PCH_W) {1'b0}}, ent_pch_reg};
   wire    [    IDS*`LVL_XLEN-1:0] data_rd = {{(PAD * `LVL_XLEN) {1'b0}}, ent_data_reg};
   wire    [            IDS*3-1:0] offset_rd = {{(PAD * 3) {1'b0}}, ent_offset_reg};
   wire    [  IDS*`LVL_WORD_W-1:0] word0_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word0_reg};
   wire    [  IDS*`LVL_WORD_W-1:0] word1_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word1_reg};
+  wire    [  IDS*`LVL_MASK_W-1:0] mask0_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask0_reg};
+  wire    [  IDS*`LVL_MASK_W-1:0] mask1_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask1_reg};
 
   wire    [       TIDS*POS_W-1:0] tail_rd = {{(TPAD * POS_W) {1'b0}}, tail_cur};
   wire    [       TIDS*POS_W-1:0] commit_rd = {{(TPAD * POS_W) {1'b0}}, commit_cur};
   wire    [       TIDS*POS_W-1:0] head_rd = {{(TPAD * POS_W) {1'b0}}, head};
   wire    [        TIDS*ID_W-1:0] base_rd = {{(TPAD * ID_W) {1'b0}}, part_base};
   wire    [           TIDS*7-1:0] size_part_rd = {{(TPAD * 7) {1'b0}}, part_size};
+  wire    [           TIDS*7-1:0] free_rd = {{(TPAD * 7) {1'b0}}, sq_free};
   wire    [             TIDS-1:0] ahead_rd = {{TPAD{1'b0}}, ahead_reg};
   wire    [             TIDS-1:0] turn_valid_rd = {{TPAD{1'b0}}, s_turn_valid};
   wire    [  TIDS*`LVL_ROB_W-1:0] turn_rob_rd = {{(TPAD * `LVL_ROB_W) {1'b0}}, s_turn_rob};
@@ -456,8 +456,10 @@ module lvl_sq #(
     for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
       commit_at = pos_add(commit_pos, k[6:0], base_rd[s_commit_tid*ID_W+:ID_W],
                           size_part_rd[s_commit_tid*7+:7]);
-      if (k < commit_count && wrap_rd[commit_at[ID_W-1:0]] == commit_at[ID_W])
-        commit_set[entry(commit_at[ID_W-1:0])] = 1'b1;
+      for (e = 0; e < N; e = e + 1)
+      if (k < commit_count && commit_at[ID_W-1:0] == e[ID_W-1:0] &&
+          ent_wrap_reg[e] == commit_at[ID_W])
+        commit_set[e] = 1'b1;
     end
   end
 
@@ -525,7 +527,6 @@ module lvl_sq #(
 
   // Free entries per thread, for the urgent drain. A restarted partition is empty.
   reg [THREADS*7-1:0] free_reg;
-  reg [THREADS*7-1:0] sq_free;
   always @(posedge clk) begin
     if (rst) free_reg <= {THREADS * 7{1'b0}};
     else free_reg <= free_next;
@@ -569,7 +570,7 @@ module lvl_sq #(
     end else begin
       // Store data
       if (sdw_hit) begin
-        ent_data_ready_reg[entry(s_sdw_sq_id)] <= 1'b1;
+        for (e = 0; e < N; e = e + 1) if (s_sdw_sq_id == e[ID_W-1:0]) ent_data_ready_reg[e] <= 1'b1;
         if (!err_rd[s_sdw_sq_id]) begin
           if (saw_hit && s_saw_sq_id == s_sdw_sq_id && !s_saw_part)
             ent_data_reg[s_sdw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= rotate_lanes(s_sdw_data, saw_offset);
@@ -581,15 +582,20 @@ module lvl_sq #(
 
       // Store address
       if (saw_hit) begin
-        ent_addr_done_reg[entry(s_saw_sq_id)] <= s_saw_last || s_saw_exc;
-        ent_mmio_reg[entry(s_saw_sq_id)] <= mmio_rd[s_saw_sq_id] | s_saw_mmio;
-        if (s_saw_part || !s_saw_last) ent_split_reg[entry(s_saw_sq_id)] <= 1'b1;
+        for (e = 0; e < N; e = e + 1) begin
+          if (s_saw_sq_id == e[ID_W-1:0]) begin
+            ent_addr_done_reg[e] <= s_saw_last || s_saw_exc;
+            ent_mmio_reg[e] <= ent_mmio_reg[e] | s_saw_mmio;
+            if (s_saw_part || !s_saw_last) ent_split_reg[e] <= 1'b1;
+            if (s_saw_exc) ent_err_reg[e] <= 1'b1;
+            else if (!s_saw_part) ent_part0_reg[e] <= 1'b1;
+            else ent_part1_reg[e] <= 1'b1;
+          end
+        end
         if (s_saw_exc) begin
-          ent_err_reg[entry(s_saw_sq_id)] <= 1'b1;
           ent_cause_reg[s_saw_sq_id*`LVL_EXC_W+:`LVL_EXC_W] <= s_saw_cause;
           ent_data_reg[s_saw_sq_id*`LVL_XLEN+:`LVL_XLEN] <= s_saw_tval;
         end else if (!s_saw_part) begin
-          ent_part0_reg[entry(s_saw_sq_id)] <= 1'b1;
           ent_word0_reg[s_saw_sq_id*`LVL_WORD_W+:`LVL_WORD_W] <= s_saw_word;
           ent_mask0_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
           ent_offset_reg[s_saw_sq_id*3+:3] <= saw_offset;
@@ -598,7 +604,6 @@ module lvl_sq #(
                 saw_old_data, saw_offset
             );
         end else begin
-          ent_part1_reg[entry(s_saw_sq_id)] <= 1'b1;
           ent_mask1_reg[s_saw_sq_id*`LVL_MASK_W+:`LVL_MASK_W] <= s_saw_mask;
         end
         if (!s_saw_exc && saw_word1_write)
@@ -608,8 +613,10 @@ module lvl_sq #(
       // Commit, start and completion flags
       ent_committed_reg <= ent_committed_reg | commit_set;
       ent_started_reg   <= ent_started_reg | drain_start;
-      if (done_take) ent_reported_reg[entry(done_idx)] <= 1'b1;
-      if (exc_take) ent_reported_reg[entry(exc_idx)] <= 1'b1;
+      for (e = 0; e < N; e = e + 1) begin
+        if (done_take && done_idx == e[ID_W-1:0]) ent_reported_reg[e] <= 1'b1;
+        if (exc_take && exc_idx == e[ID_W-1:0]) ent_reported_reg[e] <= 1'b1;
+      end
 
       // Removal by drain and flush
       ent_valid_reg <= ent_valid_reg & ~drain_free & ~flush_kill;
@@ -617,18 +624,22 @@ module lvl_sq #(
       // Allocation
       for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
         if (disp_sq[k]) begin
-          ent_valid_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b1;
-          ent_wrap_reg[entry(disp_pos[k*POS_W+:ID_W])] <= disp_pos[k*POS_W+ID_W];
-          ent_committed_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_started_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_part0_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_part1_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_split_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_addr_done_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_data_ready_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_mmio_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_err_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
-          ent_reported_reg[entry(disp_pos[k*POS_W+:ID_W])] <= 1'b0;
+          for (e = 0; e < N; e = e + 1) begin
+            if (disp_pos[k*POS_W+:ID_W] == e[ID_W-1:0]) begin
+              ent_valid_reg[e] <= 1'b1;
+              ent_wrap_reg[e] <= disp_pos[k*POS_W+ID_W];
+              ent_committed_reg[e] <= 1'b0;
+              ent_started_reg[e] <= 1'b0;
+              ent_part0_reg[e] <= 1'b0;
+              ent_part1_reg[e] <= 1'b0;
+              ent_split_reg[e] <= 1'b0;
+              ent_addr_done_reg[e] <= 1'b0;
+              ent_data_ready_reg[e] <= 1'b0;
+              ent_mmio_reg[e] <= 1'b0;
+              ent_err_reg[e] <= 1'b0;
+              ent_reported_reg[e] <= 1'b0;
+            end
+          end
           ent_tid_reg[disp_pos[k*POS_W+:ID_W]*`LVL_TID_W+:`LVL_TID_W] <= s_disp_tid;
           ent_op_reg[disp_pos[k*POS_W+:ID_W]*`LVL_OP_W+:`LVL_OP_W] <= s_disp_op[k*`LVL_OP_W+:`LVL_OP_W];
           ent_size_reg[disp_pos[k*POS_W+:ID_W]*`LVL_SIZE_W+:`LVL_SIZE_W] <=
@@ -792,7 +803,6 @@ module lvl_sq #(
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_fwd
       lvl_sq_fwd #(
-          .THREADS   (THREADS),
           .SQ_ENTRIES(SQ_ENTRIES)
       ) u_fwd (
           .clk              (clk),
@@ -819,9 +829,9 @@ module lvl_sq #(
           .s_saw_part       (s_saw_part),
           .s_saw_low        (s_saw_word[`LVL_VADDR_IDX_W-1:0]),
           .s_saw_mask       (s_saw_mask),
-          .s_ent_valid      (ent_valid_reg),
-          .s_ent_wrap       (ent_wrap_reg),
-          .s_ent_tid        (ent_tid_reg),
+          .s_ent_valid      (valid_rd),
+          .s_ent_wrap       (wrap_rd),
+          .s_ent_tid        (tid_rd),
           .s_ent_amosc      (ent_is_amosc),
           .s_ent_fence      (ent_is_fence),
           .s_ent_sc         (ent_is_sc),
@@ -829,16 +839,16 @@ module lvl_sq #(
           .s_ent_part0      (ent_part0_reg),
           .s_ent_part1      (ent_part1_reg),
           .s_ent_split      (ent_split_reg),
-          .s_ent_addr_done  (ent_addr_done_reg),
+          .s_ent_addr_done  (addr_done_rd),
           .s_ent_data_ready (ent_data_ready_reg),
           .s_ent_word0      (ent_word0_reg),
           .s_ent_word1      (ent_word1_reg),
           .s_ent_mask0      (ent_mask0_reg),
           .s_ent_mask1      (ent_mask1_reg),
           .s_ent_data       (ent_data_reg),
-          .s_head           (head),
-          .s_part_base      (part_base),
-          .s_part_size      (part_size)
+          .s_head           (head_rd),
+          .s_part_base      (base_rd),
+          .s_part_size      (size_part_rd)
       );
     end
   endgenerate
@@ -856,31 +866,31 @@ module lvl_sq #(
       .s_part_size     (part_size),
       .s_part_reset    (part_reset),
       .s_part_end      (s_alloc_sq_part_end),
-      .s_part_free     (sq_free),
+      .s_part_free     (free_rd),
       .s_turn_valid    (s_turn_valid),
       .s_turn_rob      (s_turn_rob),
       .s_flush_valid   (s_flush_valid),
       .s_flush_tid     (s_flush_tid),
-      .s_ent_valid     (ent_valid_reg),
-      .s_ent_wrap      (ent_wrap_reg),
-      .s_ent_tid       (ent_tid_reg),
-      .s_ent_op        (ent_op_reg),
-      .s_ent_size      (ent_size_reg),
-      .s_ent_amo       (ent_amo_reg),
-      .s_ent_rob       (ent_rob_reg),
-      .s_ent_committed (ent_committed_reg),
-      .s_ent_started   (ent_started_reg),
-      .s_ent_split     (ent_split_reg),
-      .s_ent_addr_done (ent_addr_done_reg),
-      .s_ent_data_ready(ent_data_ready_reg),
-      .s_ent_mmio      (ent_mmio_reg),
-      .s_ent_err       (ent_err_reg),
-      .s_ent_word0     (ent_word0_reg),
-      .s_ent_word1     (ent_word1_reg),
-      .s_ent_mask0     (ent_mask0_reg),
-      .s_ent_mask1     (ent_mask1_reg),
-      .s_ent_offset    (ent_offset_reg),
-      .s_ent_data      (ent_data_reg),
+      .s_ent_valid     (valid_rd),
+      .s_ent_wrap      (wrap_rd),
+      .s_ent_tid       (tid_rd),
+      .s_ent_op        (op_rd),
+      .s_ent_size      (size_rd),
+      .s_ent_amo       (amo_rd),
+      .s_ent_rob       (rob_rd),
+      .s_ent_committed (committed_rd),
+      .s_ent_started   (started_rd),
+      .s_ent_split     (split_rd),
+      .s_ent_addr_done (addr_done_rd),
+      .s_ent_data_ready(data_ready_rd),
+      .s_ent_mmio      (mmio_rd),
+      .s_ent_err       (err_rd),
+      .s_ent_word0     (word0_rd),
+      .s_ent_word1     (word1_rd),
+      .s_ent_mask0     (mask0_rd),
+      .s_ent_mask1     (mask1_rd),
+      .s_ent_offset    (offset_rd),
+      .s_ent_data      (data_rd),
       .m_head          (head),
       .m_free          (drain_free),
       .m_start         (drain_start),

@@ -13,33 +13,33 @@ module lvl_sq_drain #(
     input wire [            THREADS*7-1:0] s_part_size,
     input wire [THREADS*`LVL_SQ_POS_W-1:0] s_part_end,
     input wire [              THREADS-1:0] s_part_reset,
-    input wire [            THREADS*7-1:0] s_part_free,
+    input wire [    (1<<`LVL_TID_W)*7-1:0] s_part_free,    // padded to every thread number
     input wire [              THREADS-1:0] s_turn_valid,
     input wire [   THREADS*`LVL_ROB_W-1:0] s_turn_rob,
     input wire                             s_flush_valid,
     input wire [           `LVL_TID_W-1:0] s_flush_tid,
 
-    // entry state
-    input wire [            SQ_ENTRIES-1:0] s_ent_valid,
-    input wire [            SQ_ENTRIES-1:0] s_ent_wrap,
-    input wire [ SQ_ENTRIES*`LVL_TID_W-1:0] s_ent_tid,
-    input wire [  SQ_ENTRIES*`LVL_OP_W-1:0] s_ent_op,
-    input wire [SQ_ENTRIES*`LVL_SIZE_W-1:0] s_ent_size,
-    input wire [ SQ_ENTRIES*`LVL_AMO_W-1:0] s_ent_amo,
-    input wire [ SQ_ENTRIES*`LVL_ROB_W-1:0] s_ent_rob,
-    input wire [            SQ_ENTRIES-1:0] s_ent_committed,
-    input wire [            SQ_ENTRIES-1:0] s_ent_started,
-    input wire [            SQ_ENTRIES-1:0] s_ent_split,
-    input wire [            SQ_ENTRIES-1:0] s_ent_addr_done,
-    input wire [            SQ_ENTRIES-1:0] s_ent_data_ready,
-    input wire [            SQ_ENTRIES-1:0] s_ent_mmio,
-    input wire [            SQ_ENTRIES-1:0] s_ent_err,
-    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word0,
-    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word1,
-    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask0,
-    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask1,
-    input wire [          SQ_ENTRIES*3-1:0] s_ent_offset,
-    input wire [  SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
+    // entry state, padded to every entry number
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_valid,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_wrap,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_TID_W-1:0] s_ent_tid,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_OP_W-1:0] s_ent_op,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_SIZE_W-1:0] s_ent_size,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_AMO_W-1:0] s_ent_amo,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_ROB_W-1:0] s_ent_rob,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_committed,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_started,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_split,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_addr_done,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_data_ready,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_mmio,
+    input wire [(1<<`LVL_SQ_ID_W)-1:0] s_ent_err,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_WORD_W-1:0] s_ent_word0,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_WORD_W-1:0] s_ent_word1,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_MASK_W-1:0] s_ent_mask0,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_MASK_W-1:0] s_ent_mask1,
+    input wire [(1<<`LVL_SQ_ID_W)*3-1:0] s_ent_offset,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_XLEN-1:0] s_ent_data,
 
     // queue updates
     output reg  [THREADS*`LVL_SQ_POS_W-1:0] m_head,
@@ -135,22 +135,6 @@ module lvl_sq_drain #(
   localparam N = SQ_ENTRIES;
   localparam ID_W = `LVL_SQ_ID_W;
 
-  // Entry and thread numbers widened to integers, so that every queue size and thread count
-  // indexes its vectors without truncation.
-  function integer entry;
-    input [`LVL_SQ_ID_W-1:0] index;
-    entry = {{(32 - `LVL_SQ_ID_W) {1'b0}}, index};
-  endfunction
-
-  function integer thread;
-    input [`LVL_TID_W-1:0] index;
-    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
-
-  function integer amount;
-    input [2:0] value;
-    amount = {29'd0, value};
-  endfunction
   localparam POS_W = `LVL_SQ_POS_W;
   localparam UNITS = 4;  // word writes per group
   localparam LINE_W = `LVL_LINE_W;
@@ -174,24 +158,6 @@ module lvl_sq_drain #(
   localparam [1:0] UC_REQ = 2'd1;
   localparam [1:0] UC_RSP = 2'd2;
 
-  // ---------------------------------------------------------------------------
-  // ENTRY FIELDS OVER THE WHOLE INDEX RANGE
-  // ---------------------------------------------------------------------------
-  // Entry numbers past the queue read zeros, so that a pointer of any value reads a defined field.
-  localparam ENTRY_IDS = 1 << ID_W;
-  localparam PAD = ENTRY_IDS - SQ_ENTRIES;
-  wire [ENTRY_IDS*`LVL_SIZE_W-1:0] ent_size = {{PAD * `LVL_SIZE_W{1'b0}}, s_ent_size};
-  wire [ENTRY_IDS*`LVL_AMO_W-1:0] ent_amo = {{PAD * `LVL_AMO_W{1'b0}}, s_ent_amo};
-  wire [ENTRY_IDS*`LVL_ROB_W-1:0] ent_rob = {{PAD * `LVL_ROB_W{1'b0}}, s_ent_rob};
-  wire [ENTRY_IDS-1:0] ent_started = {{PAD{1'b0}}, s_ent_started};
-  wire [ENTRY_IDS-1:0] ent_split = {{PAD{1'b0}}, s_ent_split};
-  wire [ENTRY_IDS-1:0] ent_err = {{PAD{1'b0}}, s_ent_err};
-  wire [ENTRY_IDS*`LVL_WORD_W-1:0] ent_word0 = {{PAD * `LVL_WORD_W{1'b0}}, s_ent_word0};
-  wire [ENTRY_IDS*`LVL_WORD_W-1:0] ent_word1 = {{PAD * `LVL_WORD_W{1'b0}}, s_ent_word1};
-  wire [ENTRY_IDS*`LVL_MASK_W-1:0] ent_mask0 = {{PAD * `LVL_MASK_W{1'b0}}, s_ent_mask0};
-  wire [ENTRY_IDS*`LVL_MASK_W-1:0] ent_mask1 = {{PAD * `LVL_MASK_W{1'b0}}, s_ent_mask1};
-  wire [ENTRY_IDS*3-1:0] ent_offset = {{PAD * 3{1'b0}}, s_ent_offset};
-  wire [ENTRY_IDS*`LVL_XLEN-1:0] ent_data = {{PAD * `LVL_XLEN{1'b0}}, s_ent_data};
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
@@ -219,6 +185,7 @@ module lvl_sq_drain #(
   endfunction
 
   integer                              j;
+  integer                              e;
   integer                              u;
   integer                              t;
 
@@ -267,18 +234,18 @@ module lvl_sq_drain #(
   reg [ID_W-1:0] uc_idx_reg;
   reg uc_part_reg;
   wire uc_busy = uc_state_reg != UC_IDLE;
-  wire [`LVL_MASK_W-1:0] uc_mask = uc_part_reg ? ent_mask1[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W] :
-                                                ent_mask0[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W];
-  wire [`LVL_WORD_W-1:0] uc_word = uc_part_reg ? ent_word1[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W] :
-                                                ent_word0[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W];
-  wire uc_more = !uc_part_reg && ent_split[entry(uc_idx_reg)];
+  wire [`LVL_MASK_W-1:0] uc_mask = uc_part_reg ? s_ent_mask1[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W] :
+                                                s_ent_mask0[uc_idx_reg*`LVL_MASK_W+:`LVL_MASK_W];
+  wire [`LVL_WORD_W-1:0] uc_word = uc_part_reg ? s_ent_word1[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W] :
+                                                s_ent_word0[uc_idx_reg*`LVL_WORD_W+:`LVL_WORD_W];
+  wire uc_more = !uc_part_reg && s_ent_split[uc_idx_reg];
   wire uc_done = (uc_state_reg == UC_RSP) && s_ucw_rsp_valid && !uc_more;
 
   assign m_ucw_valid = uc_state_reg == UC_REQ;
   assign m_ucw_addr  = {uc_word, first_byte(uc_mask)};
-  assign m_ucw_size  = ent_size[uc_idx_reg*`LVL_SIZE_W+:`LVL_SIZE_W];
+  assign m_ucw_size  = s_ent_size[uc_idx_reg*`LVL_SIZE_W+:`LVL_SIZE_W];
   assign m_ucw_mask  = uc_mask;
-  assign m_ucw_data  = ent_data[uc_idx_reg*XLEN+:XLEN];
+  assign m_ucw_data  = s_ent_data[uc_idx_reg*XLEN+:XLEN];
 
   // ---------------------------------------------------------------------------
   // D0 PICK
@@ -315,8 +282,7 @@ module lvl_sq_drain #(
   wire [UNITS-1:0] g_last;
 
   lvl_sq_pick #(
-      .THREADS   (THREADS),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .THREADS(THREADS)
   ) u_pick (
       .s_ent_valid     (s_ent_valid),
       .s_ent_wrap      (s_ent_wrap),
@@ -376,9 +342,9 @@ module lvl_sq_drain #(
   wire d0_slot = d0_group || d0_amo || d0_amo_drop;
 
   // Start report, seen by the core one cycle later together with the started flag
-  assign m_sqst_valid = d0_amo && !ent_started[entry(g_e0)];
+  assign m_sqst_valid = d0_amo && !s_ent_started[g_e0];
   assign m_sqst_tid   = pick;
-  assign m_sqst_rob   = ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
+  assign m_sqst_rob   = s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W];
 
   // ---------------------------------------------------------------------------
   // GROUPS IN FLIGHT
@@ -390,8 +356,7 @@ module lvl_sq_drain #(
   wire [2*`LVL_TID_W-1:0] wf_tid;
 
   lvl_sq_group #(
-      .THREADS   (THREADS),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .THREADS(THREADS)
   ) u_group (
       .clk                (clk),
       .rst                (rst),
@@ -408,10 +373,10 @@ module lvl_sq_drain #(
       .s_new_last         (g_last),
       .s_new_start        (g_dp),
       .s_new_start_part   (g_dpart),
-      .s_new_rob          (ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W]),
-      .s_new_func         (ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
-      .s_new_size         (ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
-      .s_new_offset       (ent_offset[g_e0*3+:3]),
+      .s_new_rob          (s_ent_rob[g_e0*`LVL_ROB_W+:`LVL_ROB_W]),
+      .s_new_func         (s_ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
+      .s_new_size         (s_ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
+      .s_new_offset       (s_ent_offset[g_e0*3+:3]),
       .m_slot_free        (slot_free_any),
       .m_busy             (thread_busy),
       .m_cancel           (cancel_thread),
@@ -484,27 +449,30 @@ module lvl_sq_drain #(
 
     // Write access cycle
     for (j = 0; j < 2; j = j + 1) begin
-      if (wf_valid[j]) m_free[entry(wf_idx[j*ID_W+:ID_W])] = 1'b1;
+      for (e = 0; e < N; e = e + 1)
+      if (wf_valid[j] && wf_idx[j*ID_W+:ID_W] == e[ID_W-1:0]) m_free[e] = 1'b1;
       for (t = 0; t < THREADS; t = t + 1)
       if (wf_valid[j] && wf_tid[j*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0])
         free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
     end
-    if (m_res_valid) m_ahead_set[thread(m_res_tid)] = 1'b1;
+    for (t = 0; t < THREADS; t = t + 1)
+    if (m_res_valid && m_res_tid == t[`LVL_TID_W-1:0]) m_ahead_set[t] = 1'b1;
 
     // Entries leaving at D0 without a write
-    if (d0_fence) m_free[entry(g_e0)] = 1'b1;
-    if (d0_drop) begin
+    for (e = 0; e < N; e = e + 1) begin
+      if (d0_fence && g_e0 == e[ID_W-1:0]) m_free[e] = 1'b1;
       for (u = 0; u < UNITS; u = u + 1)
-      if (g_last[u] && u < g_count) m_free[entry(g_idx_all[u*ID_W+:ID_W])] = 1'b1;
+      if (d0_drop && g_last[u] && u < g_count && g_idx_all[u*ID_W+:ID_W] == e[ID_W-1:0])
+        m_free[e] = 1'b1;
+      if ((d0_amo || d0_amo_drop) && g_e0 == e[ID_W-1:0]) m_start[e] = 1'b1;
     end
     for (t = 0; t < THREADS; t = t + 1) begin
       if (d0_fence && pick == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
       if (d0_drop && pick == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + g_entries;
     end
-    if (d0_amo || d0_amo_drop) m_start[entry(g_e0)] = 1'b1;
 
     // Uncached write response
-    if (uc_done) m_free[entry(uc_idx_reg)] = 1'b1;
+    for (e = 0; e < N; e = e + 1) if (uc_done && uc_idx_reg == e[ID_W-1:0]) m_free[e] = 1'b1;
     for (t = 0; t < THREADS; t = t + 1)
     if (uc_done && uc_tid_reg == t[`LVL_TID_W-1:0]) free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
   end
@@ -607,15 +575,14 @@ module lvl_sq_drain #(
       own_pending_reg <= m_own_valid;
       last_wk_valid_reg <= s_wk_valid;
       m_st_err_set <= {THREADS{1'b0}};
-      if (uc_state_reg == UC_RSP && s_ucw_rsp_valid && s_ucw_rsp_error)
-        m_st_err_set[thread(uc_tid_reg)] <= 1'b1;
 
-      if (pick_valid)
-        rr_reg <= (thread(pick) == THREADS - 1) ? RR_FIRST : (RR_FIRST << (thread(pick) + 1));
+      for (t = 0; t < THREADS; t = t + 1)
+      if (pick_valid && pick == t[`LVL_TID_W-1:0])
+        rr_reg <= (t == THREADS - 1) ? RR_FIRST : (RR_FIRST << (t + 1));
 
       for (t = 0; t < THREADS; t = t + 1) begin
         if (s_part_reset[t]) head_reg[t*POS_W+:POS_W] <= {1'b0, s_part_base[t*ID_W+:ID_W]};
-        else head_reg[t*POS_W+:POS_W] <= head_ahead[(t*8+amount(free_count[t*3+:3]))*POS_W+:POS_W];
+        else head_reg[t*POS_W+:POS_W] <= head_ahead[t*8*POS_W+free_count[t*3+:3]*POS_W+:POS_W];
 
         // Drain waits
         wait_reg[t*3+:3] <= wait_next[t*3+:3];
@@ -647,19 +614,28 @@ module lvl_sq_drain #(
         end
       end
 
-      // D0 pointer advance
-      if (d0_group || d0_drop || d0_fence || d0_amo || d0_amo_drop) begin
-        dptr_reg[pick*POS_W+:POS_W] <= pick_dptr_next;
-        dpart_reg[thread(pick)] <= g_next_part;
+      for (t = 0; t < THREADS; t = t + 1) begin
+        if (uc_state_reg == UC_RSP && s_ucw_rsp_valid && s_ucw_rsp_error &&
+            uc_tid_reg == t[`LVL_TID_W-1:0])
+          m_st_err_set[t] <= 1'b1;
+
+        if (pick == t[`LVL_TID_W-1:0]) begin
+          // D0 pointer advance
+          if (d0_group || d0_drop || d0_fence || d0_amo || d0_amo_drop) begin
+            dptr_reg[t*POS_W+:POS_W] <= pick_dptr_next;
+            dpart_reg[t] <= g_next_part;
+          end
+          // A split store that loses part 0 loses part 1 as well, so the drop carries over to it.
+          if (d0_drop && !s_ent_err[g_e0]) begin
+            drop_reg[t] <= g_next_part;
+            m_st_err_set[t] <= 1'b1;
+          end
+          // An AMO or SC whose ownership failed faults on its result and loses no store.
+          if (d0_amo_drop) drop_reg[t] <= 1'b0;
+        end
+
+        if (uc_done && uc_tid_reg == t[`LVL_TID_W-1:0]) dptr_reg[t*POS_W+:POS_W] <= uc_dptr_next;
       end
-      // A split store that loses part 0 loses part 1 as well, so the drop carries over to it.
-      if (d0_drop && !ent_err[entry(g_e0)]) begin
-        drop_reg[thread(pick)] <= g_next_part;
-        m_st_err_set[thread(pick)] <= 1'b1;
-      end
-      // An AMO or SC whose ownership failed faults on its result and loses no store.
-      if (d0_amo_drop) drop_reg[thread(pick)] <= 1'b0;
-      if (uc_done) dptr_reg[uc_tid_reg*POS_W+:POS_W] <= uc_dptr_next;
     end
     own_tid_reg <= m_own_tid;
     own_atomic_reg <= own_atomic;

@@ -2,7 +2,6 @@
 `include "lvl_defs.vh"
 
 module lvl_sq_fwd #(
-    parameter THREADS    = 4,
     parameter SQ_ENTRIES = 48
 ) (
     input wire clk,
@@ -37,44 +36,32 @@ module lvl_sq_fwd #(
     input wire [     `LVL_MASK_W-1:0] s_saw_mask,
 
     // entry state
-    input wire [            SQ_ENTRIES-1:0] s_ent_valid,
-    input wire [            SQ_ENTRIES-1:0] s_ent_wrap,
-    input wire [ SQ_ENTRIES*`LVL_TID_W-1:0] s_ent_tid,
-    input wire [            SQ_ENTRIES-1:0] s_ent_amosc,
-    input wire [            SQ_ENTRIES-1:0] s_ent_fence,
-    input wire [            SQ_ENTRIES-1:0] s_ent_sc,
-    input wire [            SQ_ENTRIES-1:0] s_ent_mmio,
-    input wire [            SQ_ENTRIES-1:0] s_ent_part0,
-    input wire [            SQ_ENTRIES-1:0] s_ent_part1,
-    input wire [            SQ_ENTRIES-1:0] s_ent_split,
-    input wire [            SQ_ENTRIES-1:0] s_ent_addr_done,
-    input wire [            SQ_ENTRIES-1:0] s_ent_data_ready,
-    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word0,
-    input wire [SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word1,
-    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask0,
-    input wire [SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask1,
-    input wire [  SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
+    input wire [           (1<<`LVL_SQ_ID_W)-1:0] s_ent_valid,       // padded to every entry number
+    input wire [           (1<<`LVL_SQ_ID_W)-1:0] s_ent_wrap,
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_TID_W-1:0] s_ent_tid,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_amosc,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_fence,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_sc,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_mmio,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_part0,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_part1,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_split,
+    input wire [           (1<<`LVL_SQ_ID_W)-1:0] s_ent_addr_done,
+    input wire [                  SQ_ENTRIES-1:0] s_ent_data_ready,
+    input wire [      SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word0,
+    input wire [      SQ_ENTRIES*`LVL_WORD_W-1:0] s_ent_word1,
+    input wire [      SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask0,
+    input wire [      SQ_ENTRIES*`LVL_MASK_W-1:0] s_ent_mask1,
+    input wire [        SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
 
     // pointers and partitions
-    input wire [THREADS*`LVL_SQ_POS_W-1:0] s_head,
-    input wire [ THREADS*`LVL_SQ_ID_W-1:0] s_part_base,
-    input wire [            THREADS*7-1:0] s_part_size
+    input wire [(1<<`LVL_TID_W)*`LVL_SQ_POS_W-1:0] s_head,       // padded to every thread number
+    input wire [ (1<<`LVL_TID_W)*`LVL_SQ_ID_W-1:0] s_part_base,
+    input wire [            (1<<`LVL_TID_W)*7-1:0] s_part_size
 );
 
   localparam N = SQ_ENTRIES;
   localparam ID_W = `LVL_SQ_ID_W;
-
-  // Entry and thread numbers widened to integers, so that every queue size and thread count
-  // indexes its vectors without truncation.
-  function integer entry;
-    input [`LVL_SQ_ID_W-1:0] index;
-    entry = {{(32 - `LVL_SQ_ID_W) {1'b0}}, index};
-  endfunction
-
-  function integer thread;
-    input [`LVL_TID_W-1:0] index;
-    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
   localparam POS_W = `LVL_SQ_POS_W;
   localparam IDX_W = `LVL_VADDR_IDX_W;
 
@@ -126,39 +113,22 @@ module lvl_sq_fwd #(
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // FIELDS OVER THE WHOLE INDEX RANGE
-  // ---------------------------------------------------------------------------
-  // Entry and thread numbers past the queue read zeros, so that a pointer of any value reads a
-  // defined field.
-  localparam ENTRY_IDS = 1 << ID_W;
-  localparam PAD = ENTRY_IDS - SQ_ENTRIES;
-  localparam THREAD_IDS = 1 << `LVL_TID_W;
-  localparam THREAD_PAD = THREAD_IDS - THREADS;
-  wire    [           ENTRY_IDS-1:0] ent_valid = {{PAD{1'b0}}, s_ent_valid};
-  wire    [           ENTRY_IDS-1:0] ent_wrap = {{PAD{1'b0}}, s_ent_wrap};
-  wire    [ENTRY_IDS*`LVL_TID_W-1:0] ent_tid = {{PAD * `LVL_TID_W{1'b0}}, s_ent_tid};
-  wire    [           ENTRY_IDS-1:0] ent_addr_done = {{PAD{1'b0}}, s_ent_addr_done};
-  wire    [    THREAD_IDS*POS_W-1:0] head_all = {{THREAD_PAD * POS_W{1'b0}}, s_head};
-  wire    [     THREAD_IDS*ID_W-1:0] part_base_all = {{THREAD_PAD * ID_W{1'b0}}, s_part_base};
-  wire    [        THREAD_IDS*7-1:0] part_size_all = {{THREAD_PAD * 7{1'b0}}, s_part_size};
-
-  integer                            e;
+  integer                   e;
 
   // ---------------------------------------------------------------------------
   // LS0 LOW-ADDRESS COMPARE
   // ---------------------------------------------------------------------------
-  reg     [                   N-1:0] ls0_match0;
-  reg     [                   N-1:0] ls0_match1;
-  reg     [                   N-1:0] ls0_cover0;
-  reg     [                   N-1:0] ls0_fence;
-  reg                                ls0_own;
-  reg                                bypass0;
-  reg                                bypass1;
-  reg     [               IDX_W-1:0] low0;
-  reg     [               IDX_W-1:0] low1;
-  reg     [         `LVL_MASK_W-1:0] mask0;
-  reg     [         `LVL_MASK_W-1:0] mask1;
+  reg     [          N-1:0] ls0_match0;
+  reg     [          N-1:0] ls0_match1;
+  reg     [          N-1:0] ls0_cover0;
+  reg     [          N-1:0] ls0_fence;
+  reg                       ls0_own;
+  reg                       bypass0;
+  reg                       bypass1;
+  reg     [      IDX_W-1:0] low0;
+  reg     [      IDX_W-1:0] low1;
+  reg     [`LVL_MASK_W-1:0] mask0;
+  reg     [`LVL_MASK_W-1:0] mask1;
 
   always @(*) begin
     for (e = 0; e < N; e = e + 1) begin
@@ -263,8 +233,10 @@ module lvl_sq_fwd #(
     end
   end
 
-  wire [N-1:0] ls2_sel = youngest(ls2_hit0 | ls2_hit1, s_ent_wrap, ls2_tail_reg);
-  wire [N-1:0] ls2_fence_sel = youngest(ls2_fence_reg & s_ent_valid, s_ent_wrap, ls2_tail_reg);
+  wire [N-1:0] ls2_sel = youngest(ls2_hit0 | ls2_hit1, s_ent_wrap[N-1:0], ls2_tail_reg);
+  wire [N-1:0] ls2_fence_sel = youngest(
+      ls2_fence_reg & s_ent_valid[N-1:0], s_ent_wrap[N-1:0], ls2_tail_reg
+  );
 
   reg ls3_valid_reg;
   reg [N-1:0] ls3_sel_reg;
@@ -345,13 +317,13 @@ module lvl_sq_fwd #(
     // Fence marker not yet at the head: wait until the head reaches it. An older SC that has
     // not drained holds the load until it has, so that no younger LR moves the reservation
     // before the SC has checked it.
-    head       = head_all[ls3_tid_reg*POS_W+:POS_W];
-    base       = part_base_all[ls3_tid_reg*ID_W+:ID_W];
-    size       = part_size_all[ls3_tid_reg*7+:7];
+    head       = s_head[ls3_tid_reg*POS_W+:POS_W];
+    base       = s_part_base[ls3_tid_reg*ID_W+:ID_W];
+    size       = s_part_size[ls3_tid_reg*7+:7];
     fence_idx  = encode(ls3_fence_sel_reg);
-    fence_pos  = {ent_wrap[entry(fence_idx)], fence_idx};
+    fence_pos  = {s_ent_wrap[fence_idx], fence_idx};
     fence_sc   = |(ls3_fence_sel_reg & s_ent_sc);
-    fence_wait = |(ls3_fence_sel_reg & s_ent_valid) && (fence_sc || fence_pos != head);
+    fence_wait = |(ls3_fence_sel_reg & s_ent_valid[N-1:0]) && (fence_sc || fence_pos != head);
     fence_last = {1'b0, base} + size - 7'd1;
     if (fence_sc) fence_prev = fence_pos;
     else if (fence_idx == base) fence_prev = {~fence_pos[ID_W], fence_last[ID_W-1:0]};
@@ -359,10 +331,10 @@ module lvl_sq_fwd #(
 
     // Predicted store whose address has not executed
     pred_idx = ls3_pred_pos_reg[ID_W-1:0];
-    pred_wait = ls3_pred_valid_reg && ent_valid[entry(pred_idx)] &&
-        (ent_wrap[entry(pred_idx)] == ls3_pred_pos_reg[ID_W]) &&
-        (ent_tid[pred_idx*`LVL_TID_W+:`LVL_TID_W] == ls3_tid_reg) &&
-        is_older(ls3_pred_pos_reg, ls3_tail_reg) && !ent_addr_done[entry(pred_idx)];
+    pred_wait = ls3_pred_valid_reg && s_ent_valid[pred_idx] &&
+        (s_ent_wrap[pred_idx] == ls3_pred_pos_reg[ID_W]) &&
+        (s_ent_tid[pred_idx*`LVL_TID_W+:`LVL_TID_W] == ls3_tid_reg) &&
+        is_older(ls3_pred_pos_reg, ls3_tail_reg) && !s_ent_addr_done[pred_idx];
 
     sel_shadowed = |(ls3_sel_reg & shadowed);
     sel_usable = sel_any && !sel_amosc && !sel_split && (ls3_sel_cover_reg || !sel_shadowed);
@@ -376,14 +348,14 @@ module lvl_sq_fwd #(
     m_fwdr_wait_pos = {POS_W{1'b0}};
     m_fwdr_data = sel_data;
     m_fwdr_mask = {`LVL_MASK_W{ls3_valid_reg}} & sel_mask;
-    m_fwdr_pos = {ent_wrap[entry(sel_idx)], sel_idx};
+    m_fwdr_pos = {s_ent_wrap[sel_idx], sel_idx};
     if (ls3_valid_reg) begin
       if (data_wait) begin
         m_fwdr_wait_data = 1'b1;
-        m_fwdr_wait_pos  = {ent_wrap[entry(sel_idx)], sel_idx};
+        m_fwdr_wait_pos  = {s_ent_wrap[sel_idx], sel_idx};
       end else if (drain_wait) begin
         m_fwdr_wait_drain = 1'b1;
-        if (sel_any && !sel_usable) m_fwdr_wait_pos = {ent_wrap[entry(sel_idx)], sel_idx};
+        if (sel_any && !sel_usable) m_fwdr_wait_pos = {s_ent_wrap[sel_idx], sel_idx};
         else m_fwdr_wait_pos = fence_prev;
       end else if (pred_wait) begin
         m_fwdr_pred_wait = 1'b1;

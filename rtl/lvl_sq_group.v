@@ -2,8 +2,7 @@
 `include "lvl_defs.vh"
 
 module lvl_sq_group #(
-    parameter THREADS    = 4,
-    parameter SQ_ENTRIES = 48
+    parameter THREADS = 4
 ) (
     input wire clk,
     input wire rst,
@@ -34,9 +33,9 @@ module lvl_sq_group #(
     output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
     output wire                     m_cancel_start_part,
 
-    // entry data and partitions
-    input wire [SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
-    input wire [           THREADS*7-1:0] s_part_free,
+    // entry data and partitions, padded to every entry and thread number
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_XLEN-1:0] s_ent_data,
+    input wire [          (1<<`LVL_TID_W)*7-1:0] s_part_free,
 
     // third tag copy
     output reg                              m_t3q_valid,
@@ -131,13 +130,6 @@ module lvl_sq_group #(
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
 
-  // Thread numbers widened to integers, so that every thread count indexes its vectors without
-  // truncation.
-  function integer thread;
-    input [`LVL_TID_W-1:0] index;
-    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
-
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
@@ -150,13 +142,6 @@ module lvl_sq_group #(
       for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
     end
   endfunction
-
-  // Entry and thread numbers past the queue read zeros, so that an index of any value reads a
-  // defined field.
-  localparam ENTRY_IDS = 1 << ID_W;
-  localparam THREAD_IDS = 1 << `LVL_TID_W;
-  wire [ENTRY_IDS*XLEN-1:0] ent_data = {{(ENTRY_IDS - SQ_ENTRIES) * XLEN{1'b0}}, s_ent_data};
-  wire [THREAD_IDS-1:0] cancel_all = {{(THREAD_IDS - THREADS) {1'b0}}, m_cancel};
 
   integer s;
   integer j;
@@ -199,7 +184,8 @@ module lvl_sq_group #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       sl_busy[s]   = sl_state_reg[s] != S_IDLE;
       sl_locked[s] = (sl_state_reg[s] != S_IDLE) && (sl_state_reg[s] != S_LOOK);
-      if (sl_busy[s]) m_busy[thread(sl_tid_reg[s])] = 1'b1;
+      for (j = 0; j < THREADS; j = j + 1)
+      if (sl_busy[s] && sl_tid_reg[s] == j[`LVL_TID_W-1:0]) m_busy[j] = 1'b1;
     end
   end
 
@@ -260,7 +246,7 @@ module lvl_sq_group #(
       cum   = {XLEN{1'b0}};
       cmask = {`LVL_MASK_W{1'b0}};
       for (j = 0; j <= u; j = j + 1) begin
-        unit_data = ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
+        unit_data = s_ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
         if (j < fill_count && fill_bank[j*3+:3] == fill_bank[u*3+:3]) begin
           cum = (cum & ~byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W])) |
               (unit_data & byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W]));
@@ -581,9 +567,8 @@ module lvl_sq_group #(
   wire rd_denied = (m_drb_rd_halves != {HALVES{1'b0}}) && !rd_granted;
 
   lvl_sq_write #(
-      .THREADS(THREADS),
-      .SLOTS  (SLOTS),
-      .UNITS  (UNITS)
+      .SLOTS(SLOTS),
+      .UNITS(UNITS)
   ) u_write (
       .clk            (clk),
       .rst            (rst),
@@ -659,6 +644,14 @@ module lvl_sq_group #(
   // Restart point of a cancelled thread
   assign m_cancel_start      = tag_start;
   assign m_cancel_start_part = tag_start_part;
+
+  // A miss in D2 cancels its thread's new group as well.
+  reg new_cancelled;
+  always @(*) begin
+    new_cancelled = 1'b0;
+    for (s = 0; s < THREADS; s = s + 1)
+    if (s_new_tid == s[`LVL_TID_W-1:0]) new_cancelled = m_cancel[s];
+  end
 
   // ---------------------------------------------------------------------------
   // SLOT STEPS
@@ -747,7 +740,7 @@ module lvl_sq_group #(
       end
 
       // Slot allocation from D0
-      if (s_new_valid && !cancel_all[thread(s_new_tid)]) begin
+      if (s_new_valid && !new_cancelled) begin
         sl_state_reg[free_slot] <= s_new_fail ? S_FAIL : S_LOOK;
         sl_fresh_reg[free_slot] <= !s_new_fail;
         sl_tid_reg[free_slot] <= s_new_tid;

@@ -2,9 +2,8 @@
 `include "lvl_defs.vh"
 
 module lvl_sq_write #(
-    parameter THREADS = 4,
-    parameter SLOTS   = 6,
-    parameter UNITS   = 4
+    parameter SLOTS = 6,
+    parameter UNITS = 4
 ) (
     input wire clk,
     input wire rst,
@@ -28,7 +27,7 @@ module lvl_sq_write #(
     input wire [SLOTS*`LVL_ROB_W-1:0] s_rob,
     input wire [SLOTS*`LVL_XLEN-1:0] s_old,
     input wire [    SLOTS*SLOTS-1:0] s_older,  // [i*SLOTS+j]: slot i holds an older group of its thread than slot j
-    input wire [THREADS*7-1:0] s_part_free,
+    input wire [(1<<`LVL_TID_W)*7-1:0] s_part_free,  // padded to every thread number
     input wire s_rd_denied,
 
     // slot progress
@@ -84,10 +83,6 @@ module lvl_sq_write #(
   localparam [1:0] K_SC = 2'd2;
 
   `include "lvl_sq_halves.vh"
-
-  // Thread numbers past the last thread read zeros.
-  localparam THREAD_IDS = 1 << `LVL_TID_W;
-  wire [THREAD_IDS*7-1:0] part_free_all = {{(THREAD_IDS - THREADS) * 7{1'b0}}, s_part_free};
 
   integer s;
   integer j;
@@ -177,7 +172,7 @@ module lvl_sq_write #(
           unit_halves(sl_bank_reg[s][pos1[1:0]*3+:3],
                       sl_mask_reg[s][pos1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]) : {HALVES{1'b0}};
       slot_fail[s] = sl_state_reg[s] == S_FAIL;
-      slot_full[s] = part_free_all[sl_tid_reg[s]*7+:7] == 7'd0;
+      slot_full[s] = s_part_free[sl_tid_reg[s]*7+:7] == 7'd0;
       // A slot in its last access cycle has finished writing and no longer holds the next one back.
       for (j = 0; j < SLOTS; j = j + 1)
       held[s*SLOTS+j] = j != s && sl_busy[j] && sl_state_reg[j] != S_LAST &&

@@ -2,7 +2,6 @@
 `include "lvl_defs.vh"
 
 module lvl_fwd_own_chk #(
-    parameter THREADS    = 4,
     parameter SQ_ENTRIES = 48
 ) (
     input logic clk,
@@ -19,9 +18,9 @@ module lvl_fwd_own_chk #(
     input logic                                 m_fwdr_wait_drain,
     input logic                                 m_fwdr_pred_wait,
     input logic [                `LVL_XLEN-1:0] m_fwdr_data,
-    input logic [               SQ_ENTRIES-1:0] s_ent_valid,
-    input logic [               SQ_ENTRIES-1:0] s_ent_wrap,
-    input logic [    SQ_ENTRIES*`LVL_TID_W-1:0] s_ent_tid,
+    input logic [        (1<<`LVL_SQ_ID_W)-1:0] s_ent_valid,
+    input logic [        (1<<`LVL_SQ_ID_W)-1:0] s_ent_wrap,
+    input logic [(1<<`LVL_SQ_ID_W)*`LVL_TID_W-1:0] s_ent_tid,
     input logic [     SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data
 );
 
@@ -77,7 +76,4 @@ module lvl_fwd_own_chk #(
 
 endmodule
 
-bind lvl_sq_fwd lvl_fwd_own_chk #(
-    .THREADS   (THREADS),
-    .SQ_ENTRIES(SQ_ENTRIES)
-) u_fwd_own_chk (.*);
+bind lvl_sq_fwd lvl_fwd_own_chk #(.SQ_ENTRIES(SQ_ENTRIES)) u_fwd_own_chk (.*);
