@@ -215,9 +215,10 @@ module lvl_sq_drain #(
   always @(*) begin
     for (t = 0; t < THREADS; t = t + 1) begin
       head_ahead[t*8*POS_W+:POS_W] = head_reg[t*POS_W+:POS_W];
-      for (k = 1; k < 8; k = k + 1)
-      head_ahead[(t*8+k)*POS_W+:POS_W] = pos_step(
-          head_reg[t*POS_W+:POS_W], k[2:0], s_part_end[t*POS_W+:POS_W], s_part_size[t*7+:ID_W]);
+      for (k = 1; k < 8; k = k + 1) begin
+        head_ahead[(t*8+k)*POS_W+:POS_W] = pos_step(
+            head_reg[t*POS_W+:POS_W], k[2:0], s_part_end[t*POS_W+:POS_W], s_part_size[t*7+:ID_W]);
+      end
       dptr_ahead[t*5*POS_W+:POS_W] = dptr_reg[t*POS_W+:POS_W];
       for (k = 1; k < 5; k = k + 1)
       dptr_ahead[(t*5+k)*POS_W+:POS_W] = pos_step(
@@ -449,21 +450,24 @@ module lvl_sq_drain #(
 
     // Write access cycle
     for (j = 0; j < 2; j = j + 1) begin
-      for (e = 0; e < N; e = e + 1)
-      if (wf_valid[j] && wf_idx[j*ID_W+:ID_W] == e[ID_W-1:0]) m_free[e] = 1'b1;
+      for (e = 0; e < N; e = e + 1) begin
+        if (wf_valid[j] && wf_idx[j*ID_W+:ID_W] == e[ID_W-1:0]) m_free[e] = 1'b1;
+      end
       for (t = 0; t < THREADS; t = t + 1)
       if (wf_valid[j] && wf_tid[j*`LVL_TID_W+:`LVL_TID_W] == t[`LVL_TID_W-1:0])
         free_count[t*3+:3] = free_count[t*3+:3] + 3'd1;
     end
-    for (t = 0; t < THREADS; t = t + 1)
-    if (m_res_valid && m_res_tid == t[`LVL_TID_W-1:0]) m_ahead_set[t] = 1'b1;
+    for (t = 0; t < THREADS; t = t + 1) begin
+      if (m_res_valid && m_res_tid == t[`LVL_TID_W-1:0]) m_ahead_set[t] = 1'b1;
+    end
 
     // Entries leaving at D0 without a write
     for (e = 0; e < N; e = e + 1) begin
       if (d0_fence && g_e0 == e[ID_W-1:0]) m_free[e] = 1'b1;
-      for (u = 0; u < UNITS; u = u + 1)
-      if (d0_drop && g_last[u] && u < g_count && g_idx_all[u*ID_W+:ID_W] == e[ID_W-1:0])
-        m_free[e] = 1'b1;
+      for (u = 0; u < UNITS; u = u + 1) begin
+        if (d0_drop && g_last[u] && u < g_count && g_idx_all[u*ID_W+:ID_W] == e[ID_W-1:0])
+          m_free[e] = 1'b1;
+      end
       if ((d0_amo || d0_amo_drop) && g_e0 == e[ID_W-1:0]) m_start[e] = 1'b1;
     end
     for (t = 0; t < THREADS; t = t + 1) begin
@@ -520,9 +524,10 @@ module lvl_sq_drain #(
     pick_dptr_next = {POS_W{1'b0}};
     uc_dptr_next   = {POS_W{1'b0}};
     for (t = 0; t < THREADS; t = t + 1) begin
-      for (k = 0; k < 5; k = k + 1)
-      if (pick == t[`LVL_TID_W-1:0] && g_entries == k[2:0])
-        pick_dptr_next = dptr_ahead[(t*5+k)*POS_W+:POS_W];
+      for (k = 0; k < 5; k = k + 1) begin
+        if (pick == t[`LVL_TID_W-1:0] && g_entries == k[2:0])
+          pick_dptr_next = dptr_ahead[(t*5+k)*POS_W+:POS_W];
+      end
       if (uc_tid_reg == t[`LVL_TID_W-1:0]) uc_dptr_next = dptr_ahead[(t*5+1)*POS_W+:POS_W];
     end
   end
@@ -576,9 +581,10 @@ module lvl_sq_drain #(
       last_wk_valid_reg <= s_wk_valid;
       m_st_err_set <= {THREADS{1'b0}};
 
-      for (t = 0; t < THREADS; t = t + 1)
-      if (pick_valid && pick == t[`LVL_TID_W-1:0])
-        rr_reg <= (t == THREADS - 1) ? RR_FIRST : (RR_FIRST << (t + 1));
+      for (t = 0; t < THREADS; t = t + 1) begin
+        if (pick_valid && pick == t[`LVL_TID_W-1:0])
+          rr_reg <= (t == THREADS - 1) ? RR_FIRST : (RR_FIRST << (t + 1));
+      end
 
       for (t = 0; t < THREADS; t = t + 1) begin
         if (s_part_reset[t]) head_reg[t*POS_W+:POS_W] <= {1'b0, s_part_base[t*ID_W+:ID_W]};

@@ -139,6 +139,7 @@ module lvl_sq_group #(
     input [`LVL_MASK_W-1:0] mask;
     integer b;
     begin
+      byte_mask = {XLEN{1'b0}};
       for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
     end
   endfunction

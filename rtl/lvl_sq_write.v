@@ -263,10 +263,11 @@ module lvl_sq_write #(
 
   // Writer A
   always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1)
-    wr_ok[s] = ((sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
-                (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE)) &&
-               (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}});
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      wr_ok[s] = ((sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
+                  (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE)) &&
+                 (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}});
+    end
     wr_seen = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       wr_pick[s] = wr_ok[s] && !wr_seen;
@@ -288,12 +289,13 @@ module lvl_sq_write #(
     wr_u1 = a_wptr + 2'd1;
 
     // Second writer
-    for (s = 0; s < SLOTS; s = s + 1)
-    wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && !wr_pick[s] &&
-                (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
-                sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
-                ((wr_pick & other_bank[s*SLOTS+:SLOTS]) != {SLOTS{1'b0}}) &&
-                ((held[s*SLOTS+:SLOTS] & ~wr_pick) == {SLOTS{1'b0}});
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && !wr_pick[s] &&
+                  (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
+                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
+                  ((wr_pick & other_bank[s*SLOTS+:SLOTS]) != {SLOTS{1'b0}}) &&
+                  ((held[s*SLOTS+:SLOTS] & ~wr_pick) == {SLOTS{1'b0}});
+    end
     wrb_seen = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       wrb_pick[s] = wrb_ok[s] && !wrb_seen;
