@@ -516,8 +516,8 @@ module lvl_sq_drain #(
   end
 
   // Drain pointer after the group that D0 takes, and after an uncached write
-  // The position is selected by comparing thread and step numbers, because the step count has
-  // room for more steps than a thread has positions.
+  // The position is selected by comparing thread and step numbers. Synthesis reads an index
+  // past the real positions as x, and the step count has room for more steps than there are.
   reg [POS_W-1:0] pick_dptr_next;
   reg [POS_W-1:0] uc_dptr_next;
   always @(*) begin
@@ -533,8 +533,8 @@ module lvl_sq_drain #(
   end
 
   // Next wait of each thread, before a cancel or a restart
-  // The wait is worked out here with the current one as the default. Written in the clocked
-  // case, it took an x default in the waits that it keeps.
+  // The wait starts from the current one. Written in the clocked case, it took an x default in
+  // the waits that it keeps, and so left x in the equivalence reference.
   reg [THREADS*3-1:0] wait_next;
   reg [  THREADS-1:0] wait_woken;
   always @(*) begin
@@ -673,8 +673,8 @@ module lvl_sq_drain #(
         default: uc_state_reg <= UC_IDLE;
       endcase
 
-      // The part flag is a plain select, because in the case above it took an x default in the
-      // states that keep it.
+      // The part flag is one select outside the case. Written in the case, it took an x default
+      // in the states that keep it, and so left x in the equivalence reference.
       uc_part_reg <= (uc_state_reg == UC_IDLE) ? uc_part_reg && !d0_mmio :
                      uc_part_reg || (uc_state_reg == UC_RSP && s_ucw_rsp_valid && uc_more);
     end

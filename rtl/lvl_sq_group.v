@@ -657,8 +657,8 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // SLOT STEPS
   // ---------------------------------------------------------------------------
-  // The next state and write pointer of each slot start from the current ones. In the clocked
-  // block, the state case left an x default in the states that keep their state.
+  // The next state and write pointer of each slot start from the current ones. Written in the
+  // clocked case, the state took an x default where it holds, and so left x in the reference.
   reg [SLOTS*4-1:0] state_next;
   reg [SLOTS*3-1:0] wptr_next;
   always @(*) begin
@@ -727,8 +727,8 @@ module lvl_sq_group #(
         end
 
         // Group data and old word
-        // Each is written by one select with a single enable. Written in the state case, they took an
-        // x default in the states that keep them.
+        // Each is one select under one enable. Written in the state case, they took an x default
+        // in the states that keep them, and so left x in the equivalence reference.
         if (sl_fresh_reg[s] || sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
           sl_data_reg[s] <= sl_fresh_reg[s] ? fill_data :
                             (sl_state_reg[s] == S_RD2) ? merged :

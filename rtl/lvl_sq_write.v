@@ -184,8 +184,8 @@ module lvl_sq_write #(
   end
 
   // Fields of both writers
-  // The fields are selected by comparing slot numbers rather than by indexing, because a slot
-  // number has room for two slots more than there are.
+  // The fields are selected by comparing the slot number with each slot. Synthesis knows that
+  // the number stays below six and reads an index past that as x, even from a padded vector.
   reg [1:0] a_wptr;
   reg [`LVL_TID_W-1:0] a_tid;
   reg [1:0] a_kind;
