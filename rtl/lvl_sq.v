@@ -26,9 +26,9 @@ module lvl_sq #(
     input wire [                 THREADS-1:0] s_alloc_sq_part_upd,
 
     // pointers
-    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
-    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
-    output reg [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail_raw, // tail flops, ahead of a restart
+    output wire [THREADS*`LVL_SQ_POS_W-1:0] m_sq_head,
+    output wire [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail,
+    output wire [THREADS*`LVL_SQ_POS_W-1:0] m_sq_tail_raw, // tail flops, ahead of a restart
 
     // entry read port for the store-address pipe
     input  wire [ `LVL_SQ_ID_W-1:0] s_sqe_sq_id,
@@ -85,12 +85,12 @@ module lvl_sq #(
     output wire [   2*`LVL_SQ_POS_W-1:0] m_fwdr_wait_pos,
 
     // store completion
-    output reg                  m_stdone_valid,
-    output reg [`LVL_TID_W-1:0] m_stdone_tid,
-    output reg [`LVL_ROB_W-1:0] m_stdone_rob,
-    output reg                  m_stdone_exc,
-    output reg [`LVL_EXC_W-1:0] m_stdone_cause,
-    output reg [ `LVL_XLEN-1:0] m_stdone_tval,
+    output wire                  m_stdone_valid,
+    output wire [`LVL_TID_W-1:0] m_stdone_tid,
+    output wire [`LVL_ROB_W-1:0] m_stdone_rob,
+    output wire                  m_stdone_exc,
+    output wire [`LVL_EXC_W-1:0] m_stdone_cause,
+    output wire [ `LVL_XLEN-1:0] m_stdone_tval,
 
     // third tag copy, drain slot
     output wire                             m_t3q_valid,
@@ -167,13 +167,13 @@ module lvl_sq #(
     output wire [`LVL_LINE_W-1:0] m_scq_line,
     output wire [ `LVL_ROB_W-1:0] m_scq_rob,
     input  wire                   s_sc_ok,
-    output reg                    m_amores_valid,
-    output reg  [ `LVL_TID_W-1:0] m_amores_tid,
-    output reg  [ `LVL_ROB_W-1:0] m_amores_rob,
-    output reg  [  `LVL_XLEN-1:0] m_amores_data,
-    output reg                    m_amores_exc,
-    output reg  [ `LVL_EXC_W-1:0] m_amores_cause,
-    output reg  [  `LVL_XLEN-1:0] m_amores_tval,
+    output wire                   m_amores_valid,
+    output wire [ `LVL_TID_W-1:0] m_amores_tid,
+    output wire [ `LVL_ROB_W-1:0] m_amores_rob,
+    output wire [  `LVL_XLEN-1:0] m_amores_data,
+    output wire                   m_amores_exc,
+    output wire [ `LVL_EXC_W-1:0] m_amores_cause,
+    output wire [  `LVL_XLEN-1:0] m_amores_tval,
     input  wire                   s_amores_ready,
     output wire                   m_sqst_valid,
     output wire [ `LVL_TID_W-1:0] m_sqst_tid,
@@ -185,55 +185,11 @@ module lvl_sq #(
 
   localparam N = SQ_ENTRIES;
   localparam ID_W = `LVL_SQ_ID_W;
-
   localparam POS_W = `LVL_SQ_POS_W;
-  localparam RES_DEPTH = 4;
 
   // ---------------------------------------------------------------------------
-  // POSITION ARITHMETIC
+  // LANE HELPERS
   // ---------------------------------------------------------------------------
-  function [POS_W-1:0] pos_add;
-    input [POS_W-1:0] pos;
-    input [6:0] count;
-    input [ID_W-1:0] base;
-    input [6:0] size;
-    reg [7:0] offset;
-    begin
-      offset = {2'b00, pos[ID_W-1:0]} - {2'b00, base} + {1'b0, count};
-      if (offset >= {1'b0, size})
-        pos_add = {~pos[ID_W], pos[ID_W-1:0] + count[ID_W-1:0] - size[ID_W-1:0]};
-      else pos_add = {pos[ID_W], pos[ID_W-1:0] + count[ID_W-1:0]};
-    end
-  endfunction
-
-  function [POS_W-1:0] pos_sub;
-    input [POS_W-1:0] pos;
-    input [6:0] count;
-    input [ID_W-1:0] base;
-    input [6:0] size;
-    reg [7:0] offset;
-    // The wrapped index is below 64, so its upper bits are always zero.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [7:0] wrapped;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      offset  = {2'b00, pos[ID_W-1:0]} - {2'b00, base};
-      wrapped = {2'b00, pos[ID_W-1:0]} + {1'b0, size} - {1'b0, count};
-      if (offset < {1'b0, count}) pos_sub = {~pos[ID_W], wrapped[ID_W-1:0]};
-      else pos_sub = {pos[ID_W], pos[ID_W-1:0] - count[ID_W-1:0]};
-    end
-  endfunction
-
-  function [6:0] occupancy;
-    input [POS_W-1:0] head;
-    input [POS_W-1:0] tail;
-    input [6:0] size;
-    begin
-      if (head[ID_W] == tail[ID_W]) occupancy = {1'b0, tail[ID_W-1:0]} - {1'b0, head[ID_W-1:0]};
-      else occupancy = size - ({1'b0, head[ID_W-1:0]} - {1'b0, tail[ID_W-1:0]});
-    end
-  endfunction
-
   function [`LVL_XLEN-1:0] rotate_lanes;
     input [`LVL_XLEN-1:0] data;
     input [2:0] offset;
@@ -252,19 +208,29 @@ module lvl_sq #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // PARTITIONS
+  // NETS BETWEEN THE UNITS
   // ---------------------------------------------------------------------------
-  // Pointers of a thread restart at its base in the first cycle after reset and in the cycle
-  // a new range arrives, so the allocator never sees a stale tail.
-  reg                     init_reg;
-  wire [     THREADS-1:0] part_reset = s_alloc_sq_part_upd | {THREADS{init_reg}};
   wire [THREADS*ID_W-1:0] part_base = s_alloc_sq_part_base;
-  wire [   THREADS*7-1:0] part_size = s_alloc_sq_part_size;
-
-  always @(posedge clk) begin
-    if (rst) init_reg <= 1'b1;
-    else init_reg <= 1'b0;
-  end
+  wire [THREADS*7-1:0] part_size = s_alloc_sq_part_size;
+  wire [THREADS-1:0] part_reset;
+  wire [THREADS*POS_W-1:0] head;
+  wire [THREADS-1:0] ahead_set;
+  wire [THREADS*7-1:0] sq_free;
+  wire [`LVL_DISP_W-1:0] disp_sq;
+  wire [`LVL_DISP_W*POS_W-1:0] disp_pos;
+  wire [N-1:0] flush_kill;
+  wire [N-1:0] commit_set;
+  wire [N-1:0] drain_free;
+  wire [N-1:0] drain_start;
+  wire drain_res_valid;
+  wire [`LVL_TID_W-1:0] drain_res_tid;
+  wire [`LVL_ROB_W-1:0] drain_res_rob;
+  wire [`LVL_XLEN-1:0] drain_res_data;
+  wire drain_res_exc;
+  wire done_take;
+  wire [ID_W-1:0] done_idx;
+  wire exc_take;
+  wire [ID_W-1:0] exc_idx;
 
   // ---------------------------------------------------------------------------
   // ENTRY STATE
@@ -301,25 +267,13 @@ module lvl_sq #(
   localparam VA_LOW_W = `LVL_PAGE_OFF_W;
   localparam VA_KEEP_W = `LVL_PA_W + 1 - VA_LOW_W;
 
-  reg [N-1:0] done_pending;
-  reg [N-1:0] exc_pending;
-  reg done_take;
-  reg exc_take;
-  reg [ID_W-1:0] done_idx;
-  reg [ID_W-1:0] exc_idx;
-  localparam RES_W = `LVL_TID_W + `LVL_ROB_W + `LVL_XLEN + 1;
-  reg [RES_DEPTH*RES_W-1:0] res_queue_reg;
-  reg [2:0] res_count_reg;
-  wire res_nonempty = res_count_reg != 3'd0;
-  wire res_take = res_nonempty && s_amores_ready;
-  wire [2:0] res_fill = res_take ? res_count_reg - 3'd1 : res_count_reg;
-
   // Op classes
   reg [N-1:0] ent_is_store;
   reg [N-1:0] ent_is_amosc;
   reg [N-1:0] ent_is_fence;
   reg [N-1:0] ent_is_sc;
   integer e;
+  integer k;
   always @(*) begin
     for (e = 0; e < N; e = e + 1) begin
       ent_is_store[e] = ent_op_reg[e*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE;
@@ -331,211 +285,86 @@ module lvl_sq #(
   end
 
   // ---------------------------------------------------------------------------
-  // POINTERS
-  // ---------------------------------------------------------------------------
-  reg     [THREADS*POS_W-1:0] tail_reg;
-  reg     [THREADS*POS_W-1:0] commit_reg;
-  reg     [THREADS*POS_W-1:0] tail_cur;
-  reg     [THREADS*POS_W-1:0] commit_cur;
-  reg     [      THREADS-1:0] ahead_reg;  // an AMO or SC left before its commit
-  wire    [THREADS*POS_W-1:0] head;
-  wire    [      THREADS-1:0] ahead_set;
-  wire    [            N-1:0] drain_free;
-  wire    [            N-1:0] drain_start;
-  reg     [    THREADS*7-1:0] sq_free;
-
-  integer                     t;
-  always @(*) begin
-    for (t = 0; t < THREADS; t = t + 1) begin
-      tail_cur[t*POS_W+:POS_W]   = part_reset[t] ? {1'b0, part_base[t*ID_W+:ID_W]} : tail_reg[t*POS_W+:POS_W];
-      commit_cur[t*POS_W+:POS_W] = part_reset[t] ? {1'b0, part_base[t*ID_W+:ID_W]} : commit_reg[t*POS_W+:POS_W];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // PADDED READS
   // ---------------------------------------------------------------------------
-  // Every vector that this queue or its drain and forwarding units read by an entry or thread
-  // number is padded here with zeros to every value of the number, so that no read past the end
-  // gives x.
+  // Every vector that this queue or one of its units reads by an entry or thread number is padded
+  // here, once, with zeros to every value of the number, so that no read past the end gives x.
   localparam IDS = 1 << ID_W;
   localparam TIDS = 1 << `LVL_TID_W;
   localparam PAD = IDS - N;
   localparam TPAD = TIDS - THREADS;
 
-  wire    [              IDS-1:0] valid_rd = {{PAD{1'b0}}, ent_valid_reg};
-  wire    [              IDS-1:0] wrap_rd = {{PAD{1'b0}}, ent_wrap_reg};
-  wire    [              IDS-1:0] committed_rd = {{PAD{1'b0}}, ent_committed_reg};
-  wire    [              IDS-1:0] started_rd = {{PAD{1'b0}}, ent_started_reg};
-  wire    [              IDS-1:0] split_rd = {{PAD{1'b0}}, ent_split_reg};
-  wire    [              IDS-1:0] addr_done_rd = {{PAD{1'b0}}, ent_addr_done_reg};
-  wire    [              IDS-1:0] data_ready_rd = {{PAD{1'b0}}, ent_data_ready_reg};
-  wire    [              IDS-1:0] mmio_rd = {{PAD{1'b0}}, ent_mmio_reg};
-  wire    [              IDS-1:0] err_rd = {{PAD{1'b0}}, ent_err_reg};
-  wire    [              IDS-1:0] part0_rd = {{PAD{1'b0}}, ent_part0_reg};
-  wire    [              IDS-1:0] amosc_rd = {{PAD{1'b0}}, ent_is_amosc};
-  wire    [   IDS*`LVL_TID_W-1:0] tid_rd = {{(PAD * `LVL_TID_W) {1'b0}}, ent_tid_reg};
-  wire    [    IDS*`LVL_OP_W-1:0] op_rd = {{(PAD * `LVL_OP_W) {1'b0}}, ent_op_reg};
-  wire    [  IDS*`LVL_SIZE_W-1:0] size_rd = {{(PAD * `LVL_SIZE_W) {1'b0}}, ent_size_reg};
-  wire    [   IDS*`LVL_AMO_W-1:0] amo_rd = {{(PAD * `LVL_AMO_W) {1'b0}}, ent_amo_reg};
-  wire    [   IDS*`LVL_ROB_W-1:0] rob_rd = {{(PAD * `LVL_ROB_W) {1'b0}}, ent_rob_reg};
-  wire    [   IDS*`LVL_PCH_W-1:0] pch_rd = {{(PAD * `LVL_PCH_W) {1'b0}}, ent_pch_reg};
-  wire    [    IDS*`LVL_XLEN-1:0] data_rd = {{(PAD * `LVL_XLEN) {1'b0}}, ent_data_reg};
-  wire    [            IDS*3-1:0] offset_rd = {{(PAD * 3) {1'b0}}, ent_offset_reg};
-  wire    [  IDS*`LVL_WORD_W-1:0] word0_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word0_reg};
-  wire    [  IDS*`LVL_WORD_W-1:0] word1_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word1_reg};
-  wire    [  IDS*`LVL_MASK_W-1:0] mask0_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask0_reg};
-  wire    [  IDS*`LVL_MASK_W-1:0] mask1_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask1_reg};
+  wire [            IDS-1:0] valid_rd = {{PAD{1'b0}}, ent_valid_reg};
+  wire [            IDS-1:0] wrap_rd = {{PAD{1'b0}}, ent_wrap_reg};
+  wire [            IDS-1:0] committed_rd = {{PAD{1'b0}}, ent_committed_reg};
+  wire [            IDS-1:0] started_rd = {{PAD{1'b0}}, ent_started_reg};
+  wire [            IDS-1:0] split_rd = {{PAD{1'b0}}, ent_split_reg};
+  wire [            IDS-1:0] addr_done_rd = {{PAD{1'b0}}, ent_addr_done_reg};
+  wire [            IDS-1:0] data_ready_rd = {{PAD{1'b0}}, ent_data_ready_reg};
+  wire [            IDS-1:0] mmio_rd = {{PAD{1'b0}}, ent_mmio_reg};
+  wire [            IDS-1:0] err_rd = {{PAD{1'b0}}, ent_err_reg};
+  wire [            IDS-1:0] part0_rd = {{PAD{1'b0}}, ent_part0_reg};
+  wire [            IDS-1:0] amosc_rd = {{PAD{1'b0}}, ent_is_amosc};
+  wire [ IDS*`LVL_TID_W-1:0] tid_rd = {{(PAD * `LVL_TID_W) {1'b0}}, ent_tid_reg};
+  wire [  IDS*`LVL_OP_W-1:0] op_rd = {{(PAD * `LVL_OP_W) {1'b0}}, ent_op_reg};
+  wire [IDS*`LVL_SIZE_W-1:0] size_rd = {{(PAD * `LVL_SIZE_W) {1'b0}}, ent_size_reg};
+  wire [ IDS*`LVL_AMO_W-1:0] amo_rd = {{(PAD * `LVL_AMO_W) {1'b0}}, ent_amo_reg};
+  wire [ IDS*`LVL_ROB_W-1:0] rob_rd = {{(PAD * `LVL_ROB_W) {1'b0}}, ent_rob_reg};
+  wire [ IDS*`LVL_PCH_W-1:0] pch_rd = {{(PAD * `LVL_PCH_W) {1'b0}}, ent_pch_reg};
+  wire [  IDS*`LVL_XLEN-1:0] data_rd = {{(PAD * `LVL_XLEN) {1'b0}}, ent_data_reg};
+  wire [          IDS*3-1:0] offset_rd = {{(PAD * 3) {1'b0}}, ent_offset_reg};
+  wire [IDS*`LVL_WORD_W-1:0] word0_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word0_reg};
+  wire [IDS*`LVL_WORD_W-1:0] word1_rd = {{(PAD * `LVL_WORD_W) {1'b0}}, ent_word1_reg};
+  wire [IDS*`LVL_MASK_W-1:0] mask0_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask0_reg};
+  wire [IDS*`LVL_MASK_W-1:0] mask1_rd = {{(PAD * `LVL_MASK_W) {1'b0}}, ent_mask1_reg};
 
-  wire    [       TIDS*POS_W-1:0] tail_rd = {{(TPAD * POS_W) {1'b0}}, tail_cur};
-  wire    [       TIDS*POS_W-1:0] commit_rd = {{(TPAD * POS_W) {1'b0}}, commit_cur};
-  wire    [       TIDS*POS_W-1:0] head_rd = {{(TPAD * POS_W) {1'b0}}, head};
-  wire    [        TIDS*ID_W-1:0] base_rd = {{(TPAD * ID_W) {1'b0}}, part_base};
-  wire    [           TIDS*7-1:0] size_part_rd = {{(TPAD * 7) {1'b0}}, part_size};
-  wire    [           TIDS*7-1:0] free_rd = {{(TPAD * 7) {1'b0}}, sq_free};
-  wire    [             TIDS-1:0] ahead_rd = {{TPAD{1'b0}}, ahead_reg};
-  wire    [             TIDS-1:0] turn_valid_rd = {{TPAD{1'b0}}, s_turn_valid};
-  wire    [  TIDS*`LVL_ROB_W-1:0] turn_rob_rd = {{(TPAD * `LVL_ROB_W) {1'b0}}, s_turn_rob};
+  wire [     TIDS*POS_W-1:0] head_rd = {{(TPAD * POS_W) {1'b0}}, head};
+  wire [      TIDS*ID_W-1:0] base_rd = {{(TPAD * ID_W) {1'b0}}, part_base};
+  wire [         TIDS*7-1:0] size_part_rd = {{(TPAD * 7) {1'b0}}, part_size};
+  wire [         TIDS*7-1:0] free_rd = {{(TPAD * 7) {1'b0}}, sq_free};
+  wire [           TIDS-1:0] turn_valid_rd = {{TPAD{1'b0}}, s_turn_valid};
+  wire [TIDS*`LVL_ROB_W-1:0] turn_rob_rd = {{(TPAD * `LVL_ROB_W) {1'b0}}, s_turn_rob};
 
   // ---------------------------------------------------------------------------
-  // DISPATCH
+  // POINTER UNIT
   // ---------------------------------------------------------------------------
-  reg     [      `LVL_DISP_W-1:0] disp_sq;
-  reg     [`LVL_DISP_W*POS_W-1:0] disp_pos;
-  reg     [                  2:0] disp_count;
-  reg     [            POS_W-1:0] disp_tail;
-  reg     [             ID_W-1:0] disp_base;
-  reg     [                  6:0] disp_size;
-  integer                         k;
-  always @(*) begin
-    disp_tail  = tail_rd[s_disp_tid*POS_W+:POS_W];
-    disp_base  = base_rd[s_disp_tid*ID_W+:ID_W];
-    disp_size  = size_part_rd[s_disp_tid*7+:7];
-    disp_count = 3'd0;
-    disp_pos   = {`LVL_DISP_W * POS_W{1'b0}};
-    for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
-      disp_sq[k] = s_disp_valid[k] &&
-                   ((s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_STORE) ||
-                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_SC) ||
-                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_AMO) ||
-                    (s_disp_op[k*`LVL_OP_W+:`LVL_OP_W] == `LVL_OP_FENCE));
-      disp_pos[k*POS_W+:POS_W] = pos_add(disp_tail, {4'd0, disp_count}, disp_base, disp_size);
-      if (disp_sq[k]) disp_count = disp_count + 3'd1;
-    end
-  end
+  lvl_sq_ptr #(
+      .THREADS   (THREADS),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_ptr (
+      .clk              (clk),
+      .rst              (rst),
+      .s_disp_valid     (s_disp_valid),
+      .s_disp_tid       (s_disp_tid),
+      .s_disp_op        (s_disp_op),
+      .s_part_base      (base_rd),
+      .s_part_size      (size_part_rd),
+      .s_part_upd       (s_alloc_sq_part_upd),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_tid     (s_commit_tid),
+      .s_commit_sq_count(s_commit_sq_count),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_tid      (s_flush_tid),
+      .s_flush_rob      (s_flush_rob),
+      .s_ent_valid      (ent_valid_reg),
+      .s_ent_wrap       (ent_wrap_reg),
+      .s_ent_committed  (ent_committed_reg),
+      .s_ent_started    (ent_started_reg),
+      .s_ent_tid        (ent_tid_reg),
+      .s_ent_rob        (ent_rob_reg),
+      .s_head           (head),
+      .s_ahead_set      (ahead_set),
+      .m_part_reset     (part_reset),
+      .m_tail           (m_sq_tail),
+      .m_tail_raw       (m_sq_tail_raw),
+      .m_disp_sq        (disp_sq),
+      .m_disp_pos       (disp_pos),
+      .m_flush_kill     (flush_kill),
+      .m_commit_set     (commit_set),
+      .m_part_free      (sq_free)
+  );
 
-  // ---------------------------------------------------------------------------
-  // FLUSH
-  // ---------------------------------------------------------------------------
-  reg [N-1:0] flush_kill;
-  reg [  6:0] flush_count;
-  always @(*) begin
-    flush_count = 7'd0;
-    for (e = 0; e < N; e = e + 1) begin
-      flush_kill[e] = s_flush_valid && ent_valid_reg[e] && !ent_committed_reg[e] && !ent_started_reg[e] &&
-                      (ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W] == s_flush_tid) &&
-                      `LVL_ROB_YOUNGER_EQ(
-          ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W], s_flush_rob);
-      flush_count = flush_count + {6'd0, flush_kill[e]};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // COMMIT
-  // ---------------------------------------------------------------------------
-  reg [N-1:0] commit_set;
-  reg [2:0] commit_count;
-  reg [POS_W-1:0] commit_pos;
-  reg [POS_W-1:0] commit_at;
-  always @(*) begin
-    commit_set   = {N{1'b0}};
-    commit_count = 3'd0;
-    commit_pos   = commit_rd[s_commit_tid*POS_W+:POS_W];
-    if (s_commit_valid && (s_commit_sq_count != 3'd0))
-      commit_count = s_commit_sq_count - {2'b00, ahead_rd[s_commit_tid]};
-    for (k = 0; k < `LVL_DISP_W; k = k + 1) begin
-      commit_at = pos_add(commit_pos, k[6:0], base_rd[s_commit_tid*ID_W+:ID_W],
-                          size_part_rd[s_commit_tid*7+:7]);
-      for (e = 0; e < N; e = e + 1)
-      if (k < commit_count && commit_at[ID_W-1:0] == e[ID_W-1:0] &&
-          ent_wrap_reg[e] == commit_at[ID_W])
-        commit_set[e] = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // POINTER UPDATE
-  // ---------------------------------------------------------------------------
-  reg [THREADS*POS_W-1:0] tail_next;
-  reg [THREADS*POS_W-1:0] commit_next;
-  reg [THREADS-1:0] ahead_next;
-  reg [THREADS*7-1:0] free_next;
-  always @(*) begin
-    tail_next   = tail_cur;
-    commit_next = commit_cur;
-    ahead_next  = ahead_reg;
-    for (t = 0; t < THREADS; t = t + 1) begin
-      if (s_disp_tid == t[`LVL_TID_W-1:0] && disp_count != 3'd0)
-        tail_next[t*POS_W+:POS_W] = pos_add(
-          tail_cur[t*POS_W+:POS_W], {4'd0, disp_count}, part_base[t*ID_W+:ID_W], part_size[t*7+:7]
-        );
-      if (s_flush_valid && s_flush_tid == t[`LVL_TID_W-1:0])
-        tail_next[t*POS_W+:POS_W] = pos_sub(
-          tail_cur[t*POS_W+:POS_W], flush_count, part_base[t*ID_W+:ID_W], part_size[t*7+:7]
-        );
-      if (s_commit_valid && s_commit_tid == t[`LVL_TID_W-1:0] && s_commit_sq_count != 3'd0) begin
-        commit_next[t*POS_W+:POS_W] = pos_add(
-          commit_cur[t*POS_W+:POS_W],
-          {
-            4'd0, commit_count
-          },
-          part_base[t*ID_W+:ID_W],
-          part_size[t*7+:7]
-        );
-        ahead_next[t] = 1'b0;
-      end
-
-      // A drained AMO or SC counts as committed at once, and its later commit is absorbed.
-      if (ahead_set[t]) begin
-        commit_next[t*POS_W+:POS_W] =
-            pos_add(commit_cur[t*POS_W+:POS_W], 7'd1, part_base[t*ID_W+:ID_W], part_size[t*7+:7]);
-        ahead_next[t] = 1'b1;
-      end
-      free_next[t*7+:7] = part_size[t*7+:7] -
-          occupancy(head[t*POS_W+:POS_W], tail_cur[t*POS_W+:POS_W], part_size[t*7+:7]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tail_reg   <= {THREADS * POS_W{1'b0}};
-      commit_reg <= {THREADS * POS_W{1'b0}};
-      ahead_reg  <= {THREADS{1'b0}};
-    end else begin
-      tail_reg   <= tail_next;
-      commit_reg <= commit_next;
-      ahead_reg  <= ahead_next;
-    end
-  end
-
-  // Pointer outputs
-  always @(*) begin
-    m_sq_head = head;
-    m_sq_tail = tail_cur;
-    m_sq_tail_raw = tail_reg;
-  end
-
-  // Free entries per thread, for the urgent drain. A restarted partition is empty.
-  reg [THREADS*7-1:0] free_reg;
-  always @(posedge clk) begin
-    if (rst) free_reg <= {THREADS * 7{1'b0}};
-    else free_reg <= free_next;
-  end
-
-  always @(*) begin
-    for (t = 0; t < THREADS; t = t + 1)
-    sq_free[t*7+:7] = part_reset[t] ? part_size[t*7+:7] : free_reg[t*7+:7];
-  end
+  assign m_sq_head = head;
 
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
@@ -662,139 +491,56 @@ module lvl_sq #(
   assign m_sqe_pch  = pch_rd[s_sqe_sq_id*`LVL_PCH_W+:`LVL_PCH_W];
 
   // ---------------------------------------------------------------------------
-  // STORE COMPLETION
+  // REPORTS
   // ---------------------------------------------------------------------------
-  always @(*) begin
-    for (e = 0; e < N; e = e + 1) begin
-      done_pending[e] = ent_valid_reg[e] && ent_is_store[e] && !ent_reported_reg[e] &&
-                        (ent_err_reg[e] || (ent_addr_done_reg[e] && ent_data_ready_reg[e]));
-      // A faulting AMO or SC reports at its turn, where no flush can take it back any more.
-      exc_pending[e] = ent_valid_reg[e] && ent_is_amosc[e] && !ent_reported_reg[e] && ent_err_reg[e] &&
-                       turn_valid_rd[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]] &&
-          (turn_rob_rd[ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W]*`LVL_ROB_W+:`LVL_ROB_W] ==
-           ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W]);
-    end
-    done_take = |(done_pending & ~flush_kill);
-    exc_take  = 1'b0;
-    done_idx  = {ID_W{1'b0}};
-    exc_idx   = {ID_W{1'b0}};
-    for (e = N - 1; e >= 0; e = e - 1) begin
-      if (done_pending[e] && !flush_kill[e]) done_idx = e[ID_W-1:0];
-      if (exc_pending[e] && !flush_kill[e]) exc_idx = e[ID_W-1:0];
-    end
-    if (!res_nonempty && s_amores_ready) exc_take = |(exc_pending & ~flush_kill);
-  end
 
-  // Fields of both reports
-  // The fields are selected by comparing entry numbers rather than by indexing, because an
-  // encoded entry number has room past the end of a queue whose size is no power of two.
-  reg [`LVL_TID_W-1:0] done_tid;
-  reg [`LVL_ROB_W-1:0] done_rob;
-  reg                  done_err;
-  reg [`LVL_EXC_W-1:0] done_cause;
-  reg [ `LVL_XLEN-1:0] done_tval;
-  reg [`LVL_TID_W-1:0] exc_tid;
-  reg [`LVL_ROB_W-1:0] exc_rob;
-  reg [`LVL_EXC_W-1:0] exc_cause;
-  reg [ `LVL_XLEN-1:0] exc_tval;
-  always @(*) begin
-    done_tid   = {`LVL_TID_W{1'b0}};
-    done_rob   = {`LVL_ROB_W{1'b0}};
-    done_err   = 1'b0;
-    done_cause = {`LVL_EXC_W{1'b0}};
-    done_tval  = {`LVL_XLEN{1'b0}};
-    exc_tid    = {`LVL_TID_W{1'b0}};
-    exc_rob    = {`LVL_ROB_W{1'b0}};
-    exc_cause  = {`LVL_EXC_W{1'b0}};
-    exc_tval   = {`LVL_XLEN{1'b0}};
-    for (e = 0; e < N; e = e + 1) begin
-      if (done_idx == e[ID_W-1:0]) begin
-        done_tid   = ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W];
-        done_rob   = ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W];
-        done_err   = ent_err_reg[e];
-        done_cause = ent_cause_reg[e*`LVL_EXC_W+:`LVL_EXC_W];
-        done_tval  = ent_data_reg[e*`LVL_XLEN+:`LVL_XLEN];
-      end
-      if (exc_idx == e[ID_W-1:0]) begin
-        exc_tid   = ent_tid_reg[e*`LVL_TID_W+:`LVL_TID_W];
-        exc_rob   = ent_rob_reg[e*`LVL_ROB_W+:`LVL_ROB_W];
-        exc_cause = ent_cause_reg[e*`LVL_EXC_W+:`LVL_EXC_W];
-        exc_tval  = ent_data_reg[e*`LVL_XLEN+:`LVL_XLEN];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) m_stdone_valid <= 1'b0;
-    else m_stdone_valid <= done_take;
-    m_stdone_tid   <= done_tid;
-    m_stdone_rob   <= done_rob;
-    m_stdone_exc   <= done_err;
-    m_stdone_cause <= done_cause;
-    m_stdone_tval  <= done_tval;
-  end
-
-  // ---------------------------------------------------------------------------
-  // ATOMIC RESULTS
-  // ---------------------------------------------------------------------------
-  // At most one started AMO or SC per thread waits here, so the queue never overflows.
-  wire                  drain_res_valid;
-  wire [`LVL_TID_W-1:0] drain_res_tid;
-  wire [`LVL_ROB_W-1:0] drain_res_rob;
-  wire [ `LVL_XLEN-1:0] drain_res_data;
-  wire                  drain_res_exc;
-  wire [     RES_W-1:0] res_head = res_queue_reg[RES_W-1:0];
-
-  // The started AMO or SC is its thread's head until its result frees it. A faulting one carries
-  // its virtual address in the data field.
-  reg  [      ID_W-1:0] res_idx;
-  reg  [ VA_KEEP_W-1:0] res_va_high;
-  reg  [ `LVL_XLEN-1:0] res_value;
-  always @(*) begin
-    res_idx     = head_rd[drain_res_tid*POS_W+:ID_W];
-    res_va_high = word1_rd[res_idx*`LVL_WORD_W+:VA_KEEP_W];
-    if (drain_res_exc)
-      res_value = {
-        {(`LVL_XLEN - VA_LOW_W - VA_KEEP_W) {res_va_high[VA_KEEP_W-1]}},
-        res_va_high,
-        word0_rd[res_idx*`LVL_WORD_W+:VA_LOW_W-3],
-        offset_rd[res_idx*3+:3]
-      };
-    else res_value = drain_res_data;
-  end
-
-  wire [`LVL_XLEN-1:0] res_head_value = res_head[`LVL_TID_W+`LVL_ROB_W+:`LVL_XLEN];
-  wire [`LVL_XLEN-1:0] res_head_tval = res_head[RES_W-1] ? res_head_value : {`LVL_XLEN{1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) res_count_reg <= 3'd0;
-    else res_count_reg <= res_count_reg + {2'b00, drain_res_valid} - {2'b00, res_take};
-    if (res_take) res_queue_reg <= {{RES_W{1'b0}}, res_queue_reg[RES_DEPTH*RES_W-1:RES_W]};
-    if (drain_res_valid)
-      res_queue_reg[res_fill*RES_W+:RES_W] <= {
-        drain_res_exc, res_value, drain_res_rob, drain_res_tid
-      };
-  end
-
-  always @(posedge clk) begin
-    if (rst) m_amores_valid <= 1'b0;
-    else m_amores_valid <= res_take || exc_take;
-    if (res_take) begin
-      m_amores_tid   <= res_head[`LVL_TID_W-1:0];
-      m_amores_rob   <= res_head[`LVL_TID_W+:`LVL_ROB_W];
-      m_amores_data  <= res_head_value;
-      m_amores_exc   <= res_head[RES_W-1];
-      m_amores_cause <= `LVL_EXC_ST_ACCESS;
-      m_amores_tval  <= res_head_tval;
-    end else begin
-      m_amores_tid   <= exc_tid;
-      m_amores_rob   <= exc_rob;
-      m_amores_data  <= {`LVL_XLEN{1'b0}};
-      m_amores_exc   <= 1'b1;
-      m_amores_cause <= exc_cause;
-      m_amores_tval  <= exc_tval;
-    end
-  end
+  lvl_sq_report #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_report (
+      .clk             (clk),
+      .rst             (rst),
+      .s_ent_valid     (ent_valid_reg),
+      .s_ent_store     (ent_is_store),
+      .s_ent_amosc     (ent_is_amosc),
+      .s_ent_reported  (ent_reported_reg),
+      .s_ent_err       (ent_err_reg),
+      .s_ent_addr_done (ent_addr_done_reg),
+      .s_ent_data_ready(ent_data_ready_reg),
+      .s_ent_tid       (ent_tid_reg),
+      .s_ent_rob       (ent_rob_reg),
+      .s_ent_cause     (ent_cause_reg),
+      .s_ent_data      (ent_data_reg),
+      .s_ent_word0     (word0_rd),
+      .s_ent_word1     (word1_rd),
+      .s_ent_offset    (offset_rd),
+      .s_flush_kill    (flush_kill),
+      .s_turn_valid    (turn_valid_rd),
+      .s_turn_rob      (turn_rob_rd),
+      .s_head          (head_rd),
+      .s_res_valid     (drain_res_valid),
+      .s_res_tid       (drain_res_tid),
+      .s_res_rob       (drain_res_rob),
+      .s_res_data      (drain_res_data),
+      .s_res_exc       (drain_res_exc),
+      .m_done_take     (done_take),
+      .m_done_idx      (done_idx),
+      .m_exc_take      (exc_take),
+      .m_exc_idx       (exc_idx),
+      .m_stdone_valid  (m_stdone_valid),
+      .m_stdone_tid    (m_stdone_tid),
+      .m_stdone_rob    (m_stdone_rob),
+      .m_stdone_exc    (m_stdone_exc),
+      .m_stdone_cause  (m_stdone_cause),
+      .m_stdone_tval   (m_stdone_tval),
+      .m_amores_valid  (m_amores_valid),
+      .m_amores_tid    (m_amores_tid),
+      .m_amores_rob    (m_amores_rob),
+      .m_amores_data   (m_amores_data),
+      .m_amores_exc    (m_amores_exc),
+      .m_amores_cause  (m_amores_cause),
+      .m_amores_tval   (m_amores_tval),
+      .s_amores_ready  (s_amores_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // FORWARDING

@@ -39,6 +39,8 @@ rtl/lvl_sq_drain.v
 rtl/lvl_sq_fwd.v
 rtl/lvl_sq_group.v
 rtl/lvl_sq_pick.v
+rtl/lvl_sq_ptr.v
+rtl/lvl_sq_report.v
 rtl/lvl_sq_write.v
 rtl/lvl_st_pipe.v
 rtl/lvl_top.v

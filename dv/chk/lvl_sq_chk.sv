@@ -225,5 +225,6 @@ bind lvl_sq lvl_sq_chk #(
     .SQ_ENTRIES(SQ_ENTRIES)
 ) u_lvl_sq_chk (
     .lk_locked(u_drain.u_group.sl_locked),
+    .res_count_reg(u_report.res_count_reg),
     .*
 );

@@ -6,5 +6,7 @@ rtl/lvl_sq_group.v
 rtl/lvl_sq_drain.v
 rtl/lvl_sq_write.v
 rtl/lvl_sq_pick.v
+rtl/lvl_sq_ptr.v
+rtl/lvl_sq_report.v
 dv/chk/lvl_sq_chk.sv
 dv/unit/sq/tb_sq_tval.sv
