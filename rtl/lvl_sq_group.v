@@ -2,8 +2,7 @@
 `include "lvl_defs.vh"
 
 module lvl_sq_group #(
-    parameter THREADS    = 4,
-    parameter SQ_ENTRIES = 48
+    parameter THREADS = 4
 ) (
     input wire clk,
     input wire rst,
@@ -34,9 +33,9 @@ module lvl_sq_group #(
     output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
     output wire                     m_cancel_start_part,
 
-    // entry data and partitions
-    input wire [SQ_ENTRIES*`LVL_XLEN-1:0] s_ent_data,
-    input wire [           THREADS*7-1:0] s_part_free,
+    // entry data and partitions, padded to every entry and thread number
+    input wire [(1<<`LVL_SQ_ID_W)*`LVL_XLEN-1:0] s_ent_data,
+    input wire [          (1<<`LVL_TID_W)*7-1:0] s_part_free,
 
     // third tag copy
     output reg                              m_t3q_valid,
@@ -131,13 +130,6 @@ module lvl_sq_group #(
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
 
-  // Thread numbers widened to integers, so that every thread count indexes its vectors without
-  // truncation.
-  function integer thread;
-    input [`LVL_TID_W-1:0] index;
-    thread = {{(32 - `LVL_TID_W) {1'b0}}, index};
-  endfunction
-
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
@@ -147,16 +139,10 @@ module lvl_sq_group #(
     input [`LVL_MASK_W-1:0] mask;
     integer b;
     begin
+      byte_mask = {XLEN{1'b0}};
       for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
     end
   endfunction
-
-  // Entry and thread numbers past the queue read zeros, so that an index of any value reads a
-  // defined field.
-  localparam ENTRY_IDS = 1 << ID_W;
-  localparam THREAD_IDS = 1 << `LVL_TID_W;
-  wire [ENTRY_IDS*XLEN-1:0] ent_data = {{(ENTRY_IDS - SQ_ENTRIES) * XLEN{1'b0}}, s_ent_data};
-  wire [THREAD_IDS-1:0] cancel_all = {{(THREAD_IDS - THREADS) {1'b0}}, m_cancel};
 
   integer s;
   integer j;
@@ -199,7 +185,8 @@ module lvl_sq_group #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       sl_busy[s]   = sl_state_reg[s] != S_IDLE;
       sl_locked[s] = (sl_state_reg[s] != S_IDLE) && (sl_state_reg[s] != S_LOOK);
-      if (sl_busy[s]) m_busy[thread(sl_tid_reg[s])] = 1'b1;
+      for (j = 0; j < THREADS; j = j + 1)
+      if (sl_busy[s] && sl_tid_reg[s] == j[`LVL_TID_W-1:0]) m_busy[j] = 1'b1;
     end
   end
 
@@ -260,7 +247,7 @@ module lvl_sq_group #(
       cum   = {XLEN{1'b0}};
       cmask = {`LVL_MASK_W{1'b0}};
       for (j = 0; j <= u; j = j + 1) begin
-        unit_data = ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
+        unit_data = s_ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
         if (j < fill_count && fill_bank[j*3+:3] == fill_bank[u*3+:3]) begin
           cum = (cum & ~byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W])) |
               (unit_data & byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W]));
@@ -581,9 +568,8 @@ module lvl_sq_group #(
   wire rd_denied = (m_drb_rd_halves != {HALVES{1'b0}}) && !rd_granted;
 
   lvl_sq_write #(
-      .THREADS(THREADS),
-      .SLOTS  (SLOTS),
-      .UNITS  (UNITS)
+      .SLOTS(SLOTS),
+      .UNITS(UNITS)
   ) u_write (
       .clk            (clk),
       .rst            (rst),
@@ -660,6 +646,62 @@ module lvl_sq_group #(
   assign m_cancel_start      = tag_start;
   assign m_cancel_start_part = tag_start_part;
 
+  // A miss in D2 cancels its thread's new group as well.
+  reg new_cancelled;
+  always @(*) begin
+    new_cancelled = 1'b0;
+    for (s = 0; s < THREADS; s = s + 1)
+    if (s_new_tid == s[`LVL_TID_W-1:0]) new_cancelled = m_cancel[s];
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLOT STEPS
+  // ---------------------------------------------------------------------------
+  // The next state and write pointer of each slot start from the current ones. Written in the
+  // clocked case, the state took an x default where it holds, and so left x in the reference.
+  reg [SLOTS*4-1:0] state_next;
+  reg [SLOTS*3-1:0] wptr_next;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      state_next[s*4+:4] = sl_state_reg[s];
+      wptr_next[s*3+:3]  = sl_wptr_reg[s];
+      case (sl_state_reg[s])
+        S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) state_next[s*4+:4] = S_TAG;
+        S_TAG: begin
+          if (sl_kind_reg[s] == K_SC && !s_sc_ok) state_next[s*4+:4] = S_FAIL;
+          else if (!tag_unique) state_next[s*4+:4] = S_IDLE;
+          else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
+            state_next[s*4+:4] = (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
+          else state_next[s*4+:4] = S_WRITE;
+        end
+        S_RDREQ: if (rd_granted && rd_slot == s[2:0]) state_next[s*4+:4] = S_RD1;
+        S_RD1:   state_next[s*4+:4] = S_RD2;
+        S_RD2: begin
+          if (sl_kind_reg[s] == K_AMO) state_next[s*4+:4] = S_CALC;
+          else if (wa_slot == s[2:0] && wa_go) begin
+            wptr_next[s*3+:3]  = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+            state_next[s*4+:4] = wa_done ? S_LAST : S_WRITE;
+          end else if (wb_slot == s[2:0] && wb_go) begin
+            wptr_next[s*3+:3]  = sl_wptr_reg[s] + 3'd1;
+            state_next[s*4+:4] = wb_done ? S_LAST : S_WRITE;
+          end else state_next[s*4+:4] = S_WRITE;
+        end
+        S_CALC:  state_next[s*4+:4] = S_WRITE;
+        S_WRITE:
+        if (wa_slot == s[2:0] && wa_go) begin
+          wptr_next[s*3+:3] = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
+          if (wa_done) state_next[s*4+:4] = S_LAST;
+        end else if (wb_slot == s[2:0] && wb_go) begin
+          wptr_next[s*3+:3] = sl_wptr_reg[s] + 3'd1;
+          if (wb_done) state_next[s*4+:4] = S_LAST;
+        end
+        S_LAST:  state_next[s*4+:4] = S_IDLE;
+        S_FAIL:  if (wa_fail && wa_slot == s[2:0]) state_next[s*4+:4] = S_IDLE;
+        default: ;
+      endcase
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // SLOT UPDATE
   // ---------------------------------------------------------------------------
@@ -673,61 +715,33 @@ module lvl_sq_group #(
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (sl_fresh_reg[s]) sl_fresh_reg[s] <= 1'b0;
-        case (sl_state_reg[s])
-          S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) sl_state_reg[s] <= S_TAG;
-          S_TAG: begin
-            sl_way_reg[s] <= tag_way;
-            if (sl_kind_reg[s] == K_SC && !s_sc_ok) sl_state_reg[s] <= S_FAIL;
-            else if (!tag_unique) sl_state_reg[s] <= S_IDLE;
-            else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
-              sl_state_reg[s] <= (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
-            else sl_state_reg[s] <= S_WRITE;
-          end
-          S_RDREQ: if (rd_granted && rd_slot == s[2:0]) sl_state_reg[s] <= S_RD1;
-          S_RD1:   sl_state_reg[s] <= S_RD2;
-          S_RD2: begin
-            sl_data_reg[s] <= merged;
-            sl_old_reg[s]  <= s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN];
-            if (sl_kind_reg[s] == K_AMO) sl_state_reg[s] <= S_CALC;
-            else if (wa_slot == s[2:0] && wa_go) begin
-              sl_wptr_reg[s]  <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-              sl_state_reg[s] <= wa_done ? S_LAST : S_WRITE;
-            end else if (wb_slot == s[2:0] && wb_go) begin
-              sl_wptr_reg[s]  <= sl_wptr_reg[s] + 3'd1;
-              sl_state_reg[s] <= wb_done ? S_LAST : S_WRITE;
-            end else sl_state_reg[s] <= S_WRITE;
-          end
-          S_CALC: begin
-            sl_data_reg[s][XLEN-1:0] <= calc_new_lanes;
-            sl_old_reg[s] <= calc_result;
-            sl_state_reg[s] <= S_WRITE;
-          end
-          S_WRITE:
-          if (wa_slot == s[2:0] && wa_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-            if (wa_done) sl_state_reg[s] <= S_LAST;
-          end else if (wb_slot == s[2:0] && wb_go) begin
-            sl_wptr_reg[s] <= sl_wptr_reg[s] + 3'd1;
-            if (wb_done) sl_state_reg[s] <= S_LAST;
-          end
-          S_LAST:  sl_state_reg[s] <= S_IDLE;
-          S_FAIL:  if (wa_fail && wa_slot == s[2:0]) sl_state_reg[s] <= S_IDLE;
-          default: ;
-        endcase
+        sl_state_reg[s] <= state_next[s*4+:4];
+        sl_wptr_reg[s]  <= wptr_next[s*3+:3];
+        if (sl_state_reg[s] == S_TAG) sl_way_reg[s] <= tag_way;
 
         // Fresh slot fill
         if (sl_fresh_reg[s]) begin
-          sl_data_reg[s] <= fill_data;
           sl_cmask_reg[s] <= fill_cmask;
           sl_rdneed_reg[s] <= fill_rdneed;
           sl_wrhalves_reg[s] <= fill_wrhalves;
         end
 
+        // Group data and old word
+        // Each is one select under one enable. Written in the state case, they took an x default
+        // in the states that keep them, and so left x in the equivalence reference.
+        if (sl_fresh_reg[s] || sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
+          sl_data_reg[s] <= sl_fresh_reg[s] ? fill_data :
+                            (sl_state_reg[s] == S_RD2) ? merged :
+                            {sl_data_reg[s][UNITS*XLEN-1:XLEN], calc_new_lanes};
+        if (sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
+          sl_old_reg[s] <= (sl_state_reg[s] == S_RD2) ? s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN] :
+                                                        calc_result;
+
         if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;
       end
 
       // Slot allocation from D0
-      if (s_new_valid && !cancel_all[thread(s_new_tid)]) begin
+      if (s_new_valid && !new_cancelled) begin
         sl_state_reg[free_slot] <= s_new_fail ? S_FAIL : S_LOOK;
         sl_fresh_reg[free_slot] <= !s_new_fail;
         sl_tid_reg[free_slot] <= s_new_tid;
