@@ -271,8 +271,9 @@ module lvl_csr #(
       pf_clear_reg <= {THREADS{1'b0}};
       mmio_write_reg <= 1'b0;
     end else begin
-      for (t = 0; t < THREADS; t = t + 1)
-      pf_clear_reg[t] <= pf_ctrl_taken && pf_ctrl_write[t*CTRL_W+:CTRL_W] != pf_ctrl_reg[t*CTRL_W+:CTRL_W];
+      for (t = 0; t < THREADS; t = t + 1) begin
+        pf_clear_reg[t] <= pf_ctrl_taken && pf_ctrl_write[t*CTRL_W+:CTRL_W] != pf_ctrl_reg[t*CTRL_W+:CTRL_W];
+      end
       if (pf_ctrl_taken) begin
         pf_ctrl_reg <= pf_ctrl_write;
         pf_reserve_reg <= pf_reserve_write;

@@ -136,9 +136,10 @@ module lvl_pf #(
     // records ahead, which write the table while this one reads it, because
     // the read in the next stage comes before a 64-bit compare.
     for (p = 0; p < 2; p = p + 1) begin
-      for (e = 0; e < ENTRIES; e = e + 1)
-      rec_sel[p*ENTRIES+e] = {s_pft_tid[p*TID_W+:TID_W], s_pft_pch[p*`LVL_PCH_W+:IDX_W]} ==
-            e[ENT_W-1:0];
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        rec_sel[p*ENTRIES+e] = {s_pft_tid[p*TID_W+:TID_W], s_pft_pch[p*`LVL_PCH_W+:IDX_W]} ==
+              e[ENT_W-1:0];
+      end
       for (e = 0; e < 2; e = e + 1)
       rec_fwd[p*2+e] = rec_valid_reg[e] &&
             s_pft_tid[p*TID_W+:TID_W] == rec_tid_reg[e*TID_W+:TID_W] &&
@@ -457,8 +458,9 @@ module lvl_pf #(
     tgt_stride_reg <= upd_stride_tgt;
     tgt_tid_reg <= upd_tid_reg;
     tgt_delta_reg <= upd_delta;
-    for (p = 0; p < 2; p = p + 1)
-    tgt_vline_reg[p*VLINE_W+:VLINE_W] <= upd_va_reg[p*XLEN+LINE_OFF_W+:VLINE_W];
+    for (p = 0; p < 2; p = p + 1) begin
+      tgt_vline_reg[p*VLINE_W+:VLINE_W] <= upd_va_reg[p*XLEN+LINE_OFF_W+:VLINE_W];
+    end
     tgt_page_reg <= upd_page_reg;
     tgt_pgsz_reg <= upd_pgsz_reg;
     tgt_sel_reg <= upd_sel_reg;
