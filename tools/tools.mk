@@ -15,7 +15,7 @@ $(VERILATOR) --lint-only -Wall -Irtl $(3) --top-module $(2) -f $(1) dv/lint/waiv
 endef
 
 define lint_slang
-$(SLANG) --quiet -Irtl $(3) --top $(2) -f $(1)
+$(SLANG) --quiet -Wincomplete-return -Wmisleading-indentation -Werror -Irtl $(3) --top $(2) -f $(1)
 endef
 
 define elab_chip
