@@ -18,6 +18,15 @@ module lvl_miss_formal (
     input logic [              2:0] own_line,
     input logic                     pf_valid,
     input logic [              2:0] pf_line,
+    input logic                     pfq_valid,
+    input logic [              2:0] pfq_line,
+    input logic                     pfq_cancel,
+    input logic [`LVL_MSHR_ID_W-1:0] pfq_reserve,
+    input logic [  2*`LVL_PA_W-1:0] mmio_base,
+    input logic [  2*`LVL_PA_W-1:0] mmio_mask,
+    input logic [              1:0] mmio_en,
+    input logic [`LVL_MAX_THREADS-1:0] resv_valid,
+    input logic [3*`LVL_MAX_THREADS-1:0] resv_line,
     input logic [              5:0] lk_valid,
     input logic [             17:0] lk_line,
 
@@ -122,9 +131,20 @@ module lvl_miss_formal (
   // MISS HANDLING
   // ---------------------------------------------------------------------------
   logic [6*LINE_W-1:0] lk_line_full;
+  logic [`LVL_MAX_THREADS*LINE_W-1:0] resv_line_full;
   always_comb begin
     for (int s = 0; s < 6; s++) lk_line_full[s*LINE_W+:LINE_W] = line_of(lk_line[s*3+:3]);
+    for (int t = 0; t < `LVL_MAX_THREADS; t++) resv_line_full[t*LINE_W+:LINE_W] = line_of(resv_line[t*3+:3]);
   end
+
+  logic [3:0] mr_status;
+  logic [2*`LVL_MSHR_ID_W-1:0] mr_id;
+  logic mg_valid;
+  logic [`LVL_MSHR_ID_W-1:0] mg_mshr_id;
+  logic pfq_sent;
+  logic [1:0] pfq_useful;
+  logic fil_valid;
+  logic fil_pf;
 
   lvl_miss #(
       .THREADS     (2),
@@ -139,8 +159,8 @@ module lvl_miss_formal (
       .s_mq_set       ('0),
       .s_mq_lq_id     ('0),
       .s_mq_tid       ('0),
-      .m_mr_status    (),
-      .m_mr_id        (),
+      .m_mr_status    (mr_status),
+      .m_mr_id        (mr_id),
       .s_ldt_tags     ({tags_of(ldt_tag_bit), tags_of(ldt_tag_bit)}),
       .s_ldt_state    (ldt_state),
       .s_ldt_plru     (ldt_plru),
@@ -149,9 +169,9 @@ module lvl_miss_formal (
       .s_mw_lq_id     (mw_lq_id),
       .s_mw_line      (line_of(mw_line)),
       .s_mw_set       ('0),
-      .m_mg_valid     (),
+      .m_mg_valid     (mg_valid),
       .m_mg_lq_id     (),
-      .m_mg_mshr_id   (),
+      .m_mg_mshr_id   (mg_mshr_id),
       .s_own_valid    (own_valid),
       .s_own_line     (line_of(own_line)),
       .s_own_set      ('0),
@@ -160,18 +180,18 @@ module lvl_miss_formal (
       .m_own_id       (),
       .s_pf_valid     (pf_valid),
       .s_pf_line      (line_of(pf_line)),
-      .s_pfq_valid    (1'b0),
-      .s_pfq_line     ('0),
+      .s_pfq_valid    (pfq_valid),
+      .s_pfq_line     (line_of(pfq_line)),
       .m_pfq_ready    (),
-      .s_pfq_cancel   (1'b0),
-      .s_pfq_reserve  ('0),
-      .s_mmio_base    ('0),
-      .s_mmio_mask    ('0),
-      .s_mmio_en      ('0),
-      .s_resv_valid   ('0),
-      .s_resv_line    ('0),
-      .m_pfq_sent     (),
-      .m_pfq_useful   (),
+      .s_pfq_cancel   (pfq_cancel),
+      .s_pfq_reserve  (pfq_reserve),
+      .s_mmio_base    (mmio_base),
+      .s_mmio_mask    (mmio_mask),
+      .s_mmio_en      (mmio_en),
+      .s_resv_valid   (resv_valid),
+      .s_resv_line    (resv_line_full),
+      .m_pfq_sent     (pfq_sent),
+      .m_pfq_useful   (pfq_useful),
       .s_ucw_valid    (1'b0),
       .s_ucw_addr     ('0),
       .s_ucw_size     ('0),
@@ -234,13 +254,13 @@ module lvl_miss_formal (
       .m_fbw_set      (),
       .m_fbw_way      (),
       .m_fbw_data     (),
-      .m_fil_valid    (),
+      .m_fil_valid    (fil_valid),
       .m_fil_tag_we   (),
       .m_fil_set      (),
       .m_fil_way      (),
       .m_fil_tag      (),
       .m_fil_state    (),
-      .m_fil_pf       (),
+      .m_fil_pf       (fil_pf),
       .m_mrd_valid    (),
       .m_mrd_part     (),
       .m_mrd_set      (),
@@ -364,6 +384,62 @@ module lvl_miss_formal (
   end
 
   // ---------------------------------------------------------------------------
+  // PREFETCH MARK
+  // ---------------------------------------------------------------------------
+  // A marked MSHR sends a GETS, and no load waits on it. A load waits on an
+  // MSHR that it allocated, or that held its line when it joined, from its
+  // answer until the MSHR is freed.
+  localparam ID_W = `LVL_MSHR_ID_W;
+  localparam [1:0] MR_ATTACH = 2'd0;
+  localparam [1:0] MR_ALLOC = 2'd1;
+
+  logic [M-1:0] mark;
+  logic [1:0] cam_hit_reg;  // the load's line had a valid MSHR in its answer cycle
+  logic [2*ID_W-1:0] cam_id_reg;
+  logic mg_reg;
+  logic [ID_W-1:0] mg_id_reg;
+  logic [M-1:0] joined;
+  logic [M-1:0] waiter_reg;
+  assign mark = u_miss.u_mshr.mark_reg;
+
+  always_comb begin
+    joined = '0;
+    for (int p = 0; p < 2; p++) begin
+      automatic logic [1:0] status = mr_status[p*2+:2];
+      automatic logic [ID_W-1:0] id = mr_id[p*ID_W+:ID_W];
+      if (id < ID_W'(M) && (status == MR_ALLOC ||
+          (status == MR_ATTACH && cam_hit_reg[p] && cam_id_reg[p*ID_W+:ID_W] == id)))
+        joined[id[1:0]] = 1'b1;
+    end
+    if (mg_reg && mg_id_reg < ID_W'(M)) joined[mg_id_reg[1:0]] = 1'b1;
+    if (init) joined = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    mg_reg <= mg_valid;
+    mg_id_reg <= mg_mshr_id;
+    for (int p = 0; p < 2; p++) begin
+      cam_hit_reg[p] <= 1'b0;
+      for (int i = 0; i < M; i++)
+        if (mq_valid[p] && u_miss.u_mshr.valid_reg[i] &&
+            u_miss.u_mshr.line_reg[i*LINE_W+:LINE_W] == line_of(mq_line[p*3+:3])) begin
+          cam_hit_reg[p] <= 1'b1;
+          cam_id_reg[p*ID_W+:ID_W] <= ID_W'(i);
+        end
+    end
+    waiter_reg <= init ? '0 : u_miss.u_mshr.valid_reg & (waiter_reg | joined);
+  end
+
+  always_comb begin
+    if (!init) begin
+      if (send_get && l2req_id < `LVL_L2_ID_W'(M) && mark[l2req_id[1:0]])
+        assert (l2req_op == `LVL_L2REQ_GETS);
+      for (int i = 0; i < M; i++)
+        if (u_miss.u_mshr.valid_reg[i] && (joined[i] || waiter_reg[i])) assert (!mark[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // COVER POINTS
   // ---------------------------------------------------------------------------
   logic gack_last_reg;  // a GRANT_ACK was sent in the last cycle
@@ -384,6 +460,9 @@ module lvl_miss_formal (
       cover (send_get && failed_reg[l2req_id[1:0]]);
       cover (send_get && gack_last_reg && gack_last_line_reg == req_line);
       cover (grant_go && !beat1_reg && granted_reg[grant_id]);
+      cover (pfq_sent);
+      cover (pfq_useful != 2'd0);
+      cover (fil_valid && fil_pf);
     end
   end
 
@@ -485,6 +564,13 @@ module lvl_miss_formal (
           if (i != j && mshr_valid[i] && mshr_valid[j])
             assert (mshr_line[i*LINE_W+:LINE_W] != mshr_line[j*LINE_W+:LINE_W]);
       end
+
+      // a marked MSHR was allocated for a GETS, and a request in the output
+      // register has the kind its MSHR was allocated with
+      for (int i = 0; i < M; i++)
+        if (mshr_valid[i] && mark[i]) assert (!u_miss.u_mshr.getm_reg[i]);
+      if (send_get)
+        assert ((l2req_op == `LVL_L2REQ_GETM) == u_miss.u_mshr.getm_reg[l2req_id[1:0]]);
 
       // GRANTs on their way to the GRANT_ACK: F1, then pending in the
       // channel, then in its output register

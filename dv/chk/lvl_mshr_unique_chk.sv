@@ -15,7 +15,17 @@ module lvl_mshr_unique_chk #(
     input logic                    s_l2rsp_valid,
     input logic [`LVL_L2RSP_W-1:0] s_l2rsp_op,
     input logic [`LVL_L2_ID_W-1:0] s_l2rsp_id,
-    input logic                    s_l2rsp_beat
+    input logic                    s_l2rsp_beat,
+
+    input logic [                          1:0] s_mq_valid,
+    input logic [            2*`LVL_LINE_W-1:0] s_mq_line,
+    input logic [                          3:0] m_mr_status,
+    input logic [         2*`LVL_MSHR_ID_W-1:0] m_mr_id,
+    input logic                                 m_mg_valid,
+    input logic [           `LVL_MSHR_ID_W-1:0] m_mg_mshr_id,
+    input logic [             MSHR_ENTRIES-1:0] mshr_valid,
+    input logic [MSHR_ENTRIES*`LVL_LINE_W-1:0] mshr_line,
+    input logic [             MSHR_ENTRIES-1:0] mshr_mark
 );
 
   localparam LINE_W = `LVL_LINE_W;
@@ -112,6 +122,62 @@ module lvl_mshr_unique_chk #(
       last_beat && s_l2rsp_id < MSHR_ENTRIES |-> ack_left != 2'd2)
   else $error("third GRANT on MSHR %0d before a GRANT_ACK", s_l2rsp_id);
 
+  // PREFETCH MARK
+  // A marked MSHR sends a GETS, and no load waits on it. A load waits on an
+  // MSHR that it allocated, or that held its line when it joined, from its
+  // answer until the MSHR is freed.
+  localparam ID_W = `LVL_MSHR_ID_W;
+  localparam logic [1:0] MR_ATTACH = 2'd0;
+  localparam logic [1:0] MR_ALLOC = 2'd1;
+
+  logic [1:0] cam_hit_reg;  // the load's line had a valid MSHR in its answer cycle
+  logic [ID_W-1:0] cam_id_reg[2];
+  logic mg_reg;
+  logic [ID_W-1:0] mg_id_reg;
+  logic [MSHR_ENTRIES-1:0] joined;
+  logic [MSHR_ENTRIES-1:0] waiter_reg;
+
+  always_comb begin
+    joined = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (m_mr_id[p*ID_W+:ID_W] < MSHR_ENTRIES &&
+          (m_mr_status[p*2+:2] == MR_ALLOC || (m_mr_status[p*2+:2] == MR_ATTACH && cam_hit_reg[p] &&
+                                               cam_id_reg[p] == m_mr_id[p*ID_W+:ID_W])))
+        joined[m_mr_id[p*ID_W+:ID_W]] = 1'b1;
+    end
+    if (mg_reg && mg_id_reg < MSHR_ENTRIES) joined[mg_id_reg] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    mg_reg <= !rst && m_mg_valid;
+    mg_id_reg <= m_mg_mshr_id;
+    for (int p = 0; p < 2; p++) begin
+      cam_hit_reg[p] <= 1'b0;
+      for (int i = 0; i < MSHR_ENTRIES; i++)
+        if (!rst && s_mq_valid[p] && mshr_valid[i] &&
+            mshr_line[i*LINE_W+:LINE_W] == s_mq_line[p*LINE_W+:LINE_W]) begin
+          cam_hit_reg[p] <= 1'b1;
+          cam_id_reg[p] <= ID_W'(i);
+        end
+    end
+    waiter_reg <= rst ? '0 : mshr_valid & (waiter_reg | joined);
+  end
+
+  a_pf_mark_gets :
+  assert property (@(posedge clk) disable iff (rst)
+      get && m_l2req_id < MSHR_ENTRIES && mshr_mark[m_l2req_id] |-> m_l2req_op == `LVL_L2REQ_GETS)
+  else $error("GETM on MSHR %0d, which a prefetch allocated", m_l2req_id);
+  a_pf_mark_no_waiter :
+  assert property (@(posedge clk) disable iff (rst) (mshr_valid & mshr_mark & (joined | waiter_reg)) == '0)
+  else $error("MSHR prefetch mark set while a load waits on it (%b)", mshr_valid & mshr_mark & (joined | waiter_reg));
+
 endmodule
 
-bind lvl_miss lvl_mshr_unique_chk #(.MSHR_ENTRIES(MSHR_ENTRIES)) u_mshr_unique_chk (.*);
+bind lvl_miss lvl_mshr_unique_chk #(
+    .MSHR_ENTRIES(MSHR_ENTRIES)
+) u_mshr_unique_chk (
+    .*,
+    .mshr_valid(u_mshr.valid_reg),
+    .mshr_line (u_mshr.line_reg),
+    .mshr_mark (u_mshr.mark_reg)
+);
