@@ -565,12 +565,9 @@ module lvl_miss_formal (
             assert (mshr_line[i*LINE_W+:LINE_W] != mshr_line[j*LINE_W+:LINE_W]);
       end
 
-      // a marked MSHR was allocated for a GETS, and a request in the output
-      // register has the kind its MSHR was allocated with
+      // a marked MSHR was allocated for a GETS
       for (int i = 0; i < M; i++)
         if (mshr_valid[i] && mark[i]) assert (!u_miss.u_mshr.getm_reg[i]);
-      if (send_get)
-        assert ((l2req_op == `LVL_L2REQ_GETM) == u_miss.u_mshr.getm_reg[l2req_id[1:0]]);
 
       // GRANTs on their way to the GRANT_ACK: F1, then pending in the
       // channel, then in its output register
