@@ -1089,7 +1089,9 @@ checker                     bound to         assertion
                                              whose last request has had its Grant, for a line that no
                                              request holds until its GrantAck; a_gack_match, a_gack_depth:
                                              a GrantAck answers the oldest Grant of its MSHR still waiting,
-                                             with that Grant's line, and no MSHR has three Grants waiting
+                                             with that Grant's line, and no MSHR has three Grants waiting;
+                                             a_pf_mark_gets, a_pf_mark_no_waiter: an MSHR marked as a
+                                             prefetch sends a GetS, and no load waits on it
 ``lvl_write_unique_chk``    ``lvl_dcache``   a_write_unique: a drain write lands only in a way whose line
                                              is held E or M
 =========================== ================ =================================================================
@@ -1154,9 +1156,9 @@ LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
                                                                    bitwuzla     2-induction
-no two MSHRs or fills for one line          ``lvl_miss``           smtbmc       proved by          44
+one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          87
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        43
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        91
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
@@ -1171,7 +1173,9 @@ The others took 58 to 126 seconds. About a minute of each goes to reading and
 flattening the design. An earlier CI run that started eight proofs at once
 beside the compiles of the test and coverage builds stopped all seven drain
 tasks at the limit and took 343 seconds for own-thread forwarding, so the
-proofs now run before those builds.
+proofs now run before those builds. The two MSHR rows come from a later run
+of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
+on the shared machine at a load average of about 30.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1203,8 +1207,17 @@ Grant beat to the GrantAck, as the line of the Grant. The L2 may grant an
 MSHR again before the GrantAck of its previous Grant has left, as the
 interface specification allows. One record per ID is still enough, because
 that GrantAck leaves by the cycle of the new Grant's last beat, which the
-harness asserts. Beside the properties the harness asserts these
-invariants, and with them the properties are 1-inductive:
+harness asserts.
+
+The prefetcher itself is left out. The harness drives the miss pipe's
+prefetch request with a free valid, a line from the same small set as the
+loads, a free cancel and a free MSHR reserve, and it gives the MMIO
+registers and the LR reservations free values, the reserved lines again from
+the small set. Every prefetch allocation, every join of a marked MSHR and
+every drop is therefore inside the proof, and no rule of the prefetcher (its
+queue, its training or the cancel on an MMIO register write) is assumed.
+Beside the properties the harness asserts these invariants, and with them
+the properties are 1-inductive:
 
 - the credits that the request channel counts are those that the model has
   handed out, less a first beat in the output register, and the
@@ -1228,19 +1241,35 @@ invariants, and with them the properties are 1-inductive:
   GrantAck is pending in the channel or leaving, and never in the sent
   phase, because a pending GrantAck leaves ahead of every GetS or GetM,
 - the miss pipe's V1 stage names a valid MSHR that still needs a victim,
-  and the channel holds no uncached access, which this harness never sends.
+  and the channel holds no uncached access, which this harness never sends,
+- a valid MSHR with the prefetch mark was allocated for a GetS. The mark
+  property reads the kind of the request on the channel, which the channel
+  takes from the MSHR one cycle earlier, so without this invariant the
+  induction step starts from a marked MSHR allocated for a GetM.
 
 The cover task of the same file reaches, within 10 steps, two outstanding
 requests, a GrantAck, a request while another ID waits for its GrantAck, a
 request on an ID whose last Grant failed, a request for the line whose
-GrantAck left in the cycle before, and a Grant to an MSHR whose previous
-GrantAck has not left. The proof was also run on copies of the
-RTL with one fault each. With the line CAM ignored for load pipe 1,
-induction fails and bounded model checking stops at step 3 on two MSHRs
-that hold one line. With GetS and GetM sent ahead of pending GrantAcks,
-induction fails, and bounded model checking of the property alone, without
-the invariants, stops at step 9 on a GetS or GetM for the line of a Grant
-whose GrantAck waits.
+GrantAck left in the cycle before, a Grant to an MSHR whose previous
+GrantAck has not left, a prefetch GetS (step 4), a load joining a marked
+MSHR (step 5) and the install of a prefetched line (step 8).
+
+The proof was also run on copies of the RTL with one fault each. These
+faults are deliberate test bugs and are not in the design. Each fails the
+induction step of the proof, and bounded model checking finds a trace from
+reset:
+
+================================================ ==============================================
+fault                                            bounded model checking stops at
+================================================ ==============================================
+line CAM ignored for load pipe 1                 step 3, two valid MSHRs hold one line
+GetS and GetM sent ahead of pending GrantAcks    step 9 with the property alone, a GetS or GetM
+                                                 for the line of a Grant whose GrantAck waits
+prefetch request allocated without the line CAM  step 4, two valid MSHRs hold one line, and step
+                                                 5 with the property alone, a GetS for a line
+                                                 that another MSHR's request holds
+mark kept when load pipe 1 joins                 step 5, a marked MSHR that a load has joined
+================================================ ==============================================
 
 The drain proof is unbounded as well. Beside the properties its harness
 checks invariants that tie the drain's slots, pointers and write stage to the
@@ -1335,7 +1364,10 @@ Properties
   tag write. So no two MSHRs or fills hold one line. An MSHR may be reused
   before the GrantAck of its previous line, as the interface specification
   allows. A GrantAck names an MSHR whose Grant waits for it, with the line of
-  that Grant.
+  that Grant. An MSHR marked as a prefetch sends a GetS, and its mark is
+  clear while a load waits on it. A load waits on an MSHR from its answer
+  until the MSHR is freed, when it allocated the MSHR or joined it while the
+  MSHR held its line.
 
 Assumptions
 ~~~~~~~~~~~
