@@ -1156,9 +1156,9 @@ LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
                                                                    bitwuzla     2-induction
-one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          87
+one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          45
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        91
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        44
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
@@ -1175,7 +1175,7 @@ beside the compiles of the test and coverage builds stopped all seven drain
 tasks at the limit and took 343 seconds for own-thread forwarding, so the
 proofs now run before those builds. The two MSHR rows come from a later run
 of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
-on the shared machine at a load average of about 30.
+on the shared machine at a load average of about 33.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
