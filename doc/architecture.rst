@@ -22,12 +22,14 @@ address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, sta
                                  lvl_st_pipe, lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
-load queue                       lvl_lq                                 entries, age matrix, replay picker, ordering checks, squash requests
+load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries, age matrix, replay picker, ordering checks, squash requests
+                                 lvl_lq_pick, lvl_lq_requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
 L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
 miss handling                    lvl_miss                               MSHRs, fill pipeline, writeback buffer, probes, L2 channels
 atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
+prefetcher                       lvl_pf, lvl_pf_queue                   stride table, stride and next-line targets, request queues, arbiter
 core interface                   lvl_core_if                            dispatch, issue ready, result ports, squash, commit, flush
 registers                        lvl_csr                                control and status registers
 ================================ ====================================== ===============================================
@@ -66,6 +68,12 @@ Without this, the tag writes of 0.35 fills per cycle closed both load pipes
 in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
 cycle with hits mixed in.
 Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
+
+Each line also has a prefetched bit in flops beside its state. The install of
+a prefetch sets it, and every write of state I (victim, probe or fill) clears
+it. A load hit is registered and clears the bit of its way a cycle later, so
+the bit array puts no load on the tag compare. Only a load that reads the bit
+still set counts as useful, which is why two loads of one line count once.
 
 We chose per-way tag arrays because a whole-set tag word forced the fill to
 read the third copy before writing it. With the victim read of the miss pipe,
@@ -121,6 +129,16 @@ pair on both pipes in one cycle, each pipe handling one part with its own TLB
 lookup, and LS3 of pipe 0 merges the parts. If either part misses or replays,
 the pair replays, so no part is performed alone. Both parts' word addresses
 and masks are kept in the LQ entry and compared in every check.
+
+Each pipe also trains the prefetcher. A load carries its PC hash and its
+trained bit from the LQ read of a core issue or from the replay record, and
+the DTLB gives the page size of each translation beside the PA. LS3 decides
+from the outcome of the pass whether it trains, sets the trained bit with the
+LQ status update, and registers the training record, so the record leaves
+from flops. In LS0 the core issue valid, not the replay valid, selects these
+fields, because the replay valid already drives the worst path of the design
+into the LS1 address. For a pair, pipe 0 gives the record with part 0's
+address and page, and its new-MSHR flag is that of part 0.
 
 DTLB
 ----
@@ -283,6 +301,14 @@ squash replaces the pending one, and the core may not commit at or past the
 request's ROB ID, so a load that must be squashed cannot commit while an
 earlier request is outstanding.
 
+Each entry also keeps a trained bit for the prefetcher. It is cleared when
+the entry is allocated and set by a load pipe's LS3 update that trains, so a
+load trains its thread's prefetcher on one pass only. The entry read gives
+the PC hash with the other fields of a core issue. A replay's PC hash and
+trained bit are read by the registered replay ID in the replay cycle instead
+of being selected with the replay record, to keep the picker's outputs, which
+start the longest path into LS1, at their present load.
+
 Store queue and forwarding
 --------------------------
 
@@ -392,6 +418,14 @@ V1, where it either takes an MSHR or is dropped. The reservations are
 compared with every way beside the victim choice, so the V1 decision gains
 only a select by the victim way.
 
+A prefetch takes its MSHR only in a cycle in which the request channel sends
+its GetS at once, and is dropped when the channel is busy with a second beat,
+an acknowledgement, an older request or has no credit. The channel derives
+this from its registered state, so the answer does not depend on the
+allocation. The MMIO check and the cancel of a register write therefore
+hold for the cycle in which the GetS is sent, and a load can join the MSHR
+only after its GetS has left.
+
 Writeback entries free their data once their PutM beats are sent and keep
 the address until PutAck. The protocol and its races are described in the
 protocol note.
@@ -419,6 +453,105 @@ of its thread until every older store has drained.
 
 An MMIO load is one uncached read at its turn. An MMIO store drains in order
 as an uncached write, and the thread's next store waits for its response.
+
+Prefetcher
+----------
+
+Each thread has a stride prefetcher and a next-line prefetcher, both in
+``lvl_pf``. They only ask the miss pipe for lines, so a prefetch adds no path
+to the load pipes, no L2 message and no MSHR kind, and it never touches a load
+value or an ordering rule. Both are off after reset. The unit sees three
+things: one training record per load pipe and cycle, the thread's PF_CTRL
+byte, and the MMIO registers.
+
+The load pipes register the record after LS3. A load sends one on its first
+pass that returns its data or leaves it waiting for a fill, and its LQ entry
+then keeps a trained bit so that its replays send none. Replays after a fill
+arrive long after younger loads of the same PC have trained, and they would
+otherwise undo the stride. The record carries the PC hash, the virtual address,
+the physical page and page size of the first part, and whether the pass took
+a new MSHR.
+
+Every thread has eight table entries in flops, indexed by PC hash bits [2:0]
+and tagged with bits [7:3]. An entry holds the whole 64-bit last address, a
+13-bit signed stride, a 2-bit confidence and the virtual line number of its
+last request. The full address costs 51 flops per entry over a 13-bit one,
+but without it a delta of 4 KiB or more can alias to a short stride. The
+update rule is the one of the interface specification. A delta that is one to
+four times the stride counts as a match, because two loads of one PC can issue
+in one cycle and pipe 1's record is dropped when both address one entry.
+
+The unit is a pipeline of five stages:
+
+===== ============================================================================
+stage work
+===== ============================================================================
+P1    records registered with their entry decoded; pipe 1's dropped when it shares pipe 0's entry
+P2    entry read, tag compare, low 13 bits of the delta, zero and near (under 4 KiB) flags
+P3    update rule and table write, stride multiples, target distance in lines
+P4    target line, last-request compare and write, page check, physical line
+P5    MMIO check, duplicate and full check, push into the thread's queue
+===== ============================================================================
+
+The entry's one-hot select is decoded from the record's ports in P1 and
+travels with the record, so no later stage decodes a thread and index. P2
+needs no 64-bit subtract. The delta is under 4 KiB in magnitude exactly when
+the record's page number minus the entry's equals the borrow of the page
+offsets, or one less than it with unequal offsets, and P2 compares the entry's page number with the
+record's page number and its two neighbours, which are formed while the
+entry is read.
+
+P2 reads an entry that P3 may write at the end of the same cycle. Every
+update leaves the entry valid with the record's tag and ``last = va``, so P2
+takes these three fields from P3's registers and needs nothing that P3
+computes. P2 also reads the stride and confidence, and notes which pipe of P3
+held the entry. In P3 such a record takes the stride and confidence that
+that record left, which P4 holds, and every other record takes what P2 read,
+so P3 starts from registers. The last
+request is read in P3 and written in P4, and P3 takes it from P4 when P4
+writes the same entry in that cycle. A new allocation in P3 clears it in
+the same cycle in which an older record of the same entry writes it in P4,
+and the allocation wins. The multiply of the distance and the stride is
+4 by 13 bits and sits in P3 beside the multiple compare. In P4 a kept target
+lies in the training page, so its line number above the 1 GiB page offset is
+the record's. The page check and the last-request compare therefore use a
+26-bit add of the low 24 bits, and the carry into the high part is resolved
+only for the table write.
+
+A target is always a line offset from the training address, so the physical
+line is the record's physical page with the target's offset in the page,
+taken at 4 KiB, 2 MiB or 1 GiB. A target outside that page is dropped, and
+no translation is ever needed. The MMIO check compares line bits [55:6] under
+the mask, so a line that shares any byte with a region is dropped.
+
+Each thread's queue holds four lines, head first. P5 compares both pipes'
+targets with every queued line of their thread in parallel and picks pipe 0's
+target over pipe 1's afterwards. The arbiter keeps its offer in a register
+that drives the miss pipe. The offered line stays at the head of its queue
+until the miss pipe takes it, so a new target of that line is still seen as
+a duplicate. The next offer is chosen as if the present one were taken, with
+the offered thread showing its second entry, and the ready input only
+selects between holding and loading. One request can therefore leave in
+every cycle.
+
+A clear of a thread (its PF_CTRL byte changed, or its active bit fell)
+empties its table and queue at the next edge, drops its records in P1 to P5
+and drops its offer unless the miss pipe takes it in that cycle. A write to an
+MMIO register empties every queue. The offer is withheld in the write's
+cycle and the miss pipe sees the cancel, which stops a prefetch that it holds
+before an MSHR is given.
+
+The flops of the default build are:
+
+=========================================== ======
+part                                        flops
+=========================================== ======
+stride table, 32 entries of 146             4,672
+request queues, 4 of 203                    812
+pipeline P1 to P5, 2 pipes of 622           1,244
+offer, arbiter and active bits              59
+total                                       6,787
+=========================================== ======
 
 Budgets
 -------

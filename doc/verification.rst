@@ -302,14 +302,14 @@ stimulus differs between simulators.
 Load queue
 ~~~~~~~~~~
 
-``dv/unit/lq/tb_lq.sv`` drives ``lvl_lq`` with the bound checker
-``lvl_lq_chk``. The reference model (``dv/unit/lq/lq_ref_pkg.sv``) steps once
-per clock from the same inputs and holds each entry's phase, wait reason,
-addresses and age. Every cycle the testbench compares all registered outputs
-(replay picks and their fields, squash requests and ROB IDs, the free mask,
-miss-wait flags, predictor training and the MSHR-wait offer), and, once the
-inputs have settled, the combinational outputs (entry reads and the MMIO
-offer).
+``dv/unit/lq/tb_lq.sv`` drives ``lvl_lq`` with the bound checkers
+``lvl_lq_chk`` and ``lvl_lq_requests_chk``. The reference model
+(``dv/unit/lq/lq_ref_pkg.sv``) steps once per clock from the same inputs and
+holds each entry's phase, wait reason, addresses and age. Every cycle the
+testbench compares all registered outputs (replay picks and their fields,
+squash requests and ROB IDs, the free mask, miss-wait flags, predictor
+training and the MSHR-wait offer), and, once the inputs have settled, the
+combinational outputs (entry reads and the MMIO offer).
 
 Directed cases run first:
 
@@ -737,6 +737,8 @@ unit_miss_1      16 MSHRs                                     20,000 cycles, see
 unit_miss_4      4 MSHRs                                      20,000 cycles, seed 2
 unit_miss_rinit  16 MSHRs                                     10,000 cycles from random state, seed 3
 unit_miss_viol   16 MSHRs                                     the L2 sends an uncached read and write response, a PutAck and Grant beats that nothing asked for, and one probe past its credits. The miss checker must flag each
+unit_miss_pf_1   16 MSHRs                                     20,000 cycles with prefetch requests and moving MMIO regions, seed 5
+unit_miss_pf_4   4 MSHRs                                      60,000 cycles with prefetch requests and moving MMIO regions, seed 6
 ================ ============================================ ====================================================================
 
 Parameter sweep

@@ -41,6 +41,7 @@ module lvl_lq_entry #(
     input [ 2*`LVL_SQ_POS_W-1:0] s_lqu_fwd_pos,
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
+    input [                 1:0] s_lqu_trained,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -105,6 +106,7 @@ module lvl_lq_entry #(
     output [`LVL_SQ_POS_W-1:0] m_pred_pos,
     output [   `LVL_PCH_W-1:0] m_pch,
     output                     m_err,
+    output                     m_trained,
     output [    `LVL_XLEN-1:0] m_va,
     output [  `LVL_WORD_W-1:0] m_word,
     output                     m_ready,
@@ -151,10 +153,11 @@ module lvl_lq_entry #(
     end
   endfunction
 
-  function [THREADS-1:0] thread_bit;
+  function automatic [THREADS-1:0] thread_bit;
     input [TID_W-1:0] id;
     integer k;
     begin
+      thread_bit = {THREADS{1'b0}};
       for (k = 0; k < THREADS; k = k + 1) thread_bit[k] = (id == k[TID_W-1:0]);
     end
   endfunction
@@ -175,6 +178,7 @@ module lvl_lq_entry #(
   reg                   result_reg;  // AMO, SC or MMIO result taken for the core
   reg                   split_reg;
   reg                   err_reg;
+  reg                   trained_reg;  // trained its thread's prefetcher
   reg                   exc_reg;
   reg                   started_reg;
   reg     [ WAIT_W-1:0] wait_reg;
@@ -203,19 +207,31 @@ module lvl_lq_entry #(
   reg     [  PCH_W-1:0] alloc_pch;
   reg     [   OP_W-1:0] slot_op;
 
+  // FIELD SELECTS
+  localparam SLOT_W = PCH_W + POS_W + 1 + SIZE_W + OP_W + ROB_W;
+  localparam VIEW_W = ROB_W + 1 + ROB_W + 1 + 1 + POS_W + POS_W;
+
+  generate
+    if (1) begin : g_slot_select
+      localparam SELECT_WAYS = 4;
+      localparam SELECT_WIDTH = SLOT_W;
+      `include "lvl_select.vh"
+    end
+    if (1) begin : g_thread_select
+      localparam SELECT_WAYS = THREADS;
+      localparam SELECT_WIDTH = VIEW_W;
+      `include "lvl_select.vh"
+    end
+  endgenerate
+
   // The allocator gives an entry to at most one slot of a group, so the
   // fields are merged by an AND-OR select rather than a priority chain, which
   // keeps the dispatch path to the entry registers short.
-  reg     [        3:0] slot_hit;
+  reg [         3:0] slot_hit;
+  reg [4*SLOT_W-1:0] slot_fields;
 
   always @* begin
     alloc_tid = s_disp_tid;
-    alloc_rob = {ROB_W{1'b0}};
-    alloc_op = {OP_W{1'b0}};
-    alloc_size = {SIZE_W{1'b0}};
-    alloc_unsigned = 1'b0;
-    alloc_sq_tail = {POS_W{1'b0}};
-    alloc_pch = {PCH_W{1'b0}};
     for (s = 0; s < 4; s = s + 1) begin
       slot_op = s_disp_op[s*OP_W+:OP_W];
       slot_hit[s] = 1'b0;
@@ -224,43 +240,45 @@ module lvl_lq_entry #(
            slot_op == `LVL_OP_SC || slot_op == `LVL_OP_AMO)) begin
         slot_hit[s] = 1'b1;
       end
-      alloc_rob = alloc_rob | ({ROB_W{slot_hit[s]}} & s_disp_rob[s*ROB_W+:ROB_W]);
-      alloc_op = alloc_op | ({OP_W{slot_hit[s]}} & slot_op);
-      alloc_size = alloc_size | ({SIZE_W{slot_hit[s]}} & s_disp_size[s*SIZE_W+:SIZE_W]);
-      alloc_unsigned = alloc_unsigned | (slot_hit[s] & s_disp_unsigned[s]);
-      alloc_sq_tail = alloc_sq_tail | ({POS_W{slot_hit[s]}} & s_alloc_sq_tail[s*POS_W+:POS_W]);
-      alloc_pch = alloc_pch | ({PCH_W{slot_hit[s]}} & s_disp_pch[s*PCH_W+:PCH_W]);
+      slot_fields[s*SLOT_W+:SLOT_W] = {
+        s_disp_pch[s*PCH_W+:PCH_W],
+        s_alloc_sq_tail[s*POS_W+:POS_W],
+        s_disp_unsigned[s],
+        s_disp_size[s*SIZE_W+:SIZE_W],
+        slot_op,
+        s_disp_rob[s*ROB_W+:ROB_W]
+      };
     end
+    {alloc_pch, alloc_sq_tail, alloc_unsigned, alloc_size, alloc_op, alloc_rob} =
+        g_slot_select.select_onehot(slot_hit, slot_fields);
     alloc_hit = |slot_hit;
   end
 
   // THREAD VIEWS
   // thread_reg is one-hot, so the views are AND-OR selects
-  reg [POS_W-1:0] head;
-  reg [POS_W-1:0] tail;
-  reg             moved;
-  reg             turn_valid;
-  reg [ROB_W-1:0] turn_rob;
-  reg             pending;
-  reg [ROB_W-1:0] pending_rob;
+  reg [         POS_W-1:0] head;
+  reg [         POS_W-1:0] tail;
+  reg                      moved;
+  reg                      turn_valid;
+  reg [         ROB_W-1:0] turn_rob;
+  reg                      pending;
+  reg [         ROB_W-1:0] pending_rob;
+  reg [THREADS*VIEW_W-1:0] thread_fields;
 
   always @* begin
-    head = {POS_W{1'b0}};
-    tail = {POS_W{1'b0}};
-    moved = 1'b0;
-    turn_valid = 1'b0;
-    turn_rob = {ROB_W{1'b0}};
-    pending = 1'b0;
-    pending_rob = {ROB_W{1'b0}};
     for (t = 0; t < THREADS; t = t + 1) begin
-      head = head | ({POS_W{thread_reg[t]}} & s_sq_head[t*POS_W+:POS_W]);
-      tail = tail | ({POS_W{thread_reg[t]}} & s_sq_tail[t*POS_W+:POS_W]);
-      moved = moved | (thread_reg[t] & s_sq_moved[t]);
-      turn_valid = turn_valid | (thread_reg[t] & s_turn_valid[t]);
-      turn_rob = turn_rob | ({ROB_W{thread_reg[t]}} & s_turn_rob[t*ROB_W+:ROB_W]);
-      pending = pending | (thread_reg[t] & s_squash_pending[t]);
-      pending_rob = pending_rob | ({ROB_W{thread_reg[t]}} & s_squash_rob[t*ROB_W+:ROB_W]);
+      thread_fields[t*VIEW_W+:VIEW_W] = {
+        s_squash_rob[t*ROB_W+:ROB_W],
+        s_squash_pending[t],
+        s_turn_rob[t*ROB_W+:ROB_W],
+        s_turn_valid[t],
+        s_sq_moved[t],
+        s_sq_tail[t*POS_W+:POS_W],
+        s_sq_head[t*POS_W+:POS_W]
+      };
     end
+    {pending_rob, pending, turn_rob, turn_valid, moved, tail, head} =
+        g_thread_select.select_onehot(thread_reg, thread_fields);
   end
 
   // COMMIT AND FLUSH
@@ -301,6 +319,7 @@ module lvl_lq_entry #(
   wire [WAIT_W-1:0] lqu_wait = lqu_hit0 ? s_lqu_wait[0+:WAIT_W] : s_lqu_wait[WAIT_W+:WAIT_W];
   wire [WID_W-1:0] lqu_wait_id = lqu_hit0 ? s_lqu_wait_id[0+:WID_W] : s_lqu_wait_id[WID_W+:WID_W];
   wire lqu_exc = lqu_hit0 ? s_lqu_exc[0] : s_lqu_exc[1];
+  wire lqu_trained = (lqu_hit0 && s_lqu_trained[0]) || (lqu_hit1 && s_lqu_trained[1]);
 
   // WAKE MATCH
   // The wait being recorded by a pipe this cycle is compared as well, so an
@@ -424,6 +443,7 @@ module lvl_lq_entry #(
       result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
+      trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
       pred_valid_reg <= 1'b0;
@@ -441,6 +461,7 @@ module lvl_lq_entry #(
       result_reg <= 1'b0;
       split_reg <= 1'b0;
       err_reg <= 1'b0;
+      trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
       pred_valid_reg <= 1'b0;
@@ -451,6 +472,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
       started_reg <= 1'b0;
+      trained_reg <= 1'b0;
     end else if (valid_reg) begin
       wait_reg <= wait_next;
       wait_id_reg <= wait_id_next;
@@ -459,6 +481,7 @@ module lvl_lq_entry #(
       end
       if (lqu_hit && lqu_wait == `LVL_WAIT_PAIR) split_reg <= 1'b1;
       if (lqu_hit) exc_reg <= lqu_exc;
+      if (lqu_trained) trained_reg <= 1'b1;
       if (fill_err) err_reg <= 1'b1;
       if (s_mm_start || started_now) started_reg <= 1'b1;
       if (result_now) result_reg <= 1'b1;
@@ -522,6 +545,7 @@ module lvl_lq_entry #(
   assign m_pred_pos = pred_pos_reg;
   assign m_pch = pch_reg;
   assign m_err = err_reg;
+  assign m_trained = trained_reg;
   assign m_va = va_reg;
   assign m_word = word0_reg;
   assign m_ready = valid_reg && ready_state && !flush_kill;
