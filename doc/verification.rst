@@ -1158,9 +1158,9 @@ LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       
                                             ``lvl_lq``             bitwuzla     2-induction
 LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
                                                                    bitwuzla     2-induction
-one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          45
+one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          43
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        44
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        39
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
@@ -1177,7 +1177,7 @@ beside the compiles of the test and coverage builds stopped all seven drain
 tasks at the limit and took 343 seconds for own-thread forwarding, so the
 proofs now run before those builds. The two MSHR rows come from a later run
 of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
-on the shared machine at a load average of about 33.
+on the shared machine at a load average of about 20.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1267,9 +1267,8 @@ fault                                            bounded model checking stops at
 line CAM ignored for load pipe 1                 step 3, two valid MSHRs hold one line
 GetS and GetM sent ahead of pending GrantAcks    step 9 with the property alone, a GetS or GetM
                                                  for the line of a Grant whose GrantAck waits
-prefetch request allocated without the line CAM  step 4, two valid MSHRs hold one line, and step
-                                                 5 with the property alone, a GetS for a line
-                                                 that another MSHR's request holds
+prefetch request allocated without the line CAM  step 5, a GetS for a line that another MSHR's
+                                                 request holds, with two valid MSHRs for it
 mark kept when load pipe 1 joins                 step 5, a marked MSHR that a load has joined
 ================================================ ==============================================
 
