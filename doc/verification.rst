@@ -139,8 +139,11 @@ The L2 BFM checks the request channel:
 - a PutM or a ProbeAck with data only for a line the L1D owns,
 - a ProbeAck only for an outstanding probe, a GrantAck only for a sent Grant
   and with its ID,
-- uncached accesses only inside the MMIO regions, and no GetS or GetM of an
-  MMIO line,
+- uncached accesses only inside the MMIO regions, and no GetS, GetM or PutM
+  of a line that is MMIO under the region registers of the cycle before the
+  message. The testbench follows every write on the register port for this,
+  so a region moved under a queued prefetch is judged from the cycle in
+  which the write takes effect,
 - each uncached read is the MMIO load of a thread that has the turn, with its
   physical address and size, issued once and only after every older store
   of that thread is visible. When two threads wait at their turns with the
@@ -623,6 +626,75 @@ tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle wa
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
 
+Prefetcher
+~~~~~~~~~~
+
+``+pf=XX`` makes the testbench write PF_CTRL after every reset with the byte
+``XX`` (hex) for every thread and RSV at its reset value, or at
+``+pf_rsv=N``. ``+pf=83`` turns on stride and next-line prefetch at distance
+8. The rows named ``_pf`` run the random tests of four threads, two parameter
+sweeps with few MSHRs, the litmus suite and the three targets that way, with
+the same thresholds. In tgt_fill_bw_pf only fills of lines that loads read
+count. Such a test prints PERF_PF_GETS and PERF_PF_USEFUL at its end, and a
+random test over the cold lines with no reset in the middle fails if no
+prefetch was sent. The directed tests log every GETS, GETM, PUTM and Grant per line and
+the first load issue per line, and tell a prefetch from a demand miss by
+which lines the test accesses.
+
+=================== ====================================================================
+test                checks
+=================== ====================================================================
+tgt_pf_stream       one thread, 40-cycle L2, at most eight loads in flight, 8-byte loads in order through 1 MiB in 2 MiB pages under Sv39. Loads per cycle with stride prefetch at distance 8 (target 1.0) and the share of lines covered (target 0.9), where a line is covered when its GETS left before the first load of the line issued or it needed none. The same stream without prefetch over 64 KiB is printed
+tgt_pf_stream_4k    as tgt_pf_stream over 256 KiB in 4 KiB pages, neighbouring pages swapped, no threshold
+tgt_pf_stream_s192  as tgt_pf_stream with a stride of 192 bytes, no threshold
+tgt_pf_stream_m64   as tgt_pf_stream with a stride of minus 64 bytes, no threshold
+dir_pf_dirty_victim every line of the L1D dirty except in the odd sets from 33 up, which are clean. 32 paced load misses and store drains to even sets, whose next lines fall in the odd sets. No GETS may reach a dirty odd set and no odd set may send PUTM, PERF_PF_GETS must equal the next-line GETS, and some prefetch must reach a clean odd set. The same accesses run without prefetch after a reset, and demand load and drain latencies with prefetch may exceed those without by at most 10% plus 2 cycles
+dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS or a waiting store's GETM, and some must leave after them
+dir_pf_reserve_m4   dir_pf_reserve with four MSHRs
+dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. Then two loads of one prefetched line in one cycle count once. One GETS per line
+dir_pf_probe        another core writes a line whose prefetch GETS is held, so the probe to I meets the MSHR, and the Grant's new value is read without a second GETS. Another core writes or reads a prefetched line 0 to 7 cycles after its Grant: after a probe to I the next load misses and is not useful, after a probe to S it hits and is
+dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
+dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
+dir_pf_reset        four threads with every prefetcher on and random traffic, reset once prefetch GETS have left. In the first cycle after reset every ready is 1 and a PF_CTRL read presented during reset is taken and returns the reset value, and both counters read zero
+dir_reset_mid_pf    dir_reset_mid with ``+pf=83``, so the prefetcher is on before the reset and again after it
+=================== ====================================================================
+
+The tests below check the prefetch GETS against a prefetch model. The model
+is written from the interface specification (section Prefetch) and keeps,
+for each thread, PF_CTRL as the register holds it and the stride table of
+eight entries. It takes one training record per load, with the load's
+thread, PC hash, virtual address, physical page and page size from the
+testbench's own translation. The record order is the order in which the
+core BFMs issued the loads, by cycle and pipe 0 first, which is the order of
+the first passes when every first pass hits or misses. It applies the table
+update, the pair and queue rules of one cycle, the targets and the page and
+MMIO rules, and drops a target to a line that the test has read or
+prefetched already, as the miss pipe would. It does not model the request
+queue's occupancy or the miss pipe's resources, so the tests that compare
+the lists either run one load at a time and wait until no miss has been
+outstanding for 40 cycles, or keep the MSHRs and credits ample. A GETS
+counts as a prefetch when no load of its line issued before it. Where loads
+run free, a first pass can replay for a reason other than a miss, and the
+model then takes the passes from the wakeup ports with their result or
+replay four cycles later: a pass trains when it returns a result, or when it
+replays and its line had no fill written before it entered the pipe. The model's
+own test (``pf_model``) feeds it records worked by hand from the
+specification and checks every target line.
+
+==================== ==============================================================================
+test                 checks
+==================== ==============================================================================
+dir_pf_stride        strides of 8, 64, 192, 1,024 and minus 64 bytes at distances 1, 8 and 15, one load at a time under Sv39. A stream runs in a 4 KiB page when every target stays in it (8, 64 and minus 64 bytes, and 192 bytes at distance 1) and in a 2 MiB page otherwise. The prefetch GETS must be the model's lines, in order
+dir_pf_next_line     NEXT alone: a miss that allocates requests the next line, a hit, a hit on a prefetched line and a load that joins a held miss do not, a next line already held is not fetched again, and the last line of a page requests nothing. Then 48 loads over 24 lines
+dir_pf_page          under Sv39 and then Sv48: streams that reach the end of a 4 KiB page and go on in the next page, mapped elsewhere, streams across 4 KiB boundaries in 2 MiB and 1 GiB pages, across a 2 MiB boundary in a 1 GiB page, and up to the end of a 2 MiB page
+dir_pf_large_stride  strides of 9,216, 6,144 and minus 9,216 bytes in a 2 MiB page request nothing. The same entry then learns a 1,024-byte stride and prefetches
+dir_pf_replay_train  four streams of 256 8-byte loads of one PC, two a cycle, at distances 8 and 15, with some lines held 120 cycles at the L2. Loads miss and replay after the fill while younger loads of the PC train, and both pipes carry the PC in one cycle. The model takes each load's training pass from the ports (below), and the prefetch GETS must be its lines in order
+dir_pf_mmio          streams up to an MMIO region over the upper half of each page of a block, down to one over the lower quarter, and up to a region of one word in each line of the upper halves. The prefetch GETS must be the model's lines, which leave out every line with an MMIO byte
+dir_pf_mmio_move     two threads with stride streams, and each round region t moved over the eight lines ahead of thread t's stream, with the write swept over 24 cycles after the training of the first target in the region. No GETS to those lines from the cycle after the write takes effect, some before it, and in every round a target in the region trained at most 12 cycles before the write
+dir_pf_ctrl          PF_CTRL after reset and after 24 random writes (DIST 0 reads 1, RSV above MSHR_ENTRIES - 1 reads MSHR_ENTRIES - 1, bits 8t+3 and 8t+2 and the bytes of absent threads read zero). PERF_PF_GETS and PERF_PF_USEFUL against the testbench's counts over a stream, with two loads of one prefetched line in one cycle. A write of another thread's byte or of the same value keeps the stride entry, and a changed byte or a park clears it
+dir_pf_ctrl_m4       dir_pf_ctrl with four MSHRs, where RSV resets to 1
+==================== ==============================================================================
+
 Spike traces
 ~~~~~~~~~~~~
 
@@ -692,6 +764,13 @@ lvl_dir_snoop_in_pipe             2       thread 0's load of Y waits at the L2 m
 lvl_dir_wake_same_cycle           2       A is evicted dirty and the L2 model holds PutAck A, then sends it from 2 cycles before to 2 after the D1 of a store to A, and in that cycle in some round. The store becomes visible within 100 cycles of the later of the two. Then thread 0's load misses on A and thread 1's store to A reaches D1 from 2 cycles before to 1 after the last beat of the Grant, which brings A in S, each reached. The store becomes visible within 100 cycles of the later of D1 and that beat
 lvl_dir_fill_guard                2       thread 0's held misses reserve seven ways of a set and its older load of A the eighth, then thread 1's store to B of the set commits with no victim. After A's fill the load of A and the store both complete within 2,000 cycles, GetS A and GetM B are each sent once, and GetM B leaves no earlier than the fifth cycle after A's tag write (the victim choice itself is not seen at the ports)
 lvl_dir_writer_gets_mshr          4       build with 4 MSHRs. Threads 0 to 2 stream load misses, and thread 3 commits a store to a cold line with every MSHR busy, 8 times. Its GetM must use one of the first three MSHRs freed from three cycles after its D1, and in some round a load is given a freed MSHR first
+lvl_dir_pf_demand_first           2       thread 0's next-line prefetch and thread 1's load miss, whose LS1 is swept from 6 cycles before to 6 after the prefetch's turn in the miss pipe, 13 rounds. The load's GetS leaves as many cycles after its issue as with the prefetcher off (measured at the start), plus only cycles in which the request channel carries another beat. In some round the prefetch is dropped or its GetS leaves next to the load's
+lvl_dir_pf_fill_wakes             2       the L2 model holds thread 0's next-line prefetch of P. Thread 1's load of P reaches LS1 1, 2 and 3 cycles after the last Grant beat, each reached, or thread 1's store to P commits while the GetS waits. The load completes without a second GetS, and the store's GetM leaves once, after the fill's tag write
+lvl_dir_pf_miss_pipe_lock         2       build with 4 MSHRs. A is S, thread 1's held misses fill every MSHR and thread 0's store to A waits for one. One miss is released, and another core's write of A is probed 1 to 5 cycles after the freed MSHR's last Grant beat, each reached. A load of A after the probe returns the other core's value, GetM A leaves once, and A ends with both writes
+lvl_dir_pf_credits                2       build with 3 request credits, kept back during each round. Two stride prefetches of threads 0 and 1 reach the miss pipe a cycle apart. With all three credits free both are sent, and with one taken by a held miss exactly one is sent and a later demand miss still finds a credit
+lvl_dir_pf_joined_probe           2       the L2 model holds a prefetch of P, which it records as shared, and another core writes P before and after a load of P joins it. The probe is answered without data before the Grant, the joined load returns the new value without a GetS of its own, and a write after the Grant invalidates P
+lvl_dir_pf_grant_error            2       the Grant of a prefetch fails. With no load joined there is no fault and ST_ERROR stays clear, and the next load of P sends a GetS and returns P's value. With a joined load, that load takes an access fault at its address
+lvl_dir_pf_train_pair             2       both threads train a stride prefetcher on four resident lines with their loads released in the same cycles, 4 rounds. Each thread's fourth load sends its stride prefetch, because only records of one thread and one entry displace each other
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit
@@ -956,6 +1035,24 @@ miss-handling unit testbench shows the others from internal registers.
    * - A waiting writer gets an MSHR after at most two load grants (rule 19)
      - lvl_dir_writer_gets_mshr, dir_mshr_starve
      - reach check (a load takes a freed MSHR while the store waits)
+   * - A load miss in LS1 meets a prefetch in the miss pipe (rules 22 and 23)
+     - lvl_dir_pf_demand_first
+     - reach check (a prefetch GetS dropped or next to the load's)
+   * - A load or store waits on a prefetch's MSHR or fill (rule 24)
+     - lvl_dir_pf_fill_wakes
+     - reach check (LS1 1 to 3 cycles after the last Grant beat, store D1 before it)
+   * - A probe meets the miss pipe's upgrade of an S line (rule 25)
+     - lvl_dir_pf_miss_pipe_lock
+     - reach check (probe 1 to 5 cycles after the freed MSHR's last Grant beat)
+   * - Two prefetches meet the last two request credits (rule 26)
+     - lvl_dir_pf_credits
+     - counted on the request channel
+   * - A probe meets a prefetch MSHR before and after a load joins it
+     - lvl_dir_pf_joined_probe
+     - reach check (the answer before the Grant, in both orders)
+   * - A Grant error meets a prefetch with and without a joined load
+     - lvl_dir_pf_grant_error
+     - reach check
 
 Every counterexample of the protocol note has a directed top-level test
 under its own name. The probe passing a Grant and
@@ -1102,6 +1199,165 @@ The LQ allocation bound is held in simulation by a_lq_wait_bound above. The
 drain proof's bound on a thread's share of the queue (the head never passes
 the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
 count within its partition.
+
+Protocol models
+---------------
+
+The two Murphi models of the protocol note (section Models) run with
+``make model``, outside CI. Each run must end without error, or a run with
+one rule switched off must stop on the named error. Every pipeline run has
+one probe credit, and the runs without prefetch have one request credit.
+The figures below come from one ``make model`` run of 26 minutes on a
+machine shared with other jobs. A run that stops on an error explores a
+slightly different number of states each time, because two threads search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size and operations
+     - States
+     - CPU time
+   * - proto
+     - message model as specified
+     - 602,484
+     - 15 s
+   * - proto_wb_until_putm
+     - message model, a miss held only until its line's PUTM is sent
+     - 1,323,213
+     - 35 s
+   * - pipe_miss
+     - 2 lines, 1 way, 2 MSHRs, thread 0 loads, thread 1 stores, probes
+     - 733,780
+     - 124 s
+   * - pipe_wide
+     - 3 lines, 2 ways, 2 MSHRs, thread 0 loads, thread 1 stores, no probes, one value
+     - 192,622
+     - 22 s
+   * - pipe_lock
+     - 2 lines, 1 way, thread 0 stores, thread 1 AMOs, probes
+     - 628,616
+     - 104 s
+   * - pipe_lrsc
+     - 2 lines, 1 way, thread 0 LR and SC, thread 1 stores, probes, one value
+     - 196,724
+     - 29 s
+   * - pipe_fair
+     - 2 lines, 1 way, 1 MSHR, threads 0 and 1 load, thread 2 stores, no probes, one value
+     - 76,491
+     - 11 s
+   * - pipe_grantack_at_last_beat
+     - pipe_miss with GRANT_ACK sent with the last GRANT beat
+     - 933,092
+     - 155 s
+   * - pipe_pf
+     - 2 lines, 1 way, 2 MSHRs, 2 request credits, thread 0 loads, thread 1 stores, prefetches, GRANT errors, probes, one value
+     - 236,657
+     - 49 s
+   * - pipe_pf_load
+     - 2 lines, 1 way, 2 MSHRs, 2 request credits, one thread that loads, prefetches, GRANT errors, probes
+     - 161,308
+     - 21 s
+   * - pipe_pf_wide
+     - 3 lines, 2 ways, 2 MSHRs, 2 request credits, one thread that loads, prefetches, no probes, one value
+     - 578,947
+     - 95 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule switched off
+     - Error found
+     - States
+   * - proto_miss_on_writeback
+     - 9
+     - L1 copy holds the last write
+     - 33,077
+   * - proto_probe_passes_putm
+     - 5
+     - other core reads a stale value
+     - 14,483
+   * - proto_probe_passes_grant
+     - 6 (L2 side)
+     - probe between Grant and GrantAck
+     - 566
+   * - proto_getm_without_data
+     - L2 answers GETM with data
+     - Grant without data for a line the L1 does not hold
+     - 14,471
+   * - proto_putm_behind_busy_line
+     - L2 serves PUTM past a busy line
+     - deadlock
+     - 310,701
+   * - pipe_miss_on_writeback
+     - 9
+     - PutM from an L1 that does not own the line
+     - 7,435
+   * - pipe_fill_not_in_cam
+     - 9 (fill pipeline compare)
+     - line held once
+     - 560
+   * - pipe_probe_unlocked
+     - 12
+     - two writes to one way in a cycle
+     - 1,108
+   * - pipe_snoop_misses_pipe
+     - 14
+     - executed load is covered
+     - 21,104
+   * - pipe_lock_next_cycle
+     - 13
+     - other core reads a stale value
+     - 12,458
+   * - pipe_wait_misses_wake
+     - 15
+     - every wait has a wake in flight
+     - 28,743
+   * - pipe_probe_frees_writeback
+     - 10
+     - every wait has a wake in flight
+     - 31,322
+   * - pipe_fill_evicted_at_once
+     - 16 (pipe_miss without probes)
+     - liveness
+     - 54,097
+   * - pipe_eviction_keeps_reservation
+     - 17
+     - reservation implies no foreign write
+     - 6,615
+   * - pipe_loads_first
+     - 19
+     - writer waits for a bounded number of load grants
+     - 32,797
+   * - pipe_pf_entry_holds_miss
+     - 22 (pipe_pf_load)
+     - a prefetch holds a demand miss behind it
+     - 41
+   * - pipe_pf_takes_allocation
+     - 23 (pipe_pf_load)
+     - a prefetch holds a demand miss behind it
+     - 45
+   * - pipe_pf_fill_wakes_nothing
+     - 24 (pipe_pf_load)
+     - every wait has a wake in flight
+     - 4,516
+   * - pipe_miss_pipe_probe_unlocked
+     - 25 (pipe_pf)
+     - two writes to one way in a cycle
+     - 1,661
+   * - pipe_pf_credit_unsent
+     - 26 (3 lines, 3 ways, 3 MSHRs, one thread that loads, prefetches, no probes)
+     - a prefetch GetS holds the credit of a demand request
+     - 554
+   * - pipe_pf_on_present_line
+     - 27 (pipe_pf)
+     - single writer
+     - 23,124
+   * - pipe_pf_takes_waiting_mshr
+     - 28 (pipe_pf_wide)
+     - a prefetch takes the MSHR of a waiting op
+     - 28,247
 
 Formal proofs
 -------------
@@ -1737,7 +1993,10 @@ and merging and 1,624 running. The builds were ready after 1,730 s.
 ready to send, is now hit by lvl_dir_probe_unsent_get. In the same run
 rv_fwd_drain_window failed its reach check (6 partial-cover loads of the 10
 it asks for, where the simulator reaches exactly 10), and it is listed in
-the known issues. The uncovered lines of this run were not read one by one.
+the known issues. The test now times the older store's drain by
+construction, and alone in the Verilator build of ``make coverage`` it
+reaches 61 such loads, against 64 in the simulator, so it has left the known
+issues. The uncovered lines of this run were not read one by one.
 In the previous run the lines and branches left were corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state

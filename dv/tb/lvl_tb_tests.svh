@@ -257,6 +257,10 @@ endtask
 
 task automatic wait_reset_done();
   do @(posedge clk); while (rst);
+  if (pf_startup) begin
+    pf_set(pf_byte, pf_rsv);
+    pf_resets++;
+  end
 endtask
 
 function automatic int total_inflight();
@@ -355,6 +359,7 @@ task automatic finish_test();
     if (value[8*t+:8] != 0)
       tb_error($sformatf("thread %0d: %0d LQ entries held with no load in flight", t, value[8*t+:8]
                ));
+  if (pf_startup) pf_report();
   report();
   if (errors == 0) $display("TEST PASSED %s", test_name);
   else $display("TEST FAILED %s with %0d errors", test_name, errors);
@@ -800,7 +805,7 @@ endtask
 // Fill rate with independent load misses to lines never seen before; hits mixes in
 // L1-resident loads between them.
 task automatic measure_fills(string name, bit hits, bit dirty_victims, real limit, int cycles);
-  longint grants0, gets0, start;
+  longint grants0, gets0, start, fills;
   int next_line = 0;
   int made = 0;
   if (hits) warm_lines(HOT_BASE, 16);
@@ -822,24 +827,33 @@ task automatic measure_fills(string name, bit hits, bit dirty_victims, real limi
       end
     end
   join_none
+  if (pf_startup) begin
+    pf_log_clear();
+    pf_log_on = 1;
+  end
   wait_cycles(3000);
   grants0 = stat_grants;
   gets0   = stat_gets_outstanding;
   start   = cycle;
   wait_cycles(cycles);
+  fills = stat_grants - grants0;
   tb_info($sformatf(
           "window of %0d cycles: %0.1f misses outstanding at the L2 on average, %0d replays",
           cycle - start,
           real'(stat_gets_outstanding - gets0) / real'(cycle - start),
           stat_replays
           ));
-  if (limit > 0) target(name, real'(stat_grants - grants0) / real'(cycle - start), limit);
-  else
-    tb_info($sformatf(
-            "MEASURE %s %0.3f fills per cycle",
-            name,
-            real'(stat_grants - grants0) / real'(cycle - start)
-            ));
+  // With prefetch on, only fills of lines that loads read count. The lines
+  // filled in the window get 500 more cycles to be read.
+  if (pf_startup) begin
+    longint window_fills = fills;
+    wait_cycles(500);
+    fills = pf_read_fills(start, start + cycles);
+    tb_info($sformatf("%s: %0d fills in the window, %0d of them of lines that loads read", name,
+                      window_fills, fills));
+  end
+  if (limit > 0) target(name, real'(fills) / real'(cycles), limit);
+  else tb_info($sformatf("MEASURE %s %0.3f fills per cycle", name, real'(fills) / real'(cycles)));
   disable fork;
   stream[0].delete();
   finish_test();
@@ -1497,6 +1511,8 @@ initial begin
   void'($value$plusargs("ops=%d", count));
   void'($value$plusargs("threads=%d", threads_used));
   if ($test$plusargs("debug")) debug = 1;
+  if ($value$plusargs("pf=%h", pf_byte)) pf_startup = 1;
+  void'($value$plusargs("pf_rsv=%d", pf_rsv));
   rng_seed(seed);
   model = new();
   for (int t = 0; t < threads_used; t++) thread_on[t] = 1;
@@ -1588,6 +1604,11 @@ initial begin
       verif_run(test_name);
       finish_test();
     end
+    "dir_pf_stride", "dir_pf_next_line", "dir_pf_page", "dir_pf_large_stride", "dir_pf_replay_train",
+        "dir_pf_mmio", "dir_pf_mmio_move", "dir_pf_ctrl": begin
+      prefetch_run(test_name);
+      finish_test();
+    end
     "rv_amo_grant_err", "rv_fwd_split_parts", "rv_sc_grant_err",
         "rv_fwd_drain_window", "rv_fwd_flush", "rv_fwd_probe": begin
       wait_reset_done();
@@ -1621,6 +1642,13 @@ initial begin
       race_dir_run(test_name);
       finish_test();
     end
+    "lvl_dir_pf_demand_first", "lvl_dir_pf_fill_wakes", "lvl_dir_pf_miss_pipe_lock", "lvl_dir_pf_credits",
+        "lvl_dir_pf_joined_probe", "lvl_dir_pf_grant_error", "lvl_dir_pf_train_pair": begin
+      if (test_name == "lvl_dir_pf_credits") cfg_req_credits = 3;
+      wait_reset_done();
+      pfp_dir_run(test_name);
+      finish_test();
+    end
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
@@ -1646,6 +1674,18 @@ initial begin
       end
       wait_reset_done();
       err_dir_run(test_name);
+      finish_test();
+    end
+    "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_probe", "dir_pf_grant_err",
+        "dir_pf_victim", "dir_pf_reset", "tgt_pf_stream", "tgt_pf_stream_4k", "tgt_pf_stream_s192",
+        "tgt_pf_stream_m64": begin
+      if (test_name.substr(0, 2) == "tgt") begin
+        perf_setup();
+        cfg_window = 8;
+        set_context(`LVL_SATP_SV39, `LVL_PRIV_S);
+      end
+      wait_reset_done();
+      pf_run(test_name);
       finish_test();
     end
     "tgt_fair": begin

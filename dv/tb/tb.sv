@@ -4,6 +4,7 @@
 module tb
   import lvl_tb_pkg::*;
   import lvl_tso_pkg::*;
+  import lvl_pf_pkg::*;
 #(
     parameter int THREADS = 4,
     parameter int LQ_ENTRIES = 72,
@@ -567,6 +568,45 @@ module tb
     csr_access(0, addr, 0, value);
   endtask
 
+  // LOAD PASSES
+  always @(posedge clk) begin
+    if (!rst && ld_issue_logging)
+      for (int p = 0; p < 2; p++) begin
+        if (m_wake_valid[p])
+          ld_pass_log.push_back('{cycle: cycle - 2, pipe: p, tid: m_wake_tid[p*`LVL_TID_W+:`LVL_TID_W],
+                                  rob: m_wake_rob[p*`LVL_ROB_W+:`LVL_ROB_W], outcome: PASS_OPEN});
+        if (m_ldres_valid[p] || m_replay_valid[p])
+          for (int i = ld_pass_log.size() - 1; i >= 0 && ld_pass_log[i].cycle >= cycle - 6; i--)
+          if (ld_pass_log[i].cycle == cycle - 4 && ld_pass_log[i].pipe == p &&
+              ld_pass_log[i].outcome == PASS_OPEN &&
+              ld_pass_log[i].rob == (m_replay_valid[p] ? m_replay_rob[p*`LVL_ROB_W+:`LVL_ROB_W] :
+                                     m_ldres_rob[p*`LVL_ROB_W+:`LVL_ROB_W]))
+            ld_pass_log[i].outcome = m_replay_valid[p] ? PASS_REPLAY :
+                m_ldres_exc[p] ? PASS_EXCEPTION : PASS_RESULT;
+      end
+  end
+
+  // MMIO REGISTER IMAGE
+  always @(posedge clk) begin
+    if (rst) begin
+      mmio_reg_base <= '{default: 0};
+      mmio_reg_mask <= '{default: 0};
+      mmio_reg_prev_base <= '{default: 0};
+      mmio_reg_prev_mask <= '{default: 0};
+    end else begin
+      mmio_reg_prev_base <= mmio_reg_base;
+      mmio_reg_prev_mask <= mmio_reg_mask;
+      if (s_csr_valid && m_csr_ready && s_csr_write)
+        case (s_csr_addr)
+          8'h10: mmio_reg_base[0] <= s_csr_wdata;
+          8'h18: mmio_reg_mask[0] <= s_csr_wdata;
+          8'h20: mmio_reg_base[1] <= s_csr_wdata;
+          8'h28: mmio_reg_mask[1] <= s_csr_wdata;
+          default: ;
+        endcase
+    end
+  end
+
   // MONITORS
   // Sticky store errors need an injected error; the watchdog needs commits while work is in flight.
   always @(posedge clk) begin
@@ -643,10 +683,13 @@ module tb
   `include "lvl_dir_miss.svh"
   `include "lvl_dir_mdp.svh"
   `include "lvl_dir_proto.svh"
+  `include "lvl_dir_pf_proto.svh"
   `include "lvl_tb_tests.svh"
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
   `include "rv_tests.sv"
+  `include "lvl_dir_pf.svh"
+  `include "lvl_dir_prefetch.svh"
 
 endmodule
