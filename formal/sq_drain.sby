@@ -92,6 +92,7 @@ setundef -anyseq
 [files]
 ../rtl/lvl_defs.vh
 ../rtl/lvl_sq_halves.vh
+../rtl/lvl_select.vh
 ../rtl/lvl_sq_drain.v
 ../rtl/lvl_sq_pick.v
 ../rtl/lvl_sq_group.v

@@ -226,19 +226,32 @@ module lvl_sq_group #(
   reg [UNITS*3-1:0] fill_bank;
   reg [UNITS*`LVL_MASK_W-1:0] fill_mask;
   reg [UNITS*ID_W-1:0] fill_idx;
-  always @(*) begin
-    fill_kind  = K_STORE;
-    fill_count = 3'd0;
-    fill_bank  = {UNITS * 3{1'b0}};
-    fill_mask  = {UNITS * `LVL_MASK_W{1'b0}};
-    fill_idx   = {UNITS * ID_W{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      fill_kind  = fill_kind | ({2{sl_fresh_reg[s]}} & sl_kind_reg[s]);
-      fill_count = fill_count | ({3{sl_fresh_reg[s]}} & sl_count_reg[s]);
-      fill_bank  = fill_bank | ({UNITS * 3{sl_fresh_reg[s]}} & sl_bank_reg[s]);
-      fill_mask  = fill_mask | ({UNITS * `LVL_MASK_W{sl_fresh_reg[s]}} & sl_mask_reg[s]);
-      fill_idx   = fill_idx | ({UNITS * ID_W{sl_fresh_reg[s]}} & sl_idx_reg[s]);
+  localparam FILL_REC_W = 2 + 3 + UNITS * 3 + UNITS * `LVL_MASK_W;
+  reg [SLOTS-1:0] fresh;
+  reg [SLOTS*FILL_REC_W-1:0] fresh_fields;
+  reg [SLOTS*UNITS*ID_W-1:0] fresh_idx;
+
+  generate
+    if (1) begin : g_fill_select
+      localparam SELECT_WAYS = SLOTS;
+      localparam SELECT_WIDTH = FILL_REC_W;
+      `include "lvl_select.vh"
     end
+    if (1) begin : g_idx_select
+      localparam SELECT_WAYS = SLOTS;
+      localparam SELECT_WIDTH = UNITS * ID_W;
+      `include "lvl_select.vh"
+    end
+  endgenerate
+
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      fresh[s] = sl_fresh_reg[s];
+      fresh_fields[s*FILL_REC_W+:FILL_REC_W] = {sl_kind_reg[s], sl_count_reg[s], sl_bank_reg[s], sl_mask_reg[s]};
+      fresh_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
+    end
+    {fill_kind, fill_count, fill_bank, fill_mask} = g_fill_select.select_onehot(fresh, fresh_fields);
+    fill_idx = g_idx_select.select_onehot(fresh, fresh_idx);
     fill_data = {UNITS * XLEN{1'b0}};
     fill_cmask = {UNITS * `LVL_MASK_W{1'b0}};
     fill_rdneed = {HALVES{1'b0}};
