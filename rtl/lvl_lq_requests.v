@@ -201,9 +201,12 @@ module lvl_lq_requests #(
       train_valid_reg <= |train_sel;
       if (|train_sel) begin
         train_tid_reg <= s_chk_tid;
-        train_ld_pch_reg <= g_pch_select.select_onehot(train_sel, s_pch);
         train_st_pch_reg <= s_chk_pch;
       end
+      // The load's PC hash is taken every cycle, because the predictor
+      // reads it only with the valid bit and the enable was on the check's
+      // critical path.
+      train_ld_pch_reg <= g_pch_select.select_onehot(train_sel, s_pch);
     end
   end
 
@@ -278,8 +281,10 @@ module lvl_lq_requests #(
       mm_unsigned_reg <= 1'b0;
     end else if (mm_valid_reg) begin
       if (mm_fire || mm_kill) mm_valid_reg <= 1'b0;
-    end else if (mm_found) begin
-      mm_valid_reg <= 1'b1;
+    end else begin
+      // The fields load whenever the offer is empty, so the wide OR of the
+      // ready entries drives only the valid bit.
+      mm_valid_reg <= mm_found;
       mm_lq_id_reg <= mm_id;
       mm_tid_reg <= mm_tid;
       mm_rob_reg <= mm_rob;
