@@ -191,6 +191,39 @@ function automatic int prefetch_compare(string what, int expected_from, int get_
   return seen.size();
 endfunction
 
+// A stream whose prefetches meet their own GRANT_ACKs on the request channel
+// loses some of them to the drop for a busy channel, which the ports do not
+// show. The GETS seen must then be the expected lines in order with at most
+// allow_missing of them left out, and no other line.
+function automatic int prefetch_compare_ordered(string what, int expected_from, int get_from,
+                                                int allow_missing);
+  l2_get_t seen[$];
+  int expected = prefetch_model.expected.size() - expected_from;
+  int next = 0;
+  int missing = 0;
+  int bad = 0;
+  prefetch_observed(get_from, seen);
+  foreach (seen[i]) begin
+    int at = next;
+    while (at < expected && prefetch_model.expected[expected_from+at].line != seen[i].line) at++;
+    if (at == expected) begin
+      if (bad < 4) tb_error($sformatf("%s: GETS of line %h at %0d is not the next expected line",
+                                      what, {seen[i].line, 6'b0}, seen[i].cycle));
+      bad++;
+    end else begin
+      missing += at - next;
+      next = at + 1;
+    end
+  end
+  missing += expected - next;
+  tb_info($sformatf("%s: %0d prefetch GETS expected, %0d seen in order, %0d left out, %0d out of order or not expected",
+                    what, expected, seen.size() - bad, missing, bad));
+  if (missing > allow_missing)
+    tb_error($sformatf("%s: %0d expected prefetches left out, more than %0d", what, missing, allow_missing));
+  prefetch_mismatches += bad + (missing > allow_missing ? 1 : 0);
+  return seen.size();
+endfunction
+
 // CONTROL AND PACING
 task automatic prefetch_begin();
   prefetch_model = new(T, MSHR_ENTRIES);
@@ -481,7 +514,8 @@ task automatic dir_pf_replay_train();
     end
   end
   prefetch_feed();
-  seen = prefetch_compare("replays and pairs", expected_from, get_from);
+  seen = prefetch_compare_ordered("replays and pairs", expected_from, get_from,
+                                  (prefetch_model.expected.size() - expected_from) / 10);
   dir_require(replayed >= 64, $sformatf("%0d loads replayed after a fill with younger loads trained", replayed));
   dir_require(pairs >= 32, $sformatf("%0d cycles with two loads of the PC", pairs));
   dir_require(seen >= 60, $sformatf("%0d stride prefetches", seen));
