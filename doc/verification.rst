@@ -770,7 +770,7 @@ lvl_dir_pf_miss_pipe_lock         2       build with 4 MSHRs. A is S, thread 1's
 lvl_dir_pf_credits                2       build with 3 request credits, kept back during each round. Two stride prefetches of threads 0 and 1 reach the miss pipe a cycle apart. With all three credits free both are sent, and with one taken by a held miss exactly one is sent and a later demand miss still finds a credit
 lvl_dir_pf_joined_probe           2       the L2 model holds a prefetch of P, which it records as shared, and another core writes P before and after a load of P joins it. The probe is answered without data before the Grant, the joined load returns the new value without a GetS of its own, and a write after the Grant invalidates P
 lvl_dir_pf_grant_error            2       the Grant of a prefetch fails. With no load joined there is no fault and ST_ERROR stays clear, and the next load of P sends a GetS and returns P's value. With a joined load, that load takes an access fault at its address
-lvl_dir_pf_train_pair             2       both threads train a stride prefetcher on four resident lines with their loads released in the same cycles, 4 rounds. Each thread's fourth load sends its stride prefetch, because only records of one thread and one entry displace each other
+lvl_dir_pf_train_pair             2       both threads train a stride prefetcher on four resident lines with their loads released in the same cycles, 12 rounds. Thread 1 reads another word of its lines, so that a load pair in one cycle meets no bank conflict. Each thread's fourth load sends its stride prefetch, because only records of one thread and one entry displace each other. In some round both fourth loads return their results in one cycle
 dir_plru                          1       24 rounds of loading the line installed last and then storing to a new line of its full set of dirty lines. The PutM never names the line used last
 dir_err_grant_load                1       a load whose Grant fails takes an access fault at its address, the failed Grant gets its GrantAck, and the next load of the line asks the L2 again
 dir_err_store_own                 1       a committed store whose GetM fails is dropped, m_st_error and ST_ERROR are set, a load returns the old value, and writing ones clears the bit

@@ -349,15 +349,19 @@ task automatic pfp_stride_warm(int round);
   pfp_control(4'b0000, 4'b0011);
 endtask
 
+lvl_uop pfp_fired[2][4];  // the loads of the latest pfp_stride_fire
+
 // Four loads of one PC a line apart, issued in order, thread 1's lag cycles
 // after thread 0's. Each fourth load gives a stride target eight lines past
-// it.
+// it. Thread 1 reads the second word of each line. Its lines share the set
+// of thread 0's, and two loads of one bank in one cycle that read different
+// words replay the one on pipe 1.
 task automatic pfp_stride_fire(int round, int lag, output bit [63:0] target[2]);
   lvl_uop loads[2][4];
   for (int t = 0; t < 2; t++) begin
     target[t] = pfp_stride_page(round, t) + 64'h2C0;
     for (int k = 0; k < 4; k++) begin
-      loads[t][k] = dir_uop(t, `LVL_OP_LOAD, 8, pfp_stride_page(round, t) + 64'(k) * 64'h40);
+      loads[t][k] = dir_uop(t, `LVL_OP_LOAD, 8, pfp_stride_page(round, t) + 64'(k) * 64'h40 + 64'(t) * 8);
       loads[t][k].pch = t == 0 ? 8'h5A : 8'h6B;
       loads[t][k].ld_hold = 1;
       push(t, loads[t][k]);
@@ -370,6 +374,7 @@ task automatic pfp_stride_fire(int round, int lag, output bit [63:0] target[2]);
     if (lag > 0) race_until(cycle + lag);
     loads[1][k].ld_hold = 0;
   end
+  pfp_fired = loads;
 endtask
 
 // TWO PREFETCHES AND THE LAST CREDITS
@@ -431,21 +436,33 @@ task automatic lvl_dir_pf_credits();
 endtask
 
 // TRAINING OF TWO THREADS IN ONE CYCLE
-// Both threads train a stride on four resident lines with their loads issued
-// in the same cycles, so the two load pipes give records of different
-// threads together. Only records of one thread for one entry displace each
-// other, so both threads' fourth loads must send a stride prefetch.
+// Both threads train a stride on four resident lines with their loads
+// released in the same cycles, in different banks, so the two load pipes
+// give records of different threads together whenever the threads take
+// different pipes, which the core model chooses at random. Only records of
+// one thread for one entry displace each other, so both threads' fourth
+// loads must send a stride prefetch, also in rounds in which their targets
+// reach the request queues together. Two loads whose results come back in
+// one cycle trained in one cycle.
 task automatic lvl_dir_pf_train_pair();
+  int together = 0;  // pairs of loads that returned their results in one cycle
+  int last_together = 0;  // rounds whose fourth loads did
   dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_exclusive_pct = 0;
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 12; round++) begin
     bit [63:0] target[2];
     longint start;
     pfp_stride_warm(8 + round);
     start = cycle;
     pfp_stride_fire(8 + round, 0, target);
     repeat (60) @(posedge clk);
+    for (int k = 0; k < 4; k++)
+    if (pfp_fired[0][k].res_valid && pfp_fired[1][k].res_valid &&
+        pfp_fired[0][k].res_cycle == pfp_fired[1][k].res_cycle) begin
+      together++;
+      if (k == 3) last_together++;
+    end
     tb_info($sformatf("pf train_pair round %0d: prefetch GetS at %0d and %0d", round,
                       pfp_gets_after(target[0], start), pfp_gets_after(target[1], start)));
     for (int t = 0; t < 2; t++)
@@ -456,6 +473,9 @@ task automatic lvl_dir_pf_train_pair();
     dir_quiet(1);
   end
   pfp_control(4'b0000, 4'b0000);
+  tb_info($sformatf("pf train_pair: %0d of 48 load pairs returned their results in one cycle, %0d of them fourth loads",
+                    together, last_together));
+  dir_require(last_together > 0, "the fourth loads of both threads train in one cycle");
 endtask
 
 // PREFETCH JOINED AND PROBED
