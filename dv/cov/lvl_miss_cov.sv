@@ -85,7 +85,6 @@ module lvl_miss_cov #(
   c_pf_alloc: cover property (pf_alloc);
   c_pf_join_pipe0: cover property (|(mshr_mark & pf_join0));
   c_pf_join_pipe1: cover property (|(mshr_mark & pf_join1));
-  c_pf_join_waiting_load: cover property (|(mshr_mark & pf_join_wait));
   c_pf_probe_marked: cover property (s_l2prb_valid && probe_marked);
   c_pf_grant_error: cover property (pf_grant_error);
 

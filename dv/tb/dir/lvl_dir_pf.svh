@@ -236,11 +236,13 @@ task automatic pf_bring(int tid, bit [63:0] va);
 endtask
 
 // DIRTY VICTIMS
-// Every line of the L1D is dirty except in the odd sets from 33 up, which hold
-// clean lines. Demand loads and stores then miss in the even sets, and every
-// load's next-line target falls in the odd set above it. A prefetch into a
-// lower odd set finds only dirty victims and must be dropped, one into an
-// upper odd set may take a clean victim, so no odd set ever sends PUTM. The
+// Every line of the lower 32 sets of the L1D is dirty, and the upper 32 sets
+// hold clean lines. Demand loads and stores then miss in the even sets, and
+// every load's next-line target falls in the odd set above it. A prefetch into
+// a lower odd set finds only dirty victims and must be dropped, one into an
+// upper odd set may take a clean victim, so no odd set ever sends PUTM. A
+// demand miss of an upper set has a clean victim too, so no PUTM of its own
+// holds the request channel when its next-line prefetch comes. The
 // same accesses run with the prefetcher off after a reset, and their
 // latencies are compared. Margin of the comparison: 10% plus 2 cycles.
 task automatic pf_dirty_run(bit on, output real load_lat, output real store_lat,
@@ -253,7 +255,7 @@ task automatic pf_dirty_run(bit on, output real load_lat, output real store_lat,
   for (int k = 0; k < 512; k++) begin
     int set = k % 64;
     bit [63:0] va = PF_BASE + 64 * k;
-    if (set % 2 == 1 && set >= 33) pf_bring(0, va);
+    if (set >= 32) pf_bring(0, va);
     else push(0, dir_uop(0, `LVL_OP_STORE, 8, va, rnd64()));
   end
   dir_quiet(0, 60000);
