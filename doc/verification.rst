@@ -1732,8 +1732,15 @@ is asserted equal except the mutated register, which gets an invariant of its
 own in the script. Those assertions make the induction close in one step. An
 undecided or failed proof fails the run.
 
+The prefetcher added ten rows, M38 to M47, drawn once with
+``draw_mutants.py --since`` over the lines that the feature and the
+release review added or changed after release 1.0, and committed before
+their first run: four in the prefetcher, two in miss handling and one each
+in the pipes, the load queue, the L1D and the registers (seven control and
+three data rows). The prefetcher unit has its own share in the script.
+
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
-Makefile, which lists all eleven units. The status column records the
+Makefile, which lists all twelve units. The status column records the
 last run:
 
 =================== ======
