@@ -1605,7 +1605,7 @@ initial begin
       finish_test();
     end
     "dir_pf_stride", "dir_pf_next_line", "dir_pf_page", "dir_pf_large_stride", "dir_pf_replay_train",
-        "dir_pf_mmio", "dir_pf_mmio_move", "dir_pf_ctrl": begin
+        "dir_pf_mmio", "dir_pf_mmio_move", "dir_pf_ctrl", "dir_pf_clear_queue": begin
       prefetch_run(test_name);
       finish_test();
     end
@@ -1676,8 +1676,8 @@ initial begin
       err_dir_run(test_name);
       finish_test();
     end
-    "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_probe", "dir_pf_grant_err",
-        "dir_pf_victim", "dir_pf_reset", "tgt_pf_stream", "tgt_pf_stream_4k", "tgt_pf_stream_s192",
+    "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_upgrade", "dir_pf_probe",
+        "dir_pf_grant_err", "dir_pf_victim", "dir_pf_reset", "tgt_pf_stream", "tgt_pf_stream_4k", "tgt_pf_stream_s192",
         "tgt_pf_stream_m64": begin
       if (test_name.substr(0, 2) == "tgt") begin
         perf_setup();

@@ -599,6 +599,154 @@ task automatic dir_pf_join();
   dir_require(paired > 0, "two loads of one prefetched line in one cycle");
 endtask
 
+// UPGRADE
+// Thread 0's next-line prefetch of P is granted shared, and thread 0's store
+// to P then needs ownership, so P is upgraded by a GETM while it is
+// resident. Only a load pass, an eviction or a probe to I clears the
+// prefetched bit, so the first load of P after the upgrade counts as useful.
+// Thread 1 keeps both pipes busy with hits on its own lines meanwhile, and
+// the store's start and P's latency are swept so that the install's tag
+// write falls in the L1D read cycle (issue plus 2) of hits on either pipe.
+// The tag write is taken from the L2 model, three cycles after the Grant's
+// first beat.
+localparam bit [63:0] PF_UPGRADE_HOT = PF_BASE + 64'h300_0000;  // thread 1's resident lines
+
+task automatic dir_pf_upgrade();
+  bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h82, 8'h80, 8'h80, 8'h80};
+  int rounds = 24;
+  int met[2] = '{0, 0};  // rounds with a pass reading the L1D in the install cycle
+  int hit_met[2] = '{0, 0};  // the same, where the pass returned its result
+  int met_rounds = 0;
+  int replays = 0;
+  int counted = 0;
+  longint useful_start, useful_end;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  cfg_exclusive_pct = 0;
+  for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
+  dir_quiet(1);
+  pf_set_threads(bytes);
+  pf_log_on = 1;
+  ld_issue_logging = 1;
+  l2_get_logging = 1;
+  pf_read(PF_USEFUL, useful_start);
+
+  for (int round = 0; round < rounds; round++) begin
+    bit [63:0] x = PF_BASE + 64'h310_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
+    bit [63:0] p = x + 64;
+    bit [63:0] word = p + 8 * (round % 8);
+    bit [63:0] other = p + 8 * ((round + 3) % 8);
+    bit [63:0] value = 64'h5EED_0000_0000 + 64'(round);
+    int lead = round % 12;
+    longint gets_at, useful0, useful1, useful2, install = -1;
+    int passes[2] = '{0, 0};
+    int hits[2] = '{0, 0};
+    lvl_uop store, reload, neighbour;
+
+    // prefetch of P, granted shared
+    pf_log_clear();
+    l2_line_latency[line_of(p)] = cfg_l2_latency + round / 12;
+    gets_at = cycle;
+    void'(pf_load(0, x));
+    pf_wait_gets(p, 1, "prefetch GETS of the next line");
+    pf_wait_grant(p, gets_at, "the prefetched line");
+    dir_quiet(0);
+    wait_cycles(10);
+    pf_read(PF_USEFUL, useful0);
+
+    // the store's upgrade under a stream of hits on both pipes
+    ld_pass_log.delete();
+    l2_fill_at.delete();
+    fork
+      begin
+        int waited = 0;
+        while (waited++ < 3000 && (pf_count(PF_LOG_GETM, p) == 0 || !l2_fill_at.exists(line_of(p)) ||
+                                   cycle < l2_fill_at[line_of(p)] + 8)) begin
+          if (stream[1].size() < 8)
+            for (int k = 0; k < 2; k++) begin
+              lvl_uop hit = dir_uop(1, `LVL_OP_LOAD, 8, PF_UPGRADE_HOT + 64 * ((waited + 3 * k) % 8) + 8 * k);
+              hit.ld_delay = 0;
+              push(1, hit);
+            end
+          @(posedge clk);
+        end
+      end
+      begin
+        wait_cycles(8 + lead);
+        store = dir_uop(0, `LVL_OP_STORE, 8, word, value);
+        push(0, store);
+      end
+    join
+    dir_quiet(0);
+    dir_quiet(1);
+    if (l2_fill_at.exists(line_of(p))) install = l2_fill_at[line_of(p)];
+    // thread 1 has no stores and its lines stay resident, so every pass is a hit at t+4
+    foreach (ld_pass_log[i])
+    if (ld_pass_log[i].tid == 1) begin
+      if (ld_pass_log[i].cycle + 2 == install) begin
+        passes[ld_pass_log[i].pipe]++;
+        if (ld_pass_log[i].outcome == PASS_RESULT) hits[ld_pass_log[i].pipe]++;
+      end
+      if (ld_pass_log[i].outcome == PASS_REPLAY) begin
+        if (replays < 4)
+          tb_error($sformatf("pf_upgrade round %0d: thread 1's load of a resident line entered pipe %0d at %0d and replayed, the upgrade's tag write is at %0d",
+                             round, ld_pass_log[i].pipe, ld_pass_log[i].cycle, install));
+        replays++;
+      end
+    end
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (passes[pipe] > 0) met[pipe]++;
+      if (hits[pipe] > 0) hit_met[pipe]++;
+    end
+    if (hits[0] + hits[1] > 0) met_rounds++;
+    pf_read(PF_USEFUL, useful1);
+
+    // first loads of P after the upgrade
+    reload = pf_load(0, word);
+    neighbour = pf_load(0, other);
+    dir_quiet(0);
+    pf_read(PF_USEFUL, useful2);
+    l2_line_latency.delete(line_of(p));
+
+    tb_info($sformatf("pf_upgrade round %0d: store %0d cycles into the stream, install at %0d, passes reading the L1D then: pipe 0 %0d (%0d hits), pipe 1 %0d (%0d hits)",
+                      round, 8 + lead, install, passes[0], hits[0], passes[1], hits[1]));
+    if (pf_count(PF_LOG_GETS, p) != 1)
+      tb_error($sformatf("pf_upgrade round %0d: %0d GETS of P", round, pf_count(PF_LOG_GETS, p)));
+    if (pf_count(PF_LOG_GETM, p) != 1)
+      tb_error($sformatf("pf_upgrade round %0d: %0d GETM of P after a shared Grant", round,
+                         pf_count(PF_LOG_GETM, p)));
+    if (useful1 != useful0)
+      tb_error($sformatf("pf_upgrade round %0d: PERF_PF_USEFUL rose by %0d over the store and the other lines' hits",
+                         round, useful1 - useful0));
+    if (useful2 - useful1 != 1)
+      tb_error($sformatf("pf_upgrade round %0d: PERF_PF_USEFUL rose by %0d at the first loads of the upgraded prefetched line",
+                         round, useful2 - useful1));
+    if (dir_value(0, reload, "load of the stored word") != value)
+      tb_error($sformatf("pf_upgrade round %0d: the stored word reads %h, the store wrote %h", round,
+                         dir_value(0, reload, "load of the stored word"), value));
+    void'(dir_value(0, neighbour, "load of another word of P"));
+
+    // the testbench's count: a prefetch GETS, no later GETS, and a load after it
+    if (pf_count(PF_LOG_GETS, p) == 1 && pf_gets_first.exists(line_of(p)) &&
+        pf_load_first.exists(line_of(p)) && pf_load_first[line_of(p)] > pf_gets_first[line_of(p)])
+      counted++;
+  end
+  pf_read(PF_USEFUL, useful_end);
+  pf_log_on = 0;
+  ld_issue_logging = 0;
+  l2_get_logging = 0;
+  tb_info($sformatf("pf_upgrade: %0d rounds, %0d with a hit reading the L1D in the install cycle (pipe 0 in %0d, pipe 1 in %0d); a pass read it then on pipe 0 in %0d rounds and on pipe 1 in %0d; %0d replays of thread 1's loads",
+                    rounds, met_rounds, hit_met[0], hit_met[1], met[0], met[1], replays));
+  tb_info($sformatf("pf_upgrade: PERF_PF_USEFUL rose by %0d, the testbench counts %0d", useful_end - useful_start,
+                    counted));
+  if (useful_end - useful_start != counted)
+    tb_error($sformatf("pf_upgrade: PERF_PF_USEFUL rose by %0d, the testbench counts %0d useful prefetches",
+                       useful_end - useful_start, counted));
+  dir_require(counted > 0, "prefetched line upgraded by a store and loaded afterwards");
+  dir_require(met[0] > 0, "upgrade install in the L1D read cycle of a pipe 0 load of another line");
+  dir_require(met[1] > 0, "upgrade install in the L1D read cycle of a pipe 1 load of another line");
+endtask
+
 // PROBES
 // Before the Grant: P was shared and silently dropped, so the L2 still lists
 // the L1D as a sharer. The prefetch of P is held, and another core's write
@@ -1015,6 +1163,7 @@ task automatic pf_run(string name);
     "dir_pf_dirty_victim": dir_pf_dirty_victim();
     "dir_pf_reserve": dir_pf_reserve();
     "dir_pf_join": dir_pf_join();
+    "dir_pf_upgrade": dir_pf_upgrade();
     "dir_pf_probe": dir_pf_probe();
     "dir_pf_grant_err": dir_pf_grant_err();
     "dir_pf_victim": dir_pf_victim();

@@ -729,6 +729,280 @@ task automatic dir_pf_ctrl();
   prefetch_report();
 endtask
 
+// QUEUE CLEARS
+// Threads 0 and 1 run stride streams of 16 lines through cold pages at
+// distance 15, so every request is for a line that no load reads and shows
+// as a prefetch GETS, while threads 2 and 3 drain stores into resident lines and
+// keep the miss pipe busy, so the queues fill. Threads 0 and 1 stop, and
+// then thread 0's byte changes, thread 0 parks or an MMIO register is
+// written, swept over the cycles after the last load. Thread 0's lines are
+// brought in before a park round, because the park waits for its last load.
+//
+// The queue model takes each target in its load's issue cycle and lets one
+// head leave in round-robin order in each cycle in which the miss pipe is
+// seen as free. It is taken as busy while thread 2 or 3 has a committed
+// store that is not yet visible, in a cycle in which a store becomes
+// visible, and in the LS1 cycle of a load pass that replays. A
+// prefetch that the miss pipe took before a PF_CTRL write or a park is not
+// cancelled, so its GETS may follow within PF_CLEAR_GRACE cycles.
+localparam int PF_CLEAR_GRACE = 4;
+localparam bit [63:0] PF_CLEAR_COLD = PREFETCH_BASE + 64'h60_0000;
+localparam bit [63:0] PF_CLEAR_HOT = PREFETCH_BASE + 64'h5e_0000;
+
+bit [`LVL_LINE_W-1:0] pfq_lines[`LVL_MAX_THREADS][$];
+int pfq_turn = 0;
+longint pfq_at = -1;  // last cycle the queue model has stepped
+longint pfq_made[`LVL_MAX_THREADS][bit [`LVL_LINE_W-1:0]];  // targets by line, with their cycle
+bit pfq_busy[longint];  // cycles in which a store became visible
+
+always @(posedge clk) if (!rst && ld_issue_logging) begin
+  if (m_vis_valid != 0 || T > 3 && (!model.fifo_empty(2) || !model.fifo_empty(3))) pfq_busy[cycle] = 1;
+  // a load that misses uses the miss pipe in LS1, the cycle after it entered
+  for (int p = 0; p < 2; p++) if (m_replay_valid[p]) pfq_busy[cycle - 3] = 1;
+end
+
+function automatic void pfq_step(longint upto);
+  while (pfq_at < upto) begin
+    pfq_at++;
+    if (pfq_busy.exists(pfq_at)) continue;
+    for (int k = 0; k < T; k++) begin
+      int t = (pfq_turn + k) % T;
+      if (pfq_lines[t].size() > 0) begin
+        void'(pfq_lines[t].pop_front());
+        pfq_turn = (t + 1) % T;
+        break;
+      end
+    end
+  end
+endfunction
+
+function automatic void pfq_take(pf_target_t target);
+  bit held = 0;
+  foreach (pfq_lines[target.tid][i]) if (pfq_lines[target.tid][i] == target.line) held = 1;
+  if (!pfq_made[target.tid].exists(target.line)) pfq_made[target.tid][target.line] = target.cycle;
+  if (!held && pfq_lines[target.tid].size() < 4) pfq_lines[target.tid].push_back(target.line);
+endfunction
+
+// The records of one cycle, with the pair and one-target rules of the prefetch model.
+function automatic void pfq_cycle(pf_record_t recs[$]);
+  pf_record_t by_pipe[`LVL_MAX_THREADS][2];
+  bit has[`LVL_MAX_THREADS][2];
+  for (int t = 0; t < `LVL_MAX_THREADS; t++) has[t] = '{0, 0};
+  foreach (recs[i]) begin
+    by_pipe[recs[i].tid][recs[i].pipe] = recs[i];
+    has[recs[i].tid][recs[i].pipe] = 1;
+  end
+  for (int t = 0; t < T; t++) begin
+    bit taken = 0;
+    if (has[t][0] && has[t][1] && by_pipe[t][0].pch[2:0] == by_pipe[t][1].pch[2:0]) has[t][1] = 0;
+    for (int p = 0; p < 2; p++) begin
+      pf_target_t target;
+      if (!has[t][p] || taken) continue;
+      if (!prefetch_model.target_of(by_pipe[t][p], target)) continue;
+      taken = 1;
+      pfq_take(target);
+    end
+  end
+endfunction
+
+// Every load taken since the last call, each hitting or missing on its first pass.
+function automatic void pfq_feed();
+  pf_record_t recs[$];
+  longint at = -1;
+  while (prefetch_issue_next < ld_issue_log.size()) begin
+    ld_issue_t issue = ld_issue_log[prefetch_issue_next++];
+    bit exc;
+    bit [`LVL_EXC_W-1:0] cause;
+    bit [`LVL_PA_W-1:0] pa;
+    pf_record_t rec;
+    if (issue.cycle != at && recs.size() > 0) begin
+      pfq_cycle(recs);
+      recs.delete();
+    end
+    if (issue.cycle != at) pfq_step(issue.cycle - 1);
+    at = issue.cycle;
+    if (issue.uop.op != `LVL_OP_LOAD) continue;
+    translate(issue.tid, issue.uop.va, 0, exc, cause, pa);
+    if (exc) continue;
+    if (!prefetch_demand_at.exists(pa[`LVL_PA_W-1:6])) prefetch_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
+    rec.cycle = issue.cycle;
+    rec.pipe = issue.pipe;
+    rec.tid = issue.tid;
+    rec.pch = issue.uop.pch;
+    rec.va = issue.uop.va;
+    rec.page_bits = 12;
+    rec.page_pa = pa & ~`LVL_PA_W'(12'hfff);
+    rec.alloc = 0;
+    recs.push_back(rec);
+  end
+  if (recs.size() > 0) begin
+    pfq_cycle(recs);
+    pfq_step(at);
+  end
+endfunction
+
+function automatic void pfq_clear(int tid);
+  pfq_lines[tid].delete();
+endfunction
+
+task automatic dir_pf_clear_queue();
+  string kinds[3] = '{"PF_CTRL write of thread 0's byte", "park of thread 0", "MMIO register write"};
+  int rounds = 18;
+  int kept_queued = 0, kept_sent = 0;
+  int late = 0;
+  dir_need_threads(4);
+
+  // owned lines of threads 2 and 3
+  for (int t = 2; t < 4; t++)
+    for (int i = 0; i < 32; i++)
+      push(t, dir_uop(t, `LVL_OP_STORE, 8, PF_CLEAR_HOT + 64'(t - 2) * 64'h1000 + 64 * i, 64'(i)));
+  dir_quiet_all();
+  prefetch_settle();
+  prefetch_set(0, 1, 0, 15);
+  prefetch_set(1, 1, 0, 15);
+
+  for (int round = 0; round < rounds; round++) begin
+    int kind = round % 3;
+    int lag = round / 3;
+    int get_from;
+    longint last_at = -1, cleared_at;
+    int queued[`LVL_MAX_THREADS];
+    bit [`LVL_LINE_W-1:0] kept_lines[$];
+    bit [`LVL_LINE_W-1:0] sent_before[bit [`LVL_LINE_W-1:0]];
+    int stale = 0, sent_kept = 0;
+
+    // a park waits for the thread's last load, so thread 0's loads hit in these rounds
+    if (kind == 1) begin
+      bit [63:0] value = prefetch_byte(0, 0, 0, 15, prefetch_ctrl_now());
+      pfq_feed();
+      csr_write_reg(PF_CTRL_ADDR, value);
+      prefetch_model.write_ctrl(value);
+      for (int i = 0; i < 16; i++) begin
+        lvl_uop u = dir_uop(0, `LVL_OP_LOAD, 8, PF_CLEAR_COLD + 64'(round * 2) * 64'h1000 + 64 * i);
+        u.pch = 8'h50;
+        push(0, u);
+      end
+      dir_quiet(0);
+      prefetch_settle();
+      pfq_feed();
+      value = prefetch_byte(0, 1, 0, 15, prefetch_ctrl_now());
+      csr_write_reg(PF_CTRL_ADDR, value);
+      prefetch_model.write_ctrl(value);
+    end
+    pfq_feed();
+    pfq_step(cycle);
+    for (int t = 0; t < T; t++) begin
+      pfq_lines[t].delete();
+      pfq_made[t].delete();
+    end
+    get_from = l2_get_log.size();
+
+    // the streams and the stores
+    for (int i = 0; i < 96; i++)
+      for (int t = 0; t < 4; t++) begin
+        lvl_uop u;
+        if (t < 2 && i >= 16) continue;
+        if (t < 2) begin
+          u = dir_uop(t, `LVL_OP_LOAD, 8, PF_CLEAR_COLD + 64'(round * 2 + t) * 64'h1000 + 64 * i + 8);
+          u.pch = 8'h50 + 8'(t);
+          u.ld_delay = 0;
+        end else begin
+          u = dir_uop(t, `LVL_OP_STORE, 8, PF_CLEAR_HOT + 64'(t - 2) * 64'h1000 + 64 * (i % 32) + 8 * (i / 32),
+                      64'(round * 1000 + i));
+        end
+        push(t, u);
+      end
+
+    // wait for the last load of threads 0 and 1, then clear
+    while (last_at < 0) begin
+      int seen = 0;
+      @(posedge clk);
+      foreach (ld_issue_log[i])
+      if (ld_issue_log[i].tid < 2 && ld_issue_log[i].uop.va[11:0] == 12'(64 * 15 + 8) &&
+          ld_issue_log[i].uop.va[63:12] == (PF_CLEAR_COLD[63:12] + 52'(round * 2 + ld_issue_log[i].tid)))
+        seen++;
+      if (seen == 2) last_at = cycle;
+    end
+    wait_cycles(lag);
+    case (kind)
+      0: begin
+        bit [63:0] value = prefetch_ctrl_now();
+        value = prefetch_byte(0, 1, 0, value[7:4] == 15 ? 14 : 15, value);
+        csr_write_reg(PF_CTRL_ADDR, value);
+        cleared_at = cycle;
+        pfq_feed();
+        pfq_step(cleared_at);
+        prefetch_model.write_ctrl(value);
+      end
+      1: begin
+        park_req[0] = 1;
+        while (!parked[0]) @(posedge clk);
+        cleared_at = cycle;
+        pfq_feed();
+        pfq_step(cleared_at);
+        prefetch_model.clear_thread(0);
+      end
+      default: begin
+        // region 1 stays disabled, and its base is rewritten or changed
+        if (lag % 2) mmio_base[1] = PREFETCH_BASE + 64'h70_0000 + 64'(lag) * 64'h1000;
+        csr_write_reg(8'h20, mmio_base[1]);
+        cleared_at = cycle;
+        pfq_feed();
+        pfq_step(cleared_at);
+      end
+    endcase
+    for (int t = 0; t < T; t++) queued[t] = pfq_lines[t].size();
+    if (kind == 0) foreach (pfq_lines[1][i]) kept_lines.push_back(pfq_lines[1][i]);
+    pfq_clear(0);
+    if (kind == 2) for (int t = 1; t < T; t++) pfq_clear(t);
+    if (kind == 1) begin
+      wait_cycles(20);
+      park_req[0] = 0;
+      while (parked[0] || !m_disp_ready[0]) @(posedge clk);
+    end
+
+    for (int t = 0; t < 4; t++) dir_quiet(t);
+    prefetch_settle();
+    pfq_feed();
+
+    // no request of a cleared queue reaches the L2 afterwards
+    for (int i = get_from; i < l2_get_log.size(); i++) begin
+      l2_get_t get = l2_get_log[i];
+      bit cleared_line = pfq_made[0].exists(get.line) && pfq_made[0][get.line] <= cleared_at ||
+          kind == 2 && pfq_made[1].exists(get.line) && pfq_made[1][get.line] <= cleared_at;
+      int grace = kind == 2 ? 1 : PF_CLEAR_GRACE;
+      if (!prefetch_is_prefetch(get)) continue;
+      if (get.cycle <= cleared_at) sent_before[get.line] = 1;
+      else if (cleared_line && get.cycle > cleared_at + grace) begin
+        if (stale == 0)
+          tb_error($sformatf("clear_queue round %0d (%s at %0d): prefetch GETS of %h at %0d, thread %0d's target of %0d from before the clear (the first stale GETS of the round)",
+                             round, kinds[kind], cleared_at, {get.line, 6'b0}, get.cycle,
+                             pfq_made[0].exists(get.line) ? 0 : 1,
+                             pfq_made[0].exists(get.line) ? pfq_made[0][get.line] : pfq_made[1][get.line]));
+        stale++;
+      end
+      if (kind == 0 && get.cycle > cleared_at + PF_CLEAR_GRACE)
+        foreach (kept_lines[k]) if (kept_lines[k] == get.line) sent_kept++;
+    end
+    late += stale;
+    kept_queued += kept_lines.size();
+    kept_sent += sent_kept;
+    tb_info($sformatf("clear_queue round %0d: %s%s %0d cycles after the last load, at %0d; queued by the model: thread 0 %0d, thread 1 %0d, thread 2 %0d, thread 3 %0d; %0d stale GETS%s",
+                      round, kinds[kind], kind == 2 ? (lag % 2 ? " (MMIO1_BASE changed)" : " (MMIO1_BASE rewritten)") : "",
+                      lag, cleared_at, queued[0], queued[1], queued[2], queued[3], stale,
+                      kind == 0 ? $sformatf(", %0d of thread 1's queued lines sent after it", sent_kept) : ""));
+    if (kind != 2 && queued[0] == 0 || kind == 2 && queued[0] + queued[1] == 0)
+      tb_error($sformatf("dir: the case was never reached: clear_queue round %0d, nothing queued for %s at the %s",
+                         round, kind == 2 ? "threads 0 and 1" : "thread 0", kinds[kind]));
+
+  end
+  tb_info($sformatf("clear_queue: %0d rounds, %0d stale prefetch GETS, %0d of thread 1's %0d lines queued at thread 0's PF_CTRL writes sent after them",
+                    rounds, late, kept_sent, kept_queued));
+  if (kept_queued > 0 && kept_sent == 0)
+    tb_error("clear_queue: no line that thread 1 had queued at a write of thread 0's byte was sent after the write");
+  dir_require(kept_queued > 0, "lines of thread 1 queued at a write of thread 0's byte");
+endtask
+
 // SELECTOR
 task automatic prefetch_run(string name);
   prefetch_begin();
@@ -775,6 +1049,18 @@ task automatic prefetch_run(string name);
     "dir_pf_ctrl": begin
       wait_reset_done();
       dir_pf_ctrl();
+    end
+    "dir_pf_clear_queue": begin
+      cfg_issue_delay_max = 0;
+      cfg_disp_hold_pct = 0;
+      cfg_commit_hold_pct = 0;
+      cfg_group_random = 0;
+      cfg_l2_latency = 12;
+      cfg_req_credits = 32;
+      cfg_ack_credits = 32;
+      cfg_credit_delay_max = 0;
+      wait_reset_done();
+      dir_pf_clear_queue();
     end
     default: $fatal(1, "unknown test %s", name);
   endcase
