@@ -753,9 +753,10 @@ bit [`LVL_LINE_W-1:0] pfq_lines[`LVL_MAX_THREADS][$];
 int pfq_turn = 0;
 longint pfq_at = -1;  // last cycle the queue model has stepped
 longint pfq_made[`LVL_MAX_THREADS][bit [`LVL_LINE_W-1:0]];  // targets by line, with their cycle
-bit pfq_busy[longint];  // cycles in which a store became visible
+bit pfq_busy[longint];  // cycles in which the miss pipe is seen as busy
+bit pfq_on = 0;
 
-always @(posedge clk) if (!rst && ld_issue_logging) begin
+always @(posedge clk) if (!rst && pfq_on) begin
   if (m_vis_valid != 0 || T > 3 && (!model.fifo_empty(2) || !model.fifo_empty(3))) pfq_busy[cycle] = 1;
   // a load that misses uses the miss pipe in LS1, the cycle after it entered
   for (int p = 0; p < 2; p++) if (m_replay_valid[p]) pfq_busy[cycle - 3] = 1;
@@ -851,6 +852,7 @@ task automatic dir_pf_clear_queue();
   int kept_queued = 0, kept_sent = 0;
   int late = 0;
   dir_need_threads(4);
+  pfq_on = 1;
 
   // owned lines of threads 2 and 3
   for (int t = 2; t < 4; t++)
