@@ -779,7 +779,7 @@ endfunction
 
 function automatic void pfq_take(pf_target_t target);
   bit held = 0;
-  foreach (pfq_lines[target.tid][i]) if (pfq_lines[target.tid][i] == target.line) held = 1;
+  for (int i = 0; i < pfq_lines[target.tid].size(); i++) if (pfq_lines[target.tid][i] == target.line) held = 1;
   if (!pfq_made[target.tid].exists(target.line)) pfq_made[target.tid][target.line] = target.cycle;
   if (!held && pfq_lines[target.tid].size() < 4) pfq_lines[target.tid].push_back(target.line);
 endfunction
@@ -954,7 +954,7 @@ task automatic dir_pf_clear_queue();
       end
     endcase
     for (int t = 0; t < T; t++) queued[t] = pfq_lines[t].size();
-    if (kind == 0) foreach (pfq_lines[1][i]) kept_lines.push_back(pfq_lines[1][i]);
+    if (kind == 0) for (int i = 0; i < pfq_lines[1].size(); i++) kept_lines.push_back(pfq_lines[1][i]);
     pfq_clear(0);
     if (kind == 2) for (int t = 1; t < T; t++) pfq_clear(t);
     if (kind == 1) begin
