@@ -674,7 +674,11 @@ taken as ``MSHR_ENTRIES - 1``. A write to PF_CTRL that changes the byte of
 thread t clears thread t's stride table and request queue, and so does a fall
 of ``s_active[t]``. A write to any MMIOr_BASE or MMIOr_MASK register clears
 every thread's request queue and cancels a prefetch that the miss pipe has
-taken and not yet given an MSHR.
+taken and not yet given an MSHR. For a write taken in cycle ``w``, it removes
+the targets of every training pass that ended (the load's result or replay
+on its port) in cycle ``w-3`` or earlier. A target of a later pass is queued
+after the write and checked against the new registers. A stride table is
+not cleared by such a write.
 
 Training
 ~~~~~~~~
