@@ -2114,3 +2114,17 @@ Not yet verified
 - The synthesized netlist is simulated only by ``make pnr``, outside CI, and
   only from X. It runs the reset check and one top-level test (rnd_basic,
   seed 1), and both pass.
+- Prefetcher: the seven litmus rows with every thread's prefetcher on send
+  no prefetch, because their few lines never train a stride, so they add
+  nothing over the plain rows. The random four-thread rows with the
+  prefetcher on check every load value and print the two prefetch counters,
+  but no model predicts their prefetches. rnd_atomic, rnd_mix_sv39 and the
+  four-MSHR sweep with the prefetcher on send only one to five prefetches.
+- Prefetcher: the drop of a prefetch whose GETS cannot leave in its
+  allocation cycle is not visible at the ports. dir_pf_replay_train, whose
+  stream meets its own GRANT_ACKs, therefore accepts the expected prefetches
+  in order with at most a tenth of them left out. The other model-compared
+  tests demand every expected prefetch.
+- Prefetcher: no test measures whether a prefetch delays a demand request by
+  a cycle on the request channel. dir_pf_dirty_victim compares the average
+  latencies with a margin of 10% plus two cycles.
