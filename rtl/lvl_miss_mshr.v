@@ -590,11 +590,7 @@ module lvl_miss_mshr #(
       own_grants_reg <= 3'd0;
       pf_pend_reg    <= 1'b0;
     end else begin
-      if (pend_done) begin
-        own_pend_reg <= 1'b0;
-      end else if (own_full && !own_pend_reg) begin
-        own_pend_reg <= 1'b1;
-      end
+      own_pend_reg <= !pend_done && (own_pend_reg || own_full);
       if (!own_pend_reg || pend_done) begin
         own_grants_reg <= 3'd0;
       end else if (own_grants_reg < OWN_LOAD_GRANTS) begin
