@@ -610,10 +610,48 @@ endtask
 // the store's start and P's latency are swept so that the install's tag
 // write falls in the L1D read cycle (issue plus 2) of hits on either pipe.
 // The tag write is taken from the L2 model, three cycles after the Grant's
-// first beat.
+// first beat. Thread 1's replays in those cycles are counted here, and
+// dir_fill_hit_result checks them.
 localparam bit [63:0] PF_UPGRADE_HOT = PF_BASE + 64'h300_0000;  // thread 1's resident lines
 
-task automatic dir_pf_upgrade();
+// Thread 1's passes since the pass log was cleared, by pipe: those that read
+// the L1D in the install cycle, those of them that returned a result, and
+// replays. Thread 1 has no stores and its lines stay resident, so each of
+// its passes must return its result at t+4.
+function automatic void fill_hit_passes(string name, int round, longint install, bit check,
+                                        ref int passes[2], ref int hits[2], ref int replays);
+  foreach (ld_pass_log[i])
+  if (ld_pass_log[i].tid == 1) begin
+    if (ld_pass_log[i].cycle + 2 == install) begin
+      passes[ld_pass_log[i].pipe]++;
+      if (ld_pass_log[i].outcome == PASS_RESULT) hits[ld_pass_log[i].pipe]++;
+    end
+    if (ld_pass_log[i].outcome == PASS_REPLAY) begin
+      if (check && replays < 4)
+        tb_error($sformatf("%s round %0d: thread 1's load of a resident line entered pipe %0d at %0d and replayed, the fill's tag write is at %0d",
+                           name, round, ld_pass_log[i].pipe, ld_pass_log[i].cycle, install));
+      replays++;
+    end
+  end
+endfunction
+
+// Two hits of thread 1 per cycle while it has room, until the line's fill has
+// been installed for eight cycles.
+task automatic fill_hit_stream(bit [63:0] pa, bit need_getm);
+  int waited = 0;
+  while (waited++ < 3000 && (need_getm && pf_count(PF_LOG_GETM, pa) == 0 || !l2_fill_at.exists(line_of(pa)) ||
+                             cycle < l2_fill_at[line_of(pa)] + 8)) begin
+    if (stream[1].size() < 8)
+      for (int k = 0; k < 2; k++) begin
+        lvl_uop hit = dir_uop(1, `LVL_OP_LOAD, 8, PF_UPGRADE_HOT + 64 * ((waited + 3 * k) % 8) + 8 * k);
+        hit.ld_delay = 0;
+        push(1, hit);
+      end
+    @(posedge clk);
+  end
+endtask
+
+task automatic dir_pf_upgrade(bit check_results = 0);
   bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h82, 8'h80, 8'h80, 8'h80};
   int rounds = 24;
   int met[2] = '{0, 0};  // rounds with a pass reading the L1D in the install cycle
@@ -660,19 +698,7 @@ task automatic dir_pf_upgrade();
     ld_pass_log.delete();
     l2_fill_at.delete();
     fork
-      begin
-        int waited = 0;
-        while (waited++ < 3000 && (pf_count(PF_LOG_GETM, p) == 0 || !l2_fill_at.exists(line_of(p)) ||
-                                   cycle < l2_fill_at[line_of(p)] + 8)) begin
-          if (stream[1].size() < 8)
-            for (int k = 0; k < 2; k++) begin
-              lvl_uop hit = dir_uop(1, `LVL_OP_LOAD, 8, PF_UPGRADE_HOT + 64 * ((waited + 3 * k) % 8) + 8 * k);
-              hit.ld_delay = 0;
-              push(1, hit);
-            end
-          @(posedge clk);
-        end
-      end
+      fill_hit_stream(p, 1);
       begin
         wait_cycles(8 + lead);
         store = dir_uop(0, `LVL_OP_STORE, 8, word, value);
@@ -682,20 +708,7 @@ task automatic dir_pf_upgrade();
     dir_quiet(0);
     dir_quiet(1);
     if (l2_fill_at.exists(line_of(p))) install = l2_fill_at[line_of(p)];
-    // thread 1 has no stores and its lines stay resident, so every pass is a hit at t+4
-    foreach (ld_pass_log[i])
-    if (ld_pass_log[i].tid == 1) begin
-      if (ld_pass_log[i].cycle + 2 == install) begin
-        passes[ld_pass_log[i].pipe]++;
-        if (ld_pass_log[i].outcome == PASS_RESULT) hits[ld_pass_log[i].pipe]++;
-      end
-      if (ld_pass_log[i].outcome == PASS_REPLAY) begin
-        if (replays < 4)
-          tb_error($sformatf("pf_upgrade round %0d: thread 1's load of a resident line entered pipe %0d at %0d and replayed, the upgrade's tag write is at %0d",
-                             round, ld_pass_log[i].pipe, ld_pass_log[i].cycle, install));
-        replays++;
-      end
-    end
+    fill_hit_passes("pf_upgrade", round, install, check_results, passes, hits, replays);
     for (int pipe = 0; pipe < 2; pipe++) begin
       if (passes[pipe] > 0) met[pipe]++;
       if (hits[pipe] > 0) hit_met[pipe]++;
@@ -747,6 +760,67 @@ task automatic dir_pf_upgrade();
   dir_require(counted > 0, "prefetched line upgraded by a store and loaded afterwards");
   dir_require(met[0] > 0, "upgrade install in the L1D read cycle of a pipe 0 load of another line");
   dir_require(met[1] > 0, "upgrade install in the L1D read cycle of a pipe 1 load of another line");
+endtask
+
+// FILLS MEETING HITS
+// Thread 0's load misses a cold line while thread 1 keeps both pipes busy
+// with hits on its own resident lines. The load's start and the line's
+// latency are swept so that the fill's tag write falls in the L1D read
+// cycle of hits on either pipe. Every hit must return its result at t+4,
+// because ready falls in tag-write cycles instead. The upgrade of a
+// prefetched line follows with the same check.
+task automatic dir_fill_hit_result();
+  int rounds = 24;
+  int met[2] = '{0, 0};
+  int hit_met[2] = '{0, 0};
+  int replays = 0;
+  dir_need_threads(2);
+  cfg_keep_retired = 1;
+  for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
+  dir_quiet(1);
+  pf_log_on = 1;
+  ld_issue_logging = 1;
+  l2_get_logging = 1;
+
+  for (int round = 0; round < rounds; round++) begin
+    bit [63:0] miss = PF_BASE + 64'h320_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
+    int lead = round % 12;
+    longint install = -1;
+    int passes[2] = '{0, 0};
+    int hits[2] = '{0, 0};
+    lvl_uop load;
+
+    pf_log_clear();
+    ld_pass_log.delete();
+    l2_fill_at.delete();
+    l2_line_latency[line_of(miss)] = cfg_l2_latency + round / 12;
+    fork
+      fill_hit_stream(miss, 0);
+      begin
+        wait_cycles(8 + lead);
+        load = pf_load(0, miss);
+      end
+    join
+    dir_quiet(0);
+    dir_quiet(1);
+    l2_line_latency.delete(line_of(miss));
+    if (l2_fill_at.exists(line_of(miss))) install = l2_fill_at[line_of(miss)];
+    fill_hit_passes("fill_hit_result", round, install, 1, passes, hits, replays);
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (passes[pipe] > 0) met[pipe]++;
+      if (hits[pipe] > 0) hit_met[pipe]++;
+    end
+    void'(dir_value(0, load, "load of the missed line"));
+    tb_info($sformatf("fill_hit_result round %0d: load %0d cycles into the stream, install at %0d, passes reading the L1D then: pipe 0 %0d (%0d hits), pipe 1 %0d (%0d hits)",
+                      round, 8 + lead, install, passes[0], hits[0], passes[1], hits[1]));
+  end
+  pf_log_on = 0;
+  tb_info($sformatf("fill_hit_result: %0d rounds of a load-miss fill; a pass of thread 1 read the L1D in the install cycle on pipe 0 in %0d rounds (%0d with a hit) and on pipe 1 in %0d (%0d with a hit); %0d replays of thread 1's loads",
+                    rounds, met[0], hit_met[0], met[1], hit_met[1], replays));
+  dir_require(met[0] > 0, "load-miss install in the L1D read cycle of a pipe 0 load of another line");
+  dir_require(met[1] > 0, "load-miss install in the L1D read cycle of a pipe 1 load of another line");
+
+  dir_pf_upgrade(1);
 endtask
 
 // PROBES
@@ -1166,6 +1240,7 @@ task automatic pf_run(string name);
     "dir_pf_reserve": dir_pf_reserve();
     "dir_pf_join": dir_pf_join();
     "dir_pf_upgrade": dir_pf_upgrade();
+    "dir_fill_hit_result": dir_fill_hit_result();
     "dir_pf_probe": dir_pf_probe();
     "dir_pf_grant_err": dir_pf_grant_err();
     "dir_pf_victim": dir_pf_victim();
