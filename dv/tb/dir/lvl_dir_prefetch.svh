@@ -772,13 +772,18 @@ endtask
 // written, swept over the cycles after the last load. Thread 0's lines are
 // brought in before a park round, because the park waits for its last load.
 //
-// The queue model takes each target in its load's issue cycle and lets one
-// head leave in round-robin order in each cycle in which the miss pipe is
-// seen as free. It is taken as busy while thread 2 or 3 has a committed
-// store that is not yet visible, in a cycle in which a store becomes
-// visible, and in the LS1 cycle of a load pass that replays. A
-// prefetch that the miss pipe took before a PF_CTRL write or a park is not
-// cancelled, so its GETS may follow within PF_CLEAR_GRACE cycles.
+// The queue model finds each target's training pass at the ports, the
+// load's first pass that returns its result or leaves it waiting for a fill,
+// and takes the target three cycles after that pass ends, so an MMIO
+// register write in cycle w removes the targets of passes that ended by
+// w-3. A register write returns in the cycle after its handshake, so w is
+// one less than the cycle the test reads then. The model lets one head
+// leave in round-robin order in each cycle in which the miss pipe is seen
+// as free. It is taken as busy while thread 2 or 3 has a committed store
+// that is not yet visible, in a cycle in which a store becomes visible, and
+// in the LS1 cycle of a load pass that replays. A prefetch that the miss
+// pipe took before a PF_CTRL write or a park is not cancelled, so its GETS
+// may follow within PF_CLEAR_GRACE cycles.
 localparam int PF_CLEAR_GRACE = 4;
 localparam bit [63:0] PF_CLEAR_COLD = PREFETCH_BASE + 64'h60_0000;
 localparam bit [63:0] PF_CLEAR_HOT = PREFETCH_BASE + 64'h5e_0000;
@@ -787,8 +792,22 @@ bit [`LVL_LINE_W-1:0] pfq_lines[`LVL_MAX_THREADS][$];
 int pfq_turn = 0;
 longint pfq_at = -1;  // last cycle the queue model has stepped
 longint pfq_made[`LVL_MAX_THREADS][bit [`LVL_LINE_W-1:0]];  // targets by line, with their cycle
+longint pfq_made_end[`LVL_MAX_THREADS][bit [`LVL_LINE_W-1:0]];  // the same, with the end of the training pass
 bit pfq_busy[longint];  // cycles in which the miss pipe is seen as busy
 bit pfq_on = 0;
+
+// targets whose training pass is not yet known, and their loads
+typedef struct {
+  pf_target_t target;
+  int pipe;
+  bit [`LVL_ROB_W-1:0] rob;
+  bit [`LVL_LINE_W-1:0] load_line;
+} pfq_wait_t;
+pfq_wait_t pfq_waiting[$];
+bit [`LVL_ROB_W-1:0] pfq_rob_of[longint];  // by issue cycle and pipe
+bit [`LVL_LINE_W-1:0] pfq_line_of[longint];
+int pfq_passes[int][$];  // pass log indices by thread and ROB ID
+int pfq_pass_next = 0;
 
 always @(posedge clk) if (!rst && pfq_on) begin
   if (m_vis_valid != 0 || T > 3 && (!model.fifo_empty(2) || !model.fifo_empty(3))) pfq_busy[cycle] = 1;
@@ -796,26 +815,80 @@ always @(posedge clk) if (!rst && pfq_on) begin
   for (int p = 0; p < 2; p++) if (m_replay_valid[p]) pfq_busy[cycle - 3] = 1;
 end
 
-function automatic void pfq_step(longint upto);
-  while (pfq_at < upto) begin
-    pfq_at++;
-    if (pfq_busy.exists(pfq_at)) continue;
-    for (int k = 0; k < T; k++) begin
-      int t = (pfq_turn + k) % T;
-      if (pfq_lines[t].size() > 0) begin
-        void'(pfq_lines[t].pop_front());
-        pfq_turn = (t + 1) % T;
-        break;
-      end
-    end
-  end
-endfunction
-
 function automatic void pfq_take(pf_target_t target);
   bit held = 0;
   for (int i = 0; i < pfq_lines[target.tid].size(); i++) if (pfq_lines[target.tid][i] == target.line) held = 1;
-  if (!pfq_made[target.tid].exists(target.line)) pfq_made[target.tid][target.line] = target.cycle;
   if (!held && pfq_lines[target.tid].size() < 4) pfq_lines[target.tid].push_back(target.line);
+endfunction
+
+// End of the training pass of a waiting target: 1 with the cycle, 0 while
+// unknown, -1 when the load raised an exception and trains nowhere.
+function automatic int pfq_pass_end(pfq_wait_t waiting, output longint end_at);
+  int key = waiting.target.tid * 256 + int'(waiting.rob);
+  while (pfq_pass_next < ld_pass_log.size()) begin
+    ld_pass_t pass = ld_pass_log[pfq_pass_next];
+    pfq_passes[pass.tid*256+int'(pass.rob)].push_back(pfq_pass_next++);
+  end
+  if (!pfq_passes.exists(key)) return 0;
+  foreach (pfq_passes[key][i]) begin
+    ld_pass_t pass = ld_pass_log[pfq_passes[key][i]];
+    if (pass.cycle < waiting.target.cycle) continue;
+    if (pass.cycle == waiting.target.cycle && pass.pipe != waiting.pipe) continue;
+    case (pass.outcome)
+      PASS_OPEN: return 0;
+      PASS_EXCEPTION: return -1;
+      PASS_RESULT: begin
+        end_at = pass.cycle + 4;
+        return 1;
+      end
+      default:
+        if (!l2_fill_at.exists(waiting.load_line) || l2_fill_at[waiting.load_line] > pass.cycle) begin
+          end_at = pass.cycle + 4;
+          return 1;
+        end
+    endcase
+  end
+  return 0;
+endfunction
+
+// Targets whose training pass ended by at-3 enter their queues.
+function automatic void pfq_enter(longint at);
+  pfq_wait_t still[$];
+  foreach (pfq_waiting[i]) begin
+    longint end_at;
+    int known = pfq_pass_end(pfq_waiting[i], end_at);
+    pf_target_t target = pfq_waiting[i].target;
+    if (known < 0) continue;
+    if (known == 0 || end_at + 3 > at) begin
+      still.push_back(pfq_waiting[i]);
+      continue;
+    end
+    if (!pfq_made_end[target.tid].exists(target.line)) pfq_made_end[target.tid][target.line] = end_at;
+    pfq_take(target);
+  end
+  pfq_waiting = still;
+endfunction
+
+function automatic void pfq_step(longint upto);
+  while (pfq_at < upto) begin
+    pfq_at++;
+    if (!pfq_busy.exists(pfq_at))
+      for (int k = 0; k < T; k++) begin
+        int t = (pfq_turn + k) % T;
+        if (pfq_lines[t].size() > 0) begin
+          void'(pfq_lines[t].pop_front());
+          pfq_turn = (t + 1) % T;
+          break;
+        end
+      end
+    pfq_enter(pfq_at);
+  end
+endfunction
+
+function automatic void pfq_wait(pf_record_t rec, pf_target_t target);
+  longint key = rec.cycle * 2 + rec.pipe;
+  if (!pfq_made[target.tid].exists(target.line)) pfq_made[target.tid][target.line] = target.cycle;
+  pfq_waiting.push_back('{target: target, pipe: rec.pipe, rob: pfq_rob_of[key], load_line: pfq_line_of[key]});
 endfunction
 
 // The records of one cycle, with the pair and one-target rules of the prefetch model.
@@ -835,7 +908,7 @@ function automatic void pfq_cycle(pf_record_t recs[$]);
       if (!has[t][p] || taken) continue;
       if (!prefetch_model.target_of(by_pipe[t][p], target)) continue;
       taken = 1;
-      pfq_take(target);
+      pfq_wait(by_pipe[t][p], target);
     end
   end
 endfunction
@@ -860,6 +933,8 @@ function automatic void pfq_feed();
     translate(issue.tid, issue.uop.va, 0, exc, cause, pa);
     if (exc) continue;
     if (!prefetch_demand_at.exists(pa[`LVL_PA_W-1:6])) prefetch_demand_at[pa[`LVL_PA_W-1:6]] = issue.cycle;
+    pfq_rob_of[issue.cycle*2+issue.pipe] = issue.uop.rob;
+    pfq_line_of[issue.cycle*2+issue.pipe] = pa[`LVL_PA_W-1:6];
     rec.cycle = issue.cycle;
     rec.pipe = issue.pipe;
     rec.tid = issue.tid;
@@ -876,8 +951,21 @@ function automatic void pfq_feed();
   end
 endfunction
 
-function automatic void pfq_clear(int tid);
+// A PF_CTRL write or a park also clears the stride table, so the thread's
+// waiting targets go with its queue.
+function automatic void pfq_clear(int tid, bit waiting_too);
+  pfq_wait_t still[$];
   pfq_lines[tid].delete();
+  if (waiting_too) begin
+    foreach (pfq_waiting[i]) if (pfq_waiting[i].target.tid != tid) still.push_back(pfq_waiting[i]);
+    pfq_waiting = still;
+  end
+endfunction
+
+function automatic int pfq_waiting_count(int tid);
+  int count = 0;
+  foreach (pfq_waiting[i]) if (pfq_waiting[i].target.tid == tid) count++;
+  return count;
 endfunction
 
 task automatic dir_pf_clear_queue();
@@ -901,7 +989,7 @@ task automatic dir_pf_clear_queue();
     int kind = round % 3;
     int lag = round / 3;
     int get_from;
-    longint last_at = -1, cleared_at;
+    longint last_at = -1, cleared_at;  // the cycle after the write's handshake
     int queued[`LVL_MAX_THREADS];
     bit [`LVL_LINE_W-1:0] kept_lines[$];
     bit [`LVL_LINE_W-1:0] sent_before[bit [`LVL_LINE_W-1:0]];
@@ -930,17 +1018,22 @@ task automatic dir_pf_clear_queue();
     for (int t = 0; t < T; t++) begin
       pfq_lines[t].delete();
       pfq_made[t].delete();
+      pfq_made_end[t].delete();
     end
+    pfq_waiting.delete();
     get_from = l2_get_log.size();
 
     // the streams and the stores
+    // Even and odd loads of a stream train separate entries with a stride of
+    // two lines. With one PC, a pair on both pipes would drop its pipe 1
+    // record and break the stride.
     for (int i = 0; i < 96; i++)
       for (int t = 0; t < 4; t++) begin
         lvl_uop u;
         if (t < 2 && i >= 16) continue;
         if (t < 2) begin
           u = dir_uop(t, `LVL_OP_LOAD, 8, PF_CLEAR_COLD + 64'(round * 2 + t) * 64'h1000 + 64 * i + 8);
-          u.pch = 8'h50 + 8'(t);
+          u.pch = 8'h50 + 8'(t) + 8'(2 * (i % 2));
           u.ld_delay = 0;
         end else begin
           u = dir_uop(t, `LVL_OP_STORE, 8, PF_CLEAR_HOT + 64'(t - 2) * 64'h1000 + 64 * (i % 32) + 8 * (i / 32),
@@ -984,13 +1077,17 @@ task automatic dir_pf_clear_queue();
         csr_write_reg(8'h20, mmio_base[1]);
         cleared_at = cycle;
         pfq_feed();
-        pfq_step(cleared_at);
+        pfq_step(cleared_at - 1);
       end
     endcase
-    for (int t = 0; t < T; t++) queued[t] = pfq_lines[t].size();
-    if (kind == 0) for (int i = 0; i < pfq_lines[1].size(); i++) kept_lines.push_back(pfq_lines[1][i]);
-    pfq_clear(0);
-    if (kind == 2) for (int t = 1; t < T; t++) pfq_clear(t);
+    // an MMIO write leaves the targets of later passes, which are queued after it
+    for (int t = 0; t < T; t++) queued[t] = pfq_lines[t].size() + (kind == 2 ? 0 : pfq_waiting_count(t));
+    if (kind == 0) begin
+      for (int i = 0; i < pfq_lines[1].size(); i++) kept_lines.push_back(pfq_lines[1][i]);
+      foreach (pfq_waiting[i]) if (pfq_waiting[i].target.tid == 1) kept_lines.push_back(pfq_waiting[i].target.line);
+    end
+    pfq_clear(0, kind != 2);
+    if (kind == 2) for (int t = 1; t < T; t++) pfq_clear(t, 0);
     if (kind == 1) begin
       wait_cycles(20);
       park_req[0] = 0;
@@ -1004,17 +1101,23 @@ task automatic dir_pf_clear_queue();
     // no request of a cleared queue reaches the L2 afterwards
     for (int i = get_from; i < l2_get_log.size(); i++) begin
       l2_get_t get = l2_get_log[i];
-      bit cleared_line = pfq_made[0].exists(get.line) && pfq_made[0][get.line] <= cleared_at ||
-          kind == 2 && pfq_made[1].exists(get.line) && pfq_made[1][get.line] <= cleared_at;
+      bit cleared_line = kind != 2 && pfq_made[0].exists(get.line) && pfq_made[0][get.line] <= cleared_at;
       int grace = kind == 2 ? 1 : PF_CLEAR_GRACE;
+      int owner = pfq_made[0].exists(get.line) ? 0 : 1;
+      longint made_at = pfq_made[owner].exists(get.line) ? pfq_made[owner][get.line] : -1;
+      for (int t = 0; t < 2; t++)
+        if (kind == 2 && pfq_made_end[t].exists(get.line) && pfq_made_end[t][get.line] <= cleared_at - 4) begin
+          cleared_line = 1;
+          owner = t;
+          made_at = pfq_made_end[t][get.line];
+        end
       if (!prefetch_is_prefetch(get)) continue;
       if (get.cycle <= cleared_at) sent_before[get.line] = 1;
       else if (cleared_line && get.cycle > cleared_at + grace) begin
         if (stale == 0)
-          tb_error($sformatf("clear_queue round %0d (%s at %0d): prefetch GETS of %h at %0d, thread %0d's target of %0d from before the clear (the first stale GETS of the round)",
-                             round, kinds[kind], cleared_at, {get.line, 6'b0}, get.cycle,
-                             pfq_made[0].exists(get.line) ? 0 : 1,
-                             pfq_made[0].exists(get.line) ? pfq_made[0][get.line] : pfq_made[1][get.line]));
+          tb_error($sformatf("clear_queue round %0d (%s at %0d): prefetch GETS of %h at %0d, thread %0d's target %s %0d, removed by the clear (the first stale GETS of the round)",
+                             round, kinds[kind], cleared_at, {get.line, 6'b0}, get.cycle, owner,
+                             kind == 2 ? "of a training pass that ended at" : "of a load issued at", made_at));
         stale++;
       end
       if (kind == 0 && get.cycle > cleared_at + PF_CLEAR_GRACE)
