@@ -652,7 +652,8 @@ dir_pf_dirty_victim every line of the L1D dirty except in the odd sets from 33 u
 dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS or a waiting store's GETM, and some must leave after them
 dir_pf_reserve_m4   dir_pf_reserve with four MSHRs
 dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. Then two loads of one prefetched line in one cycle count once. One GETS per line
-dir_pf_upgrade      24 rounds in which thread 0's next-line prefetch of P is granted shared and its store to P then upgrades the line with one GETM, while thread 1 hits its own lines on both pipes. The store's start and P's latency are swept so that the upgrade's tag write (three cycles after the first Grant beat) falls in the L1D read cycle of thread 1's loads on pipe 0 and on pipe 1, and every such load must still return at t+4. The store and the other hits leave PERF_PF_USEFUL alone, the first loads of P afterwards raise it by one and return the store's value, and its total must equal the testbench's count of prefetched lines loaded after their GETS
+dir_pf_upgrade      24 rounds in which thread 0's next-line prefetch of P is granted shared and its store to P then upgrades the line with one GETM, while thread 1 hits its own lines on both pipes. The store's start and P's latency are swept so that the upgrade's tag write (three cycles after the first Grant beat) falls in the L1D read cycle of thread 1's loads on pipe 0 and on pipe 1, and both cases must be reached. Thread 1's replays are counted, and dir_fill_hit_result checks them. The store and the other hits leave PERF_PF_USEFUL alone, the first loads of P afterwards raise it by one and return the store's value, and its total must equal the testbench's count of prefetched lines loaded after their GETS
+dir_fill_hit_result 24 rounds in which thread 0's load misses a cold line while thread 1 hits its own lines on both pipes, with the load's start and the line's latency swept so that the fill's tag write falls in the L1D read cycle of thread 1's loads on either pipe, and then the rounds of dir_pf_upgrade. Every load of thread 1 must return its result at t+4, none may replay, and both pipes must be reached in each part
 dir_pf_probe        another core writes a line whose prefetch GETS is held, so the probe to I meets the MSHR, and the Grant's new value is read without a second GETS. Another core writes or reads a prefetched line 0 to 7 cycles after its Grant: after a probe to I the next load misses and is not useful, after a probe to S it hits and is
 dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
 dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model
@@ -694,7 +695,7 @@ dir_pf_mmio          streams up to an MMIO region over the upper half of each pa
 dir_pf_mmio_move     two threads with stride streams, and each round region t moved over the eight lines ahead of thread t's stream, with the write swept over 24 cycles after the training of the first target in the region. No GETS to those lines from the cycle after the write takes effect, some before it, and in every round a target in the region trained at most 12 cycles before the write
 dir_pf_ctrl          PF_CTRL after reset and after 24 random writes (DIST 0 reads 1, RSV above MSHR_ENTRIES - 1 reads MSHR_ENTRIES - 1, bits 8t+3 and 8t+2 and the bytes of absent threads read zero). PERF_PF_GETS and PERF_PF_USEFUL against the testbench's counts over a stream, with two loads of one prefetched line in one cycle. A write of another thread's byte or of the same value keeps the stride entry, and a changed byte or a park clears it
 dir_pf_ctrl_m4       dir_pf_ctrl with four MSHRs, where RSV resets to 1
-dir_pf_clear_queue   four threads. Threads 0 and 1 run stride streams at distance 15 into cold pages while threads 2 and 3 drain stores, which keeps the miss pipe busy, and 18 rounds then change thread 0's byte, park thread 0 or rewrite or change MMIO1_BASE, 0 to 5 cycles after the last load. A queue model, fed with the targets of the prefetch model and with the drains and load misses seen at the ports, gives each thread's queued lines at the clear, and a round in which the cleared queues hold none fails. No prefetch GETS of a cleared thread's earlier target may leave more than 4 cycles after a PF_CTRL write or a park (one cycle after an MMIO write), and thread 1's queued lines must still be sent after a write of thread 0's byte
+dir_pf_clear_queue   four threads. Threads 0 and 1 run stride streams at distance 15 into cold pages, their even and odd loads under two PCs, while threads 2 and 3 drain stores, which keeps the miss pipe busy. 18 rounds then change thread 0's byte, park thread 0 or rewrite or change MMIO1_BASE, 0 to 5 cycles after the last load. A queue model takes each target of the prefetch model three cycles after its training pass ends at the ports, lets the heads leave in cycles in which the drains and load misses leave the miss pipe free, and gives each thread's queued lines at the clear. A round in which the cleared queues hold none fails. No prefetch GETS of a removed target may leave more than 4 cycles after a PF_CTRL write or a park, or more than one cycle after an MMIO write, which removes the targets of passes that ended three cycles or more before it. Thread 1's queued lines must still be sent after a write of thread 0's byte
 ==================== ==============================================================================
 
 Spike traces
