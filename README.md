@@ -31,9 +31,12 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
                                        +----------+-----------+
                                                   |
                                        +----------v-----------+
-                                       | lvl_miss (MSHRs, fill,|----> L2 request
-                                       | writeback, probes)    |<---- L2 response, probe
-                                       +-----------------------+
+   load pipes' training records        | lvl_miss (MSHRs, fill,|----> L2 request
+          |                            | writeback, probes)    |<---- L2 response, probe
+   +------v----------+  prefetch lines | miss pipe, prefetch   |
+   | lvl_pf (stride, |---------------->| source last)          |
+   | next line)      |                 +-----------------------+
+   +-----------------+
 ```
 
 ## Features
@@ -55,6 +58,11 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
   buffer and probe handling on credited L2 channels with 256-bit beats.
 - LR/SC, AMOs at the L1D under a line lock, FENCE, MMIO at the
   non-speculative turn, misaligned loads and stores including page crossings.
+- Per-thread stride and next-line prefetch into the MSHRs, off at reset: an
+  eight-entry stride table per thread trained once per load, targets kept in
+  the training access's page and out of MMIO space, a four-line request queue
+  per thread, and a lowest-priority miss-pipe source that drops whatever it
+  cannot have at once and keeps PF_CTRL's reserve of MSHRs for demand.
 
 ## Release
 
