@@ -1692,7 +1692,7 @@ What the harnesses leave out
 Mutation table
 --------------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. Each is applied to a
+``dv/mutants/mutants.tsv`` holds 40 one-line RTL faults. Each is applied to a
 copy of the RTL in the build folder and run against the test named in its
 row. The columns are the row ID, unit, file, line, kind (control or data),
 operator, old text, new text, the test that must catch the fault, and status.
@@ -1741,6 +1741,15 @@ release review added or changed after release 1.0, and committed before
 their first run: four in the prefetcher, two in miss handling and one each
 in the pipes, the load queue, the L1D and the registers (seven control and
 three data rows). The prefetcher unit has its own share in the script.
+dir_pf_stride survives M45 and M46, whose faults show only with two table
+entries in use: M45 writes every target into every entry's last requested
+line, which dir_pf_page kills, and M46 lets a record write every entry but
+its own, which dir_pf_ctrl kills. M42 keeps the prefetched bit of a line
+that a store upgrades only when no load of another set reads the L1D in the
+same way in the install cycle, and dir_pf_upgrade, which sweeps such loads
+on both pipes past the upgrade and counts PERF_PF_USEFUL, kills it. M40 sets
+the training record's valid bit in reset, and the load pipe checker's
+assertion on the record's operation fires in the first cycle after reset.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
 Makefile, which lists all twelve units. The status column records the
@@ -1749,7 +1758,7 @@ last run:
 =================== ======
 result              rows
 =================== ======
-killed              26
+killed              36
 proved equivalent   2 (M04, M37)
 waived              2 (M06, M13)
 survived            0
