@@ -1749,7 +1749,8 @@ that a store upgrades only when no load of another set reads the L1D in the
 same way in the install cycle, and dir_pf_upgrade, which sweeps such loads
 on both pipes past the upgrade and counts PERF_PF_USEFUL, kills it. M40 sets
 the training record's valid bit in reset, and the load pipe checker's
-assertion on the record's operation fires in the first cycle after reset.
+assertions on the record's operation and outcome (a_pft_load_only,
+a_pft_outcome) fire in rnd_basic_1.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
 Makefile, which lists all twelve units. The status column records the
