@@ -66,32 +66,33 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 ## Release
 
-This tree is release 1.0 of the LSU, and its RTL is that of commit
-587b8d2. Later commits change only documents, tests, checkers, proofs and
-scripts. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
-16 MSHRs, the parameters of `lvl_top`. The release was declared because all
-of the following hold:
+This tree is release 1.1 of the LSU. It adds the per-thread stride and
+next-line prefetcher to release 1.0, and its RTL is that of commit
+ed9be28. The default build has 4 threads, 72 LQ entries, 48 SQ entries
+and 16 MSHRs, the parameters of `lvl_top`. The prefetcher is off after
+reset, so every test of release 1.0 runs unchanged. The release was declared
+because all of the following hold:
 
 - every target of the results table below is met, with the figure and the
-  make target that measured it;
-- all 14 blocks meet the block criteria of `make pnr`: they are routed with
-  no DRC violation and no negative setup or hold slack at WC and BC, each
-  routed netlist is proved equal to its RTL, and the RTL record of every
-  block matches 587b8d2. The synthesized netlist of the default build
-  passes both netlist checks;
-- `make formal` proves all five properties unbounded, and the coverage and
-  mutation figures meet their targets;
-- the known issues list no data corruption and no hang. They hold one
-  reach check that falls short in the Verilator build of `make coverage`
-  only (rv_fwd_drain_window, whose values all pass) and one test weakness
-  (rule-removal probe P27, which the ports do not reach);
+  make target that measured it, also with every thread's prefetcher on;
+- one call of `make pnr` at ed9be28 laid out all 15 blocks, the
+  prefetcher among them, with no DRC violation and no negative setup or hold
+  slack at WC and BC, proved every routed netlist equal to its RTL with no
+  x left in any reference, and passed both netlist checks;
+- `make formal` proves all five properties unbounded, the MSHR proof with
+  the prefetch requests as free inputs, and the coverage and mutation
+  figures meet their targets;
+- the known issues list no data corruption and no hang. They hold one test
+  whose hits replay in a fill's tag-write cycle where the specification
+  promises their result four cycles after issue (dir_fill_hit_result, a
+  behaviour of release 1.0 that the prefetcher tests brought out) and one
+  test weakness (rule-removal probe P27, which the ports do not reach);
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
 
-The blocks were laid out in five calls of the layout target while other
-units were still changing, not in one call of `make pnr` at 587b8d2. The
-RTL record ties each layout to that commit (Physical design).
+The next feature of the requirements, SECDED on the L1D data and parity on
+its tags, is not built.
 
 ## Layout
 
@@ -155,23 +156,45 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' load throughput beside a pointer chase, share of the idle case, threads 0, 1, 2 (THREADS=4) | 0.85 | 0.963, 0.960, 0.955 | `make test` (tgt_fair) |
 | longest wait for an LQ entry, same run | 2,048 cycles | 207 cycles | `make test` (tgt_fair) |
 | longest wait for an LQ entry, four miss streams | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss) |
-| formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (3,629 of 3,653), 99.2% (1,256 of 1,266), 79 of 79 | `make coverage` |
-| mutation table of 30 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 26, 2, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 8.8 ps | `make synth` |
-| cells, flip-flops, area | | 570,309 cells, 69,197 flip-flops, 78,120 um2 | `make synth` |
+| loads per cycle, 8-byte unit-stride stream over 1 MiB in 2 MiB pages, 40-cycle L2, at most 8 loads in flight, stride prefetch at distance 8 (prefetch off) | 1.0 | 1.136 (0.148) | `make test` (tgt_pf_stream) |
+| lines of that stream whose first demand access hits the L1D or joins a prefetch MSHR | 90% | 99.9% | `make test` (tgt_pf_stream) |
+| the same stream in 4 KiB pages: loads per cycle (prefetch off), lines covered | | 0.427 (0.147), 78.1% | `make test` (tgt_pf_stream_4k) |
+| the same with a 192-byte stride | | 0.150 (0.147), 47.0% | `make test` (tgt_pf_stream_s192) |
+| the same with a stride of minus 64 bytes | | 0.149 (0.148), 47.2% | `make test` (tgt_pf_stream_m64) |
+| loads and stores per cycle, 8-byte, 4-byte and mixed stores, every thread's prefetcher on | 1.7 and 0.8 | 1.878 and 0.939, 1.876 and 0.938, 1.748 and 0.874 | `make test` (tgt_ld_st_bw_pf) |
+| line fills per cycle of lines that loads read, prefetchers on | 0.35 | 0.362 | `make test` (tgt_fill_bw_pf) |
+| hit threads' share beside a pointer chase, longest LQ wait, prefetchers on (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.961, 0.955, 207 cycles | `make test` (tgt_fair_pf) |
+| longest wait for an LQ entry, four miss streams, prefetchers on | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss_pf) |
+| formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free) | `make formal` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | @COVERAGE@ | `make coverage` |
+| mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
+| cells, flip-flops, area | | 616,066 cells, 77,080 flip-flops, 83,472 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL (RTL of 587b8d2) | all 14 | 14 of 14 | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at ed9be28 | all 15 | 15 of 15 | `make pnr` |
 
-The design meets 2.5 ns by the synthesis estimate of layout, with 8.8 ps to
-spare, and its worst path runs from the LQ's replay-pick valid register
-through load pipe 1's address add into its stage-1 virtual address
-register. The synthesis figures come from the RTL of 587b8d2. The verification note lists what
+The three targets with every thread's prefetcher on hold because the
+prefetcher stays out of the way: the fill and miss-stream runs keep more
+than PF_CTRL's reserve of MSHRs busy and send no prefetch, the L1-resident
+run sends none because its lines are present, and the pointer-chase run
+sends 63. With a
+192-byte or minus 64-byte stride two loads of the PC often train in one
+cycle, pipe 1's record is then dropped, and the eight loads in flight keep
+the stream ahead of most targets, so those streams gain little.
+
+The design meets 2.5 ns by the synthesis estimate of layout, with 23.1 ps
+to spare, and its worst path runs from a drain slot's state in the store
+queue's group unit into the drain pointer. The figure moves by tens of ps
+between near-identical trees: the tree before the last RTL change, which
+rewrote one flag of the miss unit, gave +11.6 ps, and the tree before the
+LQ's predictor-training and MMIO-offer registers lost their wide enables
+gave -12.2 ps on the second of those paths. The synthesis figures come from
+the run inside `make pnr` at ed9be28. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
 
-We lay the LSU out unit by unit. The default build has about 560,000 cells
+We lay the LSU out unit by unit. The default build has about 616,000 cells
 (`make synth`), far more than one layout run takes, so every unit of the
 synthesis report is synthesized with that unit as its top and is placed and
 routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
@@ -187,7 +210,7 @@ top level's port delays:
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
-they hold 223,155 and 148,755 cells (`make synth` at 587b8d2). The other units are laid out at
+they hold 225,860 and 152,796 cells (`make synth` at ed9be28). The other units are laid out at
 the default build. The full-size design is synthesized and timed by
 `make synth` only. The few assignments and the one register of `lvl_top`
 itself belong to no block. The core interface has 1,501 ports, which need a
@@ -215,55 +238,59 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from the block targets of `make pnr` (`syn/pnr.mk`), as
+Figures from one call of `make pnr PNR_JOBS=2` at ed9be28, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
-and cells leave out fillers and taps. The blocks ran in five calls of the
-layout target while the RTL of the other units was still being finished,
-and the column "laid out at" names the commit of each block's synthesis.
-Run at commit 587b8d2, the RTL of this release, `syn/block_summary.py` finds
-every recorded file of every block unchanged, and the config, the
-constraints and the flow's scripts did not change after the first of these
-commits, so all 14 rows are layouts of the RTL of 587b8d2. Every block
-passes. No single call of `make pnr` has taken all 14 blocks. A call with
-`PNR_JOBS=2` laid core_if and share_ctrl out side by side at the same RTL,
-with the figures of the table.
+and cells leave out fillers and taps. The column "laid out at" names the
+commit at each block's synthesis. The call started at
+e1c8ca1, and while it ran only documents, tests and the mutation table
+changed, so the later blocks record 863369a. Every block's RTL record
+matches the RTL of ed9be28, the last commit that changed `rtl/`, and the
+config, the constraints and the flow's scripts did not change in between.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | bb5d1a5 |
-| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 1fc5bd5 |
-| csr | default | 3,849 | 484.4 | 259.3 | 12.3 | 1392.1 | 22.9 | 0 | 0 | equivalent | 1fc5bd5 |
-| ld_pipe1 | default | 6,852 | 795.5 | 488.2 | 22.2 | 1152.5 | 17.1 | 0 | 0 | equivalent | 3cc4d3f |
-| ld_pipe0 | default | 7,200 | 822.5 | 418.7 | 22.1 | 1123.6 | 15.3 | 0 | 0 | equivalent | 3cc4d3f |
-| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 1fc5bd5 |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 3cc4d3f |
-| amo | default | 9,887 | 1318.7 | 244.4 | 26.7 | 1020.6 | 19.5 | 0 | 0 | equivalent | 088ac81 |
-| dcache | default | 49,175 | 20003.6 | 130.8 | 53.6 | 978.0 | 22.0 | 0 | 0 | equivalent-x | 1fc5bd5 |
-| miss | default | 56,372 | 6924.7 | 311.7 | 36.2 | 1058.6 | 8.6 | 0 | 0 | equivalent | a5552f9 |
-| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 1fc5bd5 |
-| dtlb | default | 46,870 | 7040.7 | 864.6 | 76.0 | 1321.1 | 28.7 | 0 | 0 | equivalent | 1fc5bd5 |
-| sq | t2 | 82,632 | 10467.0 | 283.1 | 37.8 | 1170.5 | 9.2 | 0 | 0 | equivalent-x | 088ac81 |
-| lq | t2 | 95,406 | 12034.0 | 444.8 | 60.3 | 1109.8 | 27.7 | 0 | 0 | equivalent | 088ac81 |
+| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | e1c8ca1 |
+| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | e1c8ca1 |
+| csr | default | 4,798 | 598.9 | 233.5 | 30.0 | 1382.5 | 28.5 | 0 | 0 | equivalent | 863369a |
+| ld_pipe1 | default | 7,292 | 862.8 | 334.6 | 23.4 | 1079.2 | 13.8 | 0 | 0 | equivalent | 863369a |
+| ld_pipe0 | default | 7,696 | 903.6 | 371.4 | 25.4 | 1096.4 | 15.3 | 0 | 0 | equivalent | 863369a |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 863369a |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 863369a |
+| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 863369a |
+| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 863369a |
+| dcache | default | 57,541 | 20890.0 | 114.9 | 54.0 | 975.2 | 22.3 | 0 | 0 | equivalent | 863369a |
+| miss | default | 56,862 | 7010.3 | 222.4 | 41.6 | 1012.8 | 18.8 | 0 | 0 | equivalent | 863369a |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 863369a |
+| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 863369a |
+| sq | t2 | 85,349 | 10784.9 | 311.5 | 40.4 | 1173.1 | 14.8 | 0 | 0 | equivalent | 863369a |
+| lq | t2 | 96,098 | 12165.5 | 395.5 | 77.2 | 1113.2 | 36.0 | 0 | 0 | equivalent | 863369a |
 
-The proofs of the L1D and the store queue are marked equivalent-x because
-their references hold x values, which the check takes as any value. In the
-L1D this is an x constant in the default of a selection whose result is
-masked. In the store queue they are x defaults of selections in the drain
-unit and one index that can pass the end of an array. The load and store
-queues have been laid out at the reduced build only. The predictor, the
-DTLB, the L1D and the miss unit, at 47,000 to 57,000 cells, are laid out
-whole at the default build.
+Every reference is free of x, so each block proves plain "equivalent". The
+L1D and the store queue proved only "equivalent-x" in release 1.0, because
+their RTL gave x defaults to masked selections and one store-queue index
+could pass an array's end. Those selections are now written out. The load
+and store queues have been laid out at the reduced build only. The
+predictor, the DTLB, the L1D and the miss unit, at 47,000 to 58,000 cells,
+are laid out whole at the default build, and so is the prefetcher.
 
-Both netlist checks pass on the netlist of `make synth` at 587b8d2
-(`make -C syn -f pnr.mk netlist`). rnd_basic ends on the same cycle (4,546)
-with the same counts of commits, grants, probes and replays as the RTL run
-of the same seed. On the netlists of two earlier commits (94e1134 and
-01f1127) we also ran seed 2, which matched the RTL in the same way, and
-traced every flop. The only flops that were known when reset ended and later
-went unknown held data whose valid bit stayed known: the miss unit's answer
-to the store queue's ownership request, the predicted store position in the
-LQ replay record and the way of a store queue drain write. These two runs
-were not repeated at 587b8d2.
+Both netlist checks pass on the netlist of that synthesis (`make pnr` runs
+them after the blocks). rnd_basic ends on the same cycle (4,546) with the
+same counts of grants, stores, probes, PutMs and replays as the RTL run of
+the same seed, and the reset check finds every control output known in the
+32 cycles after reset.
+
+## Lint
+
+`make lint` runs Verilator with `-Wall` and slang with its default warnings
+and, as errors, its incomplete-return and misleading-indentation warnings,
+which find none. slang with every warning on reports 159 warnings on the
+default build, each read and none of them a wrong truncation or sign
+extension: 121 arithmetic operands of different widths (index products in
+part-selects, computed at 32 bits), 12 sign conversions and 12 sign
+compares (loop integers against non-negative values), 7 function locals
+that shadow module names, 2 unused ports, 2 logical shifts of non-negative
+integers, 1 bitwise operation of a 32-bit value with a signed constant, and
+one unused and one set-but-unused lint sink.
 
 ## Verification
 
