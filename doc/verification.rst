@@ -2000,23 +2000,24 @@ Figures
 ================================ ============ =====================================
 figure                           target       measured (``make coverage``)
 ================================ ============ =====================================
-lines of ``rtl/``                90%          99.3% (3,629 of 3,653)
-branches of ``rtl/``             90%          99.2% (1,256 of 1,266)
-cover points hit                 every one    79 of 79
+lines of ``rtl/``                90%          99.5% (4,117 of 4,138)
+branches of ``rtl/``             90%          99.2% (1,400 of 1,412)
+cover points hit                 every one    120 of 120
 ================================ ============ =====================================
 
 These figures come from one run of ``make coverage`` inside ``.ci/run`` on
-the release commit: 143 tests on 6 builds in 1,881 s on eight cores beside
-``make test``, with a cold compiler cache, 3,323 processor seconds compiling
-and merging and 1,624 running. The builds were ready after 1,730 s.
-``c_probe_mshr_ready``, a probe for a line whose MSHR waits with its GET
-ready to send, is now hit by lvl_dir_probe_unsent_get. In the same run
-rv_fwd_drain_window failed its reach check (6 partial-cover loads of the 10
-it asks for, where the simulator reaches exactly 10), and it is listed in
-the known issues. The test now times the older store's drain by
-construction, and alone in the Verilator build of ``make coverage`` it
-reaches 61 such loads, against 64 in the simulator, so it has left the known
-issues. The uncovered lines of this run were not read one by one.
+the tree of release 1.1 before its last RTL change (one flag of the miss
+unit, an if and else-if rewritten as one expression of the same value) and
+before the split of dir_pf_upgrade: 188 tests on 6 builds in
+2,780 s on eight cores, beside ``make test`` and a layout run, with a cold
+compiler cache, 4,262 processor seconds compiling and merging and 2,096
+running. The builds were ready after 2,539 s. The prefetcher's cover point
+of a load that waits for an MSHR and then joins a prefetch MSHR was removed
+from the plan, because a prefetch never allocates while a load waits and a
+load that finds a prefetch MSHR in LS1 joins it there. rv_fwd_drain_window
+times the older store's drain by construction and reaches 61 partial-cover
+loads in this build, against 64 in the simulator and 10 asked.
+The uncovered lines of this run were not read one by one.
 In the previous run the lines and branches left were corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state

@@ -166,7 +166,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' share beside a pointer chase, longest LQ wait, prefetchers on (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.961, 0.955, 207 cycles | `make test` (tgt_fair_pf) |
 | longest wait for an LQ entry, four miss streams, prefetchers on | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss_pf) |
 | formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | @COVERAGE@ | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.5% (4,117 of 4,138), 99.2% (1,400 of 1,412), 120 of 120 | `make coverage` |
 | mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
 | cells, flip-flops, area | | 616,066 cells, 77,080 flip-flops, 83,472 um2 | `make synth` |
