@@ -132,11 +132,12 @@ half as many proofs at once as there are cores, because each proof runs its
 base case and its induction step side by side. A target that exits non-zero or ends without writing its
 status fails the run, and so does `make test` or `make coverage` unless its
 last line reads `N passed, 0 failed`.
-The CI run of the release tree took 1,543 s on eight cores with a warm
-compiler cache: the proofs, lint and elaboration 190 s, test and coverage
-1,146 s more, and the mutants 207 s. With a cold cache the coverage builds
-compile for about 55 processor minutes, and the same run took about 39
-minutes, past the half-hour aim.
+The CI run of release 1.0 took 1,543 s on eight cores with a warm
+compiler cache. Release 1.1 adds 47 test rows and ten mutation rows. Its
+run on eight cores, beside a layout run of `make pnr` and with a cold
+compiler cache, took 3,281 s: the proofs, lint and elaboration 300 s, test
+and coverage 2,781 s more, and the mutants 200 s. On an idle machine we
+expect about 40 minutes, past the half-hour aim, but this was not measured.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
