@@ -75,7 +75,7 @@ because all of the following hold:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with every thread's prefetcher on;
-- one call of `make pnr` at ed9be28 laid out all 15 blocks, the
+- one call of `make pnr` on the RTL of ed9be28 laid out all 15 blocks, the
   prefetcher among them, with no DRC violation and no negative setup or hold
   slack at WC and BC, proved every routed netlist equal to its RTL with no
   x left in any reference, and passed both netlist checks;
@@ -239,7 +239,7 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=2` at ed9be28, as
+Figures from one call of `make pnr PNR_JOBS=2` on the RTL of ed9be28, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps. The column "laid out at" names the
 commit at each block's synthesis. The call started at
