@@ -198,8 +198,9 @@ m_ld_ready     2              out   pipe p takes an issue this cycle
 LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
 when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
 thread, ROB ID, size and sign come from dispatch. Ready falls in cycles that
-the LSU uses for its own replays and in cycles in which the L1D tags are
-written by a fill.
+the LSU uses for its own replays, in cycles in which the L1D tags are
+written by a fill or a tag repair, and in cycles in which a tag repair reads
+the load copies (see Error protection).
 
 Store address and store data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -504,6 +505,7 @@ m_l2req_mask        MASK_W           out   uncached write byte lanes
 m_l2req_data        BEAT_W           out
 m_l2req_beat        1                out   beat number
 m_l2req_last        1                out   last beat of the message
+m_l2req_poison      1                out   the beat holds a lost half (PUTM, PROBE_ACK_DATA)
 s_l2req_credit      2                in    one credit of class c returned
 =================== ================ ===== ===========================================
 
@@ -528,6 +530,13 @@ beat 0 (bytes 0 to 31 of the line) first. An uncached write carries its data
 in the byte lanes of bits [63:0] named by ``m_l2req_mask``, at the 8-byte word
 of ``m_l2req_addr``. GETM is always answered with data, also for a line that
 the L1D holds shared.
+
+``m_l2req_poison`` is 1 on a beat of a PUTM or PROBE_ACK_DATA when a half of
+that beat (halves 0 to 7 in beat 0, 8 to 15 in beat 1) is uncorrectable or
+poisoned, and 0 on every other beat and message. The data of such a half is
+not defined. The L2 keeps the flag with the line, and while it is kept it
+answers a GETS or GETM of the line with a GRANT with error. When the L2
+drops the flag is its own matter.
 
 Response channel
 ~~~~~~~~~~~~~~~~
@@ -604,11 +613,13 @@ s_csr_wdata         64               in
 m_csr_ready         1                out   the access is taken this cycle
 m_csr_rvalid        1                out   read data valid
 m_csr_rdata         64               out
+m_ras_irq           2                out   error interrupt and fatal error, given under Error protection
 =================== ================ ===== ===========================================
 
 An access is taken when valid and ready are both 1. Read data follows in the
 next cycle with ``m_csr_rvalid``. A write takes effect in the cycle after it
-is taken. Unused addresses read as zero and ignore writes.
+is taken. Unused addresses read as zero and ignore writes. In a W1C field a
+written 1 clears the bit, and a WC register is cleared by any write.
 
 =========== ================ ====== ================================================
 offset      name             access meaning
@@ -625,6 +636,9 @@ offset      name             access meaning
 0x48        LQ_CAP           RO     LQ cap per thread, 8 bits each
 0x50        LQ_COUNT         RO     LQ occupancy per thread, 8 bits each
 0x58        PF_CTRL          RW     prefetch control, given under Prefetch
+0x60        RAS_STATUS       W1C    first L1D error since cleared, given under Error protection
+0x68        RAS_CTRL         RW     error interrupt enable per kind (reset 0x3C)
+0x70        RAS_INJECT       RW     one-shot bit flip in the next fill
 0x80        PERF_LOADS       RO     loads that returned a result
 0x88        PERF_STORES      RO     stores made visible
 0x90        PERF_REPLAYS     RO     load replays
@@ -633,6 +647,8 @@ offset      name             access meaning
 0xA8        PERF_PROBES      RO     probes taken
 0xB0        PERF_PF_GETS     RO     prefetch GETS requests sent
 0xB8        PERF_PF_USEFUL   RO     useful prefetches, given under Prefetch
+0xC0        RAS_CE_COUNT     WC     corrected L1D errors, 16 bits, saturating
+0xC8        RAS_UE_COUNT     WC     uncorrectable L1D errors, 16 bits, saturating
 =========== ================ ====== ================================================
 
 A physical address is MMIO in region ``r`` when ``MMIOr_MASK`` is nonzero and
@@ -792,6 +808,488 @@ PERF_PF_USEFUL counts each clear of a prefetched bit by a load pass and each
 clear of an MSHR's prefetch mark by a joining load. Two load passes that
 find one prefetched line in one cycle count once.
 
+Error protection
+----------------
+
+Every 32-bit half of the L1D data array carries seven check bits of a
+(39,32) SECDED code, and every tag word carries one parity bit. A single-bit
+data error is corrected wherever the half is read and never reaches a load
+value. An uncorrectable data error is never returned silently. A tag error
+never makes a line hit the wrong way or leave with a wrong address. The
+checks cannot be turned off. Line state, PLRU bits, queues and the writeback
+buffer are flops and are not protected. Since no data or tag word is read
+before a fill or a store has written it, reset behaves as without the
+protection.
+
+A half is numbered by address bits [5:2] of its bytes, so half ``h`` holds
+bytes ``4h`` to ``4h+3`` of the line and belongs to bank ``h/2``. Beat 0 of
+a line carries halves 0 to 7 and beat 1 halves 8 to 15. The copies of the
+tag are load copy 0 (read by load pipe 0), load copy 1 (load pipe 1) and the
+third copy (drain, probe and miss pipes).
+
+Data code
+~~~~~~~~~
+
+A half is stored as a 39-bit word. Bits [31:0] hold the data ``d`` and bits
+[38:32] the check bits ``c[6:0]``. The code is a Hsiao code: check bit ``j``
+is the XOR of the data bits selected by mask ``M[j]`` below, so
+``c[j] = ^(d & M[j])``.
+
+===== ============ ==========
+bit   mask M[j]    data bits
+===== ============ ==========
+c[0]  0x0894965B   13
+c[1]  0x11292AAD   13
+c[2]  0x224E4D36   14
+c[3]  0x447071C7   14
+c[4]  0x878381F8   14
+c[5]  0xF803FE00   14
+c[6]  0xFFFC0000   14
+===== ============ ==========
+
+Read by column, data bit ``i`` has the 7-bit column ``H[i]`` whose bit ``j``
+is bit ``i`` of ``M[j]``. The columns are the 35 values of weight three
+less 0x07, 0x38 and 0x43, in increasing order:
+
+======= ==================================================
+bits    columns H[i], hexadecimal
+======= ==================================================
+0-7     0B 0D 0E 13 15 16 19 1A
+8-15    1C 23 25 26 29 2A 2C 31
+16-23   32 34 45 46 49 4A 4C 51
+24-31   52 54 58 61 62 64 68 70
+======= ==================================================
+
+Check bit ``j`` has the column ``1 << j``. The syndrome of a stored word is
+``s = c XOR encode(d)``, and it classifies the half:
+
+=================================== ================= =====================================
+syndrome                            class             data used
+=================================== ================= =====================================
+0                                   clean             ``d``
+``H[i]`` for some data bit i        corrected         ``d`` with bit i inverted
+``1 << j`` for some check bit j     corrected         ``d``
+0x7F                                poisoned          none
+any other value                     uncorrectable     none
+=================================== ================= =====================================
+
+A poisoned half stores ``encode(d) XOR 0x7F``, so its syndrome is 0x7F
+whatever the data. No single or double error of a clean word gives 0x7F,
+and one more flipped bit in a poisoned half gives a syndrome of weight 4 or
+6, which reads as uncorrectable. In this section "uncorrectable" never
+includes poisoned. A half is lost when it is poisoned, or uncorrectable in a
+line in M, because its data then exists nowhere else.
+
+Every write of a half writes all 39 bits. A fill, a store write that covers
+the whole half, an SC, an AMO and a scrub write ``encode(d)``. A store write
+that covers part of a poisoned half, or of an uncorrectable half of a line in
+M, writes the merged data poisoned. A whole-half store or SC therefore
+clears the poison and a partial store keeps it. Aligned 4-byte and 8-byte
+stores still write without a read.
+
+Tag parity
+~~~~~~~~~~
+
+The tag word of a way is 45 bits. Bits [43:0] hold the tag (PA[55:12]) and
+bit 44 holds ``P = ^tag[43:0]``, so that the 45 bits have even parity. The
+fill and the tag repair write ``P`` with the tag in all three copies. A
+copy of a way has bad parity when its 45 bits have odd parity. Parity is
+checked only in ways whose state is not I, because the tag words of invalid
+ways are not written after reset.
+
+Readers of a half
+~~~~~~~~~~~~~~~~~
+
+Every read of a half is decoded. A load pass reads the halves that hold a
+byte of its access, of both parts for a misaligned pair, whether or not it
+takes those bytes from a store. The drain reads the halves that its group
+covers in part, an AMO reads the halves of its word, and the victim and
+probe reads read the whole line. An SC and a whole-half store read nothing.
+The line state in the table is the one the reader uses: the state read in
+LS1 for a load or LR, and the state read under the line lock for the drain
+pipe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 24 20 20
+
+   * - reader
+     - corrected
+     - uncorrectable, line in S or E
+     - uncorrectable, line in M
+     - poisoned
+   * - load or LR that takes a byte of the half from the L1D
+     - corrected data, result at t+4, no replay; scrub requested
+     - replay, recovery requested, waits for the end of a maintenance group
+     - access fault; recovery requested
+     - access fault
+   * - load or LR that takes no byte of the half from the L1D
+     - as above
+     - completes normally; recovery requested
+     - completes normally; recovery requested
+     - completes normally
+   * - drain merge (store group)
+     - corrected data merged and written
+     - group writes nothing, recovery requested, thread's drain waits for the end of a maintenance group and starts again at D0
+     - merged data written poisoned
+     - merged data written poisoned
+   * - AMO
+     - corrected data used and written
+     - as the drain merge
+     - access fault, nothing written; recovery requested
+     - access fault, nothing written
+   * - victim read
+     - corrected data in the writeback buffer
+     - (a victim read happens only for M)
+     - beat sent with poison
+     - beat sent with poison
+   * - probe read (PROBE_TO_I)
+     - corrected data sent
+     - (a probe reads data only for M)
+     - beat sent with poison
+     - beat sent with poison
+   * - probe read (PROBE_TO_S)
+     - corrected data sent; scrub requested
+     - (a probe reads data only for M)
+     - beat sent with poison; recovery requested
+     - beat sent with poison
+
+A load's access fault is the load access fault (cause 5), precise, with the
+faulting part's virtual address as tval, and the load writes nothing. A load
+that takes no byte from the half in question returns its bytes normally,
+whether they come from stores, from the other half of the bank word or from
+another bank. An LR that faults or replays sets no reservation. An AMO's
+access fault is the store/AMO access fault (cause 7) on the load result
+port with the AMO's virtual address as tval, as for a GRANT error. A load
+pass that finds a tag parity error in its copy (below) uses none of the data
+it read and reports nothing about it.
+
+A corrected half costs a load nothing, and the result still comes in cycle
+``t+4``. The drain merge and the AMO write the half back with its corrected
+data, so they request no scrub. A store group or AMO that stops for a
+recovery has written nothing and is not visible. Its line is then
+invalidated by the recovery, so it misses and fetches the line again, and a
+GRANT error of that fetch is handled as given under Errors.
+
+The beat of a PUTM or PROBE_ACK_DATA carries ``m_l2req_poison`` = 1 when
+any of its eight halves read uncorrectable or poisoned. The data bits of
+such a half in the beat are not defined, and the other halves carry their
+corrected data. A writeback entry keeps the poison bit of each beat, so a
+PROBE_ACK_DATA answered from the entry carries the same bits as its PUTM
+would.
+
+Line maintenance
+~~~~~~~~~~~~~~~~
+
+Scrubs and recoveries share one maintenance queue of two entries. An entry
+holds ``{set, way, half, reader}``. The queue takes at most one request a
+cycle, from load pipe 0, load pipe 1, the drain pipe and the probe pipe in
+that order, and of several halves of one reader the lowest. A request is
+dropped when the queue is full or already holds the same ``{set, way,
+half}``, and so are the other requests of that cycle. A dropped request is
+not lost, because the next reader of the half finds the error again.
+
+The head entry runs through the drain pipe as a group with no stores. It
+competes with the threads' drains and goes ahead of them once it has waited
+64 cycles at the head of the queue. In D1 it looks up the third tag copy,
+takes the line lock and reads the line state under the lock. It then reads
+the half and acts on what it read, never on what the requesting reader saw,
+because another thread's drain can turn an E line into M in between:
+
+========================= ============================== ===========================
+half read under the lock  line in S or E                 line in M
+========================= ============================== ===========================
+clean                     nothing                        nothing
+corrected                 scrub                          scrub
+uncorrectable             clean recovery                 dirty recovery
+poisoned                  nothing                        nothing
+========================= ============================== ===========================
+
+- A scrub writes the corrected data back. It needs no ownership, changes no
+  state, is no snoop event and is not reported on the store-visibility trace.
+- A clean recovery invalidates the line as a probe to I would, with no
+  message to the L2. It is a snoop event for the LQ and clears every LR
+  reservation on the line. The next miss fetches the L2's copy.
+- A dirty recovery writes the half poisoned with its data as read. The line
+  stays M. This is not a snoop event.
+
+An entry whose way is in state I, or reserved for a fill, ends without
+action. The entry holds no tag, so a group whose way has been refilled acts
+on the new line, which is correct because it decides from its own read. An
+entry that meets a locked line or a tag parity error in D1 stays at the head
+and tries again, after the unlock or after the end of a tag repair. An entry
+leaves the queue when its group ends, and that end is a wake event for every
+load, store group and AMO that waits for the end of a maintenance group.
+
+Tag checks and repair
+~~~~~~~~~~~~~~~~~~~~~
+
+Load pipe ``p`` checks in LS1 the parity of every valid way of the load's
+set in load copy ``p``. When any such way has bad parity, the pass replays
+whatever it hit, allocates no MSHR, requests the repair of that way and
+waits for the end of a tag repair. A flipped tag can equal the tag of
+another line of the set, so no hit in that set can be trusted. The check is
+beside the tag compare, and the result of the pass at ``t+4`` is a replay.
+
+The drain pipe (D1, store groups, SCs, AMOs and maintenance groups), the
+probe pipe and the miss pipe check the third copy in the same way. A lookup
+that finds bad parity in a valid way of its set does not act on that set:
+
+- the drain pipe requests the repair and its group goes back to D0 and waits
+  for the end of a tag repair;
+- a probe requests the repair and waits for the end of a tag repair, and
+  later probes wait behind it in order;
+- the miss pipe requests the repair and neither allocates an MSHR nor
+  chooses a victim in that set. A load or ownership request waits for the
+  end of a tag repair, and a prefetch or a store-address ownership prefetch
+  is dropped.
+
+The repair queue has two entries of ``{set, way, reader}``. It takes at most
+one request a cycle, from load pipe 0, load pipe 1, the probe pipe, the drain
+pipe and the miss pipe in that order, and of several ways of one reader the
+lowest. It drops a request when it is full or already holds the same
+``{set, way}``. A way in the repair queue is never chosen as a victim.
+
+The head entry reads its way from all three copies in one cycle. It uses the
+third copy's port after fill tag writes and probes, and both load copies,
+whose pipes' ``m_ld_ready`` is 0 for that cycle. From the three words it
+takes:
+
+#. the bitwise majority of the three, when its parity is good;
+#. otherwise the first copy with good parity, in the order load copy 0,
+   load copy 1, third copy;
+#. otherwise nothing, and the tag is lost.
+
+A repaired tag is written with its parity into all three copies in a cycle
+in which no fill writes a tag. Loads treat that cycle as a fill's tag-write
+cycle, so ``m_ld_ready`` is 0 for it as well. The repair writes only while
+its way is still valid. An entry whose way is in state I at the read or the
+write ends without a write and reports nothing, and so does an entry whose
+three copies all have good parity. A lost tag drops the line to I. On a line
+in S or E this is a silent eviction, a snoop event that clears every LR
+reservation on the line. On a line in M it is fatal: the data cannot leave
+without its address and the L2 will serve its stale copy. The line is
+dropped and the block raises the fatal error, after which software must
+reset the block. The end of a repair, with or without a write, is a wake
+event for everything that waits for the end of a tag repair.
+
+Way retirement
+~~~~~~~~~~~~~~
+
+A stuck bit would make a repair or a recovery repeat on the same way for
+ever. An error history therefore keeps the last four ``{set, way}`` pairs
+that had an error of these kinds: a clean or dirty recovery, a partial store
+that wrote an uncorrectable half of an M line poisoned, a tag repair with a
+write, and a lost tag. The victim and probe reads do not use the history,
+because their line leaves the way, and neither do corrected data errors,
+because every read corrects a single stuck bit.
+
+When such an error occurs, its own action (recovery, poison, repair or drop)
+is taken first. Then:
+
+- when its pair is not in the history, the pair is added as the newest entry
+  and the oldest of four is removed;
+- when its pair is in the history and no retirement is in progress, the
+  entry is removed and the way is retired, unless seven ways of the set are
+  already retired, in which case the error is fatal and nothing is retired;
+- when its pair is in the history and a retirement is in progress, nothing
+  changes, so the next error on the pair retires the way.
+
+A retired way is evicted with the tag that the repair wrote, after a tag
+error, or with the tag that the maintenance group or drain found in the third
+copy, after a data error. A stuck bit in the third copy therefore never
+gives the eviction its address. A line in M takes
+a writeback entry and leaves with a PUTM, whose beats carry the poison of
+its halves. A line in S or E is invalidated silently, and a line already in
+I needs nothing. The eviction is a snoop event and clears every LR
+reservation on the line, as every eviction does. The way's disable flop is
+then set. A disabled way stays invalid, is never chosen as a victim and is
+never checked for parity. One retirement is in progress at a time, from
+the error to the disable flop. A set with seven retired ways still holds one
+line.
+
+Error registers
+~~~~~~~~~~~~~~~
+
+Each error below is one event. An event has a kind, a counter and a record.
+An error that retires a way is recorded with kind WAY_RETIRED instead of its
+own kind, and an error that is fatal with kind FATAL. Both count in the
+counter of the error itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 15 64 16
+
+   * - k
+     - kind
+     - event
+     - counter
+   * - 0
+     - CORRECTED
+     - a load pass, drain merge, AMO, victim read or probe read uses a corrected half
+     - CE
+   * - 1
+     - REFETCHED
+     - a clean recovery, or a lost tag on a line in S or E
+     - UE
+   * - 2
+     - POISONED
+     - a dirty recovery, a partial store into an uncorrectable half of an M line, or a victim or probe read of an uncorrectable half
+     - UE
+   * - 3
+     - TAG_REPAIRED
+     - a tag repair that writes
+     - CE
+   * - 4
+     - WAY_RETIRED
+     - an error of kind 1, 2 or 3 whose pair the history retires
+     - that of the error
+   * - 5
+     - FATAL
+     - a lost tag on a line in M, or an error that would retire an eighth way of its set
+     - UE for a lost tag, else that of the error
+
+Events are counted per half and per reader pass. Two loads that read the
+same corrected half before its scrub give two CORRECTED events, one load
+that reads two corrected halves gives two, and so do two loads on both pipes
+that share one bank read. A poisoned half gives no event when it is read,
+because it was counted when it was poisoned. A victim or probe read gives
+one event per uncorrectable half.
+
+RAS_STATUS holds the first event since its VALID bit was cleared:
+
+============== ========== ======= ======================================================
+bits           name       access  meaning
+============== ========== ======= ======================================================
+0              VALID      W1C     an event is recorded
+1              OVERFLOW   W1C     an event came that was not recorded
+13 to 8        PENDING    W1C     bit ``8+k``: an event of kind ``k`` came
+18 to 16       KIND       RO      kind of the recorded event
+23 to 20       READER     RO      reader that found the error
+29 to 24       SET        RO      set
+34 to 32       WAY        RO      way
+39 to 36       HALF       RO      half, 0 for tag events
+46 to 40       SYNDROME   RO      syndrome, 0 for tag events
+50 to 48       COPIES     RO      tag copies with bad parity (bit 0 load copy 0, bit 1 load copy 1, bit 2 third copy), 0 for data events
+============== ========== ======= ======================================================
+
+Every other bit reads as zero. The reset value is zero. READER is 0 for load
+pipe 0, 1 for load pipe 1, 2 for a store group or SC, 3 for an AMO, 4 for a
+victim read, 5 for a probe, 6 for the miss pipe and 7 for a maintenance
+group's own lookup. For an event of a maintenance group or a repair it is
+the reader of the queue entry. SYNDROME is the one the reader decoded, and
+for a recovery the one read under the lock. COPIES holds the copies whose
+parity was bad when the repair read them.
+
+An event sets PENDING bit ``8+k`` of its recorded kind. When VALID is 0 the
+event is recorded in KIND to COPIES and VALID is set. When VALID is 1 the
+record is kept and OVERFLOW is set. When several events come in one cycle,
+the one recorded is the first by kind in the order FATAL, WAY_RETIRED,
+POISONED, REFETCHED, TAG_REPAIRED, CORRECTED, then by lower READER, then by
+lower half, and OVERFLOW is set for the others. An event in a cycle in
+which a write clears a bit is applied after the clear. Clearing VALID
+leaves KIND to COPIES unchanged until the next record.
+
+RAS_CTRL enables the interrupt per kind:
+
+============== ========== ======= ======================================================
+bits           name       reset   meaning
+============== ========== ======= ======================================================
+5 to 0         ENABLE     0x3C    bit ``k``: PENDING of kind ``k`` raises ``m_ras_irq[0]``
+============== ========== ======= ======================================================
+
+CORRECTED and REFETCHED are off after reset and the other kinds on. Bit 5
+(FATAL) always reads as 1 and ignores writes. The other bits read as zero.
+
+========== ===== ===== ====================================================================
+port       width dir   meaning
+========== ===== ===== ====================================================================
+m_ras_irq  2     out   bit 0: ``PENDING & ENABLE`` is not zero; bit 1: PENDING bit of FATAL
+========== ===== ===== ====================================================================
+
+Both bits are levels from flops and stay 1 until software clears the
+PENDING bits. Bit 1 cannot be masked, and when it is 1 the block must be
+reset.
+
+RAS_CE_COUNT and RAS_UE_COUNT count the events of their column in bits
+[15:0]. Each event adds one, several events in one cycle add together, and
+a count stops at 0xFFFF. A write of any value clears the counter, and events
+of the write's effect cycle are added after the clear. The upper bits read
+as zero.
+
+RAS_INJECT arms one flip of one or two bits in the next fill:
+
+============== ========== ======= ======================================================
+bits           name       reset   meaning
+============== ========== ======= ======================================================
+0              ARM        0       armed; cleared by the fill that takes the flip
+1              TAG        0       0: data half, 1: tag word
+5 to 2         HALF       0       half of the line (TAG = 0)
+7 to 6         COPY       0       tag copy (TAG = 1): 0 load copy 0, 1 load copy 1, 2 third copy, 3 all three
+13 to 8        BIT0       0       bit of the 39-bit data word or 45-bit tag word
+21 to 16       BIT1       0       second bit
+24             TWO        0       flip BIT1 as well
+============== ========== ======= ======================================================
+
+Every other bit reads as zero. A write sets every field, and a write with
+ARM = 0 disarms. The flip mask has bit BIT0 set, and bit BIT1 when TWO is
+1, so equal bits flip once. A bit number at or above the word width (39 or
+45) flips nothing. The flip is taken by the first GRANT whose first beat is
+taken in or after the cycle in which the arming write takes effect,
+prefetches included, and ARM reads as 0 from the cycle after that beat. The
+fill writes the chosen half, or the tag word of the chosen copy or copies,
+with the mask XORed into the encoded word. Nothing checks the word at the
+fill, and the next reader finds the error. A GRANT with error that takes the
+flip installs nothing, so the flip is lost.
+
+Event timing
+~~~~~~~~~~~~
+
+The events of a load pass issued in cycle ``t`` reach RAS_STATUS, the
+counters and ``m_ras_irq`` in cycle ``t+6``, so a register read taken in
+cycle ``t+6`` returns them. Events of loads issued in one cycle arrive
+together, and those of an earlier load never arrive later than those of a
+later one. The events of the drain, AMO, victim and probe reads and of
+maintenance groups and repairs have no fixed cycle at the ports. When no
+drain, probe or miss is in progress, a queued maintenance group or repair
+ends within 16 cycles and its events arrive within 4 cycles after that.
+
+Where errors meet other requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Error and a drain, AMO or SC holding the line lock: a maintenance group
+  waits for the unlock and then decides from the state it reads under its
+  own lock. A recovery requested on an E line that a drain then makes M is a
+  dirty recovery.
+- Error and a probe: a probe waits for a maintenance group's lock like any
+  lock. A probe that finds bad parity in the third copy waits for the end of
+  a tag repair. A probe that invalidates a line before its maintenance group
+  or repair runs makes that entry end without action.
+- Error and a fill that chooses the way as its victim: a way in the repair
+  queue or being retired is never chosen. A way in the maintenance queue can
+  be chosen. A dirty victim then leaves with the poison of its halves, and
+  the entry ends without action or acts on the new line.
+- A second error on the same pair before the first is handled: the
+  maintenance and repair queues drop it as a duplicate. After the first is
+  handled, a new error on the pair follows Way retirement.
+- Full maintenance or repair queue: the request is dropped. Every reader
+  that waits does so for the end of any maintenance group or tag repair, so
+  a dropped request never leaves it waiting for ever.
+- Two readers of one half or way in one cycle: each reports its own events,
+  and the queue takes the first request in its order.
+- Thread flush: a flush removes no maintenance or repair request and no
+  retirement. A load killed by the flush while it waits leaves its request
+  to run. Whether a pass flushed in LS1 to LS3 reports its events is free.
+- Register writes: a write to RAS_CTRL changes ``m_ras_irq`` from the cycle
+  after it takes effect. A write to RAS_INJECT does not affect a fill whose
+  first beat came before it took effect.
+
+Reset clears both queues, the error history, the retirement in progress, all
+512 disable flops and the armed injection. RAS_STATUS and both counters read
+zero, RAS_CTRL reads 0x3C, RAS_INJECT reads zero and ``m_ras_irq`` is 0 in
+the first cycle after reset. The arrays are not cleared, and nothing written
+before reset is read after it.
+
 Store-visibility trace
 ----------------------
 
@@ -886,6 +1384,9 @@ GRANT error for an AMO or SC               store/AMO access fault on the load re
 UC_RD error                                access fault on the MMIO load
 UC_WR error                                ST_ERROR bit and m_st_error set
 walker fault, walker error                 page fault, access fault
+load or LR byte in a lost L1D half         load access fault, tval the faulting part's VA (see Error protection)
+AMO word in a lost L1D half                store/AMO access fault on the load result port, tval the VA, nothing written
+lost tag of a line in M                    line dropped, ``m_ras_irq[1]`` set
 ========================================== ===================================================
 
 An AMO or SC whose ownership request joins a miss of its line that is
@@ -907,6 +1408,7 @@ port takes a transfer: every ready is 0, no valid is driven, and no credit is
 returned. In the first cycle after reset every ready that the empty state
 allows is 1, and a transfer in that cycle is taken. Reset clears every queue,
 MSHR, lock, reservation, line state and translation. The L1D is empty after
-reset and the content of its arrays is not used. The register values after
-reset are those in the register table. The L2 must not send a response for
+reset and the content of its arrays is not used. Reset also clears the
+maintenance and repair queues, the error history and every disabled way. The
+register values after reset are those in the register table. The L2 must not send a response for
 a request made before the reset.
