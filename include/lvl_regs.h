@@ -14,6 +14,9 @@
 #define LVL_REG_LQ_CAP         0x48u
 #define LVL_REG_LQ_COUNT       0x50u
 #define LVL_REG_PF_CTRL        0x58u
+#define LVL_REG_RAS_STATUS     0x60u
+#define LVL_REG_RAS_CTRL       0x68u
+#define LVL_REG_RAS_INJECT     0x70u
 #define LVL_REG_PERF_LOADS     0x80u
 #define LVL_REG_PERF_STORES    0x88u
 #define LVL_REG_PERF_REPLAYS   0x90u
@@ -22,6 +25,8 @@
 #define LVL_REG_PERF_PROBES    0xA8u
 #define LVL_REG_PERF_PF_GETS   0xB0u
 #define LVL_REG_PERF_PF_USEFUL 0xB8u
+#define LVL_REG_RAS_CE_COUNT   0xC0u
+#define LVL_REG_RAS_UE_COUNT   0xC8u
 
 /* ID */
 #define LVL_ID_BLOCK_MASK     0xFFFFFFFFull
@@ -64,5 +69,79 @@
 #define LVL_PF_RSV_SHIFT       32
 #define LVL_PF_RSV_MASK        (0xFull << LVL_PF_RSV_SHIFT)
 #define LVL_PF_RSV(n)          (((unsigned long long)(n) & 0xFu) << LVL_PF_RSV_SHIFT)
+
+/* L1D error kinds, the bit number in RAS_STATUS.PENDING and RAS_CTRL.ENABLE */
+#define LVL_RAS_KIND_CORRECTED    0u
+#define LVL_RAS_KIND_REFETCHED    1u
+#define LVL_RAS_KIND_POISONED     2u
+#define LVL_RAS_KIND_TAG_REPAIRED 3u
+#define LVL_RAS_KIND_WAY_RETIRED  4u
+#define LVL_RAS_KIND_FATAL        5u
+
+/* Readers in RAS_STATUS.READER */
+#define LVL_RAS_READER_LOAD0  0u
+#define LVL_RAS_READER_LOAD1  1u
+#define LVL_RAS_READER_DRAIN  2u /* store group or SC */
+#define LVL_RAS_READER_AMO    3u
+#define LVL_RAS_READER_VICTIM 4u
+#define LVL_RAS_READER_PROBE  5u
+#define LVL_RAS_READER_MISS   6u
+#define LVL_RAS_READER_MAINT  7u
+
+/* RAS_STATUS: VALID, OVERFLOW and PENDING are write 1 to clear */
+#define LVL_RAS_STATUS_VALID          (1ull << 0)
+#define LVL_RAS_STATUS_OVERFLOW       (1ull << 1)
+#define LVL_RAS_STATUS_PENDING_SHIFT  8
+#define LVL_RAS_STATUS_PENDING_MASK   (0x3Full << LVL_RAS_STATUS_PENDING_SHIFT)
+#define LVL_RAS_STATUS_PENDING(k)     (1ull << (LVL_RAS_STATUS_PENDING_SHIFT + (k)))
+#define LVL_RAS_STATUS_KIND_SHIFT     16
+#define LVL_RAS_STATUS_KIND_MASK      (0x7ull << LVL_RAS_STATUS_KIND_SHIFT)
+#define LVL_RAS_STATUS_READER_SHIFT   20
+#define LVL_RAS_STATUS_READER_MASK    (0xFull << LVL_RAS_STATUS_READER_SHIFT)
+#define LVL_RAS_STATUS_SET_SHIFT      24
+#define LVL_RAS_STATUS_SET_MASK       (0x3Full << LVL_RAS_STATUS_SET_SHIFT)
+#define LVL_RAS_STATUS_WAY_SHIFT      32
+#define LVL_RAS_STATUS_WAY_MASK       (0x7ull << LVL_RAS_STATUS_WAY_SHIFT)
+#define LVL_RAS_STATUS_HALF_SHIFT     36
+#define LVL_RAS_STATUS_HALF_MASK      (0xFull << LVL_RAS_STATUS_HALF_SHIFT)
+#define LVL_RAS_STATUS_SYNDROME_SHIFT 40
+#define LVL_RAS_STATUS_SYNDROME_MASK  (0x7Full << LVL_RAS_STATUS_SYNDROME_SHIFT)
+#define LVL_RAS_STATUS_COPIES_SHIFT   48
+#define LVL_RAS_STATUS_COPIES_MASK    (0x7ull << LVL_RAS_STATUS_COPIES_SHIFT)
+#define LVL_RAS_SYNDROME_POISON       0x7Fu
+
+/* RAS_CTRL: one enable per kind; FATAL reads as 1 and ignores writes */
+#define LVL_RAS_CTRL_ENABLE(k)  (1ull << (k))
+#define LVL_RAS_CTRL_MASK       0x3Full
+#define LVL_RAS_CTRL_RESET      0x3Cull
+
+/* RAS_INJECT: one flip mask, taken by the next fill */
+#define LVL_RAS_INJECT_ARM        (1ull << 0)
+#define LVL_RAS_INJECT_TAG        (1ull << 1)
+#define LVL_RAS_INJECT_HALF_SHIFT 2
+#define LVL_RAS_INJECT_HALF(h)    (((unsigned long long)(h) & 0xFu) << LVL_RAS_INJECT_HALF_SHIFT)
+#define LVL_RAS_INJECT_COPY_SHIFT 6
+#define LVL_RAS_INJECT_COPY(c)    (((unsigned long long)(c) & 0x3u) << LVL_RAS_INJECT_COPY_SHIFT)
+#define LVL_RAS_INJECT_COPY_LOAD0 0u
+#define LVL_RAS_INJECT_COPY_LOAD1 1u
+#define LVL_RAS_INJECT_COPY_THIRD 2u
+#define LVL_RAS_INJECT_COPY_ALL   3u
+#define LVL_RAS_INJECT_BIT0_SHIFT 8
+#define LVL_RAS_INJECT_BIT0(b)    (((unsigned long long)(b) & 0x3Fu) << LVL_RAS_INJECT_BIT0_SHIFT)
+#define LVL_RAS_INJECT_BIT1_SHIFT 16
+#define LVL_RAS_INJECT_BIT1(b)    (((unsigned long long)(b) & 0x3Fu) << LVL_RAS_INJECT_BIT1_SHIFT)
+#define LVL_RAS_INJECT_TWO        (1ull << 24)
+
+/* RAS_CE_COUNT and RAS_UE_COUNT: saturating, cleared by any write */
+#define LVL_RAS_COUNT_MASK  0xFFFFull
+
+/* Data word of a half: data in [31:0], check bits in [38:32]; check bit j is the XOR of data & mask j */
+#define LVL_ECC_MASK0  0x0894965Bu
+#define LVL_ECC_MASK1  0x11292AADu
+#define LVL_ECC_MASK2  0x224E4D36u
+#define LVL_ECC_MASK3  0x447071C7u
+#define LVL_ECC_MASK4  0x878381F8u
+#define LVL_ECC_MASK5  0xF803FE00u
+#define LVL_ECC_MASK6  0xFFFC0000u
 
 #endif
