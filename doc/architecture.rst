@@ -26,7 +26,7 @@ load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries,
                                  lvl_lq_pick, lvl_lq_requests
 store queue                      lvl_sq                                 partitions, forwarding CAM, commit, drain with coalescing, line locks
 dependence predictor             lvl_mdp                                store sets tagged by thread, last-fetched-store table
-L1D                              lvl_dcache                             tag copies, data banks, line state, PLRU
+L1D                              lvl_dcache, lvl_secded                 tag copies, data banks, line state, PLRU, data code and tag parity
 miss handling                    lvl_miss                               MSHRs, fill pipeline, writeback buffer, probes, L2 channels
 atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
 prefetcher                       lvl_pf, lvl_pf_queue                   stride table, stride and next-line targets, request queues, arbiter
@@ -561,6 +561,162 @@ pipeline P1 to P5, 2 pipes of 621           1,242
 offer, arbiter and active bits              59
 total                                       6,785
 =========================================== ======
+
+Error protection of the L1D
+---------------------------
+
+The L1D data carries a SECDED code on every 32-bit half and every tag word a
+parity bit. We correct or contain every error inside the LSU: a single-bit
+data error never reaches a load value, a double-bit one never reaches it
+silently, and a tag error never lets a line live in two ways, hit the wrong
+way or leave with a wrong address. The flops (line state, PLRU, queues, the
+writeback buffer) are not protected. Checking is always on. No macro word is
+read before a fill or a store has written it, so reset needs nothing new for
+the arrays. The code, the decode rules and every register are given in the
+interface specification, section Error protection.
+
+Arrays
+~~~~~~
+
+Each half keeps its seven check bits in a second array beside its data, with
+the same address, enable and write. A half therefore stays one access a
+cycle and no write needs a mask. The check array is 512 x 7 bits, below the
+wrapper's flop limit, so the wrapper is told to use a macro
+(``fakeram_512x8``, one bit unused), sixteen in all. The tag word grows to 45
+bits with its parity bit. Each way of each copy is built from a
+``fakeram7_64x21`` and a ``fakeram7_64x25`` in place of the two 64 x 22
+macros, which leaves one bit unused. The disable flops add 512 flops and the
+queues and history a few hundred more. The area of the new and wider macros
+will be taken from synthesis, and we give no figure before then.
+
+Code and writers
+~~~~~~~~~~~~~~~~
+
+One module, ``lvl_secded``, holds the encoder and the decoder, and every
+reader and writer instantiates it. The code is a (39,32) Hsiao code with
+odd-weight columns, so the decoder tells a double error (even syndrome
+weight) from a single one without an overall parity bit. Every writer
+encodes the whole half:
+
+- the fill in its second beat register, so the two registered beats
+  still write on schedule;
+- the drain after its merge in D3, which is also where a partial store into
+  a lost half is written poisoned;
+- the AMO after its ALU, and SC and whole-half stores from their data alone.
+
+Aligned 4-byte and 8-byte stores still write without a read. A poisoned half
+holds the code of its data with all seven check bits inverted. Its syndrome
+is then all ones for every data value. A single or double error of a clean
+word never gives that syndrome, and one more flip of a poisoned word gives
+weight 4 or 6. A fixed check pattern would not do, because a byte store
+merged into it gives a syndrome that depends on the data and often reads as
+a single-bit error, which a scrub would then "correct" away.
+
+Readers
+~~~~~~~
+
+The load pipes decode in LS2, after the bank select. LS2 only selected and
+registered the macro output before, so it has most of its cycle free. The
+macro's 0.22 ns, the select and a decode about as deep as a 32-bit add fit
+there, and the result stays at t+4. A corrected half is corrected in the
+datapath with no replay. LS3 acts on an uncorrectable or poisoned half with
+the line state from LS1: a line in M faults, a clean line replays and waits.
+The drain decodes in D3 between the macro output and the merge, so decode,
+merge and encode share D3. This is the new path most at risk of the
+clock, and synthesis will confirm it. The victim and probe reads decode on
+their way into the writeback buffer and the probe answer, and a poison bit
+per beat travels with the data.
+
+Line maintenance
+~~~~~~~~~~~~~~~~
+
+Scrubs and recoveries run through the drain pipe as groups with no stores.
+We chose the drain pipe because it already takes the line lock in D1 and
+reads and writes halves. Every decision comes from what the group reads
+under its own lock, never from what the reporting reader saw. A load that
+reported an uncorrectable half of an E line can be overtaken by another
+thread's drain, which makes the line M and its store visible. Dropping the
+line then would lose the store, so the group poisons the half instead.
+
+The queue has two entries and drops a request that is a duplicate or finds
+it full. The error stays in the array, and the next reader reports it again.
+A load, store group or AMO that waits on a recovery wakes at the end of any
+maintenance group, not of its own, so a dropped request cannot leave it
+asleep. The end of a group is a wake event, and like the other wake events
+it is compared with the loads in LS1 to LS3. Without this, a load that
+records its wait in the cycle in which the group ends would sleep for ever.
+A group waits behind the drains for at most 64 cycles before it goes ahead
+of them.
+
+Tag parity and repair
+~~~~~~~~~~~~~~~~~~~~~
+
+The parity of a 45-bit word is a tree of XORs beside the 44-bit compare, so
+LS1 checks every way of the set in its copy and registers the result without
+lengthening the compare. A load whose set has a valid way with bad parity
+replays, whatever it hit, and allocates no MSHR. A flipped tag can equal the
+tag of another resident line, so a hit in another way of that set cannot be
+trusted, and the data bank was addressed from an unchecked hit vector.
+
+The third copy's users (drain D1, probe P0, miss pipe) check the same way
+and do not act on a set with bad parity. The probe and the drain wait for
+the end of a repair instead of retrying, because a retrying probe would
+keep the third copy's port ahead of the repair that it waits for.
+
+A repair reads its way from all three copies in one cycle. It takes the
+third copy's port after fill tag writes and probes, and the two load copies
+in a cycle in which their pipes' ready is low. The repair prefers the
+bitwise majority of the three words when its parity is good, and otherwise
+the first copy with good parity. A double flip in one copy keeps its parity
+good, and the majority still outvotes it when the other two copies agree.
+A repair that read only the third copy would drop a dirty line whose tag
+survives in a load copy. The repaired word is written into all three copies in a free
+tag-write slot of the fill pipeline, which the loads handle as a fill's tag
+write. Victim selection skips a way in the repair queue, so no fill can
+write the way between the read and the write.
+
+When no copy and no majority has good parity, the line is dropped. A clean
+line is a silent eviction. A dirty line's data cannot leave without its
+address, and the L2 would serve its stale copy, so this is the one fatal
+error. It raises the unmaskable bit of the error interrupt, and software must
+reset the block.
+
+Hard faults
+~~~~~~~~~~~
+
+A stuck tag bit in the third copy would make every probe, drain and miss of
+its set wait for a repair that never holds, and a double stuck data bit
+would refetch a clean line into the same faulty way for ever. An error
+history of the last four ``{set, way}`` pairs with a recovery, a new poison,
+a tag repair or a lost tag catches the second error on a pair and retires
+the way. The miss unit evicts the retired line through its victim path, with
+the repaired tag as the address, and the way's disable flop keeps it invalid
+and out of victim choice from then on. One retirement runs at a time. At
+most seven ways of a set are retired, and the eighth would leave the set with
+no way for a miss, so that error is fatal. A single stuck data bit needs no
+retirement, because every read corrects it.
+
+Error reporting
+~~~~~~~~~~~~~~~
+
+Each unit sends its error events to ``lvl_csr``, which registers them before
+it records or counts them, as it does the performance events. The events of
+a load reach the registers in cycle t+6. The record keeps the first event
+since software cleared it, with a fixed priority among the events of one
+cycle. The pending bits keep every kind, so an interrupt for an enabled kind
+is never hidden behind a masked one that was recorded first. RAS_INJECT arms
+a flip that the fill XORs into the encoded word of one half or one tag copy,
+so software can test the whole path. The testbench also flips bits in its
+RAM models directly.
+
+Budgets
+~~~~~~~
+
+No target moves. A corrected error costs a load nothing, a scrub takes one
+read and one write slot of a bank, and a repair takes one cycle of each
+tag copy for the read and one tag-write slot. Maintenance uses drain slots
+that the 0.8 stores per cycle leave free. The new logic sits in LS2, D3 and
+beside the LS1 compare, and no path of LS0 or LS1 grows.
 
 Budgets
 -------
