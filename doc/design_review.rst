@@ -213,6 +213,53 @@ specification's Prefetch section.
      - A write to an MMIO base or mask register clears every request queue and cancels a prefetch in the miss pipe, and the miss pipe checks the current regions again just before it allocates.
      - dir_pf_mmio_move, dir_pf_mmio
 
+Error protection review
+-----------------------
+
+The SECDED code on the L1D data and the parity on its tags were reviewed as
+a plan, before their RTL, by a reviewer who had only the requirements and
+the plan. The five faults below are fixed in the architecture's error
+protection section and stated in the specification's Error protection
+section. The tests are planned and are written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - ID
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EC-1
+     - Lines 0x8000_2040 (way 2) and 0x8000_3040 (way 5) share set 1 and their tags differ only in bit 0. Bit 0 of way 2 flips in load copy 0. A load of 0x8000_3048 on pipe 0 hits ways 2 and 5, the data bank is addressed from the two-hot vector, and the good-parity hit in way 5 was trusted, so the load returned another way's bytes at t+4 with no replay and no record.
+     - high
+     - A load whose set has any valid way with bad parity in its copy replays, whatever it hit, allocates no MSHR and waits for the end of a tag repair.
+     - dir_tag_ec1
+   * - EC-2
+     - Line 0x2000_0080 is E. Thread 0's load finds a double error in half 9 and asks for the silent invalidation, which waits behind thread 1's drain of the line. The drain writes half 0, the line becomes M and the store is visible, and the invalidation then dropped the line with no message. The refetch returned the L2's copy without the store.
+     - high
+     - Recovery runs through the drain pipe and decides from the state and the half that it reads under its own line lock. A line found in M has the half poisoned and stays.
+     - dir_ecc_ec2
+   * - EC-3
+     - A poisoned half held a fixed check pattern. A byte store merged into it wrote the merged data with that pattern, whose syndrome then depended on the data and read as a single-bit error for about a third of data values, so the decoder "corrected" it and a scrub removed the poison. An amoadd.w over a poisoned half also wrote a value computed from lost data.
+     - high
+     - A poisoned half stores the code of its data with all seven check bits inverted, so its syndrome is 0x7F for any data and one more flip reads as uncorrectable. A partial store writes the merged data poisoned again. An LR or AMO that meets the half faults and writes nothing. Only a store or SC that covers the whole half clears the poison.
+     - dir_ecc_ec3
+   * - EC-4
+     - Bit 20 of the third copy's tag of set 9, way 4 is stuck. Every probe, drain and miss of set 9 sees bad parity, waits for the repair, sees bad parity again after it and never proceeds, so the L2's probe is never answered. A double data error that recurs in a clean line refetches into the same faulty way for ever.
+     - high
+     - An error history of the last four {set, way} pairs with a recovery, a new poison, a tag repair or a lost tag. A second such error on a pair retires the way: its line is evicted with the repaired tag (PUTM if dirty) and a disable flop keeps the way out of use. A fault that would retire the eighth way of a set is fatal.
+     - dir_ecc_ec4
+   * - EC-5
+     - A dirty line's tag flips bit 3 in load copy 0 and bit 30 in the third copy, and load copy 1 is good. The repair of the copy-0 error read only the third copy, found bad parity and dropped the line. The L2's later probe was answered as for an absent line, and the L2 granted its stale copy with no error.
+     - high
+     - A repair reads all three copies in one cycle and takes their bitwise majority when its parity is good, else a copy with good parity. When neither exists, the loss of a dirty line is fatal and raises the unmaskable bit of the error interrupt. Victim selection skips a way under repair.
+     - dir_tag_ec5
+
+The reviewer also noted that the 512 x 7 check array lies under the RAM
+wrapper's flop limit, so the wrapper must be told to use a macro for it.
+
 Review of partial forwarding and the store-queue changes
 --------------------------------------------------------
 
