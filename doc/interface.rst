@@ -919,14 +919,14 @@ pipe.
      - uncorrectable, line in M
      - poisoned
    * - load or LR that takes a byte of the half from the L1D
-     - corrected data, result at t+4, no replay; scrub requested
+     - corrected data, result at t+4 with no replay, scrub requested
      - replay, recovery requested, waits for the end of a maintenance group
-     - access fault; recovery requested
+     - access fault, recovery requested
      - access fault
    * - load or LR that takes no byte of the half from the L1D
      - as above
-     - completes normally; recovery requested
-     - completes normally; recovery requested
+     - completes normally, recovery requested
+     - completes normally, recovery requested
      - completes normally
    * - drain merge (store group)
      - corrected data merged and written
@@ -936,7 +936,7 @@ pipe.
    * - AMO
      - corrected data used and written
      - as the drain merge
-     - access fault, nothing written; recovery requested
+     - access fault, nothing written, recovery requested
      - access fault, nothing written
    * - victim read
      - corrected data in the writeback buffer
@@ -949,9 +949,9 @@ pipe.
      - beat sent with poison
      - beat sent with poison
    * - probe read (PROBE_TO_S)
-     - corrected data sent; scrub requested
+     - corrected data sent, scrub requested
      - (a probe reads data only for M)
-     - beat sent with poison; recovery requested
+     - beat sent with poison, recovery requested
      - beat sent with poison
 
 A load's access fault is the load access fault (cause 5), precise, with the
@@ -1204,7 +1204,7 @@ CORRECTED and REFETCHED are off after reset and the other kinds on. Bit 5
 ========== ===== ===== ====================================================================
 port       width dir   meaning
 ========== ===== ===== ====================================================================
-m_ras_irq  2     out   bit 0: ``PENDING & ENABLE`` is not zero; bit 1: PENDING bit of FATAL
+m_ras_irq  2     out   bit 0 is 1 when ``PENDING & ENABLE`` is not zero, bit 1 is PENDING bit 13 (FATAL)
 ========== ===== ===== ====================================================================
 
 Both bits are levels from flops and stay 1 until software clears the
@@ -1222,7 +1222,7 @@ RAS_INJECT arms one flip of one or two bits in the next fill:
 ============== ========== ======= ======================================================
 bits           name       reset   meaning
 ============== ========== ======= ======================================================
-0              ARM        0       armed; cleared by the fill that takes the flip
+0              ARM        0       armed, cleared by the fill that takes the flip
 1              TAG        0       0: data half, 1: tag word
 5 to 2         HALF       0       half of the line (TAG = 0)
 7 to 6         COPY       0       tag copy (TAG = 1): 0 load copy 0, 1 load copy 1, 2 third copy, 3 all three
@@ -1251,8 +1251,9 @@ cycle ``t+6`` returns them. Events of loads issued in one cycle arrive
 together, and those of an earlier load never arrive later than those of a
 later one. The events of the drain, AMO, victim and probe reads and of
 maintenance groups and repairs have no fixed cycle at the ports. When no
-drain, probe or miss is in progress, a queued maintenance group or repair
-ends within 16 cycles and its events arrive within 4 cycles after that.
+load, drain, probe or miss is in progress, a queued maintenance group or
+repair ends within 16 cycles, and its events arrive within 4 cycles after
+that.
 
 Where errors meet other requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
