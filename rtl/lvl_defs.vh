@@ -106,6 +106,8 @@
 `define LVL_WAIT_WB 4'd9  // writeback entry ID, PutAck
 `define LVL_WAIT_LOCK 4'd10  // line unlock
 `define LVL_WAIT_PAIR 4'd11  // split load, ready for paired issue
+`define LVL_WAIT_MAINT 4'd12  // end of any maintenance group
+`define LVL_WAIT_REPAIR 4'd13  // end of any tag repair
 `define LVL_WAIT_DONE 4'd15  // performed, or finished with an exception
 
 // WAKE EVENT KIND
@@ -194,6 +196,104 @@
 `define LVL_PF_STRIDE_W 13  // signed, under 4 KiB
 `define LVL_PF_QUEUE 4  // requests per thread
 `define LVL_PF_COUNT_W 3
+
+// DATA CODE
+`define LVL_HALF_W 32
+`define LVL_CHECK_W 7
+`define LVL_CODE_W 39  // {check bits, data} of one half
+`define LVL_SYND_W 7
+`define LVL_SYND_POISON 7'h7F
+`define LVL_ECC_MASK0 32'h0894_965B
+`define LVL_ECC_MASK1 32'h1129_2AAD
+`define LVL_ECC_MASK2 32'h224E_4D36
+`define LVL_ECC_MASK3 32'h4470_71C7
+`define LVL_ECC_MASK4 32'h8783_81F8
+`define LVL_ECC_MASK5 32'hF803_FE00
+`define LVL_ECC_MASK6 32'hFFFC_0000
+`define LVL_HALF_IDX_W 4  // PA[5:2]
+`define LVL_BANK_HALVES 2
+`define LVL_BEAT_HALVES 8
+
+// TAG PARITY
+`define LVL_TAG_WORD_W 45  // {parity, tag}
+`define LVL_TAG_PARITY 44
+`define LVL_TAG_COPIES 3
+`define LVL_COPY_LOAD0 0  // bit of a copy mask
+`define LVL_COPY_LOAD1 1
+`define LVL_COPY_THIRD 2
+`define LVL_WAY_SLOTS 512  // one disable flop per {set, way}, index {set, way}
+
+// ERROR READERS, RAS_STATUS.READER
+`define LVL_READER_W 3
+`define LVL_READER_LOAD0 3'd0
+`define LVL_READER_LOAD1 3'd1
+`define LVL_READER_DRAIN 3'd2  // store group or SC
+`define LVL_READER_AMO 3'd3
+`define LVL_READER_VICTIM 3'd4
+`define LVL_READER_PROBE 3'd5
+`define LVL_READER_MISS 3'd6
+`define LVL_READER_MAINT 3'd7  // lookup of a maintenance group
+
+// ERROR EVENT KINDS, bit of RAS_STATUS.PENDING and RAS_CTRL.ENABLE
+`define LVL_KIND_W 3
+`define LVL_KINDS 6
+`define LVL_KIND_CORRECTED 3'd0
+`define LVL_KIND_REFETCHED 3'd1
+`define LVL_KIND_POISONED 3'd2
+`define LVL_KIND_TAG_REPAIRED 3'd3
+`define LVL_KIND_WAY_RETIRED 3'd4
+`define LVL_KIND_FATAL 3'd5
+`define LVL_EVENTS_W 5  // events in one cycle, at most 30
+`define LVL_RAS_COUNT_W 16
+
+// MAINTENANCE GROUP OUTCOME
+`define LVL_MAINT_W 2
+`define LVL_MAINT_NONE 2'd0
+`define LVL_MAINT_SCRUB 2'd1
+`define LVL_MAINT_CLEAN 2'd2  // invalidate without a message
+`define LVL_MAINT_DIRTY 2'd3  // half written poisoned
+
+// QUEUES AND HISTORY
+`define LVL_MAINT_ENTRIES 2
+`define LVL_REPAIR_ENTRIES 2
+`define LVL_HISTORY_ENTRIES 4
+`define LVL_MAINT_URGENT 64  // cycles at the head before a group goes ahead of the drains
+`define LVL_RETIRE_MAX 7  // retired ways a set can hold
+`define LVL_KEEP_SLOTS 3  // ways kept out of victim choice: repair entries and the retirement
+
+// END EVENTS, bit of the ras_end bus
+`define LVL_END_W 2
+`define LVL_END_MAINT 0
+`define LVL_END_REPAIR 1
+
+// ERROR REGISTERS
+`define LVL_REG_RAS_STATUS 8'h60
+`define LVL_REG_RAS_CTRL 8'h68
+`define LVL_REG_RAS_INJECT 8'h70
+`define LVL_REG_RAS_CE_COUNT 8'hC0
+`define LVL_REG_RAS_UE_COUNT 8'hC8
+`define LVL_STATUS_VALID 0
+`define LVL_STATUS_OVERFLOW 1
+`define LVL_STATUS_PENDING_LSB 8
+`define LVL_STATUS_KIND_LSB 16
+`define LVL_STATUS_READER_LSB 20
+`define LVL_STATUS_SET_LSB 24
+`define LVL_STATUS_WAY_LSB 32
+`define LVL_STATUS_HALF_LSB 36
+`define LVL_STATUS_SYND_LSB 40
+`define LVL_STATUS_COPIES_LSB 48
+`define LVL_CTRL_RESET 6'h3C
+`define LVL_CTRL_FATAL 5  // reads as 1, ignores writes
+`define LVL_INJECT_ARM 0
+`define LVL_INJECT_TAG 1
+`define LVL_INJECT_HALF_LSB 2
+`define LVL_INJECT_COPY_LSB 6
+`define LVL_INJECT_COPY_W 2
+`define LVL_INJECT_COPY_ALL 2'd3
+`define LVL_INJECT_BIT0_LSB 8
+`define LVL_INJECT_BIT1_LSB 16
+`define LVL_INJECT_BIT_W 6
+`define LVL_INJECT_TWO 24
 
 // ORDER OF ROB IDS
 // Every ROB ID in flight in one thread lies within half the ID space.
