@@ -33,6 +33,7 @@ module lvl_core_if #(
 
     // LOAD ISSUE READY
     input  wire [1:0] s_rp_next,
+    input  wire       s_rtr_next,
     output wire [1:0] m_ld_ready,
 
     // PIPE RESULTS IN LS3
@@ -153,7 +154,7 @@ module lvl_core_if #(
     if (rst) begin
       ld_ready_reg <= 2'b11;
     end else begin
-      ld_ready_reg <= ~s_rp_next;
+      ld_ready_reg <= ~(s_rp_next |{2{s_rtr_next}});
     end
   end
 

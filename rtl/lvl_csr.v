@@ -52,7 +52,30 @@ module lvl_csr #(
     input wire               s_perf_fills,
     input wire               s_perf_probes,
     input wire               s_perf_pf_gets,
-    input wire [        2:0] s_perf_pf_useful
+    input wire [        2:0] s_perf_pf_useful,
+
+    // L1D ERROR EVENTS
+    input  wire                       s_rev_valid,
+    input  wire [    `LVL_KIND_W-1:0] s_rev_kind,
+    input  wire [  `LVL_READER_W-1:0] s_rev_reader,
+    input  wire [     `LVL_SET_W-1:0] s_rev_set,
+    input  wire [     `LVL_WAY_W-1:0] s_rev_way,
+    input  wire [`LVL_HALF_IDX_W-1:0] s_rev_half,
+    input  wire [    `LVL_SYND_W-1:0] s_rev_syndrome,
+    input  wire [`LVL_TAG_COPIES-1:0] s_rev_copies,
+    input  wire [     `LVL_KINDS-1:0] s_rev_kinds,
+    input  wire                       s_rev_overflow,
+    input  wire [  `LVL_EVENTS_W-1:0] s_rev_ce_count,
+    input  wire [  `LVL_EVENTS_W-1:0] s_rev_ue_count,
+    output wire [                1:0] m_ras_irq,
+
+    // ERROR INJECTION
+    output wire                          m_inj_armed,
+    output wire                          m_inj_tag,
+    output wire [   `LVL_HALF_IDX_W-1:0] m_inj_half,
+    output wire [`LVL_INJECT_COPY_W-1:0] m_inj_copy,
+    output wire [   `LVL_TAG_WORD_W-1:0] m_inj_mask,
+    input  wire                          s_inj_taken
 );
 
   localparam PA_W = `LVL_PA_W;
@@ -315,5 +338,33 @@ module lvl_csr #(
   assign m_csr_pf_clear = pf_clear_reg;
   assign m_csr_pf_reserve = pf_reserve_reg;
   assign m_st_error = st_error_reg;
+
+  // L1D ERROR REGISTERS
+  // RAS_STATUS, RAS_CTRL, RAS_INJECT and the error counters read as zero
+  // until they are built, so no interrupt is raised and nothing is armed.
+  assign m_ras_irq = 2'b00;
+  assign m_inj_armed = 1'b0;
+  assign m_inj_tag = 1'b0;
+  assign m_inj_half = {`LVL_HALF_IDX_W{1'b0}};
+  assign m_inj_copy = {`LVL_INJECT_COPY_W{1'b0}};
+  assign m_inj_mask = {`LVL_TAG_WORD_W{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_error_inputs = ^{
+    s_rev_valid,
+    s_rev_kind,
+    s_rev_reader,
+    s_rev_set,
+    s_rev_way,
+    s_rev_half,
+    s_rev_syndrome,
+    s_rev_copies,
+    s_rev_kinds,
+    s_rev_overflow,
+    s_rev_ce_count,
+    s_rev_ue_count,
+    s_inj_taken
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,22 +6,26 @@ module lvl_dcache (
     input rst,
 
     // LOAD PIPES, LS0
-    input  [                        1:0] s_dcq_valid,
-    input  [           2*`LVL_SET_W-1:0] s_dcq_set,
-    input  [          2*`LVL_BANK_W-1:0] s_dcq_bank,
-    input  [                        3:0] s_dcq_halves,
-    input  [     2*`LVL_VADDR_IDX_W-1:0] s_dcq_word_va,
-    output [                        1:0] m_dcr_gnt,
+    input  [                                1:0] s_dcq_valid,
+    input  [                   2*`LVL_SET_W-1:0] s_dcq_set,
+    input  [                  2*`LVL_BANK_W-1:0] s_dcq_bank,
+    input  [                                3:0] s_dcq_halves,
+    input  [             2*`LVL_VADDR_IDX_W-1:0] s_dcq_word_va,
+    output [                                1:0] m_dcr_gnt,
     // LS1
-    input  [           2*`LVL_TAG_W-1:0] s_dcq_tag,
-    output [                        1:0] m_dcr_hit,
-    output [                        1:0] m_dcr_rpl,
-    output [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] m_ldt_tags,
-    output [2*`LVL_WAYS*`LVL_MESI_W-1:0] m_ldt_state,
-    output [          2*`LVL_PLRU_W-1:0] m_ldt_plru,
-    output [            2*`LVL_WAYS-1:0] m_ldt_skip,
+    input  [                   2*`LVL_TAG_W-1:0] s_dcq_tag,
+    output [                                1:0] m_dcr_hit,
+    output [                                1:0] m_dcr_rpl,
+    output [         2*`LVL_WAYS*`LVL_TAG_W-1:0] m_ldt_tags,
+    output [        2*`LVL_WAYS*`LVL_MESI_W-1:0] m_ldt_state,
+    output [                  2*`LVL_PLRU_W-1:0] m_ldt_plru,
+    output [                    2*`LVL_WAYS-1:0] m_ldt_skip,
+    output [                    2*`LVL_WAYS-1:0] m_ldt_bad,
+    output [                   2*`LVL_WAY_W-1:0] m_dcr_way,
+    output [                                1:0] m_dcr_dirty,
     // LS2
-    output [            2*`LVL_XLEN-1:0] m_dcr_data,
+    output [                    2*`LVL_XLEN-1:0] m_dcr_data,
+    output [2*`LVL_BANK_HALVES*`LVL_CHECK_W-1:0] m_dcr_check,
 
     // THIRD TAG COPY
     input  [                      2:0] s_t3q_valid,
@@ -31,44 +35,61 @@ module lvl_dcache (
     output [ `LVL_WAYS*`LVL_TAG_W-1:0] m_t3r_tags,
     output [`LVL_WAYS*`LVL_MESI_W-1:0] m_t3r_state,
     output [          `LVL_PLRU_W-1:0] m_t3r_plru,
+    output [            `LVL_WAYS-1:0] m_t3r_bad,
+
+    // TAG REPAIR READ
+    input                                        s_rtr_valid,
+    input  [                     `LVL_SET_W-1:0] s_rtr_set,
+    input  [                     `LVL_WAY_W-1:0] s_rtr_way,
+    output                                       m_rtr_gnt,
+    output [`LVL_TAG_COPIES*`LVL_TAG_WORD_W-1:0] m_rtr_words,
+    output [                    `LVL_MESI_W-1:0] m_rtr_state,
 
     // DRAIN BANK ACCESS
-    input  [          `LVL_HALVES-1:0] s_drb_rd_halves,
-    input  [          `LVL_HALVES-1:0] s_drb_wr_halves,
-    input                              s_drb_urgent,
-    output [          `LVL_HALVES-1:0] m_drg_gnt,
-    input  [           `LVL_SET_W-1:0] s_drb_set,
-    input  [           `LVL_WAY_W-1:0] s_drb_way,
-    input  [       `LVL_HALVES*32-1:0] s_drb_wdata,
-    input  [          `LVL_HALVES-1:0] s_drb_wr_use,
-    input  [`LVL_BANKS*`LVL_SET_W-1:0] s_drb_bank_set,
-    input  [`LVL_BANKS*`LVL_WAY_W-1:0] s_drb_bank_way,
-    output [       `LVL_HALVES*32-1:0] m_drr_data,
-    input                              s_dsw_valid,
-    input  [           `LVL_SET_W-1:0] s_dsw_set,
-    input  [           `LVL_WAY_W-1:0] s_dsw_way,
+    input  [             `LVL_HALVES-1:0] s_drb_rd_halves,
+    input  [             `LVL_HALVES-1:0] s_drb_wr_halves,
+    input                                 s_drb_urgent,
+    output [             `LVL_HALVES-1:0] m_drg_gnt,
+    input  [              `LVL_SET_W-1:0] s_drb_set,
+    input  [              `LVL_WAY_W-1:0] s_drb_way,
+    input  [          `LVL_HALVES*32-1:0] s_drb_wdata,
+    input  [`LVL_HALVES*`LVL_CHECK_W-1:0] s_drb_check,
+    input  [             `LVL_HALVES-1:0] s_drb_wr_use,
+    input  [   `LVL_BANKS*`LVL_SET_W-1:0] s_drb_bank_set,
+    input  [   `LVL_BANKS*`LVL_WAY_W-1:0] s_drb_bank_way,
+    output [          `LVL_HALVES*32-1:0] m_drr_data,
+    output [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drr_check,
+    input                                 s_dsw_valid,
+    input  [              `LVL_SET_W-1:0] s_dsw_set,
+    input  [              `LVL_WAY_W-1:0] s_dsw_way,
 
     // FILL
-    input                   s_fbw_valid,
-    input                   s_fbw_part,
-    input [ `LVL_SET_W-1:0] s_fbw_set,
-    input [ `LVL_WAY_W-1:0] s_fbw_way,
-    input [`LVL_BEAT_W-1:0] s_fbw_data,
-    input                   s_fil_valid,
-    input                   s_fil_tag_we,
-    input [ `LVL_SET_W-1:0] s_fil_set,
-    input [ `LVL_WAY_W-1:0] s_fil_way,
-    input [ `LVL_TAG_W-1:0] s_fil_tag,
-    input [`LVL_MESI_W-1:0] s_fil_state,
-    input                   s_fil_pf,
+    input                                     s_fbw_valid,
+    input                                     s_fbw_part,
+    input [                   `LVL_SET_W-1:0] s_fbw_set,
+    input [                   `LVL_WAY_W-1:0] s_fbw_way,
+    input [                  `LVL_BEAT_W-1:0] s_fbw_data,
+    input [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] s_fbw_check,
+    input                                     s_fil_valid,
+    input                                     s_fil_tag_we,
+    input [                   `LVL_SET_W-1:0] s_fil_set,
+    input [                   `LVL_WAY_W-1:0] s_fil_way,
+    input [                   `LVL_TAG_W-1:0] s_fil_tag,
+    input [                  `LVL_MESI_W-1:0] s_fil_state,
+    input                                     s_fil_pf,
+    input                                     s_fil_repair,
+    input                                     s_fil_parity,
+    input [              `LVL_TAG_WORD_W-1:0] s_fil_flip,
+    input [              `LVL_TAG_COPIES-1:0] s_fil_flip_copies,
 
     // VICTIM AND PROBE READS
-    input                    s_mrd_valid,
-    input                    s_mrd_part,
-    input  [ `LVL_SET_W-1:0] s_mrd_set,
-    input  [ `LVL_WAY_W-1:0] s_mrd_way,
-    output                   m_mrd_gnt,
-    output [`LVL_BEAT_W-1:0] m_mrr_data,
+    input                                      s_mrd_valid,
+    input                                      s_mrd_part,
+    input  [                   `LVL_SET_W-1:0] s_mrd_set,
+    input  [                   `LVL_WAY_W-1:0] s_mrd_way,
+    output                                     m_mrd_gnt,
+    output [                  `LVL_BEAT_W-1:0] m_mrr_data,
+    output [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] m_mrr_check,
 
     // MISS-SIDE STATE WRITES
     input                   s_vic_valid,
@@ -406,6 +427,8 @@ module lvl_dcache (
       assign ld_hit[pipe] = |match;
       assign ld_unknown[pipe] = unknown && !(|match);
       assign ld_way[pipe] = way;
+      assign m_dcr_way[pipe*`LVL_WAY_W+:`LVL_WAY_W] = way;
+      assign m_dcr_dirty[pipe] = state[way*`LVL_MESI_W+:`LVL_MESI_W] == `LVL_MESI_M;
       assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && ((|match) || unknown);
       assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = read_tags;
       assign m_ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] = skipped ? ({{(`LVL_WAYS-1){1'b0}}, 1'b1} << wr_way_reg) :
@@ -472,5 +495,31 @@ module lvl_dcache (
   assign m_drr_data = bank_rdata;
   assign m_mrr_data = mrr_part_reg ? bank_rdata[PART_HALVES*32+:PART_HALVES*32] :
                                      bank_rdata[0+:PART_HALVES*32];
+
+  // CHECK BITS AND TAG PARITY
+  // The arrays hold no check bits or parity yet, so every word reads as clean
+  // and the repair port is never granted.
+  assign m_ldt_bad = {(2 * `LVL_WAYS) {1'b0}};
+  assign m_t3r_bad = {`LVL_WAYS{1'b0}};
+  assign m_dcr_check = {(2 * `LVL_BANK_HALVES * `LVL_CHECK_W) {1'b0}};
+  assign m_drr_check = {(`LVL_HALVES * `LVL_CHECK_W) {1'b0}};
+  assign m_mrr_check = {(`LVL_BEAT_HALVES * `LVL_CHECK_W) {1'b0}};
+  assign m_rtr_gnt = 1'b0;
+  assign m_rtr_words = {(`LVL_TAG_COPIES * `LVL_TAG_WORD_W) {1'b0}};
+  assign m_rtr_state = `LVL_MESI_I;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^{
+    s_rtr_valid,
+    s_rtr_set,
+    s_rtr_way,
+    s_drb_check,
+    s_fbw_check,
+    s_fil_repair,
+    s_fil_parity,
+    s_fil_flip,
+    s_fil_flip_copies
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

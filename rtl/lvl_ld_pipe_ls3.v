@@ -40,11 +40,19 @@ module lvl_ld_pipe_ls3 #(
     input wire [    `LVL_PCH_W-1:0] s_ls2_pch,
     input wire                      s_ls2_trained,
     input wire [   `LVL_PGSZ_W-1:0] s_ls2_pgsz,
+    input wire [     `LVL_WAYS-1:0] s_ls2_bad,
+    input wire [    `LVL_WAY_W-1:0] s_ls2_way,
+    input wire                      s_ls2_dirty,
 
     // L1D DATA AND MISS STATUS
-    input wire [     `LVL_XLEN-1:0] s_dcr_data,
-    input wire [               1:0] s_mr_status,
-    input wire [`LVL_MSHR_ID_W-1:0] s_mr_id,
+    input wire [                   `LVL_XLEN-1:0] s_dcr_data,           // corrected
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_corrected,
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_uncorrectable,
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_poisoned,
+    input wire [`LVL_BANK_HALVES*`LVL_SYND_W-1:0] s_dcr_syndrome,
+    input wire [                             1:0] s_mr_status,
+    input wire [              `LVL_MSHR_ID_W-1:0] s_mr_id,
+    input wire                                    s_mr_tag_bad,
 
     // SQ FORWARDING
     input wire                     s_fwdr_hit,
@@ -143,7 +151,19 @@ module lvl_ld_pipe_ls3 #(
     input wire [                 3:0] s_wk_err,
     input wire                        s_flush_valid,
     input wire [      `LVL_TID_W-1:0] s_flush_tid,
-    input wire [      `LVL_ROB_W-1:0] s_flush_rob
+    input wire [      `LVL_ROB_W-1:0] s_flush_rob,
+    input wire [      `LVL_END_W-1:0] s_ras_end,
+
+    // ERROR REPORTS
+    output wire [`LVL_BANK_HALVES-1:0] m_lde_valid,
+    output wire [`LVL_BANK_HALVES-1:0] m_lde_uncorrectable,
+    output wire [`LVL_BANK_HALVES*`LVL_SYND_W-1:0] m_lde_syndrome,
+    output wire [`LVL_SET_W-1:0] m_lde_set,
+    output wire [`LVL_WAY_W-1:0] m_lde_way,
+    output wire [`LVL_BANK_W-1:0] m_lde_bank,
+    output wire m_ltr_valid,
+    output wire [`LVL_SET_W-1:0] m_ltr_set,
+    output wire [`LVL_WAYS-1:0] m_ltr_ways
 );
 
   localparam XLEN = `LVL_XLEN;
@@ -673,5 +693,32 @@ module lvl_ld_pipe_ls3 #(
       m_rpl_rob   <= ls3_rob_reg;
     end
   end
+
+  // ERROR REPORTS
+  // No pass reports an error or waits on one until the decode and the
+  // tag check of LS2 feed this stage.
+  assign m_lde_valid = {`LVL_BANK_HALVES{1'b0}};
+  assign m_lde_uncorrectable = {`LVL_BANK_HALVES{1'b0}};
+  assign m_lde_syndrome = {(`LVL_BANK_HALVES * `LVL_SYND_W) {1'b0}};
+  assign m_lde_set = {`LVL_SET_W{1'b0}};
+  assign m_lde_way = {`LVL_WAY_W{1'b0}};
+  assign m_lde_bank = {`LVL_BANK_W{1'b0}};
+  assign m_ltr_valid = 1'b0;
+  assign m_ltr_set = {`LVL_SET_W{1'b0}};
+  assign m_ltr_ways = {`LVL_WAYS{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^{
+    s_ls2_bad,
+    s_ls2_way,
+    s_ls2_dirty,
+    s_dcr_corrected,
+    s_dcr_uncorrectable,
+    s_dcr_poisoned,
+    s_dcr_syndrome,
+    s_mr_tag_bad,
+    s_ras_end
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

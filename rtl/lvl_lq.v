@@ -94,6 +94,10 @@ module lvl_lq #(
     input [   4*`LVL_WAKE_W-1:0] s_wk_kind,
     input [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
     input [                 3:0] s_wk_err,
+    input [      `LVL_END_W-1:0] s_ras_end,
+
+    // TAG REPAIR READ, no replay in the next cycle
+    input s_rtr_next,
 
     // COMMIT, FLUSH, STARTED
     input                      s_commit_valid,
@@ -344,6 +348,7 @@ module lvl_lq #(
           .s_wk_kind(s_wk_kind),
           .s_wk_id(s_wk_id),
           .s_wk_err(s_wk_err),
+          .s_ras_end(s_ras_end),
           .s_commit_valid(s_commit_valid),
           .s_commit_tid(s_commit_tid),
           .s_commit_lq_valid(s_commit_lq_valid),
@@ -665,5 +670,11 @@ module lvl_lq #(
   assign m_lq_miss_wait = miss_wait_reg;
 
   assign m_squash_rob = squash_rob;
+
+  // The replay picker yields the cycle of a tag repair read once the repair
+  // unit asks for it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = s_rtr_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

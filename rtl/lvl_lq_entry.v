@@ -61,6 +61,7 @@ module lvl_lq_entry #(
     input [   4*`LVL_WAKE_W-1:0] s_wk_kind,
     input [4*`LVL_WAKE_ID_W-1:0] s_wk_id,
     input [                 3:0] s_wk_err,
+    input [      `LVL_END_W-1:0] s_ras_end,
 
     // COMMIT AND FLUSH
     input                      s_commit_valid,
@@ -564,5 +565,11 @@ module lvl_lq_entry #(
       turn_rob == rob_reg && head == sq_tail_reg;
   assign m_miss_wait = valid_reg && (wait_reg == `LVL_WAIT_MISS || wait_reg == `LVL_WAIT_MSHR_FULL);
   assign m_free = free;
+
+  // The end events wake the maintenance and repair waits once the pipes
+  // record them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^s_ras_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -18,6 +18,8 @@ module lvl_miss #(
     input  [           2*`LVL_TID_W-1:0] s_mq_tid,
     output [                        3:0] m_mr_status,
     output [       2*`LVL_MSHR_ID_W-1:0] m_mr_id,
+    input  [            2*`LVL_WAYS-1:0] s_ldt_bad,     // LS1, beside the hit
+    output [                        1:0] m_mr_tag_bad,  // with m_mr_status
     input  [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] s_ldt_tags,
     input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] s_ldt_state,
     input  [          2*`LVL_PLRU_W-1:0] s_ldt_plru,
@@ -39,6 +41,7 @@ module lvl_miss #(
     input  [    `LVL_TID_W-1:0] s_own_tid,
     output [               1:0] m_own_status,
     output [`LVL_MSHR_ID_W-1:0] m_own_id,
+    output                      m_own_tag_bad,
     input                       s_pf_valid,
     input  [   `LVL_LINE_W-1:0] s_pf_line,
 
@@ -89,6 +92,7 @@ module lvl_miss #(
     output [    `LVL_BEAT_W-1:0] m_l2req_data,
     output                       m_l2req_beat,
     output                       m_l2req_last,
+    output                       m_l2req_poison,
     input  [`LVL_L2_CLASSES-1:0] s_l2req_credit,
 
     // L2 RESPONSE
@@ -126,28 +130,35 @@ module lvl_miss #(
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
     input  [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
     input  [          `LVL_PLRU_W-1:0] s_t3r_plru,
+    input  [            `LVL_WAYS-1:0] s_t3r_bad,
 
     // FILL
-    output                   m_fbw_valid,
-    output                   m_fbw_part,
-    output [ `LVL_SET_W-1:0] m_fbw_set,
-    output [ `LVL_WAY_W-1:0] m_fbw_way,
-    output [`LVL_BEAT_W-1:0] m_fbw_data,
-    output                   m_fil_valid,
-    output                   m_fil_tag_we,
-    output [ `LVL_SET_W-1:0] m_fil_set,
-    output [ `LVL_WAY_W-1:0] m_fil_way,
-    output [ `LVL_TAG_W-1:0] m_fil_tag,
-    output [`LVL_MESI_W-1:0] m_fil_state,
-    output                   m_fil_pf,
+    output                                     m_fbw_valid,
+    output                                     m_fbw_part,
+    output [                   `LVL_SET_W-1:0] m_fbw_set,
+    output [                   `LVL_WAY_W-1:0] m_fbw_way,
+    output [                  `LVL_BEAT_W-1:0] m_fbw_data,
+    output [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] m_fbw_check,
+    output                                     m_fil_valid,
+    output                                     m_fil_tag_we,
+    output [                   `LVL_SET_W-1:0] m_fil_set,
+    output [                   `LVL_WAY_W-1:0] m_fil_way,
+    output [                   `LVL_TAG_W-1:0] m_fil_tag,
+    output [                  `LVL_MESI_W-1:0] m_fil_state,
+    output                                     m_fil_pf,
+    output                                     m_fil_repair,
+    output                                     m_fil_parity,
+    output [              `LVL_TAG_WORD_W-1:0] m_fil_flip,
+    output [              `LVL_TAG_COPIES-1:0] m_fil_flip_copies,
 
     // VICTIM AND PROBE READS
-    output                   m_mrd_valid,
-    output                   m_mrd_part,
-    output [ `LVL_SET_W-1:0] m_mrd_set,
-    output [ `LVL_WAY_W-1:0] m_mrd_way,
-    input                    s_mrd_gnt,
-    input  [`LVL_BEAT_W-1:0] s_mrr_data,
+    output                                     m_mrd_valid,
+    output                                     m_mrd_part,
+    output [                   `LVL_SET_W-1:0] m_mrd_set,
+    output [                   `LVL_WAY_W-1:0] m_mrd_way,
+    input                                      s_mrd_gnt,
+    input  [                  `LVL_BEAT_W-1:0] s_mrr_data,
+    input  [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] s_mrr_check,
 
     // STATE WRITES
     output                   m_vic_valid,
@@ -156,7 +167,54 @@ module lvl_miss #(
     output                   m_psw_valid,
     output [ `LVL_SET_W-1:0] m_psw_set,
     output [ `LVL_WAY_W-1:0] m_psw_way,
-    output [`LVL_MESI_W-1:0] m_psw_state
+    output [`LVL_MESI_W-1:0] m_psw_state,
+
+    // ERROR REPORTS OF THE VICTIM, PROBE AND MISS PIPES
+    output [            `LVL_BEAT_HALVES-1:0] m_mde_valid,
+    output [            `LVL_BEAT_HALVES-1:0] m_mde_uncorrectable,
+    output [`LVL_BEAT_HALVES*`LVL_SYND_W-1:0] m_mde_syndrome,
+    output [                  `LVL_SET_W-1:0] m_mde_set,
+    output [                  `LVL_WAY_W-1:0] m_mde_way,
+    output                                    m_mde_part,
+    output [               `LVL_READER_W-1:0] m_mde_reader,
+    output                                    m_mde_request,
+    output                                    m_mtr_valid,
+    output [                  `LVL_SET_W-1:0] m_mtr_set,
+    output [                   `LVL_WAYS-1:0] m_mtr_ways,
+    output [               `LVL_READER_W-1:0] m_mtr_reader,
+
+    // TAG REPAIR WRITE
+    input                   s_rtw_valid,
+    input  [`LVL_SET_W-1:0] s_rtw_set,
+    input  [`LVL_WAY_W-1:0] s_rtw_way,
+    input  [`LVL_TAG_W-1:0] s_rtw_tag,
+    output                  m_rtw_ready,
+    output                  m_rtw_dropped,
+
+    // LINE EVICTION
+    input                    s_evq_valid,
+    input                    s_evq_drop,
+    input  [ `LVL_SET_W-1:0] s_evq_set,
+    input  [ `LVL_WAY_W-1:0] s_evq_way,
+    input  [`LVL_LINE_W-1:0] s_evq_line,
+    output                   m_evq_ready,
+
+    // VICTIM CHOICE
+    input [           `LVL_KEEP_SLOTS-1:0] s_keep_valid,
+    input [`LVL_KEEP_SLOTS*`LVL_SET_W-1:0] s_keep_set,
+    input [`LVL_KEEP_SLOTS*`LVL_WAY_W-1:0] s_keep_way,
+    input [            `LVL_WAY_SLOTS-1:0] s_way_disable,
+
+    // END EVENTS
+    input [`LVL_END_W-1:0] s_ras_end,
+
+    // ERROR INJECTION
+    input                           s_inj_armed,
+    input                           s_inj_tag,
+    input  [   `LVL_HALF_IDX_W-1:0] s_inj_half,
+    input  [`LVL_INJECT_COPY_W-1:0] s_inj_copy,
+    input  [   `LVL_TAG_WORD_W-1:0] s_inj_mask,
+    output                          m_inj_taken
 );
 
   localparam LOCKS = 6;
@@ -605,5 +663,61 @@ module lvl_miss #(
       .m_snp_tid     (m_snp_tid),
       .m_snp_all     (m_snp_all)
   );
+
+  // ERROR PROTECTION
+  // The fill writes no check bits, flips nothing and writes no repaired tag,
+  // and every read is taken as clean, until the fill, victim, probe and
+  // miss pipes are widened.
+  assign m_mr_tag_bad = 2'b00;
+  assign m_own_tag_bad = 1'b0;
+  assign m_l2req_poison = 1'b0;
+  assign m_fbw_check = {(`LVL_BEAT_HALVES * `LVL_CHECK_W) {1'b0}};
+  assign m_fil_repair = 1'b0;
+  assign m_fil_parity = 1'b0;
+  assign m_fil_flip = {`LVL_TAG_WORD_W{1'b0}};
+  assign m_fil_flip_copies = {`LVL_TAG_COPIES{1'b0}};
+  assign m_mde_valid = {`LVL_BEAT_HALVES{1'b0}};
+  assign m_mde_uncorrectable = {`LVL_BEAT_HALVES{1'b0}};
+  assign m_mde_syndrome = {(`LVL_BEAT_HALVES * `LVL_SYND_W) {1'b0}};
+  assign m_mde_set = {`LVL_SET_W{1'b0}};
+  assign m_mde_way = {`LVL_WAY_W{1'b0}};
+  assign m_mde_part = 1'b0;
+  assign m_mde_reader = `LVL_READER_VICTIM;
+  assign m_mde_request = 1'b0;
+  assign m_mtr_valid = 1'b0;
+  assign m_mtr_set = {`LVL_SET_W{1'b0}};
+  assign m_mtr_ways = {`LVL_WAYS{1'b0}};
+  assign m_mtr_reader = `LVL_READER_MISS;
+  assign m_rtw_ready = 1'b0;
+  assign m_rtw_dropped = 1'b0;
+  assign m_evq_ready = 1'b0;
+  assign m_inj_taken = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_error_inputs = ^{
+    s_ldt_bad,
+    s_t3r_bad,
+    s_mrr_check,
+    s_rtw_valid,
+    s_rtw_set,
+    s_rtw_way,
+    s_rtw_tag,
+    s_evq_valid,
+    s_evq_drop,
+    s_evq_set,
+    s_evq_way,
+    s_evq_line,
+    s_keep_valid,
+    s_keep_set,
+    s_keep_way,
+    s_way_disable,
+    s_ras_end,
+    s_inj_armed,
+    s_inj_tag,
+    s_inj_half,
+    s_inj_copy,
+    s_inj_mask
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -58,19 +58,22 @@ module lvl_sq_drain #(
     input  wire                             s_t3_gnt,
     input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
+    input  wire [            `LVL_WAYS-1:0] s_t3r_bad,
 
     // bank requests
-    output wire [          `LVL_HALVES-1:0] m_drb_rd_halves,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                             m_drb_urgent,
-    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [           `LVL_SET_W-1:0] m_drb_set,
-    output wire [           `LVL_WAY_W-1:0] m_drb_way,
-    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
-    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
-    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
-    input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
+    output wire [             `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                                m_drb_urgent,
+    input  wire [             `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [              `LVL_SET_W-1:0] m_drb_set,
+    output wire [              `LVL_WAY_W-1:0] m_drb_way,
+    output wire [          `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drb_check,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [   `LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [   `LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    input  wire [          `LVL_HALVES*32-1:0] s_drr_data,
+    input  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] s_drr_check,
 
     // line state write
     output wire                  m_dsw_valid,
@@ -84,6 +87,7 @@ module lvl_sq_drain #(
     output wire [    `LVL_TID_W-1:0] m_own_tid,
     input  wire [               1:0] s_own_status,
     input  wire [`LVL_MSHR_ID_W-1:0] s_own_id,
+    input  wire                      s_own_tag_bad,
 
     // wake slot 0
     input wire                      s_wk_valid,
@@ -129,7 +133,37 @@ module lvl_sq_drain #(
     output wire [ `LVL_TID_W-1:0] m_sqst_tid,
     output wire [ `LVL_ROB_W-1:0] m_sqst_rob,
 
-    output reg [THREADS-1:0] m_st_err_set
+    output reg [THREADS-1:0] m_st_err_set,
+
+    input wire [`LVL_END_W-1:0] s_ras_end,
+
+    // MAINTENANCE QUEUE HEAD
+    input wire                       s_mnt_valid,
+    input wire [     `LVL_SET_W-1:0] s_mnt_set,
+    input wire [     `LVL_WAY_W-1:0] s_mnt_way,
+    input wire [`LVL_HALF_IDX_W-1:0] s_mnt_half,
+    input wire                       s_mnt_urgent,
+
+    // MAINTENANCE GROUP END
+    output wire                    m_mnd_valid,
+    output wire [`LVL_MAINT_W-1:0] m_mnd_action,
+    output wire [ `LVL_SYND_W-1:0] m_mnd_syndrome,
+    output wire [ `LVL_LINE_W-1:0] m_mnd_line,
+    input  wire                    s_mnd_ready,
+
+    // ERROR REPORTS, D3 AND D1
+    output wire [            `LVL_HALVES-1:0] m_dde_valid,
+    output wire [            `LVL_HALVES-1:0] m_dde_uncorrectable,
+    output wire [            `LVL_HALVES-1:0] m_dde_poison,
+    output wire [`LVL_HALVES*`LVL_SYND_W-1:0] m_dde_syndrome,
+    output wire [             `LVL_SET_W-1:0] m_dde_set,
+    output wire [             `LVL_WAY_W-1:0] m_dde_way,
+    output wire [            `LVL_LINE_W-1:0] m_dde_line,
+    output wire [          `LVL_READER_W-1:0] m_dde_reader,
+    output wire                               m_dtr_valid,
+    output wire [             `LVL_SET_W-1:0] m_dtr_set,
+    output wire [              `LVL_WAYS-1:0] m_dtr_ways,
+    output wire [          `LVL_READER_W-1:0] m_dtr_reader
 );
 
   localparam N = SQ_ENTRIES;
@@ -390,6 +424,7 @@ module lvl_sq_drain #(
       .s_t3_gnt           (s_t3_gnt),
       .s_t3r_tags         (s_t3r_tags),
       .s_t3r_state        (s_t3r_state),
+      .s_t3r_bad          (s_t3r_bad),
       .m_drb_rd_halves    (m_drb_rd_halves),
       .m_drb_wr_halves    (m_drb_wr_halves),
       .m_drb_urgent       (m_drb_urgent),
@@ -397,10 +432,12 @@ module lvl_sq_drain #(
       .m_drb_set          (m_drb_set),
       .m_drb_way          (m_drb_way),
       .m_drb_wdata        (m_drb_wdata),
+      .m_drb_check        (m_drb_check),
       .m_drb_wr_use       (m_drb_wr_use),
       .m_drb_bank_set     (m_drb_bank_set),
       .m_drb_bank_way     (m_drb_bank_way),
       .s_drr_data         (s_drr_data),
+      .s_drr_check        (s_drr_check),
       .m_dsw_valid        (m_dsw_valid),
       .m_dsw_set          (m_dsw_set),
       .m_dsw_way          (m_dsw_way),
@@ -435,7 +472,24 @@ module lvl_sq_drain #(
       .m_res_tid          (m_res_tid),
       .m_res_rob          (m_res_rob),
       .m_res_data         (m_res_data),
-      .m_res_exc          (m_res_exc)
+      .m_res_exc          (m_res_exc),
+      .m_mnd_valid        (m_mnd_valid),
+      .m_mnd_action       (m_mnd_action),
+      .m_mnd_syndrome     (m_mnd_syndrome),
+      .m_mnd_line         (m_mnd_line),
+      .s_mnd_ready        (s_mnd_ready),
+      .m_dde_valid        (m_dde_valid),
+      .m_dde_uncorrectable(m_dde_uncorrectable),
+      .m_dde_poison       (m_dde_poison),
+      .m_dde_syndrome     (m_dde_syndrome),
+      .m_dde_set          (m_dde_set),
+      .m_dde_way          (m_dde_way),
+      .m_dde_line         (m_dde_line),
+      .m_dde_reader       (m_dde_reader),
+      .m_dtr_valid        (m_dtr_valid),
+      .m_dtr_set          (m_dtr_set),
+      .m_dtr_ways         (m_dtr_ways),
+      .m_dtr_reader       (m_dtr_reader)
   );
 
   // ---------------------------------------------------------------------------
@@ -679,5 +733,20 @@ module lvl_sq_drain #(
                      uc_part_reg || (uc_state_reg == UC_RSP && s_ucw_rsp_valid && uc_more);
     end
   end
+
+  // The pick takes the maintenance head, and a group waits on the end events
+  // or on a tag error of its ownership request, once maintenance groups are
+  // built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^{
+    s_mnt_valid,
+    s_mnt_set,
+    s_mnt_way,
+    s_mnt_half,
+    s_mnt_urgent,
+    s_own_tag_bad,
+    s_ras_end
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

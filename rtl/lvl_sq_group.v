@@ -43,6 +43,7 @@ module lvl_sq_group #(
     input  wire                             s_t3_gnt,
     input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
+    input  wire [            `LVL_WAYS-1:0] s_t3r_bad,
 
     // bank requests
     output reg  [          `LVL_HALVES-1:0] m_drb_rd_halves,
@@ -52,10 +53,12 @@ module lvl_sq_group #(
     output wire [           `LVL_SET_W-1:0] m_drb_set,
     output wire [           `LVL_WAY_W-1:0] m_drb_way,
     output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drb_check,
     output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
     output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
     output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
     input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
+    input  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] s_drr_check,
 
     // line state write
     output wire                  m_dsw_valid,
@@ -102,7 +105,28 @@ module lvl_sq_group #(
     output wire [    `LVL_TID_W-1:0] m_res_tid,
     output wire [    `LVL_ROB_W-1:0] m_res_rob,
     output wire [     `LVL_XLEN-1:0] m_res_data,
-    output wire                      m_res_exc
+    output wire                      m_res_exc,
+
+    // MAINTENANCE GROUP END
+    output wire                      m_mnd_valid,
+    output wire [  `LVL_MAINT_W-1:0] m_mnd_action,
+    output wire [   `LVL_SYND_W-1:0] m_mnd_syndrome,
+    output wire [   `LVL_LINE_W-1:0] m_mnd_line,
+    input  wire                      s_mnd_ready,
+
+    // ERROR REPORTS, D3 AND D1
+    output wire [             `LVL_HALVES-1:0] m_dde_valid,
+    output wire [             `LVL_HALVES-1:0] m_dde_uncorrectable,
+    output wire [             `LVL_HALVES-1:0] m_dde_poison,
+    output wire [`LVL_HALVES*`LVL_SYND_W-1:0] m_dde_syndrome,
+    output wire [              `LVL_SET_W-1:0] m_dde_set,
+    output wire [              `LVL_WAY_W-1:0] m_dde_way,
+    output wire [             `LVL_LINE_W-1:0] m_dde_line,
+    output wire [           `LVL_READER_W-1:0] m_dde_reader,
+    output wire                                m_dtr_valid,
+    output wire [              `LVL_SET_W-1:0] m_dtr_set,
+    output wire [               `LVL_WAYS-1:0] m_dtr_ways,
+    output wire [           `LVL_READER_W-1:0] m_dtr_reader
 );
 
   localparam ID_W = `LVL_SQ_ID_W;
@@ -618,6 +642,7 @@ module lvl_sq_group #(
       .m_drb_urgent   (m_drb_urgent),
       .s_drg_gnt      (s_drg_gnt),
       .m_drb_wdata    (m_drb_wdata),
+      .m_drb_check    (m_drb_check),
       .m_drb_wr_use   (m_drb_wr_use),
       .m_drb_bank_set (m_drb_bank_set),
       .m_drb_bank_way (m_drb_bank_way),
@@ -781,5 +806,28 @@ module lvl_sq_group #(
       end
     end
   end
+
+  // ERROR REPORTS
+  // Every read is taken as clean until the merge decodes the check bits.
+  assign m_mnd_valid = 1'b0;
+  assign m_mnd_action = `LVL_MAINT_NONE;
+  assign m_mnd_syndrome = {`LVL_SYND_W{1'b0}};
+  assign m_mnd_line = {`LVL_LINE_W{1'b0}};
+  assign m_dde_valid = {`LVL_HALVES{1'b0}};
+  assign m_dde_uncorrectable = {`LVL_HALVES{1'b0}};
+  assign m_dde_poison = {`LVL_HALVES{1'b0}};
+  assign m_dde_syndrome = {(`LVL_HALVES * `LVL_SYND_W) {1'b0}};
+  assign m_dde_set = {`LVL_SET_W{1'b0}};
+  assign m_dde_way = {`LVL_WAY_W{1'b0}};
+  assign m_dde_line = {`LVL_LINE_W{1'b0}};
+  assign m_dde_reader = `LVL_READER_DRAIN;
+  assign m_dtr_valid = 1'b0;
+  assign m_dtr_set = {`LVL_SET_W{1'b0}};
+  assign m_dtr_ways = {`LVL_WAYS{1'b0}};
+  assign m_dtr_reader = `LVL_READER_DRAIN;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^{s_t3r_bad, s_drr_check, s_mnd_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -41,13 +41,14 @@ module lvl_sq_write #(
     output reg       m_b_done,
 
     // bank requests and access
-    output reg  [          `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                             m_drb_urgent,
-    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
-    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
-    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    output reg  [             `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                                m_drb_urgent,
+    input  wire [             `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [          `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drb_check,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [   `LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [   `LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -453,6 +454,7 @@ module lvl_sq_write #(
 
   assign m_drb_wr_use = w1_use_reg;
   assign m_drb_wdata = w1_data_reg;
+  assign m_drb_check = {(`LVL_HALVES * `LVL_CHECK_W) {1'b0}};
   assign m_drb_bank_set = bank_set;
   assign m_drb_bank_way = bank_way;
   assign m_vis_valid = w1_vis_reg;

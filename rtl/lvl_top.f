@@ -26,6 +26,7 @@ rtl/lvl_mdp.v
 rtl/lvl_misalign.v
 rtl/lvl_pf.v
 rtl/lvl_pf_queue.v
+rtl/lvl_ras.v
 rtl/lvl_miss.v
 rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v

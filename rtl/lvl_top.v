@@ -125,6 +125,7 @@ module lvl_top #(
     output wire [     `LVL_BEAT_W-1:0] m_l2req_data,
     output wire                          m_l2req_beat,
     output wire                          m_l2req_last,
+    output wire                          m_l2req_poison,
     input  wire [`LVL_L2_CLASSES-1:0] s_l2req_credit,
 
     // L2 RESPONSE
@@ -150,6 +151,7 @@ module lvl_top #(
     output wire                       m_csr_ready,
     output wire                       m_csr_rvalid,
     output wire [               63:0] m_csr_rdata,
+    output wire [                1:0] m_ras_irq,
 
     // STORE-VISIBILITY TRACE
     output wire [              1:0] m_vis_valid,
@@ -565,6 +567,108 @@ module lvl_top #(
   wire [2*`LVL_WAKE_ID_W-1:0] st_wk_id;
   wire [1:0] st_wk_err;
 
+  // ERROR PROTECTION WIRES
+  wire [2*`LVL_WAYS-1:0] ldt_bad;
+  wire [2*`LVL_WAY_W-1:0] dcr_way;
+  wire [1:0] dcr_dirty;
+  wire [2*`LVL_BANK_HALVES*`LVL_CHECK_W-1:0] dcr_check;
+  wire [`LVL_WAYS-1:0] t3r_bad;
+  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] drb_check;
+  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] drr_check;
+  wire [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] fbw_check;
+  wire fil_repair;
+  wire fil_parity;
+  wire [`LVL_TAG_WORD_W-1:0] fil_flip;
+  wire [`LVL_TAG_COPIES-1:0] fil_flip_copies;
+  wire [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] mrr_check;
+  wire [1:0] mr_tag_bad;
+  wire own_tag_bad;
+  wire [2*`LVL_BANK_HALVES-1:0] lde_valid;
+  wire [2*`LVL_BANK_HALVES-1:0] lde_uncorrectable;
+  wire [2*`LVL_BANK_HALVES*`LVL_SYND_W-1:0] lde_syndrome;
+  wire [2*`LVL_SET_W-1:0] lde_set;
+  wire [2*`LVL_WAY_W-1:0] lde_way;
+  wire [2*`LVL_BANK_W-1:0] lde_bank;
+  wire [1:0] ltr_valid;
+  wire [2*`LVL_SET_W-1:0] ltr_set;
+  wire [2*`LVL_WAYS-1:0] ltr_ways;
+  wire [`LVL_HALVES-1:0] dde_valid;
+  wire [`LVL_HALVES-1:0] dde_uncorrectable;
+  wire [`LVL_HALVES-1:0] dde_poison;
+  wire [`LVL_HALVES*`LVL_SYND_W-1:0] dde_syndrome;
+  wire [`LVL_SET_W-1:0] dde_set;
+  wire [`LVL_WAY_W-1:0] dde_way;
+  wire [`LVL_LINE_W-1:0] dde_line;
+  wire [`LVL_READER_W-1:0] dde_reader;
+  wire dtr_valid;
+  wire [`LVL_SET_W-1:0] dtr_set;
+  wire [`LVL_WAYS-1:0] dtr_ways;
+  wire [`LVL_READER_W-1:0] dtr_reader;
+  wire mnt_valid;
+  wire [`LVL_SET_W-1:0] mnt_set;
+  wire [`LVL_WAY_W-1:0] mnt_way;
+  wire [`LVL_HALF_IDX_W-1:0] mnt_half;
+  wire mnt_urgent;
+  wire mnd_valid;
+  wire [`LVL_MAINT_W-1:0] mnd_action;
+  wire [`LVL_SYND_W-1:0] mnd_syndrome;
+  wire [`LVL_LINE_W-1:0] mnd_line;
+  wire mnd_ready;
+  wire [`LVL_BEAT_HALVES-1:0] mde_valid;
+  wire [`LVL_BEAT_HALVES-1:0] mde_uncorrectable;
+  wire [`LVL_BEAT_HALVES*`LVL_SYND_W-1:0] mde_syndrome;
+  wire [`LVL_SET_W-1:0] mde_set;
+  wire [`LVL_WAY_W-1:0] mde_way;
+  wire mde_part;
+  wire [`LVL_READER_W-1:0] mde_reader;
+  wire mde_request;
+  wire mtr_valid;
+  wire [`LVL_SET_W-1:0] mtr_set;
+  wire [`LVL_WAYS-1:0] mtr_ways;
+  wire [`LVL_READER_W-1:0] mtr_reader;
+  wire rtr_next;
+  wire rtr_valid;
+  wire [`LVL_SET_W-1:0] rtr_set;
+  wire [`LVL_WAY_W-1:0] rtr_way;
+  wire rtr_gnt;
+  wire [`LVL_TAG_COPIES*`LVL_TAG_WORD_W-1:0] rtr_words;
+  wire [`LVL_MESI_W-1:0] rtr_state;
+  wire rtw_valid;
+  wire [`LVL_SET_W-1:0] rtw_set;
+  wire [`LVL_WAY_W-1:0] rtw_way;
+  wire [`LVL_TAG_W-1:0] rtw_tag;
+  wire rtw_ready;
+  wire rtw_dropped;
+  wire evq_valid;
+  wire evq_drop;
+  wire [`LVL_SET_W-1:0] evq_set;
+  wire [`LVL_WAY_W-1:0] evq_way;
+  wire [`LVL_LINE_W-1:0] evq_line;
+  wire evq_ready;
+  wire [`LVL_KEEP_SLOTS-1:0] keep_valid;
+  wire [`LVL_KEEP_SLOTS*`LVL_SET_W-1:0] keep_set;
+  wire [`LVL_KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way;
+  wire [`LVL_WAY_SLOTS-1:0] way_disable;
+  wire [`LVL_END_W-1:0] ras_end;
+  wire rev_valid;
+  wire [`LVL_KIND_W-1:0] rev_kind;
+  wire [`LVL_READER_W-1:0] rev_reader;
+  wire [`LVL_SET_W-1:0] rev_set;
+  wire [`LVL_WAY_W-1:0] rev_way;
+  wire [`LVL_HALF_IDX_W-1:0] rev_half;
+  wire [`LVL_SYND_W-1:0] rev_syndrome;
+  wire [`LVL_TAG_COPIES-1:0] rev_copies;
+  wire [`LVL_KINDS-1:0] rev_kinds;
+  wire rev_overflow;
+  wire [`LVL_EVENTS_W-1:0] rev_ce_count;
+  wire [`LVL_EVENTS_W-1:0] rev_ue_count;
+  wire inj_armed;
+  wire inj_tag;
+  wire [`LVL_HALF_IDX_W-1:0] inj_half;
+  wire [`LVL_INJECT_COPY_W-1:0] inj_copy;
+  wire [`LVL_TAG_WORD_W-1:0] inj_mask;
+  wire inj_taken;
+
   // Slot 0 is miss handling, slots 1 and 2 are the L1D writes of the trace.
   assign snp_valid = {vis_valid, miss_snp_valid};
   assign snp_line = {vis_addr[2*`LVL_PA_W-1:`LVL_PA_W+`LVL_LINE_OFF_W],
@@ -615,7 +719,7 @@ module lvl_top #(
   end
 
   assign perf_squash = squash_valid & ~squash_seen_reg;
-  assign perf_fill = fil_valid & fil_tag_we;
+  assign perf_fill = fil_valid & fil_tag_we & ~fil_repair;
   assign perf_probe = s_l2prb_valid;
 
   lvl_core_if #(
@@ -644,6 +748,7 @@ module lvl_top #(
       .s_alloc_lq_id(alloc_lq_id),
       .s_alloc_sq_id(alloc_sq_id),
       .s_rp_next(rp_next),
+      .s_rtr_next(rtr_next),
       .m_ld_ready(m_ld_ready),
       .s_res_valid(res_valid),
       .s_res_tid(res_tid),
@@ -840,6 +945,10 @@ module lvl_top #(
       .s_dcr_hit(dcr_hit[0]),
       .s_dcr_rpl(dcr_rpl[0]),
       .s_dcr_data(dcr_data[0*`LVL_XLEN +: `LVL_XLEN]),
+      .s_dcr_bad(ldt_bad[0*`LVL_WAYS +: `LVL_WAYS]),
+      .s_dcr_way(dcr_way[0*`LVL_WAY_W +: `LVL_WAY_W]),
+      .s_dcr_dirty(dcr_dirty[0]),
+      .s_dcr_check(dcr_check[0*`LVL_BANK_HALVES*`LVL_CHECK_W +: `LVL_BANK_HALVES*`LVL_CHECK_W]),
       .m_mq_valid(mq_valid[0]),
       .m_mq_line(mq_line[0*`LVL_LINE_W +: `LVL_LINE_W]),
       .m_mq_set(mq_set[0*`LVL_SET_W +: `LVL_SET_W]),
@@ -847,6 +956,7 @@ module lvl_top #(
       .m_mq_tid(mq_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .s_mr_status(mr_status[0*2 +: 2]),
       .s_mr_id(mr_id[0*`LVL_MSHR_ID_W +: `LVL_MSHR_ID_W]),
+      .s_mr_tag_bad(mr_tag_bad[0]),
       .m_lqw_valid(lqw_valid[0]),
       .m_lqw_lq_id(lqw_lq_id[0*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .m_lqw_part(lqw_part[0]),
@@ -925,6 +1035,16 @@ module lvl_top #(
       .s_flush_valid(flush_valid),
       .s_flush_tid(flush_tid),
       .s_flush_rob(flush_rob),
+      .s_ras_end(ras_end),
+      .m_lde_valid(lde_valid[0*`LVL_BANK_HALVES +: `LVL_BANK_HALVES]),
+      .m_lde_uncorrectable(lde_uncorrectable[0*`LVL_BANK_HALVES +: `LVL_BANK_HALVES]),
+      .m_lde_syndrome(lde_syndrome[0*`LVL_BANK_HALVES*`LVL_SYND_W +: `LVL_BANK_HALVES*`LVL_SYND_W]),
+      .m_lde_set(lde_set[0*`LVL_SET_W +: `LVL_SET_W]),
+      .m_lde_way(lde_way[0*`LVL_WAY_W +: `LVL_WAY_W]),
+      .m_lde_bank(lde_bank[0*`LVL_BANK_W +: `LVL_BANK_W]),
+      .m_ltr_valid(ltr_valid[0]),
+      .m_ltr_set(ltr_set[0*`LVL_SET_W +: `LVL_SET_W]),
+      .m_ltr_ways(ltr_ways[0*`LVL_WAYS +: `LVL_WAYS]),
       .s_csr_mmio_base(csr_mmio_base),
       .s_csr_mmio_mask(csr_mmio_mask),
       .s_csr_mmio_en(csr_mmio_en)
@@ -1007,6 +1127,10 @@ module lvl_top #(
       .s_dcr_hit(dcr_hit[1]),
       .s_dcr_rpl(dcr_rpl[1]),
       .s_dcr_data(dcr_data[1*`LVL_XLEN +: `LVL_XLEN]),
+      .s_dcr_bad(ldt_bad[1*`LVL_WAYS +: `LVL_WAYS]),
+      .s_dcr_way(dcr_way[1*`LVL_WAY_W +: `LVL_WAY_W]),
+      .s_dcr_dirty(dcr_dirty[1]),
+      .s_dcr_check(dcr_check[1*`LVL_BANK_HALVES*`LVL_CHECK_W +: `LVL_BANK_HALVES*`LVL_CHECK_W]),
       .m_mq_valid(mq_valid[1]),
       .m_mq_line(mq_line[1*`LVL_LINE_W +: `LVL_LINE_W]),
       .m_mq_set(mq_set[1*`LVL_SET_W +: `LVL_SET_W]),
@@ -1014,6 +1138,7 @@ module lvl_top #(
       .m_mq_tid(mq_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .s_mr_status(mr_status[1*2 +: 2]),
       .s_mr_id(mr_id[1*`LVL_MSHR_ID_W +: `LVL_MSHR_ID_W]),
+      .s_mr_tag_bad(mr_tag_bad[1]),
       .m_lqw_valid(lqw_valid[1]),
       .m_lqw_lq_id(lqw_lq_id[1*`LVL_LQ_ID_W +: `LVL_LQ_ID_W]),
       .m_lqw_part(lqw_part[1]),
@@ -1092,6 +1217,16 @@ module lvl_top #(
       .s_flush_valid(flush_valid),
       .s_flush_tid(flush_tid),
       .s_flush_rob(flush_rob),
+      .s_ras_end(ras_end),
+      .m_lde_valid(lde_valid[1*`LVL_BANK_HALVES +: `LVL_BANK_HALVES]),
+      .m_lde_uncorrectable(lde_uncorrectable[1*`LVL_BANK_HALVES +: `LVL_BANK_HALVES]),
+      .m_lde_syndrome(lde_syndrome[1*`LVL_BANK_HALVES*`LVL_SYND_W +: `LVL_BANK_HALVES*`LVL_SYND_W]),
+      .m_lde_set(lde_set[1*`LVL_SET_W +: `LVL_SET_W]),
+      .m_lde_way(lde_way[1*`LVL_WAY_W +: `LVL_WAY_W]),
+      .m_lde_bank(lde_bank[1*`LVL_BANK_W +: `LVL_BANK_W]),
+      .m_ltr_valid(ltr_valid[1]),
+      .m_ltr_set(ltr_set[1*`LVL_SET_W +: `LVL_SET_W]),
+      .m_ltr_ways(ltr_ways[1*`LVL_WAYS +: `LVL_WAYS]),
       .s_csr_mmio_base(csr_mmio_base),
       .s_csr_mmio_mask(csr_mmio_mask),
       .s_csr_mmio_en(csr_mmio_en)
@@ -1300,6 +1435,8 @@ module lvl_top #(
       .s_wk_kind(wk_kind),
       .s_wk_id(wk_id),
       .s_wk_err(wk_err),
+      .s_ras_end(ras_end),
+      .s_rtr_next(rtr_next),
       .s_commit_valid(commit_valid),
       .s_commit_tid(commit_tid),
       .s_commit_lq_valid(commit_lq_valid),
@@ -1420,6 +1557,7 @@ module lvl_top #(
       .s_t3_gnt(t3_gnt[1]),
       .s_t3r_tags(t3r_tags),
       .s_t3r_state(t3r_state),
+      .s_t3r_bad(t3r_bad),
       .m_drb_rd_halves(drb_rd_halves),
       .m_drb_wr_halves(drb_wr_halves),
       .m_drb_urgent(drb_urgent),
@@ -1427,10 +1565,12 @@ module lvl_top #(
       .m_drb_set(drb_set),
       .m_drb_way(drb_way),
       .m_drb_wdata(drb_wdata),
+      .m_drb_check(drb_check),
       .m_drb_wr_use(drb_wr_use),
       .m_drb_bank_set(drb_bank_set),
       .m_drb_bank_way(drb_bank_way),
       .s_drr_data(drr_data),
+      .s_drr_check(drr_check),
       .m_dsw_valid(dsw_valid),
       .m_dsw_set(dsw_set),
       .m_dsw_way(dsw_way),
@@ -1440,6 +1580,7 @@ module lvl_top #(
       .m_own_tid(own_tid),
       .s_own_status(own_status),
       .s_own_id(own_id),
+      .s_own_tag_bad(own_tag_bad),
       .s_wk_valid(wk_valid),
       .s_wk_kind(wk_kind),
       .s_wk_id(wk_id),
@@ -1482,7 +1623,30 @@ module lvl_top #(
       .m_sqst_valid(sqst_valid),
       .m_sqst_tid(sqst_tid),
       .m_sqst_rob(sqst_rob),
-      .m_st_err_set(st_err_set)
+      .m_st_err_set(st_err_set),
+      .s_ras_end(ras_end),
+      .s_mnt_valid(mnt_valid),
+      .s_mnt_set(mnt_set),
+      .s_mnt_way(mnt_way),
+      .s_mnt_half(mnt_half),
+      .s_mnt_urgent(mnt_urgent),
+      .m_mnd_valid(mnd_valid),
+      .m_mnd_action(mnd_action),
+      .m_mnd_syndrome(mnd_syndrome),
+      .m_mnd_line(mnd_line),
+      .s_mnd_ready(mnd_ready),
+      .m_dde_valid(dde_valid),
+      .m_dde_uncorrectable(dde_uncorrectable),
+      .m_dde_poison(dde_poison),
+      .m_dde_syndrome(dde_syndrome),
+      .m_dde_set(dde_set),
+      .m_dde_way(dde_way),
+      .m_dde_line(dde_line),
+      .m_dde_reader(dde_reader),
+      .m_dtr_valid(dtr_valid),
+      .m_dtr_set(dtr_set),
+      .m_dtr_ways(dtr_ways),
+      .m_dtr_reader(dtr_reader)
   );
 
   lvl_mdp #(
@@ -1525,7 +1689,11 @@ module lvl_top #(
       .m_ldt_state(ldt_state),
       .m_ldt_plru(ldt_plru),
       .m_ldt_skip(ldt_skip),
+      .m_ldt_bad(ldt_bad),
+      .m_dcr_way(dcr_way),
+      .m_dcr_dirty(dcr_dirty),
       .m_dcr_data(dcr_data),
+      .m_dcr_check(dcr_check),
       .s_t3q_valid(t3q_valid_all),
       .s_t3q_set(t3q_set_all),
       .s_t3m_pf(t3m_pf),
@@ -1533,6 +1701,13 @@ module lvl_top #(
       .m_t3r_tags(t3r_tags),
       .m_t3r_state(t3r_state),
       .m_t3r_plru(t3r_plru),
+      .m_t3r_bad(t3r_bad),
+      .s_rtr_valid(rtr_valid),
+      .s_rtr_set(rtr_set),
+      .s_rtr_way(rtr_way),
+      .m_rtr_gnt(rtr_gnt),
+      .m_rtr_words(rtr_words),
+      .m_rtr_state(rtr_state),
       .s_drb_rd_halves(drb_rd_halves),
       .s_drb_wr_halves(drb_wr_halves),
       .s_drb_urgent(drb_urgent),
@@ -1540,10 +1715,12 @@ module lvl_top #(
       .s_drb_set(drb_set),
       .s_drb_way(drb_way),
       .s_drb_wdata(drb_wdata),
+      .s_drb_check(drb_check),
       .s_drb_wr_use(drb_wr_use),
       .s_drb_bank_set(drb_bank_set),
       .s_drb_bank_way(drb_bank_way),
       .m_drr_data(drr_data),
+      .m_drr_check(drr_check),
       .s_dsw_valid(dsw_valid),
       .s_dsw_set(dsw_set),
       .s_dsw_way(dsw_way),
@@ -1552,6 +1729,7 @@ module lvl_top #(
       .s_fbw_set(fbw_set),
       .s_fbw_way(fbw_way),
       .s_fbw_data(fbw_data),
+      .s_fbw_check(fbw_check),
       .s_fil_valid(fil_valid),
       .s_fil_tag_we(fil_tag_we),
       .s_fil_set(fil_set),
@@ -1559,12 +1737,17 @@ module lvl_top #(
       .s_fil_tag(fil_tag),
       .s_fil_state(fil_state),
       .s_fil_pf(fil_pf),
+      .s_fil_repair(fil_repair),
+      .s_fil_parity(fil_parity),
+      .s_fil_flip(fil_flip),
+      .s_fil_flip_copies(fil_flip_copies),
       .s_mrd_valid(mrd_valid),
       .s_mrd_part(mrd_part),
       .s_mrd_set(mrd_set),
       .s_mrd_way(mrd_way),
       .m_mrd_gnt(mrd_gnt),
       .m_mrr_data(mrr_data),
+      .m_mrr_check(mrr_check),
       .s_vic_valid(vic_valid),
       .s_vic_set(vic_set),
       .s_vic_way(vic_way),
@@ -1573,6 +1756,90 @@ module lvl_top #(
       .s_psw_way(psw_way),
       .s_psw_state(psw_state),
       .m_pf_useful(pf_useful)
+  );
+
+  lvl_ras u_ras (
+      .clk(clk),
+      .rst(rst),
+      .s_lde_valid(lde_valid),
+      .s_lde_uncorrectable(lde_uncorrectable),
+      .s_lde_syndrome(lde_syndrome),
+      .s_lde_set(lde_set),
+      .s_lde_way(lde_way),
+      .s_lde_bank(lde_bank),
+      .s_ltr_valid(ltr_valid),
+      .s_ltr_set(ltr_set),
+      .s_ltr_ways(ltr_ways),
+      .s_dde_valid(dde_valid),
+      .s_dde_uncorrectable(dde_uncorrectable),
+      .s_dde_poison(dde_poison),
+      .s_dde_syndrome(dde_syndrome),
+      .s_dde_set(dde_set),
+      .s_dde_way(dde_way),
+      .s_dde_line(dde_line),
+      .s_dde_reader(dde_reader),
+      .s_dtr_valid(dtr_valid),
+      .s_dtr_set(dtr_set),
+      .s_dtr_ways(dtr_ways),
+      .s_dtr_reader(dtr_reader),
+      .m_mnt_valid(mnt_valid),
+      .m_mnt_set(mnt_set),
+      .m_mnt_way(mnt_way),
+      .m_mnt_half(mnt_half),
+      .m_mnt_urgent(mnt_urgent),
+      .s_mnd_valid(mnd_valid),
+      .s_mnd_action(mnd_action),
+      .s_mnd_syndrome(mnd_syndrome),
+      .s_mnd_line(mnd_line),
+      .m_mnd_ready(mnd_ready),
+      .s_mde_valid(mde_valid),
+      .s_mde_uncorrectable(mde_uncorrectable),
+      .s_mde_syndrome(mde_syndrome),
+      .s_mde_set(mde_set),
+      .s_mde_way(mde_way),
+      .s_mde_part(mde_part),
+      .s_mde_reader(mde_reader),
+      .s_mde_request(mde_request),
+      .s_mtr_valid(mtr_valid),
+      .s_mtr_set(mtr_set),
+      .s_mtr_ways(mtr_ways),
+      .s_mtr_reader(mtr_reader),
+      .m_rtr_next(rtr_next),
+      .m_rtr_valid(rtr_valid),
+      .m_rtr_set(rtr_set),
+      .m_rtr_way(rtr_way),
+      .s_rtr_gnt(rtr_gnt),
+      .s_rtr_words(rtr_words),
+      .s_rtr_state(rtr_state),
+      .m_rtw_valid(rtw_valid),
+      .m_rtw_set(rtw_set),
+      .m_rtw_way(rtw_way),
+      .m_rtw_tag(rtw_tag),
+      .s_rtw_ready(rtw_ready),
+      .s_rtw_dropped(rtw_dropped),
+      .m_evq_valid(evq_valid),
+      .m_evq_drop(evq_drop),
+      .m_evq_set(evq_set),
+      .m_evq_way(evq_way),
+      .m_evq_line(evq_line),
+      .s_evq_ready(evq_ready),
+      .m_keep_valid(keep_valid),
+      .m_keep_set(keep_set),
+      .m_keep_way(keep_way),
+      .m_way_disable(way_disable),
+      .m_ras_end(ras_end),
+      .m_rev_valid(rev_valid),
+      .m_rev_kind(rev_kind),
+      .m_rev_reader(rev_reader),
+      .m_rev_set(rev_set),
+      .m_rev_way(rev_way),
+      .m_rev_half(rev_half),
+      .m_rev_syndrome(rev_syndrome),
+      .m_rev_copies(rev_copies),
+      .m_rev_kinds(rev_kinds),
+      .m_rev_overflow(rev_overflow),
+      .m_rev_ce_count(rev_ce_count),
+      .m_rev_ue_count(rev_ue_count)
   );
 
   lvl_miss #(
@@ -1588,6 +1855,8 @@ module lvl_top #(
       .s_mq_tid(mq_tid),
       .m_mr_status(mr_status),
       .m_mr_id(mr_id),
+      .s_ldt_bad(ldt_bad),
+      .m_mr_tag_bad(mr_tag_bad),
       .s_ldt_tags(ldt_tags),
       .s_ldt_state(ldt_state),
       .s_ldt_plru(ldt_plru),
@@ -1605,6 +1874,7 @@ module lvl_top #(
       .s_own_tid(own_tid),
       .m_own_status(own_status),
       .m_own_id(own_id),
+      .m_own_tag_bad(own_tag_bad),
       .s_pf_valid(pf_valid),
       .s_pf_line(pf_line),
       .s_pfq_valid(pfq_valid),
@@ -1647,6 +1917,7 @@ module lvl_top #(
       .m_l2req_data(m_l2req_data),
       .m_l2req_beat(m_l2req_beat),
       .m_l2req_last(m_l2req_last),
+      .m_l2req_poison(m_l2req_poison),
       .s_l2req_credit(s_l2req_credit),
       .s_l2rsp_valid(s_l2rsp_valid),
       .s_l2rsp_op(s_l2rsp_op),
@@ -1676,11 +1947,13 @@ module lvl_top #(
       .s_t3r_tags(t3r_tags),
       .s_t3r_state(t3r_state),
       .s_t3r_plru(t3r_plru),
+      .s_t3r_bad(t3r_bad),
       .m_fbw_valid(fbw_valid),
       .m_fbw_part(fbw_part),
       .m_fbw_set(fbw_set),
       .m_fbw_way(fbw_way),
       .m_fbw_data(fbw_data),
+      .m_fbw_check(fbw_check),
       .m_fil_valid(fil_valid),
       .m_fil_tag_we(fil_tag_we),
       .m_fil_set(fil_set),
@@ -1688,19 +1961,59 @@ module lvl_top #(
       .m_fil_tag(fil_tag),
       .m_fil_state(fil_state),
       .m_fil_pf(fil_pf),
+      .m_fil_repair(fil_repair),
+      .m_fil_parity(fil_parity),
+      .m_fil_flip(fil_flip),
+      .m_fil_flip_copies(fil_flip_copies),
       .m_mrd_valid(mrd_valid),
       .m_mrd_part(mrd_part),
       .m_mrd_set(mrd_set),
       .m_mrd_way(mrd_way),
       .s_mrd_gnt(mrd_gnt),
       .s_mrr_data(mrr_data),
+      .s_mrr_check(mrr_check),
       .m_vic_valid(vic_valid),
       .m_vic_set(vic_set),
       .m_vic_way(vic_way),
       .m_psw_valid(psw_valid),
       .m_psw_set(psw_set),
       .m_psw_way(psw_way),
-      .m_psw_state(psw_state)
+      .m_psw_state(psw_state),
+      .m_mde_valid(mde_valid),
+      .m_mde_uncorrectable(mde_uncorrectable),
+      .m_mde_syndrome(mde_syndrome),
+      .m_mde_set(mde_set),
+      .m_mde_way(mde_way),
+      .m_mde_part(mde_part),
+      .m_mde_reader(mde_reader),
+      .m_mde_request(mde_request),
+      .m_mtr_valid(mtr_valid),
+      .m_mtr_set(mtr_set),
+      .m_mtr_ways(mtr_ways),
+      .m_mtr_reader(mtr_reader),
+      .s_rtw_valid(rtw_valid),
+      .s_rtw_set(rtw_set),
+      .s_rtw_way(rtw_way),
+      .s_rtw_tag(rtw_tag),
+      .m_rtw_ready(rtw_ready),
+      .m_rtw_dropped(rtw_dropped),
+      .s_evq_valid(evq_valid),
+      .s_evq_drop(evq_drop),
+      .s_evq_set(evq_set),
+      .s_evq_way(evq_way),
+      .s_evq_line(evq_line),
+      .m_evq_ready(evq_ready),
+      .s_keep_valid(keep_valid),
+      .s_keep_set(keep_set),
+      .s_keep_way(keep_way),
+      .s_way_disable(way_disable),
+      .s_ras_end(ras_end),
+      .s_inj_armed(inj_armed),
+      .s_inj_tag(inj_tag),
+      .s_inj_half(inj_half),
+      .s_inj_copy(inj_copy),
+      .s_inj_mask(inj_mask),
+      .m_inj_taken(inj_taken)
   );
 
   lvl_amo #(
@@ -1833,7 +2146,26 @@ module lvl_top #(
       .s_perf_fills(perf_fill),
       .s_perf_probes(perf_probe),
       .s_perf_pf_gets(pfq_sent),
-      .s_perf_pf_useful(perf_pf_useful)
+      .s_perf_pf_useful(perf_pf_useful),
+      .s_rev_valid(rev_valid),
+      .s_rev_kind(rev_kind),
+      .s_rev_reader(rev_reader),
+      .s_rev_set(rev_set),
+      .s_rev_way(rev_way),
+      .s_rev_half(rev_half),
+      .s_rev_syndrome(rev_syndrome),
+      .s_rev_copies(rev_copies),
+      .s_rev_kinds(rev_kinds),
+      .s_rev_overflow(rev_overflow),
+      .s_rev_ce_count(rev_ce_count),
+      .s_rev_ue_count(rev_ue_count),
+      .m_ras_irq(m_ras_irq),
+      .m_inj_armed(inj_armed),
+      .m_inj_tag(inj_tag),
+      .m_inj_half(inj_half),
+      .m_inj_copy(inj_copy),
+      .m_inj_mask(inj_mask),
+      .s_inj_taken(inj_taken)
   );
 
 endmodule
