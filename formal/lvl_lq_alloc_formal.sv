@@ -220,7 +220,9 @@ module lvl_lq_alloc_formal (
       .m_mm_va          (),
       .m_mm_size        (),
       .m_mm_unsigned    (),
-      .s_mm_ready       (1'b0)
+      .s_mm_ready       (1'b0),
+      .s_ras_end        ('0),
+      .s_rtr_next       ('0)
   );
 `else
   // The queue frees an entry in the cycle after its commit or flush.

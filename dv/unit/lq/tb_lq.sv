@@ -258,7 +258,9 @@ module tb_lq;
       .m_mm_va(mm_va),
       .m_mm_size(mm_size),
       .m_mm_unsigned(mm_unsigned),
-      .s_mm_ready(mm_ready)
+      .s_mm_ready(mm_ready),
+      .s_ras_end('0),
+      .s_rtr_next('0)
   );
 
   // ENVIRONMENT STATE
