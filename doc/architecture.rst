@@ -31,6 +31,7 @@ miss handling                    lvl_miss                               MSHRs, f
 atomics and ordering             lvl_amo                                reservations, AMO ALU, MMIO loads, started handshake
 prefetcher                       lvl_pf, lvl_pf_queue                   stride table, stride and next-line targets, request queues, arbiter
 core interface                   lvl_core_if                            dispatch, issue ready, result ports, squash, commit, flush
+error handling                   lvl_ras                                maintenance and repair queues, error history, way retirement, error events
 registers                        lvl_csr                                control and status registers
 ================================ ====================================== ===============================================
 
@@ -286,6 +287,8 @@ ST_ADDR             SQ position                       store-address execution of
 TURN                none                              the non-speculative turn
 WB                  writeback entry                   PutAck of that entry
 PAIR                none                              issued at once as a pair
+MAINT               none                              the end of any maintenance group
+REPAIR              none                              the end of any tag repair
 =================== ================================= ====================================
 
 The store-address check finds younger executed loads of the same thread that
@@ -699,9 +702,10 @@ retirement, because every read corrects it.
 Error reporting
 ~~~~~~~~~~~~~~~
 
-Each unit sends its error events to ``lvl_csr``, which registers them before
-it records or counts them, as it does the performance events. The events of
-a load reach the registers in cycle t+6. The record keeps the first event
+Each unit sends its error events to ``lvl_ras``, which registers them,
+selects the one to record and counts them, and ``lvl_csr`` applies the
+result, as it does the performance events. The events of a load reach the
+registers in cycle t+6. The record keeps the first event
 since software cleared it, with a fixed priority among the events of one
 cycle. The pending bits keep every kind, so an interrupt for an enabled kind
 is never hidden behind a masked one that was recorded first. RAS_INJECT arms
@@ -717,6 +721,234 @@ read and one write slot of a bank, and a repair takes one cycle of each
 tag copy for the read and one tag-write slot. Maintenance uses drain slots
 that the 0.8 stores per cycle leave free. The new logic sits in LS2, D3 and
 beside the LS1 compare, and no path of LS0 or LS1 grows.
+
+Units and ownership
+~~~~~~~~~~~~~~~~~~~
+
+The error handling that belongs to no reader sits in one new unit,
+``lvl_ras``, beside ``lvl_dcache``. It holds the maintenance and repair
+queues, the error history, the retirement in progress, the 512 disable flops
+and the event collection. The other units keep their jobs and gain ports.
+We build ``lvl_ras`` from three submodules, ``lvl_ras_queue`` (both queues
+and their request arbitration), ``lvl_ras_history`` (history, retirement and
+disable flops) and ``lvl_ras_event`` (event selection and counts), so that
+each stays under 600 lines.
+
+=================================================== ============================================
+job                                                 module
+=================================================== ============================================
+39-bit halves and 45-bit tag words in the arrays    lvl_dcache_data, lvl_dcache_tags
+tag parity of the load copies beside the compare    lvl_dcache
+tag parity of the third copy                        lvl_dcache
+three-copy read of a repair                         lvl_dcache (port), lvl_ras (majority)
+fill encode and RAS_INJECT flip                     lvl_miss_fill
+decode of a load pass (LS2)                         lvl_ld_pipe
+replay, fault and wait of a load, LR reservation    lvl_ld_pipe_ls3
+decode, merge and encode of the drain (D3)          lvl_sq_group, lvl_sq_write
+maintenance group in the drain pipe                 lvl_sq_drain (pick), lvl_sq_group (D1 to D3)
+AMO encode and access fault                         lvl_sq_group
+scrub, clean and dirty recovery decision            lvl_sq_group
+state write and snoop of a recovery or retirement   lvl_miss (probe pipe, snoop slot 0)
+victim and probe read decode, beat poison           lvl_miss_wb, lvl_miss_probe, lvl_miss_chan
+third-copy check of the probe and miss pipes        lvl_miss_probe, lvl_miss_pipe
+victim choice that skips kept and disabled ways     lvl_miss_victim, lvl_miss_mshr
+tag-write slot of a repair                          lvl_miss_fill
+maintenance and repair queues                       lvl_ras
+error history, retirement, disable flops            lvl_ras
+event collection, priority and counts               lvl_ras
+RAS_STATUS, RAS_CTRL, RAS_INJECT, counters, irq     lvl_csr
+maintenance and repair waits of the LQ              lvl_lq_entry
+issue slot of a repair read                         lvl_core_if, lvl_lq (replay picker)
+=================================================== ============================================
+
+We route every state write to I through the miss unit, because it already
+owns the probe state writes, the victim path and snoop slot 0. A clean
+recovery, a lost tag and a retirement are all one request to the miss unit
+(the eviction port below), so the miss unit alone can tell the repair unit
+that a way went invalid between the repair's read and its write. The bank
+arbiter and ``lvl_amo`` do not change. A maintenance group uses the drain's
+bank requests, and a recovery clears reservations through the existing
+snoop slot.
+
+No new wake kind is needed. The end of a maintenance group and the end of a
+tag repair are two broadcast bits (``ras_end``) with no ID, because every
+waiter waits for the end of any group or repair. The wait reasons are
+``LVL_WAIT_MAINT`` and ``LVL_WAIT_REPAIR``. The load pipes compare the bits
+with the loads in LS1 to LS3 as they do the wake slots.
+
+Interfaces
+~~~~~~~~~~
+
+The tables give every new signal between units. Widths use the names of
+``lvl_defs.vh`` (``BH`` is ``LVL_BANK_HALVES``, ``H`` is ``LVL_HALVES``,
+``BT`` is ``LVL_BEAT_HALVES``, ``C`` is ``LVL_CHECK_W``). Signals of both load
+pipes are concatenated with pipe 0 in the low bits. The "valid" column
+names the stage or cycle in which the value is good.
+
+L1D arrays to their readers and writers:
+
+=================== ========== ============== ================ ========== =================================================
+signal              width      from           to               valid      meaning
+=================== ========== ============== ================ ========== =================================================
+ldt_bad             2 x WAYS   lvl_dcache     ld pipes, miss   LS1        valid ways of the set with bad parity in the pipe's copy
+dcr_way             2 x 3      lvl_dcache     ld pipes         LS1        hit way
+dcr_dirty           2          lvl_dcache     ld pipes         LS1        hit line is in M
+dcr_check           2 x BH x C lvl_dcache     ld pipes         LS2        check bits of the bank word beside ``dcr_data``
+t3r_bad             WAYS       lvl_dcache     sq, miss         with t3r   valid ways of the set with bad parity in the third copy
+drr_check           H x C      lvl_dcache     sq               D3         check bits beside ``drr_data``
+drb_check           H x C      sq             lvl_dcache       W          check bits beside ``drb_wdata``
+fbw_check           BT x C     miss           lvl_dcache       fill beat  check bits beside ``fbw_data``, flip applied
+mrr_check           BT x C     lvl_dcache     miss             mrd + 2    check bits beside ``mrr_data``
+fil_repair          1          miss           lvl_dcache       fil        tag write of a repair, no state or PLRU write
+fil_parity          1          miss           lvl_dcache       fil        parity bit of ``fil_tag``
+fil_flip            45         miss           lvl_dcache       fil        injected flip of the tag word
+fil_flip_copies     3          miss           lvl_dcache       fil        copies that take ``fil_flip``
+=================== ========== ============== ================ ========== =================================================
+
+Tag repair:
+
+=================== ========== ============== ================ ========== =================================================
+signal              width      from           to               valid      meaning
+=================== ========== ============== ================ ========== =================================================
+rtr_next            1          lvl_ras        core_if, lq      X - 1      no issue and no replay in cycle X, a flop
+rtr_valid           1          lvl_ras        lvl_dcache       X          read the way from all three copies
+rtr_set, rtr_way    6, 3       lvl_ras        lvl_dcache       X          way to read
+rtr_gnt             1          lvl_dcache     lvl_ras          X          the third copy was free (no fill tag write or probe)
+rtr_words           3 x 45     lvl_dcache     lvl_ras          X + 1      words of load copy 0, load copy 1, third copy
+rtr_state           2          lvl_dcache     lvl_ras          X + 1      state of the way
+rtw_valid           1          lvl_ras        miss             any        write ``rtw_tag`` into all three copies
+rtw_set, rtw_way    6, 3       lvl_ras        miss             any        way to write
+rtw_tag             44         lvl_ras        miss             any        repaired tag, parity made by the fill
+rtw_ready           1          miss           lvl_ras          any        the request is done, written or dropped
+rtw_dropped         1          miss           lvl_ras          rtw_ready  the way went invalid, nothing was written
+=================== ========== ============== ================ ========== =================================================
+
+Maintenance groups and line actions:
+
+=================== ========== ============== ================ ========== =================================================
+signal              width      from           to               valid      meaning
+=================== ========== ============== ================ ========== =================================================
+mnt_valid           1          lvl_ras        sq               any        head of the maintenance queue
+mnt_set, way, half  6, 3, 4    lvl_ras        sq               any        half to check
+mnt_urgent          1          lvl_ras        sq               any        the head has waited 64 cycles, goes ahead of the drains
+mnd_valid           1          sq             lvl_ras          group end  the group has decided and written
+mnd_action          2          sq             lvl_ras          mnd_valid  ``LVL_MAINT_*``
+mnd_syndrome        7          sq             lvl_ras          mnd_valid  syndrome read under the lock
+mnd_line            50         sq             lvl_ras          mnd_valid  line address from the third copy
+mnd_ready           1          lvl_ras        sq               any        group ends, lock released, head popped
+evq_valid           1          lvl_ras        miss             any        evict the way (PUTM if M, else silent)
+evq_drop            1          lvl_ras        miss             evq_valid  lost tag, drop without a message even if M
+evq_set, way, line  6, 3, 50   lvl_ras        miss             evq_valid  way and the address it holds
+evq_ready           1          miss           lvl_ras          any        the way is I, snoop sent, writeback entry taken
+keep_valid          3          lvl_ras        miss             any        repair entries and the retirement
+keep_set, keep_way  3 x 6, 3x3 lvl_ras        miss             any        ways never chosen as a victim
+way_disable         512        lvl_ras        miss             any        disabled ways, index ``{set, way}``
+own_tag_bad         1          miss           sq               own reply  the ownership lookup met bad parity, wait for a repair
+mr_tag_bad          2          miss           ld pipes         LS2        the load's miss lookup met bad parity
+ras_end             2          lvl_ras        lq, ld pipes,    any        bit 0 a maintenance group ended, bit 1 a repair ended
+                                              sq, miss
+=================== ========== ============== ================ ========== =================================================
+
+A clean recovery holds ``mnd_valid`` and its line lock until ``mnd_ready``,
+which ``lvl_ras`` gives only after ``evq_ready`` for that way. No other
+thread can therefore write the line between the decision and the
+invalidation. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
+mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
+
+Reports into ``lvl_ras``. A report that names halves gives one bit per half,
+and a half with ``valid`` read as corrected or uncorrectable. Poisoned
+halves are not reported.
+
+=================== ========== ============== ================ ========== =================================================
+signal              width      from           to               valid      meaning
+=================== ========== ============== ================ ========== =================================================
+lde_valid           2 x BH     ld pipes       lvl_ras          LS3        half read corrected or uncorrectable
+lde_uncorrectable   2 x BH     ld pipes       lvl_ras          LS3        the half is uncorrectable
+lde_syndrome        2 x BH x 7 ld pipes       lvl_ras          LS3        syndrome per half
+lde_set, way, bank  6, 3, 3    ld pipes       lvl_ras          LS3        half is ``{bank, index}`` within the line
+ltr_valid           2          ld pipes       lvl_ras          LS3        tag repair request
+ltr_set, ltr_ways   6, 8       ld pipes       lvl_ras          LS3        ways with bad parity
+dde_valid           H          sq             lvl_ras          D3         as ``lde_valid`` for a store group, SC or AMO
+dde_uncorrectable   H          sq             lvl_ras          D3
+dde_poison          H          sq             lvl_ras          D3         uncorrectable half of an M line written poisoned
+dde_syndrome        H x 7      sq             lvl_ras          D3
+dde_set, way, line  6, 3, 50   sq             lvl_ras          D3         line from the third copy, for a retirement
+dde_reader          3          sq             lvl_ras          D3         DRAIN or AMO
+dtr_valid           1          sq             lvl_ras          D1 + 1     tag repair request of the drain pipe
+dtr_set, ways       6, 8       sq             lvl_ras          D1 + 1
+dtr_reader          3          sq             lvl_ras          D1 + 1     DRAIN, AMO or MAINT
+mde_valid           BT         miss           lvl_ras          beat       victim or probe read of one beat
+mde_uncorrectable   BT         miss           lvl_ras          beat
+mde_syndrome        BT x 7     miss           lvl_ras          beat
+mde_set, way, part  6, 3, 1    miss           lvl_ras          beat       part is the beat, half is ``8 x part + i``
+mde_reader          3          miss           lvl_ras          beat       VICTIM or PROBE
+mde_request         1          miss           lvl_ras          beat       PROBE_TO_S, so the halves are queued as well
+mtr_valid           1          miss           lvl_ras          lookup + 1 tag repair request of the probe or miss pipe
+mtr_set, ways       6, 8       miss           lvl_ras          lookup + 1
+mtr_reader          3          miss           lvl_ras          lookup + 1 PROBE or MISS
+=================== ========== ============== ================ ========== =================================================
+
+Registers:
+
+=================== ========== ============== ================ ========== =================================================
+signal              width      from           to               valid      meaning
+=================== ========== ============== ================ ========== =================================================
+rev_valid           1          lvl_ras        lvl_csr          t+5        at least one event this cycle, a flop
+rev_kind ... copies 3,3,6,3,   lvl_ras        lvl_csr          t+5        fields of the event to record, in RAS_STATUS order
+                    4,7,3
+rev_kinds           6          lvl_ras        lvl_csr          t+5        kinds that came, sets PENDING
+rev_overflow        1          lvl_ras        lvl_csr          t+5        more than one event came
+rev_ce_count        5          lvl_ras        lvl_csr          t+5        events that count in RAS_CE_COUNT
+rev_ue_count        5          lvl_ras        lvl_csr          t+5        events that count in RAS_UE_COUNT
+inj_armed           1          lvl_csr        miss             any        RAS_INJECT.ARM
+inj_tag, half, copy 1, 4, 2    lvl_csr        miss             any        RAS_INJECT fields
+inj_mask            45         lvl_csr        miss             any        flip mask built from BIT0, BIT1 and TWO
+inj_taken           1          miss           lvl_csr          1st beat   the GRANT's first beat took the flip, ARM clears
+m_ras_irq           2          lvl_csr        top port         any        error interrupt and fatal error
+m_l2req_poison      1          miss           top port         beat       the beat holds a lost half
+=================== ========== ============== ================ ========== =================================================
+
+Here ``t`` is the issue cycle of a load. Its reports leave LS3 in ``t+3``,
+``lvl_ras`` registers them in ``t+4`` and selects the recorded event into
+the ``rev`` flops in ``t+5``, and ``lvl_csr`` applies them at the end of
+``t+5``, so a register read taken in ``t+6`` sees them. The drain, miss and
+queue events take the same two cycles through ``lvl_ras``. At most 30
+events come in one cycle (4 of the loads, 16 of the drain, 8 of a beat and
+one of each queue), which ``LVL_EVENTS_W`` covers. The load and AMO access
+faults on lost halves need no new port. They use the result ports and the
+existing causes.
+
+Stage timing
+~~~~~~~~~~~~
+
+Three stages gain logic at 2.5 ns:
+
+- LS1 parity. The 45-bit parity tree of each way (six XOR levels) reads the
+  same macro output as the 44-bit compare and runs beside it. Its AND with
+  the way's valid state and the OR over the ways take as long as the hit OR,
+  so ``ldt_bad`` reaches the MSHR file with the hit vector and joins its
+  no-allocation term. The load pipe only registers it. Disabled ways are
+  invalid, so the check needs no disable mask.
+- LS2 decode. After the macro's 0.22 ns and the bank select, each half
+  computes its syndrome (seven XOR trees of at most 15 inputs), matches it
+  against the 35 data columns and flips the matched bit before the LS3
+  register. Class flags come from the syndrome alone (zero, a column,
+  weight one, 0x7F) and are registered beside the data. The flip is the last
+  gate, so the byte select and sign extension of LS3 do not move.
+- D3 decode, merge and encode. The check bits of the merged half are not
+  computed from the merged data. We encode the store bytes from their flops
+  in D2, encode the unmasked old bytes straight from the macro output beside
+  the syndrome tree, and XOR the two. A corrected data bit in an unmasked
+  byte changes the code by its column, which is the syndrome itself, so one
+  more XOR with the syndrome (gated by the match) gives the code of the
+  corrected merge, and a final XOR with 0x7F poisons it. The path is then
+  about one XOR level longer than the decode and ends in the write register
+  of ``lvl_sq_write``. It is the new path most at risk, and synthesis will
+  confirm it.
+
+The victim and probe reads decode in the cycle after ``mrr_data``, before
+the writeback buffer register, and are not on a tight path. The third-copy
+users (D1, P0, miss pipe) add the same parity tree beside their compares.
 
 Budgets
 -------
