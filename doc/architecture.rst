@@ -732,7 +732,11 @@ and the event collection. The other units keep their jobs and gain ports.
 We build ``lvl_ras`` from three submodules, ``lvl_ras_queue`` (both queues
 and their request arbitration), ``lvl_ras_history`` (history, retirement and
 disable flops) and ``lvl_ras_event`` (event selection and counts), so that
-each stays under 600 lines.
+each stays under 600 lines. The load pipe, the LS3 stage and the drain's
+group unit are already near or past that size, so their new logic goes into
+two new modules (``lvl_ld_decode`` for the two decoders of a pass and
+``lvl_sq_merge`` for the decode, merge and encode of one drain unit) and
+into ``lvl_sq_pick`` for the maintenance group's D0.
 
 =================================================== ============================================
 job                                                 module
@@ -742,10 +746,10 @@ tag parity of the load copies beside the compare    lvl_dcache
 tag parity of the third copy                        lvl_dcache
 three-copy read of a repair                         lvl_dcache (port), lvl_ras (majority)
 fill encode and RAS_INJECT flip                     lvl_miss_fill
-decode of a load pass (LS2)                         lvl_ld_pipe
+decode of a load pass (LS2)                         lvl_ld_decode (new, in lvl_ld_pipe)
 replay, fault and wait of a load, LR reservation    lvl_ld_pipe_ls3
-decode, merge and encode of the drain (D3)          lvl_sq_group, lvl_sq_write
-maintenance group in the drain pipe                 lvl_sq_drain (pick), lvl_sq_group (D1 to D3)
+decode, merge and encode of the drain (D3)          lvl_sq_merge (new, in lvl_sq_group), lvl_sq_write
+maintenance group in the drain pipe                 lvl_sq_pick (D0), lvl_sq_group (D1 to D3)
 AMO encode and access fault                         lvl_sq_group
 scrub, clean and dirty recovery decision            lvl_sq_group
 state write and snoop of a recovery or retirement   lvl_miss (probe pipe, snoop slot 0)
@@ -854,6 +858,12 @@ which ``lvl_ras`` gives only after ``evq_ready`` for that way. No other
 thread can therefore write the line between the decision and the
 invalidation. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
 mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
+
+A lost tag has no trusted address. The ``evq_line`` of a drop carries the
+bitwise majority of the three words, so its snoop event can miss a load of
+the line when the majority is wrong. The specification does not yet say how
+the LQ must match that event, and a match by set would need a new field in
+the snoop slots.
 
 Reports into ``lvl_ras``. A report that names halves gives one bit per half,
 and a half with ``valid`` read as corrected or uncorrectable. Poisoned
