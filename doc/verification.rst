@@ -1421,6 +1421,10 @@ one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       
                                                                    bitwuzla     1-induction
 MSHR cover points                           ``lvl_miss``           smtbmc       all reached        39
                                                                    bitwuzla
+SECDED correction, detection and poison     ``lvl_secded``         smtbmc       proved, no state   11
+                                                                   bitwuzla
+SECDED cover points                         ``lvl_secded``         smtbmc       all reached        3
+                                                                   bitwuzla
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds. ``make formal`` runs half as many
@@ -1437,6 +1441,10 @@ tasks at the limit and took 343 seconds for own-thread forwarding, so the
 proofs now run before those builds. The two MSHR rows come from a later run
 of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
 on the shared machine at a load average of about 20.
+The two SECDED rows come from a run of the two codec tasks alone
+(``run_formal.py --filter secded``), side by side on the shared machine at
+a load average of about 17. The codec is not yet part of the release tree's
+units.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1580,6 +1588,14 @@ unique. With the second writer of a thread going while the first one waits
 for its bank, it stops at step 9, where a group's store is recorded ahead of
 the store of the older group of its thread.
 
+The SECDED codec has no state, so a proof at depth 1 covers every input and
+is unbounded. Its harness encodes a free data word, clean or poisoned, flips
+one free bit of the 39 and then a second one, and decodes all three words.
+The proof was also run on two copies of the codec with one wrong column
+each. With data bit 5 given the column of data bit 4, it fails the
+single-error and double-error checks, and with data bit 17 given a column of
+weight 2, it fails the double-error check.
+
 Properties
 ~~~~~~~~~~
 
@@ -1628,6 +1644,14 @@ Properties
   clear while a load waits on it. A load waits on an MSHR from its answer
   until the MSHR is freed, when it allocated the MSHR or joined it while the
   MSHR held its line.
+- SECDED (``secded_prove``, over ``lvl_secded``). For every data word the
+  clean codeword decodes with a zero syndrome, no flag and its data. One
+  flipped bit of the 39 is corrected and flagged single only. Two flipped
+  bits are flagged uncorrectable only, and the data passes unchanged. A
+  poisoned word (check bits inverted) decodes with syndrome 1111111, flagged
+  poisoned and uncorrectable, and with one more flipped bit it is flagged
+  uncorrectable only. Two flipped bits of a poisoned word are not checked,
+  because some pairs give the syndrome of a single error.
 
 Assumptions
 ~~~~~~~~~~~

@@ -27,6 +27,8 @@ PROOFS = [
     ("lq_alloc", "bound", False),
     ("miss", "mshr", False),
     ("miss", "cover", False),
+    ("secded", "prove", False),
+    ("secded", "cover", False),
 ]
 
 
