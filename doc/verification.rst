@@ -1203,6 +1203,15 @@ drain proof's bound on a thread's share of the queue (the head never passes
 the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
 count within its partition.
 
+``lvl_secded_chk`` is bound to every instance of ``lvl_secded`` and holds
+the properties of the SECDED proof, checking the codec's outputs against a
+second encoder of the same code. It also checks that a word flagged as a
+single error differs in exactly one bit from the codeword of its corrected
+data. The codec has no clock, so the checker samples on every change of the
+codec's inputs and skips words with unknown bits. No unit instantiates the
+codec yet, so the checker is compiled into every top-level test but has
+nothing to check there.
+
 Protocol models
 ---------------
 

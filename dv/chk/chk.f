@@ -18,3 +18,4 @@ dv/chk/lvl_write_unique_chk.sv
 dv/chk/lvl_lq_count_chk.sv
 dv/chk/lvl_pf_chk.sv
 dv/chk/lvl_pf_drop_chk.sv
+dv/chk/lvl_secded_chk.sv
