@@ -390,6 +390,21 @@ cycle. Random traffic with errors and other cores follows, with a reset in
 the middle. The run fails unless each race counter of the protocol rows in
 the cover-point table below is nonzero.
 
+One-port RAM wrapper
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ram/tb_ram_sp.sv`` drives ``lvl_ram_sp`` at six shapes and compares
+every read with an array model of its own. The shapes are those of the
+L1D check bits (512 x 7 told to use a macro, and 512 x 8), of a tag word
+with parity on the pair of 64 x 21 and 64 x 25 macros (64 x 45 and 64 x 46),
+of the present tag word (64 x 44 on two 64 x 22 macros), and 512 x 7 in
+flops. Every address is written once in order, and the accesses are then
+random. At the end the testbench reads the macro cells directly, which finds
+a wrong split between the two tag macros or a pad bit that is not zero, and
+it fails unless every shape had at least 500 reads checked. A shape that
+elaborates to another branch of the wrapper fails to compile, because those
+reads name the macro instances.
+
 RV64 programs and Spike traces
 ------------------------------
 

@@ -3,6 +3,7 @@ module lvl_ram_sp #(
     parameter DEPTH = 64,
     parameter WIDTH = 32,
     parameter ARRAY_BITS = DEPTH * WIDTH,  // size of the whole array this wrapper is part of
+    parameter MACRO = 0,  // 1 maps the array to a macro even under the flop limit
     parameter ADDR_W = $clog2(DEPTH)
 ) (
     input               clk,
@@ -16,7 +17,7 @@ module lvl_ram_sp #(
   localparam FLOP_LIMIT = 4096;
 
   generate
-    if (ARRAY_BITS <= FLOP_LIMIT) begin : g_flops
+    if (ARRAY_BITS <= FLOP_LIMIT && !MACRO) begin : g_flops
 
       // FLOP ARRAY
       reg [WIDTH-1:0] mem[0:DEPTH-1];
@@ -89,10 +90,70 @@ module lvl_ram_sp #(
         );
       end
 
+    end else if ((DEPTH == 64) && (WIDTH > 44) && (WIDTH <= 46)) begin : g_64x46
+
+      // 64 X 21 AND 64 X 25 MACRO PAIR
+      wire [45:0] wide_wdata;
+      // The padding bits of the read data are not used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [45:0] wide_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign wide_wdata[WIDTH-1:0] = wdata;
+      if (WIDTH < 46) begin : g_pad
+        assign wide_wdata[45:WIDTH] = {(46 - WIDTH) {1'b0}};
+      end
+
+      fakeram7_64x21 u_low (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wide_wdata[20:0]),
+          .rd_out (wide_rdata[20:0])
+      );
+
+      fakeram7_64x25 u_high (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wide_wdata[45:21]),
+          .rd_out (wide_rdata[45:21])
+      );
+
+      assign rdata = wide_rdata[WIDTH-1:0];
+
+    end else if ((DEPTH == 512) && (WIDTH <= 8)) begin : g_512x8
+
+      // 512 X 8 MACRO
+      wire [7:0] wide_wdata;
+      // The padding bits of the read data are not used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [7:0] wide_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign wide_wdata[WIDTH-1:0] = wdata;
+      if (WIDTH < 8) begin : g_pad
+        assign wide_wdata[7:WIDTH] = {(8 - WIDTH) {1'b0}};
+      end
+
+      fakeram_512x8 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wide_wdata),
+          .rd_out (wide_rdata)
+      );
+
+      assign rdata = wide_rdata[WIDTH-1:0];
+
     end else begin : g_unmapped
 
-      // An array over the flop limit with no matching macro shape must fail
-      // to elaborate instead of turning into flops.
+      // An array over the flop limit, or one told to use a macro, with no
+      // matching macro shape must fail to elaborate instead of turning into
+      // flops.
       lvl_ram_shape_not_mapped u_unmapped ();
 
     end

@@ -22,6 +22,7 @@ COVER_FILES = {
     "tb_lq": ["dv/cov/lvl_lq_cov.sv"],
     "tb_sq": ["dv/cov/lvl_sq_cov.sv"],
     "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
+    "tb_ram_sp": [],
 }
 
 # One compile of the top-level testbench takes minutes, so only the builds
@@ -31,6 +32,7 @@ COVER_PARAMS = {
     "tb_lq": [()],
     "tb_sq": [()],
     "tb_miss": [()],
+    "tb_ram_sp": [()],
 }
 
 VERILATOR_OPTIONS = [
