@@ -390,6 +390,21 @@ cycle. Random traffic with errors and other cores follows, with a reset in
 the middle. The run fails unless each race counter of the protocol rows in
 the cover-point table below is nonzero.
 
+One-port RAM wrapper
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ram/tb_ram_sp.sv`` drives ``lvl_ram_sp`` at six shapes and compares
+every read with an array model of its own. The shapes are those of the
+L1D check bits (512 x 7 told to use a macro, and 512 x 8), of a tag word
+with parity on the pair of 64 x 21 and 64 x 25 macros (64 x 45 and 64 x 46),
+of the present tag word (64 x 44 on two 64 x 22 macros), and 512 x 7 in
+flops. Every address is written once in order, and the accesses are then
+random. At the end the testbench reads the macro cells directly, which finds
+a wrong split between the two tag macros or a pad bit that is not zero, and
+it fails unless every shape had at least 500 reads checked. A shape that
+elaborates to another branch of the wrapper fails to compile, because those
+reads name the macro instances.
+
 RV64 programs and Spike traces
 ------------------------------
 
@@ -1203,6 +1218,15 @@ drain proof's bound on a thread's share of the queue (the head never passes
 the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
 count within its partition.
 
+``lvl_secded_chk`` is bound to every instance of ``lvl_secded`` and holds
+the properties of the SECDED proof, checking the codec's outputs against a
+second encoder of the same code. It also checks that a word flagged as a
+single error differs in exactly one bit from the codeword of its corrected
+data. The codec has no clock, so the checker samples on every change of the
+codec's inputs and skips words with unknown bits. No unit instantiates the
+codec yet, so the checker is compiled into every top-level test but has
+nothing to check there.
+
 Protocol models
 ---------------
 
@@ -1421,6 +1445,10 @@ one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       
                                                                    bitwuzla     1-induction
 MSHR cover points                           ``lvl_miss``           smtbmc       all reached        39
                                                                    bitwuzla
+SECDED correction, detection and poison     ``lvl_secded``         smtbmc       proved, no state   11
+                                                                   bitwuzla
+SECDED cover points                         ``lvl_secded``         smtbmc       all reached        3
+                                                                   bitwuzla
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds. ``make formal`` runs half as many
@@ -1437,6 +1465,10 @@ tasks at the limit and took 343 seconds for own-thread forwarding, so the
 proofs now run before those builds. The two MSHR rows come from a later run
 of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
 on the shared machine at a load average of about 20.
+The two SECDED rows come from a run of the two codec tasks alone
+(``run_formal.py --filter secded``), side by side on the shared machine at
+a load average of about 17. The codec is not yet part of the release tree's
+units.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1580,6 +1612,14 @@ unique. With the second writer of a thread going while the first one waits
 for its bank, it stops at step 9, where a group's store is recorded ahead of
 the store of the older group of its thread.
 
+The SECDED codec has no state, so a proof at depth 1 covers every input and
+is unbounded. Its harness encodes a free data word, clean or poisoned, flips
+one free bit of the 39 and then a second one, and decodes all three words.
+The proof was also run on two copies of the codec with one wrong column
+each. With data bit 5 given the column of data bit 4, it fails the
+single-error and double-error checks, and with data bit 17 given a column of
+weight 2, it fails the double-error check.
+
 Properties
 ~~~~~~~~~~
 
@@ -1628,6 +1668,14 @@ Properties
   clear while a load waits on it. A load waits on an MSHR from its answer
   until the MSHR is freed, when it allocated the MSHR or joined it while the
   MSHR held its line.
+- SECDED (``secded_prove``, over ``lvl_secded``). For every data word the
+  clean codeword decodes with a zero syndrome, no flag and its data. One
+  flipped bit of the 39 is corrected and flagged single only. Two flipped
+  bits are flagged uncorrectable only, and the data passes unchanged. A
+  poisoned word (check bits inverted) decodes with syndrome 1111111, flagged
+  poisoned and uncorrectable, and with one more flipped bit it is flagged
+  uncorrectable only. Two flipped bits of a poisoned word are not checked,
+  because some pairs give the syndrome of a single error.
 
 Assumptions
 ~~~~~~~~~~~
