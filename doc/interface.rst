@@ -197,9 +197,10 @@ m_ld_ready     2              out   pipe p takes an issue this cycle
 
 LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
 when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
-thread, ROB ID, size and sign come from dispatch. Ready falls in cycles that
-the LSU uses for its own replays and in cycles in which the L1D tags are
-written by a fill.
+thread, ROB ID, size and sign come from dispatch. Ready falls only in
+cycles that the LSU uses for its own replays. It stays 1 while a fill writes
+the data banks or the tags, and the loads that meet those writes are given
+under Ordering where requests meet.
 
 Store address and store data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -865,6 +866,24 @@ Ordering where requests meet
   It never returns memory older than the store.
 - Two loads in one cycle to one bank: both are served when they read the
   same word, otherwise the load on pipe 1 replays.
+- Fill data and loads on its banks: a GRANT beat without error that arrives
+  in cycle ``g`` is written in the cycle in which loads issued in ``g+1``
+  read the data banks. The first beat takes banks 0 to 3 (line bytes 0 to
+  31) and the second banks 4 to 7, both halves of each. A load issued in
+  ``g+1`` that reads one of those banks and hits replays. One that misses
+  requests its line on that pass as usual.
+- Fill tag write and loads: the tag and state of the fill's way are written
+  in cycle ``W = G+3``, where ``G`` is the cycle of the GRANT's first beat.
+  A load issued in ``W`` cannot read that way of its own set, so the L1D
+  keeps a 4-bit hash of every tag, whose bit ``i`` is the XOR of
+  ``PA[12+i+4k]`` for ``k`` = 0 to 10. The load replays when its set differs
+  from the fill's, no other way of its set holds its line, and the fill's
+  way in its set holds a valid line whose hash equals that of the load's
+  tag. Every other load issued in ``W`` is served as in any other cycle, so
+  a hit of a line in another way, or in the fill's own set, returns its
+  result in ``t+4``. A load issued in ``W`` that misses and is not replayed
+  by this rule requests its line and never takes the fill's way of its set
+  as its victim.
 - Dispatch and commit of one thread in one cycle are both taken. Dispatch and
   flush of one thread in one cycle are not allowed.
 - Register write and the traffic it controls: a changed MMIO region applies
