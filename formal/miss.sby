@@ -26,6 +26,7 @@ setundef -anyseq
 
 [files]
 ../rtl/lvl_defs.vh
+../rtl/lvl_entry_bit.vh
 ../rtl/lvl_miss.v
 ../rtl/lvl_miss_chan.v
 ../rtl/lvl_miss_event.v

@@ -51,18 +51,7 @@ module lvl_miss_event #(
   localparam SNQ_DEPTH = 6;
   localparam SNQ_PTR_W = 3;
 
-  // One-hot select of an entry by its ID, which is wider than needed when
-  // there are fewer than 16 MSHRs.
-  function [N-1:0] entry_bit;
-    input [ID_W-1:0] id;
-    integer i;
-    begin
-      entry_bit = {N{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        entry_bit[i] = (id == i[ID_W-1:0]);
-      end
-    end
-  endfunction
+  `include "lvl_entry_bit.vh"
 
   // PENDING WAKES
   reg     [              N-1:0] fill_pend_reg;

@@ -110,18 +110,7 @@ module lvl_miss_pipe #(
   localparam [1:0] PHASE_VICTIM = 2'd0;
   localparam [1:0] PHASE_SENT = 2'd3;
 
-  // One-hot select of an entry by its ID, which is wider than needed when
-  // there are fewer than 16 MSHRs.
-  function [N-1:0] entry_bit;
-    input [ID_W-1:0] id;
-    integer i;
-    begin
-      entry_bit = {N{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        entry_bit[i] = (id == i[ID_W-1:0]);
-      end
-    end
-  endfunction
+  `include "lvl_entry_bit.vh"
 
   // V1 REGISTERS
   reg                        v1_valid_reg;
