@@ -89,6 +89,18 @@ module lvl_pf #(
     end
   end
 
+  // clear of a record's thread
+  function thread_clear;
+    input [TID_W-1:0] tid;
+    input [THREADS-1:0] clears;
+    integer thread;
+    begin
+      thread_clear = 1'b0;
+      for (thread = 0; thread < THREADS; thread = thread + 1)
+      if (tid == thread[TID_W-1:0]) thread_clear = clears[thread];
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // STRIDE TABLE
   // ---------------------------------------------------------------------------
@@ -203,7 +215,6 @@ module lvl_pf #(
       reg     [    XLEN-1:0] ent_last;
       reg     [STRIDE_W-1:0] ent_stride;
       reg     [  CONF_W-1:0] ent_conf;
-      reg                    killed;
       integer                le;
       integer                lq;
 
@@ -218,7 +229,6 @@ module lvl_pf #(
         ent_last = {XLEN{1'b0}};
         ent_stride = {STRIDE_W{1'b0}};
         ent_conf = {CONF_W{1'b0}};
-        killed = 1'b0;
         for (le = 0; le < ENTRIES; le = le + 1) begin
           if (rec_sel_reg[gp*ENTRIES+le]) begin
             ent_valid = tab_valid_reg[le];
@@ -235,7 +245,6 @@ module lvl_pf #(
             ent_last  = upd_va_reg[lq*XLEN+:XLEN];
           end
         end
-        for (le = 0; le < THREADS; le = le + 1) if (tid == le[TID_W-1:0]) killed = clear[le];
       end
 
       // The delta is under 4 KiB in magnitude when the page numbers differ by
@@ -257,7 +266,7 @@ module lvl_pf #(
       assign look_near[gp] = borrow ? page_same || page_above :
           page_same || (page_below && !offset_same);
       assign look_delta[gp*STRIDE_W+:STRIDE_W] = va[STRIDE_W-1:0] - ent_last[STRIDE_W-1:0];
-      assign look_kill[gp] = killed;
+      assign look_kill[gp] = thread_clear(tid, clear);
       assign look_stride[gp*STRIDE_W+:STRIDE_W] = ent_stride;
       assign look_conf[gp*CONF_W+:CONF_W] = ent_conf;
     end
@@ -326,7 +335,6 @@ module lvl_pf #(
       reg     [    DIST_W-1:0] distance;
       reg                      use_stride;
       reg                      use_next;
-      reg                      killed;
       integer                  ue;
       integer                  ut;
 
@@ -365,13 +373,11 @@ module lvl_pf #(
         distance = {DIST_W{1'b0}};
         use_stride = 1'b0;
         use_next = 1'b0;
-        killed = 1'b0;
         for (ut = 0; ut < THREADS; ut = ut + 1) begin
           if (tid == ut[TID_W-1:0]) begin
             distance = s_csr_pf_ctrl[ut*CTRL_W+`LVL_PF_DIST_LSB+:DIST_W];
             use_stride = stride_on[ut];
             use_next = next_on[ut];
-            killed = clear[ut];
           end
         end
       end
@@ -440,7 +446,7 @@ module lvl_pf #(
       assign upd_stride_tgt[gp] = stride_tgt;
       assign upd_next_tgt[gp] = !stride_tgt && upd_alloc_reg[gp] && use_next;
       assign upd_delta[gp*DELTA_W+:DELTA_W] = lines;
-      assign upd_kill[gp] = killed;
+      assign upd_kill[gp] = thread_clear(tid, clear);
       assign upd_sent_valid[gp] = sent_valid;
       assign upd_sent_line[gp*SENT_W+:SENT_W] = sent_line;
     end
@@ -517,15 +523,8 @@ module lvl_pf #(
       wire [SENT_W-1:0] sent_line = tgt_sent_line_reg[gp*SENT_W+:SENT_W];
       reg sent_high;
       reg sent_middle;
-      reg killed;
       reg in_page;
       reg [LINE_W-1:0] line;
-      integer te;
-
-      always @(*) begin
-        killed = 1'b0;
-        for (te = 0; te < THREADS; te = te + 1) if (tid == te[TID_W-1:0]) killed = clear[te];
-      end
 
       always @(*) begin
         case (sent_line[LOW_W+1:LOW_W])
@@ -559,7 +558,8 @@ module lvl_pf #(
 
       assign tgt_repeat[gp] = tgt_stride_reg[gp] && sent_valid && sent_high && sent_middle &&
           sent_line[SHORT_W-1:0] == line_sum[SHORT_W-1:0];
-      assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page && !killed;
+      assign tgt_take[gp] = tgt_valid_reg[gp] && !tgt_repeat[gp] && in_page &&
+          !thread_clear(tid, clear);
       assign tgt_sent[gp*SENT_W+:SENT_W] = {high, low};
       assign tgt_line[gp*LINE_W+:LINE_W] = line;
     end
