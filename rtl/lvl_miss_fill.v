@@ -67,18 +67,9 @@ module lvl_miss_fill #(
   localparam SET_W = `LVL_SET_W;
   localparam WAY_W = `LVL_WAY_W;
 
-  // One-hot select of an entry by its ID, which is wider than needed when
-  // there are fewer than 16 MSHRs.
-  function [MSHR_ENTRIES-1:0] entry_bit;
-    input [ID_W-1:0] id;
-    integer i;
-    begin
-      entry_bit = {MSHR_ENTRIES{1'b0}};
-      for (i = 0; i < MSHR_ENTRIES; i = i + 1) begin
-        entry_bit[i] = (id == i[ID_W-1:0]);
-      end
-    end
-  endfunction
+  localparam N = MSHR_ENTRIES;
+
+  `include "lvl_entry_bit.vh"
 
   // BEAT 0 ERROR
   reg beat0_err_reg;
