@@ -197,10 +197,11 @@ m_ld_ready     2              out   pipe p takes an issue this cycle
 
 LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
 when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
-thread, ROB ID, size and sign come from dispatch. Ready falls in cycles that
-the LSU uses for its own replays, in cycles in which the L1D tags are
-written by a fill or a tag repair, and in cycles in which a tag repair reads
-the load copies (see Error protection).
+thread, ROB ID, size and sign come from dispatch. Ready falls only in
+cycles that the LSU uses for its own replays and in cycles in which a tag
+repair reads the load copies (see Error protection). It stays 1 while a fill
+or a tag repair writes the data banks or the tags, and the loads that meet
+those writes are given under Ordering where requests meet.
 
 Store address and store data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1061,8 +1062,9 @@ takes:
 #. otherwise nothing, and the tag is lost.
 
 A repaired tag is written with its parity into all three copies in a cycle
-in which no fill writes a tag. Loads treat that cycle as a fill's tag-write
-cycle, so ``m_ld_ready`` is 0 for it as well. The repair writes only while
+in which no fill writes a tag. Loads meet that cycle as they meet a fill's
+tag write (see Ordering where requests meet), with the repaired way in place
+of the fill's way, and ``m_ld_ready`` stays 1. The repair writes only while
 its way is still valid. An entry whose way is in state I at the read or the
 write ends without a write and reports nothing, and so does an entry whose
 three copies all have good parity. A lost tag drops the line to I. On a line
@@ -1364,6 +1366,24 @@ Ordering where requests meet
   It never returns memory older than the store.
 - Two loads in one cycle to one bank: both are served when they read the
   same word, otherwise the load on pipe 1 replays.
+- Fill data and loads on its banks: a GRANT beat without error that arrives
+  in cycle ``g`` is written in the cycle in which loads issued in ``g+1``
+  read the data banks. The first beat takes banks 0 to 3 (line bytes 0 to
+  31) and the second banks 4 to 7, both halves of each. A load issued in
+  ``g+1`` that reads one of those banks and hits replays. One that misses
+  requests its line on that pass as usual.
+- Fill tag write and loads: the tag and state of the fill's way are written
+  in cycle ``W = G+3``, where ``G`` is the cycle of the GRANT's first beat.
+  A load issued in ``W`` cannot read that way of its own set, so the L1D
+  keeps a 4-bit hash of every tag, whose bit ``i`` is the XOR of
+  ``PA[12+i+4k]`` for ``k`` = 0 to 10. The load replays when its set differs
+  from the fill's, no other way of its set holds its line, and the fill's
+  way in its set holds a valid line whose hash equals that of the load's
+  tag. Every other load issued in ``W`` is served as in any other cycle, so
+  a hit of a line in another way, or in the fill's own set, returns its
+  result in ``t+4``. A load issued in ``W`` that misses and is not replayed
+  by this rule requests its line and never takes the fill's way of its set
+  as its victim.
 - Dispatch and commit of one thread in one cycle are both taken. Dispatch and
   flush of one thread in one cycle are not allowed.
 - Register write and the traffic it controls: a changed MMIO region applies
