@@ -1064,7 +1064,9 @@ takes:
 A repaired tag is written with its parity into all three copies in a cycle
 in which no fill writes a tag. Loads meet that cycle as they meet a fill's
 tag write (see Ordering where requests meet), with the repaired way in place
-of the fill's way, and ``m_ld_ready`` stays 1. The repair writes only while
+of the fill's way and one difference: the repaired way of its own set holds
+a valid line, so a load of that set replays when no other way holds its
+line. ``m_ld_ready`` stays 1. The repair writes only while
 its way is still valid. An entry whose way is in state I at the read or the
 write ends without a write and reports nothing, and so does an entry whose
 three copies all have good parity. A lost tag drops the line to I. On a line
