@@ -1224,8 +1224,9 @@ second encoder of the same code. It also checks that a word flagged as a
 single error differs in exactly one bit from the codeword of its corrected
 data. The codec has no clock, so the checker samples on every change of the
 codec's inputs and skips words with unknown bits. No unit instantiates the
-codec yet, so the checker is compiled into every top-level test but has
-nothing to check there.
+codec yet, and ``rtl/lvl_top.f`` does not list it, so the checker is
+compiled into every top-level test with a bind that has no target, which
+the simulator reports as a warning.
 
 Protocol models
 ---------------

@@ -38,7 +38,6 @@ rtl/lvl_miss_victim.v
 rtl/lvl_miss_wb.v
 rtl/lvl_ram_2p.v
 rtl/lvl_ram_sp.v
-rtl/lvl_secded.v
 rtl/lvl_share_ctrl.v
 rtl/lvl_sq.v
 rtl/lvl_sq_drain.v
