@@ -87,7 +87,7 @@ module lvl_secded_formal (
       a_double_detected : assert (two_uncorrectable && !two_single && !two_poisoned
                                   && two_data == two_flips[31:0]);
     end else begin
-      a_poisoned : assert (word_poisoned && word_syndrome == 7'b1111111 && word_uncorrectable
+      a_poisoned : assert (word_poisoned && word_syndrome == 7'b1111111 && !word_uncorrectable
                            && !word_single && word_data == data);
       a_poisoned_flip : assert (one_uncorrectable && !one_poisoned && !one_single
                                 && one_data == one_flip[31:0]);

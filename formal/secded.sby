@@ -14,7 +14,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang --top lvl_secded_formal lvl_secded_formal.sv lvl_secded.v
+read_slang --top lvl_secded_formal -I . lvl_secded_formal.sv lvl_secded.v
 prep -top lvl_secded_formal
 select -assert-none t:$dlatch t:$adlatch
 flatten
@@ -23,5 +23,6 @@ opt_clean
 setundef -undriven -anyseq
 
 [files]
+../rtl/lvl_defs.vh
 ../rtl/lvl_secded.v
 lvl_secded_formal.sv

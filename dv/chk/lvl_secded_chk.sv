@@ -14,35 +14,35 @@ module lvl_secded_chk (
   // The columns of data bits 0 to 31, kept apart from the codec's own table.
   localparam logic [6:0] COLUMNS[32] = '{
       7'b0001011,
-      7'b0010011,
-      7'b0100011,
-      7'b1000011,
       7'b0001101,
-      7'b0010101,
-      7'b0100101,
-      7'b1000101,
-      7'b0101001,
-      7'b1001001,
-      7'b0110001,
-      7'b1010001,
-      7'b1100001,
       7'b0001110,
+      7'b0010011,
+      7'b0010101,
       7'b0010110,
-      7'b0100110,
-      7'b1000110,
+      7'b0011001,
       7'b0011010,
-      7'b0101010,
-      7'b1001010,
-      7'b0110010,
-      7'b1010010,
       7'b0011100,
+      7'b0100011,
+      7'b0100101,
+      7'b0100110,
+      7'b0101001,
+      7'b0101010,
       7'b0101100,
-      7'b1001100,
+      7'b0110001,
+      7'b0110010,
       7'b0110100,
+      7'b1000101,
+      7'b1000110,
+      7'b1001001,
+      7'b1001010,
+      7'b1001100,
+      7'b1010001,
+      7'b1010010,
       7'b1010100,
-      7'b1100100,
-      7'b0111000,
       7'b1011000,
+      7'b1100001,
+      7'b1100010,
+      7'b1100100,
       7'b1101000,
       7'b1110000
   };
@@ -83,15 +83,14 @@ module lvl_secded_chk (
   a_syndrome :
   assert property (known |-> m_syndrome == syndrome);
   a_flags_exclusive :
-  assert property (known |-> !(m_single && m_uncorrectable));
+  assert property (known |-> $onehot0({m_single, m_uncorrectable, m_poisoned}));
   a_single_when_correctable :
   assert property (known |-> m_single == correctable);
   a_uncorrectable :
-  assert property (known |-> m_uncorrectable == (syndrome != 7'd0 && !correctable));
+  assert property (known |-> m_uncorrectable == (syndrome != 7'd0 && syndrome != 7'b1111111
+                                                 && !correctable));
   a_poisoned :
   assert property (known |-> m_poisoned == (syndrome == 7'b1111111));
-  a_poisoned_uncorrectable :
-  assert property (known && m_poisoned |-> m_uncorrectable);
   a_single_odd :
   assert property (known && m_single |-> ^m_syndrome);
 
