@@ -105,10 +105,12 @@ module lvl_dcache (
 );
 
   localparam SET_TAGS_W = `LVL_WAYS * `LVL_TAG_W;
+  localparam SET_WORDS_W = `LVL_WAYS * `LVL_TAG_WORD_W;
   localparam SET_STATE_W = `LVL_WAYS * `LVL_MESI_W;
   localparam PART_HALVES = `LVL_HALVES / 2;
 
   wire                   tag_busy = s_fil_valid && s_fil_tag_we;
+  wire                   fill_state_we = s_fil_valid && !s_fil_repair;
 
   // BANK ARBITRATION (cycle R)
   wire [`LVL_HALVES-1:0] own_fill;
@@ -208,6 +210,7 @@ module lvl_dcache (
   // LAST TAG WRITE
   // A load granted in a tag write cycle reads every way but the written one.
   reg                  wr_last_reg;
+  reg                  wr_repair_reg;
   reg [`LVL_SET_W-1:0] wr_set_reg;
   reg [`LVL_WAY_W-1:0] wr_way_reg;
   reg [`LVL_TAG_W-1:0] wr_tag_reg;
@@ -222,6 +225,7 @@ module lvl_dcache (
 
   always @(posedge clk) begin
     if (tag_busy) begin
+      wr_repair_reg <= s_fil_repair;
       wr_set_reg <= s_fil_set;
       wr_way_reg <= s_fil_way;
       wr_tag_reg <= s_fil_tag;
@@ -268,67 +272,106 @@ module lvl_dcache (
     end
   end
 
-  // LOAD TAG COPIES
-  wire [SET_TAGS_W-1:0] ld_tags[0:1];
+  // TAG WORDS WRITTEN
+  // The injected flip goes only into the copies it names.
+  wire [`LVL_TAG_WORD_W-1:0] fil_word = {s_fil_parity, s_fil_tag};
+  wire [`LVL_TAG_WORD_W-1:0] copy_word[0:`LVL_TAG_COPIES-1];
 
-  genvar pipe;
+  genvar copy;
+  generate
+    for (copy = 0; copy < `LVL_TAG_COPIES; copy = copy + 1) begin : g_copy_word
+      assign copy_word[copy] = s_fil_flip_copies[copy] ? (fil_word ^ s_fil_flip) : fil_word;
+    end
+  endgenerate
+
+  // LOAD TAG COPIES
+  // A repair read comes only in a cycle with no load issue, so its set can
+  // take the load copies' address without a grant.
+  wire [SET_WORDS_W-1:0] ld_words[0:1];
+  wire [ SET_TAGS_W-1:0] ld_tags [0:1];
+
+  genvar pipe, tag_way;
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_ld_tags
       lvl_dcache_tags u_tags (
-          .clk    (clk),
-          .rd_en  (s_dcq_valid[pipe]),
-          .rd_set (s_dcq_set[pipe*`LVL_SET_W+:`LVL_SET_W]),
-          .wr_en  (tag_busy),
-          .wr_set (s_fil_set),
-          .wr_way (s_fil_way),
-          .wr_tag (s_fil_tag),
-          .rd_tags(ld_tags[pipe])
+          .clk     (clk),
+          .rd_en   (s_dcq_valid[pipe] || s_rtr_valid),
+          .rd_set  (s_rtr_valid ? s_rtr_set : s_dcq_set[pipe*`LVL_SET_W+:`LVL_SET_W]),
+          .wr_en   (tag_busy),
+          .wr_set  (s_fil_set),
+          .wr_way  (s_fil_way),
+          .wr_word (copy_word[pipe]),
+          .rd_words(ld_words[pipe])
       );
+
+      for (tag_way = 0; tag_way < `LVL_WAYS; tag_way = tag_way + 1) begin : g_strip
+        assign ld_tags[pipe][tag_way*`LVL_TAG_W+:`LVL_TAG_W] =
+            ld_words[pipe][tag_way*`LVL_TAG_WORD_W+:`LVL_TAG_W];
+      end
     end
   endgenerate
 
   // THIRD TAG COPY PORT
-  // The probe pipeline goes first, and the drain and the miss pipe take
-  // turns so that neither starves the other. A prefetch lookup of the miss
-  // pipe always yields to the drain.
+  // The probe pipeline goes first and a tag repair next. The drain and the
+  // miss pipe take turns so that neither starves the other. A prefetch
+  // lookup of the miss pipe always yields to the drain.
   reg t3_turn_reg;
+  reg t3r_read_reg;
   reg [`LVL_SET_W-1:0] t3r_set_reg;
+  reg [`LVL_WAY_W-1:0] rtr_way_reg;
+  wire [SET_WORDS_W-1:0] t3_words;
   wire [SET_TAGS_W-1:0] t3_tags;
 
   wire t3_drain_first = !s_t3q_valid[2] || s_t3m_pf || !t3_turn_reg;
   wire t3_probe = s_t3q_valid[0] && !tag_busy;
-  wire t3_drain = s_t3q_valid[1] && !tag_busy && !s_t3q_valid[0] && t3_drain_first;
-  wire t3_miss = s_t3q_valid[2] && !tag_busy && !s_t3q_valid[0] && (!s_t3q_valid[1] || !t3_drain_first);
+  wire rtr_read = s_rtr_valid && !tag_busy && !s_t3q_valid[0];
+  wire t3_drain = s_t3q_valid[1] && !tag_busy && !s_t3q_valid[0] && !s_rtr_valid && t3_drain_first;
+  wire t3_miss = s_t3q_valid[2] && !tag_busy && !s_t3q_valid[0] && !s_rtr_valid &&
+                 (!s_t3q_valid[1] || !t3_drain_first);
+  wire t3_read = (|m_t3_gnt) || rtr_read;
   wire [`LVL_SET_W-1:0] t3_set = t3_probe ? s_t3q_set[0+:`LVL_SET_W] :
+                                 s_rtr_valid ? s_rtr_set :
                                  t3_drain ? s_t3q_set[`LVL_SET_W+:`LVL_SET_W] :
                                             s_t3q_set[2*`LVL_SET_W+:`LVL_SET_W];
 
   assign m_t3_gnt = {t3_miss, t3_drain, t3_probe};
+  assign m_rtr_gnt = rtr_read;
 
   always @(posedge clk) begin
     if (rst) begin
-      t3_turn_reg <= 1'b0;
+      t3_turn_reg  <= 1'b0;
+      t3r_read_reg <= 1'b0;
     end else begin
-      t3_turn_reg <= t3_drain || (t3_turn_reg && !t3_miss);
+      t3_turn_reg  <= t3_drain || (t3_turn_reg && !t3_miss);
+      t3r_read_reg <= t3_read;
     end
   end
 
   always @(posedge clk) begin
-    if (|m_t3_gnt) begin
+    if (t3_read) begin
       t3r_set_reg <= t3_set;
+    end
+    if (rtr_read) begin
+      rtr_way_reg <= s_rtr_way;
     end
   end
 
   lvl_dcache_tags u_t3_tags (
-      .clk    (clk),
-      .rd_en  (|m_t3_gnt),
-      .rd_set (t3_set),
-      .wr_en  (tag_busy),
-      .wr_set (s_fil_set),
-      .wr_way (s_fil_way),
-      .wr_tag (s_fil_tag),
-      .rd_tags(t3_tags)
+      .clk     (clk),
+      .rd_en   (t3_read),
+      .rd_set  (t3_set),
+      .wr_en   (tag_busy),
+      .wr_set  (s_fil_set),
+      .wr_way  (s_fil_way),
+      .wr_word (copy_word[`LVL_COPY_THIRD]),
+      .rd_words(t3_words)
   );
+
+  generate
+    for (tag_way = 0; tag_way < `LVL_WAYS; tag_way = tag_way + 1) begin : g_t3_strip
+      assign t3_tags[tag_way*`LVL_TAG_W+:`LVL_TAG_W] = t3_words[tag_way*`LVL_TAG_WORD_W+:`LVL_TAG_W];
+    end
+  endgenerate
 
   // LINE STATE AND PLRU
   wire [3*SET_STATE_W-1:0] rd_state;
@@ -343,7 +386,7 @@ module lvl_dcache (
       .rd_set    ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
       .rd_state  (rd_state),
       .rd_plru   (rd_plru),
-      .fil_valid (s_fil_valid),
+      .fil_valid (fill_state_we),
       .fil_set   (s_fil_set),
       .fil_way   (s_fil_way),
       .fil_state (s_fil_state),
@@ -383,15 +426,17 @@ module lvl_dcache (
       // The install written in this cycle is compared as well, because
       // this load read the tags a cycle before the write.
       wire install = tag_busy && (s_fil_state != `LVL_MESI_I) &&
-                     (s_fil_set == ls1_set_reg[pipe]) && (s_fil_tag == tag);
+                     !s_fil_repair && (s_fil_set == ls1_set_reg[pipe]) && (s_fil_tag == tag);
 
       // The way written while this load read its tags holds the written tag
       // in the same set. In another set that way was not read, so a load that
       // finds the line in no other way replays while the way is valid and its
-      // partial tag matches.
+      // partial tag matches. A repair of a way in the load's own set is not
+      // compared, and the load replays unless another way holds its line.
       wire ptag_differs = (skip_ptag_reg[pipe] != tag_hash(tag));
       wire skipped = wr_last_reg && (wr_set_reg != ls1_set_reg[pipe]);
       wire skipped_same = wr_last_reg && (wr_set_reg == ls1_set_reg[pipe]);
+      wire repaired_same = skipped_same && wr_repair_reg;
       reg [SET_TAGS_W-1:0] read_tags;
       reg unknown;
 
@@ -409,6 +454,9 @@ module lvl_dcache (
           end else if (skipped && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             match[w] = 1'b0;
             unknown  = skip_valid_reg[pipe] && !ptag_differs;
+          end else if (repaired_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
+            match[w] = 1'b0;
+            unknown  = 1'b1;
           end else if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             match[w] = (wr_tag_reg == tag) && (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
             if (match[w]) begin
@@ -435,8 +483,38 @@ module lvl_dcache (
                                                                {`LVL_WAYS{1'b0}};
       assign m_ldt_state[pipe*SET_STATE_W+:SET_STATE_W] = state;
       assign m_ldt_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W] = rd_plru[pipe*`LVL_PLRU_W+:`LVL_PLRU_W];
+
+      // LS1 TAG PARITY
+      // The parity trees read the same macro outputs as the compare and end
+      // beside it. The way skipped by a tag write was not read.
+      for (tag_way = 0; tag_way < `LVL_WAYS; tag_way = tag_way + 1) begin : g_parity
+        wire way_valid = state[tag_way*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I;
+        wire way_skipped = wr_last_reg && (wr_way_reg == tag_way);
+
+        assign m_ldt_bad[pipe*`LVL_WAYS+tag_way] = ls1_valid_reg[pipe] && way_valid && !way_skipped &&
+            (^ld_words[pipe][tag_way*`LVL_TAG_WORD_W+:`LVL_TAG_WORD_W]);
+      end
     end
   endgenerate
+
+  // THIRD COPY PARITY
+  wire [SET_STATE_W-1:0] t3_state = rd_state[2*SET_STATE_W+:SET_STATE_W];
+
+  generate
+    for (tag_way = 0; tag_way < `LVL_WAYS; tag_way = tag_way + 1) begin : g_t3_parity
+      assign m_t3r_bad[tag_way] = t3r_read_reg &&
+          (t3_state[tag_way*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) &&
+          (^t3_words[tag_way*`LVL_TAG_WORD_W+:`LVL_TAG_WORD_W]);
+    end
+  endgenerate
+
+  // TAG REPAIR WORDS (cycle X+1)
+  assign m_rtr_words = {
+    t3_words[rtr_way_reg*`LVL_TAG_WORD_W+:`LVL_TAG_WORD_W],
+    ld_words[1][rtr_way_reg*`LVL_TAG_WORD_W+:`LVL_TAG_WORD_W],
+    ld_words[0][rtr_way_reg*`LVL_TAG_WORD_W+:`LVL_TAG_WORD_W]
+  };
+  assign m_rtr_state = t3_state[rtr_way_reg*`LVL_MESI_W+:`LVL_MESI_W];
 
   // A hit replays when its bank was not granted, when pipe 1 read a shared
   // half with pipe 0's way and hit in another way, or when a skipped way may
@@ -452,7 +530,9 @@ module lvl_dcache (
   reg [`LVL_HALVES-1:0] bank_we;
   reg [`LVL_HALVES*`LVL_BANK_ADDR_W-1:0] bank_addr;
   reg [`LVL_HALVES*32-1:0] bank_wdata;
+  reg [`LVL_HALVES*`LVL_CHECK_W-1:0] bank_wcheck;
   wire [`LVL_HALVES*32-1:0] bank_rdata;
+  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] bank_rcheck;
   integer half;
 
   always @* begin
@@ -462,6 +542,9 @@ module lvl_dcache (
       bank_we[half] = own_fill_reg[half] || drain_wr[half];
       bank_wdata[half*32+:32] = own_fill_reg[half] ? s_fbw_data[(half%PART_HALVES)*32+:32] :
                                                      s_drb_wdata[half*32+:32];
+      bank_wcheck[half*`LVL_CHECK_W+:`LVL_CHECK_W] =
+          own_fill_reg[half] ? s_fbw_check[(half%PART_HALVES)*`LVL_CHECK_W+:`LVL_CHECK_W] :
+                               s_drb_check[half*`LVL_CHECK_W+:`LVL_CHECK_W];
       if (own_fill_reg[half]) begin
         bank_addr[half*`LVL_BANK_ADDR_W+:`LVL_BANK_ADDR_W] = {s_fbw_way, s_fbw_set};
       end else if (own_mrd_reg[half]) begin
@@ -486,8 +569,10 @@ module lvl_dcache (
       .en   (bank_en),
       .we   (bank_we),
       .addr (bank_addr),
-      .wdata(bank_wdata),
-      .rdata(bank_rdata)
+      .wdata (bank_wdata),
+      .wcheck(bank_wcheck),
+      .rdata (bank_rdata),
+      .rcheck(bank_rcheck)
   );
 
   // READ DATA (cycle R+2)
@@ -496,30 +581,15 @@ module lvl_dcache (
   assign m_mrr_data = mrr_part_reg ? bank_rdata[PART_HALVES*32+:PART_HALVES*32] :
                                      bank_rdata[0+:PART_HALVES*32];
 
-  // CHECK BITS AND TAG PARITY
-  // The arrays hold no check bits or parity yet, so every word reads as clean
-  // and the repair port is never granted.
-  assign m_ldt_bad = {(2 * `LVL_WAYS) {1'b0}};
-  assign m_t3r_bad = {`LVL_WAYS{1'b0}};
-  assign m_dcr_check = {(2 * `LVL_BANK_HALVES * `LVL_CHECK_W) {1'b0}};
-  assign m_drr_check = {(`LVL_HALVES * `LVL_CHECK_W) {1'b0}};
-  assign m_mrr_check = {(`LVL_BEAT_HALVES * `LVL_CHECK_W) {1'b0}};
-  assign m_rtr_gnt = 1'b0;
-  assign m_rtr_words = {(`LVL_TAG_COPIES * `LVL_TAG_WORD_W) {1'b0}};
-  assign m_rtr_state = `LVL_MESI_I;
+  // READ CHECK BITS (cycle R+2)
+  localparam BANK_CHECK_W = `LVL_BANK_HALVES * `LVL_CHECK_W;
+  localparam PART_CHECK_W = PART_HALVES * `LVL_CHECK_W;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    s_rtr_valid,
-    s_rtr_set,
-    s_rtr_way,
-    s_drb_check,
-    s_fbw_check,
-    s_fil_repair,
-    s_fil_parity,
-    s_fil_flip,
-    s_fil_flip_copies
+  assign m_dcr_check = {
+    bank_rcheck[ls2_bank_reg[1]*BANK_CHECK_W+:BANK_CHECK_W],
+    bank_rcheck[ls2_bank_reg[0]*BANK_CHECK_W+:BANK_CHECK_W]
   };
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign m_drr_check = bank_rcheck;
+  assign m_mrr_check = mrr_part_reg ? bank_rcheck[PART_CHECK_W+:PART_CHECK_W] : bank_rcheck[0+:PART_CHECK_W];
 
 endmodule

@@ -1,6 +1,9 @@
 +incdir+rtl
 rtl/ram/fakeram7_256x32.v
 rtl/ram/fakeram_64x22.v
+rtl/ram/fakeram_512x8.v
+rtl/ram/fakeram7_64x21.v
+rtl/ram/fakeram7_64x25.v
 rtl/ram/fakeregfile_64x64.v
 rtl/lvl_alloc.v
 rtl/lvl_amo.v

@@ -1,6 +1,9 @@
 -Irtl
 rtl/ram/fakeram7_256x32.v
 rtl/ram/fakeram_64x22.v
+rtl/ram/fakeram_512x8.v
+rtl/ram/fakeram7_64x21.v
+rtl/ram/fakeram7_64x25.v
 rtl/lvl_ram_sp.v
 rtl/lvl_ram_2p.v
 rtl/lvl_bank_arb.v
