@@ -36,7 +36,25 @@ module lvl_dcache_chk (
     input logic [          `LVL_HALVES-1:0] own_ld1,
     input logic [          `LVL_HALVES-1:0] shared_ld1,
     input logic [`LVL_WAYS*`LVL_MESI_W-1:0] line_state     [`LVL_SETS],
-    input logic [            `LVL_WAYS-1:0] line_pf        [`LVL_SETS]
+    input logic [            `LVL_WAYS-1:0] line_pf        [`LVL_SETS],
+
+    // ERROR PROTECTION
+    input logic                                s_fil_repair,
+    input logic                                s_rtr_valid,
+    input logic                                m_rtr_gnt,
+    input logic [             2*`LVL_WAYS-1:0] m_ldt_bad,
+    input logic [ 2*`LVL_WAYS*`LVL_MESI_W-1:0] m_ldt_state,
+    input logic [               `LVL_WAYS-1:0] m_t3r_bad,
+    input logic [   `LVL_WAYS*`LVL_MESI_W-1:0] m_t3r_state,
+    input logic [                         1:0] ls1_valid,
+    input logic [                         1:0] ld_hit,
+    input logic [              `LVL_SET_W-1:0] ls1_set     [2],
+    input logic                                wr_last,
+    input logic                                wr_repair,
+    input logic [              `LVL_SET_W-1:0] wr_set,
+    input logic [              `LVL_WAY_W-1:0] wr_way,
+    input logic [             `LVL_HALVES-1:0] bank_we,
+    input logic [`LVL_HALVES*`LVL_CHECK_W-1:0] bank_wcheck
 );
 
   default clocking cb @(posedge clk);
@@ -118,6 +136,99 @@ module lvl_dcache_chk (
   a_pf_valid_line :
   assert property (!pf_on_invalid);
 
+  function automatic logic [`LVL_WAYS-1:0] valid_ways(
+      input logic [`LVL_WAYS*`LVL_MESI_W-1:0] state);
+    for (int way = 0; way < `LVL_WAYS; way++) begin
+      valid_ways[way] = state[way*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I;
+    end
+  endfunction
+
+  wire tag_write = s_fil_valid && s_fil_tag_we;
+
+  a_protection_known :
+  assert property (!$isunknown({m_ldt_bad, m_t3r_bad, m_rtr_gnt, s_fil_repair}));
+
+  // TAG WORDS WRITTEN BEFORE USE
+  // Parity is checked only in valid ways, which is sound only while every
+  // valid way has had its tag word written since reset.
+  logic [`LVL_WAYS-1:0] tag_written[`LVL_SETS];
+  logic valid_unwritten;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int set = 0; set < `LVL_SETS; set++) tag_written[set] <= '0;
+    end else if (tag_write) begin
+      tag_written[s_fil_set][s_fil_way] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    valid_unwritten = 1'b0;
+    for (int set = 0; set < `LVL_SETS; set++) begin
+      if ((valid_ways(line_state[set]) & ~tag_written[set]) != '0) valid_unwritten = 1'b1;
+    end
+  end
+
+  a_valid_tag_written :
+  assert property (!valid_unwritten);
+
+  // PARITY ONLY OF VALID WAYS THAT WERE READ
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
+    wire [`LVL_WAYS-1:0] bad = m_ldt_bad[pipe*`LVL_WAYS+:`LVL_WAYS];
+
+    a_ld_bad_valid :
+    assert property ((bad & ~valid_ways(
+        m_ldt_state[pipe*`LVL_WAYS*`LVL_MESI_W+:`LVL_WAYS*`LVL_MESI_W]
+    )) == '0);
+    a_ld_bad_issued :
+    assert property (!ls1_valid[pipe] |-> bad == '0);
+    a_ld_bad_not_skipped :
+    assert property (wr_last |-> !bad[wr_way]);
+
+    // A load of the repaired set that no other way serves replays.
+    a_repair_same_set :
+    assert property (ls1_valid[pipe] && wr_last && wr_repair && ls1_set[pipe] == wr_set && !ld_hit[pipe] |->
+                     m_dcr_rpl[pipe]);
+  end
+
+  a_t3_bad_valid :
+  assert property ((m_t3r_bad & ~valid_ways(m_t3r_state)) == '0);
+
+  // TAG REPAIR READ
+  // The repair unit clears the load issue slot, and the third copy goes to
+  // the repair only when no tag write or probe holds it.
+  a_repair_read_no_issue :
+  assert property (s_rtr_valid |-> s_dcq_valid == 2'b00);
+  a_repair_read_gnt :
+  assert property (m_rtr_gnt == (s_rtr_valid && !tag_write && !s_t3q_valid[0]));
+  a_repair_read_port :
+  assert property (m_rtr_gnt |-> m_t3_gnt == 3'b000);
+
+  // TAG REPAIR WRITE
+  a_repair_tag_write :
+  assert property (s_fil_valid && s_fil_repair |-> s_fil_tag_we);
+  a_repair_valid_way :
+  assert property (s_fil_valid && s_fil_repair |->
+                   line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
+
+  logic [`LVL_MESI_W-1:0] repair_state;
+  always_ff @(posedge clk) begin
+    repair_state <= line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W];
+  end
+
+  a_repair_keeps_state :
+  assert property (s_fil_valid && s_fil_repair |=> line_state[$past(
+      s_fil_set
+  )][$past(
+      s_fil_way
+  )*`LVL_MESI_W+:`LVL_MESI_W] == repair_state);
+
+  // FULL WORDS WRITTEN
+  for (genvar half = 0; half < `LVL_HALVES; half++) begin : g_half
+    a_check_written_known :
+    assert property (bank_we[half] |-> !$isunknown(bank_wcheck[half*`LVL_CHECK_W+:`LVL_CHECK_W]));
+  end
+
 endmodule
 
 bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
@@ -156,5 +267,21 @@ bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
     .own_ld1        (own_ld1),
     .shared_ld1     (shared_ld1),
     .line_state     (u_state.state_reg),
-    .line_pf        (u_state.pf_reg)
+    .line_pf        (u_state.pf_reg),
+    .s_fil_repair   (s_fil_repair),
+    .s_rtr_valid    (s_rtr_valid),
+    .m_rtr_gnt      (m_rtr_gnt),
+    .m_ldt_bad      (m_ldt_bad),
+    .m_ldt_state    (m_ldt_state),
+    .m_t3r_bad      (m_t3r_bad),
+    .m_t3r_state    (m_t3r_state),
+    .ls1_valid      (ls1_valid_reg),
+    .ld_hit         (ld_hit),
+    .ls1_set        (ls1_set_reg),
+    .wr_last        (wr_last_reg),
+    .wr_repair      (wr_repair_reg),
+    .wr_set         (wr_set_reg),
+    .wr_way         (wr_way_reg),
+    .bank_we        (bank_we),
+    .bank_wcheck    (bank_wcheck)
 );

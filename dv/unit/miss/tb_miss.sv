@@ -274,7 +274,26 @@ module tb_miss;
       .s_psw_valid    (psw_valid),
       .s_psw_set      (psw_set),
       .s_psw_way      (psw_way),
-      .s_psw_state    (psw_state)
+      .s_psw_state    (psw_state),
+      .m_ldt_bad      (),
+      .m_dcr_way      (),
+      .m_dcr_dirty    (),
+      .m_dcr_check    (),
+      .m_t3r_bad      (),
+      .s_rtr_valid    ('0),
+      .s_rtr_set      ('0),
+      .s_rtr_way      ('0),
+      .m_rtr_gnt      (),
+      .m_rtr_words    (),
+      .m_rtr_state    (),
+      .s_drb_check    ('0),
+      .m_drr_check    (),
+      .s_fbw_check    ('0),
+      .s_fil_repair   ('0),
+      .s_fil_parity   ('0),
+      .s_fil_flip     ('0),
+      .s_fil_flip_copies('0),
+      .m_mrr_check    ()
   );
 
   // PREFETCH REQUESTS
