@@ -226,7 +226,7 @@ module lvl_miss #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{s_mq_set, s_mq_lq_id, s_mq_tid, s_mw_set, s_own_set, s_own_tid,
                          s_t3_gnt[1], s_lk_set, s_lk_way, s_l2prb_addr[`LVL_LINE_OFF_W-1:0],
-                         THREADS[0], LQ_ENTRIES[0], SQ_ENTRIES[0]};
+                         s_ras_end[`LVL_END_MAINT], THREADS[0], LQ_ENTRIES[0], SQ_ENTRIES[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RESPONSE DECODE
@@ -318,11 +318,112 @@ module lvl_miss #(
   wire ram_rd_en;
   wire [3:0] ram_rd_addr;
   wire [`LVL_BEAT_W-1:0] ram_rd_data;
+  wire ram_rd_poison;
+  wire mshr_wba_valid;
+  wire [`LVL_LINE_W-1:0] mshr_wba_line;
+  wire [`LVL_WAY_W-1:0] mshr_wba_way;
+  wire evict_wba_valid;
+  wire evq_held;
+  wire prd_request;
+  wire probe_mtr_valid;
+  wire [`LVL_SET_W-1:0] probe_mtr_set;
+  wire [`LVL_WAYS-1:0] probe_mtr_ways;
+  wire miss_mtr_valid;
+  wire [`LVL_SET_W-1:0] miss_mtr_set;
+  wire [`LVL_WAYS-1:0] miss_mtr_ways;
+  wire repair_end = s_ras_end[`LVL_END_REPAIR];
+
+  // The ownership reply is given before any tag lookup of the miss unit. An
+  // entry that it allocates waits for a repair in the miss pipe, like the
+  // entry of a load, and the drain waits for that entry's fill as before.
+  assign m_own_tag_bad = 1'b0;
+
+  // WAYS KEPT FROM VICTIM CHOICE
+  // The error unit's slots, and the way of the last eviction, which is held
+  // until its writeback entry has read the line and for a few cycles more,
+  // so that the disable flop of a retired way is set before it could be
+  // chosen again.
+  localparam KEEP_SLOTS = `LVL_KEEP_SLOTS + 1;
+  localparam HOLD_CYCLES = 4;
+
+  reg hold_count_valid_reg;
+  reg [2:0] hold_count_reg;
+  reg hold_wb_reg;
+  reg [`LVL_WB_ID_W-1:0] hold_wb_id_reg;
+  reg [`LVL_SET_W-1:0] hold_set_reg;
+  reg [`LVL_WAY_W-1:0] hold_way_reg;
+
+  wire hold_valid = hold_count_valid_reg || (hold_wb_reg && wb_reading[hold_wb_id_reg]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_count_valid_reg <= 1'b0;
+      hold_count_reg <= 3'd0;
+      hold_wb_reg <= 1'b0;
+    end else if (m_evq_ready) begin
+      hold_count_valid_reg <= 1'b1;
+      hold_count_reg <= HOLD_CYCLES[2:0];
+      hold_wb_reg <= evict_wba_valid;
+    end else begin
+      hold_count_valid_reg <= (hold_count_reg > 3'd1);
+      hold_count_reg <= (hold_count_reg != 3'd0) ? hold_count_reg - 3'd1 : 3'd0;
+      hold_wb_reg <= hold_wb_reg && wb_reading[hold_wb_id_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_evq_ready) begin
+      hold_wb_id_reg <= wb_free_id;
+      hold_set_reg <= s_evq_set;
+      hold_way_reg <= s_evq_way;
+    end
+  end
+
+  wire [KEEP_SLOTS-1:0] keep_valid = {hold_valid, s_keep_valid};
+  wire [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set = {hold_set_reg, s_keep_set};
+  wire [KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way = {hold_way_reg, s_keep_way};
+
+  // WRITEBACK ENTRIES
+  // An eviction takes its writeback entry in a cycle in which the miss
+  // pipe and the load pipes see none free.
+  wire mshr_wb_free_valid = wb_free_valid && !evict_wba_valid;
+
+  assign wba_valid = mshr_wba_valid || evict_wba_valid;
+  assign wba_line = evict_wba_valid ? s_evq_line : mshr_wba_line;
+  assign wba_way = evict_wba_valid ? s_evq_way : mshr_wba_way;
+
+  // TAG REPAIR REQUESTS
+  // The probe pipe's request goes first, as in the repair queue's order. A
+  // request that loses is found again by the next lookup of its set.
+  reg mtr_valid_reg;
+  reg [`LVL_SET_W-1:0] mtr_set_reg;
+  reg [`LVL_WAYS-1:0] mtr_ways_reg;
+  reg [`LVL_READER_W-1:0] mtr_reader_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mtr_valid_reg <= 1'b0;
+    end else begin
+      mtr_valid_reg <= probe_mtr_valid || miss_mtr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    mtr_set_reg    <= probe_mtr_valid ? probe_mtr_set : miss_mtr_set;
+    mtr_ways_reg   <= probe_mtr_valid ? probe_mtr_ways : miss_mtr_ways;
+    mtr_reader_reg <= probe_mtr_valid ? `LVL_READER_PROBE : `LVL_READER_MISS;
+  end
+
+  assign m_mtr_valid  = mtr_valid_reg;
+  assign m_mtr_set    = mtr_set_reg;
+  assign m_mtr_ways   = mtr_ways_reg;
+  assign m_mtr_reader = mtr_reader_reg;
 
   // MSHR FILE
   lvl_miss_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .LOCKS       (LOCKS)
+      .LOCKS       (LOCKS),
+      .KEEP_SLOTS  (KEEP_SLOTS)
   ) u_mshr (
       .clk            (clk),
       .rst            (rst),
@@ -332,8 +433,10 @@ module lvl_miss #(
       .ldt_state      (s_ldt_state),
       .ldt_plru       (s_ldt_plru),
       .ldt_skip       (s_ldt_skip),
+      .ldt_bad        (s_ldt_bad),
       .mr_status      (m_mr_status),
       .mr_id          (m_mr_id),
+      .mr_tag_bad     (m_mr_tag_bad),
       .mw_valid       (s_mw_valid),
       .mw_lq_id       (s_mw_lq_id),
       .mw_line        (s_mw_line),
@@ -367,6 +470,18 @@ module lvl_miss #(
       .t3r_tags       (s_t3r_tags),
       .t3r_state      (s_t3r_state),
       .t3r_plru       (s_t3r_plru),
+      .t3r_bad        (s_t3r_bad),
+      .v1_bad         (miss_mtr_valid),
+      .mtr_set        (miss_mtr_set),
+      .mtr_ways       (miss_mtr_ways),
+      .repair_end     (repair_end),
+      .keep_valid     (keep_valid),
+      .keep_set       (keep_set),
+      .keep_way       (keep_way),
+      .way_disable    (s_way_disable),
+      .evq_set        (s_evq_set),
+      .evq_way        (s_evq_way),
+      .evq_held       (evq_held),
       .fill_free_valid(fill_free_valid),
       .fill_free_id   (fill_free_id),
       .err_free_valid (err_free_valid),
@@ -382,11 +497,11 @@ module lvl_miss #(
       .wb_busy        (wb_busy),
       .wb_reading     (wb_reading),
       .wb_line        (wb_line),
-      .wb_free_valid  (wb_free_valid),
+      .wb_free_valid  (mshr_wb_free_valid),
       .wb_free_id     (wb_free_id),
-      .wba_valid      (wba_valid),
-      .wba_line       (wba_line),
-      .wba_way        (wba_way),
+      .wba_valid      (mshr_wba_valid),
+      .wba_line       (mshr_wba_line),
+      .wba_way        (mshr_wba_way),
       .prb_set_valid  (prb_set_valid),
       .prb_set        (prb_set),
       .prb_way_valid  (prb_way_valid),
@@ -452,6 +567,7 @@ module lvl_miss #(
       .fbw_set        (m_fbw_set),
       .fbw_way        (m_fbw_way),
       .fbw_data       (m_fbw_data),
+      .fbw_check      (m_fbw_check),
       .fil_valid      (m_fil_valid),
       .fil_tag_we     (m_fil_tag_we),
       .fil_set        (m_fil_set),
@@ -459,6 +575,28 @@ module lvl_miss #(
       .fil_tag        (m_fil_tag),
       .fil_state      (m_fil_state),
       .fil_pf         (m_fil_pf),
+      .fil_repair     (m_fil_repair),
+      .fil_parity     (m_fil_parity),
+      .fil_flip       (m_fil_flip),
+      .fil_flip_copies(m_fil_flip_copies),
+      .inj_armed      (s_inj_armed),
+      .inj_tag        (s_inj_tag),
+      .inj_half       (s_inj_half),
+      .inj_copy       (s_inj_copy),
+      .inj_mask       (s_inj_mask),
+      .inj_taken      (m_inj_taken),
+      .rtw_valid      (s_rtw_valid),
+      .rtw_set        (s_rtw_set),
+      .rtw_way        (s_rtw_way),
+      .rtw_tag        (s_rtw_tag),
+      .rtw_ready      (m_rtw_ready),
+      .rtw_dropped    (m_rtw_dropped),
+      .keep_valid     (s_keep_valid),
+      .keep_set       (s_keep_set),
+      .keep_way       (s_keep_way),
+      .inv_valid      ({m_vic_valid, m_psw_valid && (m_psw_state == `LVL_MESI_I)}),
+      .inv_set        ({m_vic_set, m_psw_set}),
+      .inv_way        ({m_vic_way, m_psw_way}),
       .fillw_valid    (fillw_valid),
       .fillw_id       (fillw_id),
       .fillw_err      (fillw_err),
@@ -485,6 +623,7 @@ module lvl_miss #(
       .wb_line        (wb_line),
       .wb_freed       (wb_freed),
       .prd_valid      (prd_valid),
+      .prd_request    (prd_request),
       .prd_set        (prd_set),
       .prd_way        (prd_way),
       .prd_ready      (prd_ready),
@@ -500,12 +639,22 @@ module lvl_miss #(
       .ram_rd_en      (ram_rd_en),
       .ram_rd_addr    (ram_rd_addr),
       .ram_rd_data    (ram_rd_data),
+      .ram_rd_poison  (ram_rd_poison),
       .mrd_valid      (m_mrd_valid),
       .mrd_part       (m_mrd_part),
       .mrd_set        (m_mrd_set),
       .mrd_way        (m_mrd_way),
       .mrd_gnt        (s_mrd_gnt),
-      .mrr_data       (s_mrr_data)
+      .mrr_data       (s_mrr_data),
+      .mrr_check      (s_mrr_check),
+      .mde_valid        (m_mde_valid),
+      .mde_uncorrectable(m_mde_uncorrectable),
+      .mde_syndrome     (m_mde_syndrome),
+      .mde_set          (m_mde_set),
+      .mde_way          (m_mde_way),
+      .mde_part         (m_mde_part),
+      .mde_reader       (m_mde_reader),
+      .mde_request      (m_mde_request)
   );
 
   // PROBE PIPELINE
@@ -523,6 +672,20 @@ module lvl_miss #(
       .t3p_gnt        (s_t3_gnt[0]),
       .t3r_tags       (s_t3r_tags),
       .t3r_state      (s_t3r_state),
+      .t3r_bad        (s_t3r_bad),
+      .mtr_valid      (probe_mtr_valid),
+      .mtr_set        (probe_mtr_set),
+      .mtr_ways       (probe_mtr_ways),
+      .repair_end     (repair_end),
+      .evq_valid      (s_evq_valid),
+      .evq_drop       (s_evq_drop),
+      .evq_set        (s_evq_set),
+      .evq_way        (s_evq_way),
+      .evq_line       (s_evq_line),
+      .evq_held       (evq_held),
+      .evq_ready      (m_evq_ready),
+      .wb_free_valid  (wb_free_valid),
+      .ewb_valid      (evict_wba_valid),
       .lk_valid       (s_lk_valid),
       .lk_line        (s_lk_line),
       .wb_state       (wb_state),
@@ -533,6 +696,7 @@ module lvl_miss #(
       .pfree_valid    (pfree_valid),
       .pfree_id       (pfree_id),
       .prd_valid      (prd_valid),
+      .prd_request    (prd_request),
       .prd_set        (prd_set),
       .prd_way        (prd_way),
       .prd_ready      (prd_ready),
@@ -575,6 +739,7 @@ module lvl_miss #(
       .m_l2req_data   (m_l2req_data),
       .m_l2req_beat   (m_l2req_beat),
       .m_l2req_last   (m_l2req_last),
+      .m_l2req_poison (m_l2req_poison),
       .s_l2req_credit (s_l2req_credit),
       .s_l2rsp_valid  (s_l2rsp_valid),
       .s_l2rsp_op     (s_l2rsp_op),
@@ -604,6 +769,7 @@ module lvl_miss #(
       .ram_rd_en      (ram_rd_en),
       .ram_rd_addr    (ram_rd_addr),
       .ram_rd_data    (ram_rd_data),
+      .ram_rd_poison  (ram_rd_poison),
       .ack_valid      (ack_valid),
       .ack_has_data   (ack_has_data),
       .ack_from_wb    (ack_from_wb),
@@ -663,61 +829,5 @@ module lvl_miss #(
       .m_snp_tid     (m_snp_tid),
       .m_snp_all     (m_snp_all)
   );
-
-  // ERROR PROTECTION
-  // The fill writes no check bits, flips nothing and writes no repaired tag,
-  // and every read is taken as clean, until the fill, victim, probe and
-  // miss pipes are widened.
-  assign m_mr_tag_bad = 2'b00;
-  assign m_own_tag_bad = 1'b0;
-  assign m_l2req_poison = 1'b0;
-  assign m_fbw_check = {(`LVL_BEAT_HALVES * `LVL_CHECK_W) {1'b0}};
-  assign m_fil_repair = 1'b0;
-  assign m_fil_parity = 1'b0;
-  assign m_fil_flip = {`LVL_TAG_WORD_W{1'b0}};
-  assign m_fil_flip_copies = {`LVL_TAG_COPIES{1'b0}};
-  assign m_mde_valid = {`LVL_BEAT_HALVES{1'b0}};
-  assign m_mde_uncorrectable = {`LVL_BEAT_HALVES{1'b0}};
-  assign m_mde_syndrome = {(`LVL_BEAT_HALVES * `LVL_SYND_W) {1'b0}};
-  assign m_mde_set = {`LVL_SET_W{1'b0}};
-  assign m_mde_way = {`LVL_WAY_W{1'b0}};
-  assign m_mde_part = 1'b0;
-  assign m_mde_reader = `LVL_READER_VICTIM;
-  assign m_mde_request = 1'b0;
-  assign m_mtr_valid = 1'b0;
-  assign m_mtr_set = {`LVL_SET_W{1'b0}};
-  assign m_mtr_ways = {`LVL_WAYS{1'b0}};
-  assign m_mtr_reader = `LVL_READER_MISS;
-  assign m_rtw_ready = 1'b0;
-  assign m_rtw_dropped = 1'b0;
-  assign m_evq_ready = 1'b0;
-  assign m_inj_taken = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_error_inputs = ^{
-    s_ldt_bad,
-    s_t3r_bad,
-    s_mrr_check,
-    s_rtw_valid,
-    s_rtw_set,
-    s_rtw_way,
-    s_rtw_tag,
-    s_evq_valid,
-    s_evq_drop,
-    s_evq_set,
-    s_evq_way,
-    s_evq_line,
-    s_keep_valid,
-    s_keep_set,
-    s_keep_way,
-    s_way_disable,
-    s_ras_end,
-    s_inj_armed,
-    s_inj_tag,
-    s_inj_half,
-    s_inj_copy,
-    s_inj_mask
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -7,6 +7,7 @@ module lvl_miss_cam #(
     // REQUESTS
     input [              1:0] mq_valid,
     input [2*`LVL_LINE_W-1:0] mq_line,
+    input [              1:0] mq_bad,
     input                     side_valid,
     input [  `LVL_LINE_W-1:0] side_line,
     input                     side_load,
@@ -134,7 +135,7 @@ module lvl_miss_cam #(
   wire [ID_W-1:0] attach_id0 = mshr_hit0[ID_W] ? mshr_hit0[ID_W-1:0] : fill_hit0[ID_W-1:0];
   wire wb0 = !attach0 && wb_hit0[`LVL_WB_ID_W];
   wire new0 = mq_valid[0] && !attach0 && !wb0;
-  assign alloc0 = new0 && free_any && !pipe_hold;
+  assign alloc0 = new0 && free_any && !pipe_hold && !mq_bad[0];
 
   always @* begin
     if (attach0) begin
@@ -159,7 +160,7 @@ module lvl_miss_cam #(
   wire [ID_W-1:0] attach_id1 = mshr_hit1[ID_W] ? mshr_hit1[ID_W-1:0] : fill_hit1[ID_W-1:0];
   wire wb1 = !same01 && !attach1 && wb_hit1[`LVL_WB_ID_W];
   wire new1 = mq_valid[1] && !same01 && !attach1 && !wb1;
-  assign alloc1 = new1 && (alloc0 ? free_two : free_any) && !pipe_hold;
+  assign alloc1 = new1 && (alloc0 ? free_two : free_any) && !pipe_hold && !mq_bad[1];
   assign slot1  = alloc0 ? free_hi : free_lo;
 
   always @* begin

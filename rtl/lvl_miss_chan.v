@@ -17,6 +17,7 @@ module lvl_miss_chan #(
     output     [    `LVL_BEAT_W-1:0] m_l2req_data,
     output reg                       m_l2req_beat,
     output reg                       m_l2req_last,
+    output                           m_l2req_poison,
     input      [`LVL_L2_CLASSES-1:0] s_l2req_credit,
 
     // RESPONSES
@@ -52,6 +53,7 @@ module lvl_miss_chan #(
     output                                   ram_rd_en,
     output [                            3:0] ram_rd_addr,
     input  [                `LVL_BEAT_W-1:0] ram_rd_data,
+    input                                    ram_rd_poison,
 
     // PROBE ACKNOWLEDGEMENT
     input                     ack_valid,
@@ -243,6 +245,7 @@ module lvl_miss_chan #(
   end
 
   assign m_l2req_data = data_from_ram_reg ? ram_rd_data : {{(`LVL_BEAT_W - `LVL_XLEN) {1'b0}}, ucw_data_reg};
+  assign m_l2req_poison = data_from_ram_reg && ram_rd_poison;
 
   // CREDIT COUNT
   always @(posedge clk) begin

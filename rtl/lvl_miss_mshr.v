@@ -3,7 +3,8 @@
 
 module lvl_miss_mshr #(
     parameter MSHR_ENTRIES = 16,
-    parameter LOCKS = 6
+    parameter LOCKS = 6,
+    parameter KEEP_SLOTS = `LVL_KEEP_SLOTS
 ) (
     input clk,
     input rst,
@@ -15,8 +16,10 @@ module lvl_miss_mshr #(
     input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
     input  [          2*`LVL_PLRU_W-1:0] ldt_plru,
     input  [            2*`LVL_WAYS-1:0] ldt_skip,
+    input  [            2*`LVL_WAYS-1:0] ldt_bad,
     output [                        3:0] mr_status,
     output [       2*`LVL_MSHR_ID_W-1:0] mr_id,
+    output reg [                    1:0] mr_tag_bad,
 
     // OLDEST LOAD WAITING FOR AN MSHR
     input                       mw_valid,
@@ -60,6 +63,24 @@ module lvl_miss_mshr #(
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
     input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
     input  [          `LVL_PLRU_W-1:0] t3r_plru,
+    input  [            `LVL_WAYS-1:0] t3r_bad,
+
+    // TAG REPAIR REQUEST AND END
+    output                  v1_bad,
+    output [`LVL_SET_W-1:0] mtr_set,
+    output [ `LVL_WAYS-1:0] mtr_ways,
+    input                   repair_end,
+
+    // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
+    input [            KEEP_SLOTS-1:0] keep_valid,
+    input [ KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [ KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [        `LVL_WAY_SLOTS-1:0] way_disable,
+
+    // WAY OF AN EVICTION HELD BY AN MSHR OR A FILL
+    input  [`LVL_SET_W-1:0] evq_set,
+    input  [`LVL_WAY_W-1:0] evq_way,
+    output                  evq_held,
 
     // FILL PIPELINE
     input                        fill_free_valid,
@@ -234,13 +255,26 @@ module lvl_miss_mshr #(
   wire [LINE_W-1:0] v1_lookup_line;
   wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
   wire side_mw = !side_own && !side_pend && v1_load;
-  wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned;
+  wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned && !v1_bad;
   wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_want;
   wire side_valid = side_own || side_pend || side_mw || side_pf || side_pfq;
   wire side_load = side_mw;
   wire [LINE_W-1:0] side_line = side_own ? own_line :
                                 side_pend ? own_pend_line_reg :
                                 (side_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
+
+  // TAG PARITY OF THE LOAD MISSES
+  // A load whose copy has bad parity in a valid way of its set allocates
+  // nothing, and its pipe is told so beside the answer.
+  wire [1:0] mq_bad = {|ldt_bad[`LVL_WAYS+:`LVL_WAYS], |ldt_bad[0+:`LVL_WAYS]};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mr_tag_bad <= 2'b00;
+    end else begin
+      mr_tag_bad <= mq_valid & mq_bad;
+    end
+  end
 
   // LINE CAM AND ANSWERS
   wire [LINE_W-1:0] line0 = mq_line[0+:LINE_W];
@@ -268,6 +302,7 @@ module lvl_miss_mshr #(
   ) u_cam (
       .mq_valid   (mq_valid),
       .mq_line    (mq_line),
+      .mq_bad     (mq_bad),
       .side_valid (side_valid),
       .side_line  (side_line),
       .side_load  (side_load),
@@ -307,13 +342,16 @@ module lvl_miss_mshr #(
   );
 
   wire side_getm = !side_mw && !side_pfq;
+  // A waiting load whose lookup met bad parity takes nothing and asks again
+  // after the repair. The gate comes last, off the side's line CAM.
+  wire side_mw_go = side_mw && !v1_bad;
   // A prefetch request whose line or victim fails in V1 writes no entry, and
   // neither does one whose GetS cannot leave in this cycle. Its MMIO check
   // and cancel then hold for the GetS, which an MMIO register write could
   // otherwise overtake. It also yields the cycle to a load pipe that
   // allocates.
   wire pfq_go = pfq_fit && new_room && !alloc0 && !alloc1;
-  wire side_alloc = allocs && !(side_pfq && !pfq_go);
+  wire side_alloc = allocs && !(side_pfq && !pfq_go) && !(side_mw && v1_bad);
   wire pfq_alloc = side_pfq && side_alloc;
 
   // VICTIMS FROM THE LOADS' OWN TAG READS
@@ -339,7 +377,8 @@ module lvl_miss_mshr #(
       // A way whose tag the load did not read is never its victim.
       lvl_miss_victim #(
           .MSHR_ENTRIES(MSHR_ENTRIES),
-          .LOCKS       (LOCKS)
+          .LOCKS       (LOCKS),
+          .KEEP_SLOTS  (KEEP_SLOTS)
       ) u_victim (
           .set_index    (set),
           .set_tags     (tags),
@@ -363,6 +402,10 @@ module lvl_miss_mshr #(
           .prb_way_valid(prb_way_valid),
           .prb_way_set  (prb_way_set),
           .prb_way      (prb_way),
+          .keep_valid   (keep_valid),
+          .keep_set     (keep_set),
+          .keep_way     (keep_way),
+          .way_disable  (way_disable),
           .found        (found),
           .way          (way),
           .way_state    (way_state)
@@ -398,7 +441,8 @@ module lvl_miss_mshr #(
 
   lvl_miss_pipe #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .LOCKS       (LOCKS)
+      .LOCKS       (LOCKS),
+      .KEEP_SLOTS  (KEEP_SLOTS)
   ) u_pipe (
       .clk           (clk),
       .rst           (rst),
@@ -429,6 +473,15 @@ module lvl_miss_mshr #(
       .t3r_tags      (t3r_tags),
       .t3r_state     (t3r_state),
       .t3r_plru      (t3r_plru),
+      .t3r_bad       (t3r_bad),
+      .v1_bad        (v1_bad),
+      .mtr_set       (mtr_set),
+      .mtr_ways      (mtr_ways),
+      .repair_end    (repair_end),
+      .keep_valid    (keep_valid),
+      .keep_set      (keep_set),
+      .keep_way      (keep_way),
+      .way_disable   (way_disable),
       .fcam_valid    (fcam_valid),
       .fcam_line     (fcam_line),
       .fcam_way      (fcam_way),
@@ -571,7 +624,7 @@ module lvl_miss_mshr #(
   wire own_full = side_own && !attachs && !wbs && !allocs;
   wire pend_done = side_pend && (attachs || wbs || allocs);
   wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} +
-                           {2'b00, side_mw && (attachs || allocs)};
+                           {2'b00, side_mw_go && (attachs || allocs)};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -586,7 +639,7 @@ module lvl_miss_mshr #(
         own_grants_reg <= ((own_grants_reg + load_grants) > OWN_LOAD_GRANTS) ? OWN_LOAD_GRANTS[2:0] :
                           (own_grants_reg + load_grants);
       end
-      pf_pend_reg <= pf_pend_reg ? !(side_pf || (v1_pf && pf_owned)) : pf_valid;
+      pf_pend_reg <= pf_pend_reg ? !(side_pf || (v1_pf && (pf_owned || v1_bad))) : pf_valid;
     end
   end
 
@@ -604,7 +657,7 @@ module lvl_miss_mshr #(
   // request that meets it leaves the mark alone.
   wire [N-1:0] join0 = (mq_valid[0] && mshr_hit0[ID_W]) ? entry_bit(mshr_hit0[ID_W-1:0]) : {N{1'b0}};
   wire [N-1:0] join1 = (mq_valid[1] && !same01 && mshr_hit1[ID_W]) ? entry_bit(mshr_hit1[ID_W-1:0]) : {N{1'b0}};
-  wire [N-1:0] joins = (side_mw && mshr_hits[ID_W]) ? entry_bit(mshr_hits[ID_W-1:0]) : {N{1'b0}};
+  wire [N-1:0] joins = (side_mw_go && mshr_hits[ID_W]) ? entry_bit(mshr_hits[ID_W-1:0]) : {N{1'b0}};
   wire [N-1:0] mark_join = mark_reg & (join0 | join1 | joins);
   wire [N-1:0] mark_set = pfq_alloc ? entry_bit(slots) : {N{1'b0}};
 
@@ -630,6 +683,28 @@ module lvl_miss_mshr #(
     end
   end
 
+  // An eviction waits while an MSHR or a fill holds its way, because the
+  // fill of an upgrade writes that way again.
+  reg evict_held;
+  integer x;
+
+  always @* begin
+    evict_held = 1'b0;
+    for (x = 0; x < N; x = x + 1) begin
+      if (valid_reg[x] && (phase_reg[x*2+:2] != PHASE_VICTIM) && (line_reg[x*LINE_W+:SET_W] == evq_set) &&
+          (way_reg[x*WAY_W+:WAY_W] == evq_way)) begin
+        evict_held = 1'b1;
+      end
+    end
+    for (x = 0; x < 2; x = x + 1) begin
+      if (fcam_valid[x] && (fcam_line[x*LINE_W+:SET_W] == evq_set) && (fcam_way[x*WAY_W+:WAY_W] == evq_way)) begin
+        evict_held = 1'b1;
+      end
+    end
+  end
+
+  assign evq_held = evict_held;
+
   // RESPONSES
   reg [1:0] mr_status_reg[0:1];
   reg [ID_W-1:0] mr_id_reg[0:1];
@@ -643,7 +718,7 @@ module lvl_miss_mshr #(
 
   // The MSHR goes to the waiting load in the same cycle, so the load queue
   // can offer its next waiting load one cycle later.
-  assign mg_valid = side_mw && (attachs || allocs);
+  assign mg_valid = side_mw_go && (attachs || allocs);
   assign mg_lq_id = v1_lq_id;
   assign mg_mshr_id = ids;
 

@@ -3,7 +3,8 @@
 
 module lvl_miss_pipe #(
     parameter MSHR_ENTRIES = 16,
-    parameter LOCKS = 6
+    parameter LOCKS = 6,
+    parameter KEEP_SLOTS = `LVL_KEEP_SLOTS
 ) (
     input clk,
     input rst,
@@ -42,6 +43,19 @@ module lvl_miss_pipe #(
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
     input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
     input  [          `LVL_PLRU_W-1:0] t3r_plru,
+    input  [            `LVL_WAYS-1:0] t3r_bad,
+
+    // TAG REPAIR REQUEST AND END
+    output                  v1_bad,
+    output [`LVL_SET_W-1:0] mtr_set,
+    output [ `LVL_WAYS-1:0] mtr_ways,
+    input                   repair_end,
+
+    // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
+    input [            KEEP_SLOTS-1:0] keep_valid,
+    input [ KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [ KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [        `LVL_WAY_SLOTS-1:0] way_disable,
 
     // WAYS HELD ELSEWHERE
     input [                  1:0] fcam_valid,
@@ -135,9 +149,19 @@ module lvl_miss_pipe #(
   reg                        pending_late;
   integer                    p;
 
+  // BLOCKED SET
+  // A set whose lookup met bad tag parity is not looked up again for an
+  // entry or the waiting load until a repair ends. One set is kept, and a
+  // second one only costs its requesters another lookup.
+  reg blocked_valid_reg;
+  reg [SET_W-1:0] blocked_set_reg;
+
+  wire mw_go = mw_valid && !(blocked_valid_reg && (mw_line[SET_W-1:0] == blocked_set_reg));
+
   always @* begin
     for (p = 0; p < N; p = p + 1) begin
-      pending_vec[p] = mshr_valid[p] && (mshr_phase[p*2+:2] == PHASE_VICTIM);
+      pending_vec[p] = mshr_valid[p] && (mshr_phase[p*2+:2] == PHASE_VICTIM) &&
+                       !(blocked_valid_reg && (mshr_line[p*LINE_W+:SET_W] == blocked_set_reg));
     end
     pending_vec  = pending_vec & ~v1_onehot;
     pending_late = |(pending_vec & pend_after_reg);
@@ -152,13 +176,13 @@ module lvl_miss_pipe #(
   // The oldest waiting load and the entries that still need a victim take
   // turns at the tag port. The ownership prefetch comes next and a prefetch
   // request last, and both yield to the drain there.
-  wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
-  wire v0_pf = !(|pending_vec) && !mw_valid && pf_pend && !(v1_valid_reg && v1_pf_reg);
-  wire v0_pfq = !(|pending_vec) && !mw_valid && !pf_pend && pfq_valid;
-  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf || v0_pfq;
+  wire v0_pending = (|pending_vec) && (!mw_go || !v0_turn_reg);
+  wire v0_pf = !(|pending_vec) && !mw_go && pf_pend && !(v1_valid_reg && v1_pf_reg);
+  wire v0_pfq = !(|pending_vec) && !mw_go && !pf_pend && pfq_valid;
+  assign t3m_valid = (|pending_vec) || mw_go || v0_pf || v0_pfq;
   assign t3m_pf = v0_pf || v0_pfq;
   assign t3m_set   = v0_pending ? mshr_line[pending_id*LINE_W+:SET_W] :
-                     mw_valid ? mw_line[SET_W-1:0] :
+                     mw_go ? mw_line[SET_W-1:0] :
                      v0_pfq ? pfq_line[SET_W-1:0] : pf_line[SET_W-1:0];
   assign pfq_ready = v0_pfq && t3m_gnt;
 
@@ -179,12 +203,18 @@ module lvl_miss_pipe #(
     if (rst) begin
       v1_valid_reg   <= 1'b0;
       v1_pfq_reg     <= 1'b0;
+      blocked_valid_reg <= 1'b0;
       v0_turn_reg    <= 1'b0;
       pend_after_reg <= {N{1'b0}};
     end else begin
       v1_valid_reg <= t3m_valid && t3m_gnt;
       v1_pfq_reg   <= pfq_ready;
-      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
+      if (v1_bad) begin
+        blocked_valid_reg <= 1'b1;
+      end else if (repair_end) begin
+        blocked_valid_reg <= 1'b0;
+      end
+      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_go) begin
         v0_turn_reg <= !v0_turn_reg;
       end
       if (t3m_valid && t3m_gnt && v0_pending) begin
@@ -196,6 +226,9 @@ module lvl_miss_pipe #(
   end
 
   always @(posedge clk) begin
+    if (v1_bad) begin
+      blocked_set_reg <= v1_set;
+    end
     if (t3m_valid && t3m_gnt) begin
       v1_id_reg <= pending_id;
       v1_mw_reg <= !v0_pending;
@@ -233,7 +266,8 @@ module lvl_miss_pipe #(
 
   lvl_miss_victim #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .LOCKS       (LOCKS)
+      .LOCKS       (LOCKS),
+      .KEEP_SLOTS  (KEEP_SLOTS)
   ) u_victim (
       .set_index    (v1_set),
       .set_tags     (t3r_tags),
@@ -257,6 +291,10 @@ module lvl_miss_pipe #(
       .prb_way_valid(prb_way_valid),
       .prb_way_set  (prb_way_set),
       .prb_way      (prb_way),
+      .keep_valid   (keep_valid),
+      .keep_set     (keep_set),
+      .keep_way     (keep_way),
+      .way_disable  (way_disable),
       .found        (v1_found),
       .way          (v1_way),
       .way_state    (v1_way_state)
@@ -282,9 +320,15 @@ module lvl_miss_pipe #(
   wire v1_hit = |v1_match;
   wire v1_dirty = (v1_way_state == `LVL_MESI_M);
   assign pf_owned = v1_hit && ((hit_state == `LVL_MESI_E) || (hit_state == `LVL_MESI_M));
-  assign v1_done = v1_entry && ((v1_hit && (!v1_getm || (hit_state != `LVL_MESI_S))) || v1_in_wb);
-  assign v1_upgrade = v1_entry && !v1_done && v1_hit && !load_takes;
-  assign v1_victim_ok = !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
+  // A lookup that meets bad parity in a valid way of its set neither ends,
+  // upgrades nor takes a victim there, because a flipped tag can name any
+  // line and is the writeback address of a dirty victim.
+  assign v1_bad = v1_valid_reg && (|t3r_bad);
+  assign mtr_set = v1_set;
+  assign mtr_ways = t3r_bad;
+  assign v1_done = v1_entry && !v1_bad && ((v1_hit && (!v1_getm || (hit_state != `LVL_MESI_S))) || v1_in_wb);
+  assign v1_upgrade = v1_entry && !v1_bad && !v1_done && v1_hit && !load_takes;
+  assign v1_victim_ok = !v1_bad && !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
   assign v1_takes = v1_entry && !v1_done && v1_victim_ok;
 
   assign v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg && !v1_pfq_reg;
@@ -352,6 +396,6 @@ module lvl_miss_pipe #(
   // enough to be kept off it too.
   assign pfq_want = v1_pfq_reg && !pfq_reserve_low && !pfq_waiter && !pfq_wb_low && !pfq_mmio && !pfq_cancelled;
   assign v1_pfq   = v1_pfq_reg;
-  assign pfq_fit  = !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved && !pfq_credit_low;
+  assign pfq_fit  = !v1_bad && !pfq_present && !pfq_no_victim && !pfq_dirty && !pfq_reserved && !pfq_credit_low;
 
 endmodule

@@ -19,6 +19,24 @@ module lvl_miss_probe #(
     input                              t3p_gnt,
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
     input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
+    input  [            `LVL_WAYS-1:0] t3r_bad,
+
+    // TAG REPAIR REQUEST AND END
+    output                  mtr_valid,
+    output [`LVL_SET_W-1:0] mtr_set,
+    output [ `LVL_WAYS-1:0] mtr_ways,
+    input                   repair_end,
+
+    // LINE EVICTION
+    input                    evq_valid,
+    input                    evq_drop,
+    input  [ `LVL_SET_W-1:0] evq_set,
+    input  [ `LVL_WAY_W-1:0] evq_way,
+    input  [`LVL_LINE_W-1:0] evq_line,
+    input                    evq_held,
+    output                   evq_ready,
+    input                    wb_free_valid,
+    output                   ewb_valid,
 
     // LOCKED LINES
     input [            LOCKS-1:0] lk_valid,
@@ -35,6 +53,7 @@ module lvl_miss_probe #(
 
     // DATA READ
     output                  prd_valid,
+    output                  prd_request,
     output [`LVL_SET_W-1:0] prd_set,
     output [`LVL_WAY_W-1:0] prd_way,
     input                   prd_ready,
@@ -119,9 +138,19 @@ module lvl_miss_probe #(
   reg [      LINE_W-1:0] ack_line_reg;
   reg [       WAY_W-1:0] ack_way_reg;
 
-  assign t3p_valid = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
-                     !head_wb_wait && !prd_busy;
-  assign t3p_set = head_line[SET_W-1:0];
+  // A probe that met bad tag parity waits for the end of a repair, and the
+  // probes behind it wait in order. An eviction goes ahead of the probes,
+  // because a clean recovery holds the line lock that a probe of its line
+  // waits for.
+  reg wait_repair_reg;
+  reg p1_evict_reg;
+
+  wire evict_p0 = evq_valid && !p1_valid_reg;
+  wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
+                  !head_wb_wait && !prd_busy && !wait_repair_reg && !evq_valid;
+
+  assign t3p_valid = evict_p0 || probe_p0;
+  assign t3p_set = evq_valid ? evq_set : head_line[SET_W-1:0];
 
   // P1 LOOKUP
   reg [`LVL_WAYS-1:0] match;
@@ -167,21 +196,57 @@ module lvl_miss_probe #(
 
   wire hit = |match;
   wire change = !wb_take && hit && ((hit_state != `LVL_MESI_S) || (head_op == `LVL_PROBE_TO_I));
-  wire p1_done = p1_valid_reg && !p1_locked && !wb_wait && (!change || snq_room);
+  wire probe_p1 = p1_valid_reg && !p1_evict_reg;
+  wire tag_bad = |t3r_bad;
+  wire p1_done = probe_p1 && !tag_bad && !p1_locked && !wb_wait && (!change || snq_room);
   wire dirty = hit && (hit_state == `LVL_MESI_M);
 
+  // EVICTION AT P1
+  // The way is dropped to I whatever its tag says. A line in M leaves
+  // through a writeback entry with the address it was given, unless its tag
+  // was lost. Only a line in M waits for a lock, because the line of a clean
+  // recovery is locked by the group that asked for its eviction.
+  wire [`LVL_MESI_W-1:0] evict_state = t3r_state[evq_way*`LVL_MESI_W+:`LVL_MESI_W];
+  wire evict_idle = (evict_state == `LVL_MESI_I);
+  wire evict_wb = !evq_drop && (evict_state == `LVL_MESI_M);
+  reg evict_locked;
+
+  always @* begin
+    evict_locked = 1'b0;
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == evq_line)) begin
+        evict_locked = 1'b1;
+      end
+    end
+  end
+
+  wire evict_p1 = p1_valid_reg && p1_evict_reg;
+  wire evict_done = evict_p1 && (evict_idle ||
+      (!evq_held && snq_room && (!evict_wb || (wb_free_valid && !evict_locked))));
+  wire evict_change = evict_done && !evict_idle;
+
+  assign evq_ready = evict_done;
+  assign ewb_valid = evict_change && evict_wb;
+
   // STATE WRITE AND SNOOP
-  assign psw_valid = p1_done && change;
-  assign psw_set = head_line[SET_W-1:0];
-  assign psw_way = hit_way;
-  assign psw_state = ((head_op == `LVL_PROBE_TO_S) && (hit_state != `LVL_MESI_S)) ? `LVL_MESI_S : `LVL_MESI_I;
+  assign psw_valid = (p1_done && change) || evict_change;
+  assign psw_set = evict_p1 ? evq_set : head_line[SET_W-1:0];
+  assign psw_way = evict_p1 ? evq_way : hit_way;
+  assign psw_state = (!evict_p1 && (head_op == `LVL_PROBE_TO_S) && (hit_state != `LVL_MESI_S)) ?
+                     `LVL_MESI_S : `LVL_MESI_I;
   assign psnp_valid = psw_valid;
-  assign psnp_line = head_line;
+  assign psnp_line = evict_p1 ? evq_line : head_line;
   assign ptake_valid = p1_done && wb_take;
   assign ptake_id = wb_id;
   assign prd_valid = p1_done && !wb_take && dirty;
+  assign prd_request = (head_op == `LVL_PROBE_TO_S);
   assign prd_set = head_line[SET_W-1:0];
   assign prd_way = hit_way;
+
+  // TAG REPAIR REQUEST
+  assign mtr_valid = probe_p1 && tag_bad;
+  assign mtr_set = head_line[SET_W-1:0];
+  assign mtr_ways = t3r_bad;
 
   // BUFFER UPDATE
   reg [ DEPTH-1:0] next_valid;
@@ -217,12 +282,20 @@ module lvl_miss_probe #(
     if (rst) begin
       fifo_valid_reg    <= {DEPTH{1'b0}};
       p1_valid_reg      <= 1'b0;
+      p1_evict_reg      <= 1'b0;
+      wait_repair_reg   <= 1'b0;
       ack_valid_reg     <= 1'b0;
       ack_wait_read_reg <= 1'b0;
       prb_credit        <= 1'b0;
     end else begin
       fifo_valid_reg <= next_valid;
       p1_valid_reg   <= t3p_valid && t3p_gnt;
+      p1_evict_reg   <= evict_p0 && t3p_gnt;
+      if (mtr_valid) begin
+        wait_repair_reg <= 1'b1;
+      end else if (repair_end) begin
+        wait_repair_reg <= 1'b0;
+      end
       prb_credit     <= ack_sent;
       if (p1_done) begin
         ack_valid_reg     <= 1'b1;
@@ -266,7 +339,7 @@ module lvl_miss_probe #(
 
   // VICTIM EXCLUSION
   assign prb_set_valid = p1_valid_reg;
-  assign prb_set = head_line[SET_W-1:0];
+  assign prb_set = p1_evict_reg ? evq_set : head_line[SET_W-1:0];
   assign prb_way_valid = ack_valid_reg && ack_wait_read_reg;
   assign prb_way_set = ack_line_reg[SET_W-1:0];
   assign prb_way = ack_way_reg;

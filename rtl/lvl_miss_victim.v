@@ -3,7 +3,8 @@
 
 module lvl_miss_victim #(
     parameter MSHR_ENTRIES = 16,
-    parameter LOCKS = 6
+    parameter LOCKS = 6,
+    parameter KEEP_SLOTS = `LVL_KEEP_SLOTS
 ) (
     // SET AND ITS TAG READ
     input [           `LVL_SET_W-1:0] set_index,
@@ -30,6 +31,12 @@ module lvl_miss_victim #(
     input                                prb_way_valid,
     input [              `LVL_SET_W-1:0] prb_way_set,
     input [              `LVL_WAY_W-1:0] prb_way,
+
+    // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
+    input [                KEEP_SLOTS-1:0] keep_valid,
+    input [     KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [     KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [            `LVL_WAY_SLOTS-1:0] way_disable,
 
     // CHOICE
     output                   found,
@@ -131,6 +138,19 @@ module lvl_miss_victim #(
       prb_way
   );
 
+  // Disabled ways are invalid and would otherwise be chosen first.
+  reg [`LVL_WAYS-1:0] kept;
+  integer s;
+
+  always @* begin
+    kept = way_disable[set_index*`LVL_WAYS+:`LVL_WAYS];
+    for (s = 0; s < KEEP_SLOTS; s = s + 1) begin
+      if (keep_valid[s] && (keep_set[s*SET_W+:SET_W] == set_index)) begin
+        kept[keep_way[s*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
   // INVALID WAYS FIRST
   reg [`LVL_WAYS-1:0] invalid;
   integer w;
@@ -141,7 +161,7 @@ module lvl_miss_victim #(
     end
   end
 
-  wire [`LVL_WAYS-1:0] allowed = ~exclude;
+  wire [`LVL_WAYS-1:0] allowed = ~exclude & ~kept;
   wire [`LVL_WAYS-1:0] free_ways = allowed & invalid;
   wire [`LVL_WAYS-1:0] mask = (|free_ways) ? free_ways : allowed;
 

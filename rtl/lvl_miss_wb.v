@@ -22,6 +22,7 @@ module lvl_miss_wb (
 
     // PROBE PIPELINE
     input                     prd_valid,
+    input                     prd_request,
     input  [  `LVL_SET_W-1:0] prd_set,
     input  [  `LVL_WAY_W-1:0] prd_way,
     output                    prd_ready,
@@ -39,6 +40,7 @@ module lvl_miss_wb (
     input                     ram_rd_en,
     input  [             3:0] ram_rd_addr,
     output [ `LVL_BEAT_W-1:0] ram_rd_data,
+    output                    ram_rd_poison,
 
     // BANK READS
     output                   mrd_valid,
@@ -46,7 +48,18 @@ module lvl_miss_wb (
     output [ `LVL_SET_W-1:0] mrd_set,
     output [ `LVL_WAY_W-1:0] mrd_way,
     input                    mrd_gnt,
-    input  [`LVL_BEAT_W-1:0] mrr_data
+    input  [`LVL_BEAT_W-1:0] mrr_data,
+    input  [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] mrr_check,
+
+    // ERROR REPORT OF ONE BEAT
+    output reg [            `LVL_BEAT_HALVES-1:0] mde_valid,
+    output reg [            `LVL_BEAT_HALVES-1:0] mde_uncorrectable,
+    output reg [`LVL_BEAT_HALVES*`LVL_SYND_W-1:0] mde_syndrome,
+    output reg [                  `LVL_SET_W-1:0] mde_set,
+    output reg [                  `LVL_WAY_W-1:0] mde_way,
+    output reg                                    mde_part,
+    output reg [               `LVL_READER_W-1:0] mde_reader,
+    output reg                                    mde_request
 );
 
   localparam ENTRIES = `LVL_WB_ENTRIES;
@@ -95,13 +108,18 @@ module lvl_miss_wb (
   reg [SLOT_W-1:0] job_slot_reg;
   reg [ SET_W-1:0] job_set_reg;
   reg [ WAY_W-1:0] job_way_reg;
+  reg              job_request_reg;
   reg              prd_pend_reg;
+  reg              prd_request_reg;
   reg [ SET_W-1:0] prd_set_reg;
   reg [ WAY_W-1:0] prd_way_reg;
   reg              prd_ready_reg;
   reg [       1:0] rd_valid_reg;
   reg [       1:0] rd_part_reg;
   reg [SLOT_W-1:0] rd_slot_reg   [0:1];
+  reg [ SET_W-1:0] rd_set_reg    [0:1];
+  reg [ WAY_W-1:0] rd_way_reg    [0:1];
+  reg [       1:0] rd_request_reg;
 
   reg [  ID_W-1:0] victim_id;
   reg              victim_found;
@@ -154,6 +172,7 @@ module lvl_miss_wb (
 
   always @(posedge clk) begin
     if (prd_valid) begin
+      prd_request_reg <= prd_request;
       prd_set_reg <= prd_set;
       prd_way_reg <= prd_way;
     end
@@ -162,25 +181,91 @@ module lvl_miss_wb (
       job_slot_reg <= prd_pend_reg ? PROBE_SLOT : {1'b0, victim_id};
       job_set_reg  <= prd_pend_reg ? prd_set_reg : line_reg[victim_id*LINE_W+:SET_W];
       job_way_reg  <= prd_pend_reg ? prd_way_reg : way_reg[victim_id*WAY_W+:WAY_W];
+      job_request_reg <= prd_pend_reg && prd_request_reg;
     end else if (job_valid_reg && mrd_gnt) begin
       job_part_reg <= 1'b1;
     end
     rd_part_reg    <= {rd_part_reg[0], job_part_reg};
     rd_slot_reg[0] <= job_slot_reg;
     rd_slot_reg[1] <= rd_slot_reg[0];
+    rd_set_reg[0] <= job_set_reg;
+    rd_set_reg[1] <= rd_set_reg[0];
+    rd_way_reg[0] <= job_way_reg;
+    rd_way_reg[1] <= rd_way_reg[0];
+    rd_request_reg <= {rd_request_reg[0], job_request_reg};
   end
 
   assign prd_ready = prd_ready_reg;
   assign prd_busy = prd_pend_reg || (job_valid_reg && (job_slot_reg == PROBE_SLOT)) ||
                     (rd_valid_reg != 2'b00);
 
+  // READ DECODE
+  // Each half is written corrected into the buffer. A half that is
+  // uncorrectable or poisoned keeps its data as read and sets the poison bit
+  // of its beat, which is stored beside the beat.
+  localparam HALF_W = `LVL_HALF_W;
+  localparam SYND_W = `LVL_SYND_W;
+
+  wire [`LVL_BEAT_W-1:0] beat_data;
+  wire [`LVL_BEAT_HALVES-1:0] half_single;
+  wire [`LVL_BEAT_HALVES-1:0] half_uncorrectable;
+  wire [`LVL_BEAT_HALVES-1:0] half_poisoned;
+  wire [`LVL_BEAT_HALVES*SYND_W-1:0] half_syndrome;
+
+  genvar half;
+  generate
+    for (half = 0; half < `LVL_BEAT_HALVES; half = half + 1) begin : g_decode
+      wire [`LVL_CHECK_W-1:0] unused_check;
+      wire [HALF_W-1:0] corrected;
+      wire uncorrectable;
+
+      lvl_secded u_decode (
+          .s_data         (mrr_data[half*HALF_W+:HALF_W]),
+          .s_check        (mrr_check[half*`LVL_CHECK_W+:`LVL_CHECK_W]),
+          .s_poison       (1'b0),
+          .m_check        (unused_check),
+          .m_data         (corrected),
+          .m_single       (half_single[half]),
+          .m_uncorrectable(uncorrectable),
+          .m_poisoned     (half_poisoned[half]),
+          .m_syndrome     (half_syndrome[half*SYND_W+:SYND_W])
+      );
+
+      assign half_uncorrectable[half] = uncorrectable && !half_poisoned[half];
+      assign beat_data[half*HALF_W+:HALF_W] =
+          (uncorrectable || half_poisoned[half]) ? mrr_data[half*HALF_W+:HALF_W] : corrected;
+    end
+  endgenerate
+
+  wire beat_poison = |(half_uncorrectable | half_poisoned);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mde_valid <= {`LVL_BEAT_HALVES{1'b0}};
+    end else begin
+      mde_valid <= rd_valid_reg[1] ? (half_single | half_uncorrectable) : {`LVL_BEAT_HALVES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    mde_uncorrectable <= half_uncorrectable;
+    mde_syndrome      <= half_syndrome;
+    mde_set           <= rd_set_reg[1];
+    mde_way           <= rd_way_reg[1];
+    mde_part          <= rd_part_reg[1];
+    mde_reader        <= rd_slot_reg[1][SLOT_W-1] ? `LVL_READER_PROBE : `LVL_READER_VICTIM;
+    mde_request       <= rd_request_reg[1];
+  end
+
   // LINE DATA
   // Victim lines and the probe line are held in separate arrays, so each
   // array has a power-of-two depth.
+  localparam WORD_W = `LVL_BEAT_W + 1;  // {poison, beat}
+
   wire probe_write = rd_slot_reg[1][SLOT_W-1];
   wire probe_read = ram_rd_addr[3];
-  wire [`LVL_BEAT_W-1:0] victim_rd_data;
-  wire [`LVL_BEAT_W-1:0] probe_rd_data;
+  wire [WORD_W-1:0] victim_rd_data;
+  wire [WORD_W-1:0] probe_rd_data;
   reg probe_read_reg;
 
   always @(posedge clk) begin
@@ -191,13 +276,13 @@ module lvl_miss_wb (
 
   lvl_ram_2p #(
       .DEPTH (2 * ENTRIES),
-      .WIDTH (`LVL_BEAT_W),
+      .WIDTH (WORD_W),
       .ADDR_W(3)
   ) u_victim_ram (
       .clk    (clk),
       .wr_en  (rd_valid_reg[1] && !probe_write),
       .wr_addr({rd_slot_reg[1][ID_W-1:0], rd_part_reg[1]}),
-      .wr_data(mrr_data),
+      .wr_data({beat_poison, beat_data}),
       .rd_en  (ram_rd_en && !probe_read),
       .rd_addr(ram_rd_addr[2:0]),
       .rd_data(victim_rd_data)
@@ -205,19 +290,22 @@ module lvl_miss_wb (
 
   lvl_ram_2p #(
       .DEPTH (2),
-      .WIDTH (`LVL_BEAT_W),
+      .WIDTH (WORD_W),
       .ADDR_W(1)
   ) u_probe_ram (
       .clk    (clk),
       .wr_en  (rd_valid_reg[1] && probe_write),
       .wr_addr(rd_part_reg[1]),
-      .wr_data(mrr_data),
+      .wr_data({beat_poison, beat_data}),
       .rd_en  (ram_rd_en && probe_read),
       .rd_addr(ram_rd_addr[0]),
       .rd_data(probe_rd_data)
   );
 
-  assign ram_rd_data = probe_read_reg ? probe_rd_data : victim_rd_data;
+  wire [WORD_W-1:0] ram_rd_word = probe_read_reg ? probe_rd_data : victim_rd_data;
+
+  assign ram_rd_data = ram_rd_word[`LVL_BEAT_W-1:0];
+  assign ram_rd_poison = ram_rd_word[`LVL_BEAT_W];
 
   // ENTRY STATE
   wire victim_read_done = rd_valid_reg[1] && rd_part_reg[1] && !rd_slot_reg[1][SLOT_W-1];

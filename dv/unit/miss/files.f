@@ -8,6 +8,7 @@ rtl/lvl_dcache_tags.v
 rtl/lvl_dcache_data.v
 rtl/lvl_dcache_state.v
 rtl/lvl_dcache.v
+rtl/lvl_secded.v
 rtl/lvl_miss_victim.v
 rtl/lvl_miss_cam.v
 rtl/lvl_miss_mshr.v

@@ -133,6 +133,18 @@ module tb_miss;
   logic [`LVL_WAY_W-1:0] mrd_way;
   logic mrd_gnt;
   logic [`LVL_BEAT_W-1:0] mrr_data;
+  logic [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] mrr_check;
+  logic [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] fbw_check;
+  logic l2req_poison;
+  logic [`LVL_BEAT_HALVES-1:0] mde_valid;
+  logic mtr_valid;
+  logic fil_repair;
+  logic [`LVL_TAG_WORD_W-1:0] fil_flip;
+  logic [`LVL_TAG_COPIES-1:0] fil_flip_copies;
+  logic fil_parity;
+  logic inj_taken;
+  logic evq_ready;
+  logic rtw_ready;
   logic vic_valid;
   logic [`LVL_SET_W-1:0] vic_set;
   logic [`LVL_WAY_W-1:0] vic_way;
@@ -500,7 +512,7 @@ module tb_miss;
       .m_psw_state    (psw_state),
       .s_ldt_bad      ('0),
       .s_t3r_bad      ('0),
-      .s_mrr_check    ('0),
+      .s_mrr_check    (mrr_check),
       .s_rtw_valid    ('0),
       .s_rtw_set      ('0),
       .s_rtw_way      ('0),
@@ -522,13 +534,13 @@ module tb_miss;
       .s_inj_mask     ('0),
       .m_mr_tag_bad   (),
       .m_own_tag_bad  (),
-      .m_l2req_poison (),
-      .m_fbw_check    (),
-      .m_fil_repair   (),
-      .m_fil_parity   (),
-      .m_fil_flip     (),
-      .m_fil_flip_copies(),
-      .m_mde_valid    (),
+      .m_l2req_poison (l2req_poison),
+      .m_fbw_check    (fbw_check),
+      .m_fil_repair   (fil_repair),
+      .m_fil_parity   (fil_parity),
+      .m_fil_flip     (fil_flip),
+      .m_fil_flip_copies(fil_flip_copies),
+      .m_mde_valid    (mde_valid),
       .m_mde_uncorrectable(),
       .m_mde_syndrome (),
       .m_mde_set      (),
@@ -536,14 +548,14 @@ module tb_miss;
       .m_mde_part     (),
       .m_mde_reader   (),
       .m_mde_request  (),
-      .m_mtr_valid    (),
+      .m_mtr_valid    (mtr_valid),
       .m_mtr_set      (),
       .m_mtr_ways     (),
       .m_mtr_reader   (),
-      .m_rtw_ready    (),
+      .m_rtw_ready    (rtw_ready),
       .m_rtw_dropped  (),
-      .m_evq_ready    (),
-      .m_inj_taken    ()
+      .m_evq_ready    (evq_ready),
+      .m_inj_taken    (inj_taken)
   );
 
   // ==========================================================================
@@ -1530,6 +1542,63 @@ module tb_miss;
   // ==========================================================================
   // WHITE-BOX CHECKS
   // ==========================================================================
+  // DATA CODE
+  // The arrays of this testbench hold no check bits. A read returns the code
+  // of the data it read, made by a codec of the testbench's own, so the miss
+  // unit's decoders see clean halves. The same codec gives the code that
+  // every fill half must carry. The code itself is checked by the codec's
+  // own checker and proof.
+  logic [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] fbw_expect;
+
+  for (genvar h = 0; h < `LVL_BEAT_HALVES; h++) begin : g_code
+    lvl_secded u_read_code (
+        .s_data         (mrr_data[h*32+:32]),
+        .s_check        ('0),
+        .s_poison       (1'b0),
+        .m_check        (mrr_check[h*`LVL_CHECK_W+:`LVL_CHECK_W]),
+        .m_data         (),
+        .m_single       (),
+        .m_uncorrectable(),
+        .m_poisoned     (),
+        .m_syndrome     ()
+    );
+    lvl_secded u_fill_code (
+        .s_data         (fbw_data[h*32+:32]),
+        .s_check        ('0),
+        .s_poison       (1'b0),
+        .m_check        (fbw_expect[h*`LVL_CHECK_W+:`LVL_CHECK_W]),
+        .m_data         (),
+        .m_single       (),
+        .m_uncorrectable(),
+        .m_poisoned     (),
+        .m_syndrome     ()
+    );
+  end
+
+  logic fbw_valid_q;
+
+  always @(posedge clk) begin
+    fbw_valid_q <= !rst && fbw_valid;
+  end
+
+  // With no error and no injection, every fill half carries the code of its
+  // data, every tag its parity, and no error output moves.
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (fbw_valid_q) begin
+        for (int h = 0; h < `LVL_BEAT_HALVES; h++)
+          if (fbw_check[h*`LVL_CHECK_W+:`LVL_CHECK_W] != fbw_expect[h*`LVL_CHECK_W+:`LVL_CHECK_W])
+            fail($sformatf("fill half %0d of set %0d written with check bits %h", h, fbw_set,
+                           fbw_check[h*`LVL_CHECK_W+:`LVL_CHECK_W]));
+      end
+      if (fil_valid && (fil_parity != ^fil_tag)) fail("fill tag written with a wrong parity bit");
+      if (fil_valid && ((fil_flip != '0) || (fil_flip_copies != '0))) fail("tag flipped with no injection");
+      if (fil_repair || rtw_ready || evq_ready || inj_taken) fail("repair, eviction or injection with none asked");
+      if (l2req_valid && l2req_poison) fail("beat sent with poison and no error");
+      if ((mde_valid != '0) || mtr_valid) fail("error reported with no error");
+    end
+  end
+
   // Every line the L1D holds E or M must be recorded by the L2 as owned, and
   // every eviction and probe change must reach snoop slot 0.
   logic [`LVL_TAG_W-1:0] shadow_tag[NSETS][`LVL_WAYS];
