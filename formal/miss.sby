@@ -14,7 +14,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_cam.v lvl_miss_mshr.v lvl_miss_pipe.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_ram_2p_free.sv
+read_slang -I. --top lvl_miss_formal lvl_miss_formal.sv lvl_miss.v lvl_miss_chan.v lvl_miss_event.v lvl_miss_fill.v lvl_miss_cam.v lvl_miss_mshr.v lvl_miss_pipe.v lvl_miss_probe.v lvl_miss_victim.v lvl_miss_wb.v lvl_secded.v lvl_ram_2p_free.sv
 prep -top lvl_miss_formal
 select -assert-none t:$dlatch t:$adlatch
 flatten
@@ -37,5 +37,6 @@ setundef -anyseq
 ../rtl/lvl_miss_probe.v
 ../rtl/lvl_miss_victim.v
 ../rtl/lvl_miss_wb.v
+../rtl/lvl_secded.v
 lvl_ram_2p_free.sv
 lvl_miss_formal.sv

@@ -374,8 +374,8 @@ module lvl_miss #(
   always @(posedge clk) begin
     if (m_evq_ready) begin
       hold_wb_id_reg <= wb_free_id;
-      hold_set_reg <= s_evq_set;
-      hold_way_reg <= s_evq_way;
+      hold_set_reg   <= s_evq_set;
+      hold_way_reg   <= s_evq_way;
     end
   end
 
@@ -389,8 +389,8 @@ module lvl_miss #(
   wire mshr_wb_free_valid = wb_free_valid && !evict_wba_valid;
 
   assign wba_valid = mshr_wba_valid || evict_wba_valid;
-  assign wba_line = evict_wba_valid ? s_evq_line : mshr_wba_line;
-  assign wba_way = evict_wba_valid ? s_evq_way : mshr_wba_way;
+  assign wba_line  = evict_wba_valid ? s_evq_line : mshr_wba_line;
+  assign wba_way   = evict_wba_valid ? s_evq_way : mshr_wba_way;
 
   // TAG REPAIR REQUESTS
   // The probe pipe's request goes first, as in the repair queue's order. A
@@ -609,44 +609,44 @@ module lvl_miss #(
 
   // WRITEBACK BUFFER
   lvl_miss_wb u_wb (
-      .clk            (clk),
-      .rst            (rst),
-      .wba_valid      (wba_valid),
-      .wba_line       (wba_line),
-      .wba_way        (wba_way),
-      .wb_free_valid  (wb_free_valid),
-      .wb_free_id     (wb_free_id),
-      .wb_state       (wb_state),
-      .wb_probed      (wb_probed),
-      .wb_busy        (wb_busy),
-      .wb_reading     (wb_reading),
-      .wb_line        (wb_line),
-      .wb_freed       (wb_freed),
-      .prd_valid      (prd_valid),
-      .prd_request    (prd_request),
-      .prd_set        (prd_set),
-      .prd_way        (prd_way),
-      .prd_ready      (prd_ready),
-      .prd_busy       (prd_busy),
-      .ptake_valid    (ptake_valid),
-      .ptake_id       (ptake_id),
-      .pfree_valid    (pfree_valid),
-      .pfree_id       (pfree_id),
-      .putm_sent_valid(putm_sent_valid),
-      .putm_sent_id   (putm_sent_id),
-      .rsp_put_ack    (rsp_put_ack),
-      .rsp_id         (s_l2rsp_id[`LVL_WB_ID_W-1:0]),
-      .ram_rd_en      (ram_rd_en),
-      .ram_rd_addr    (ram_rd_addr),
-      .ram_rd_data    (ram_rd_data),
-      .ram_rd_poison  (ram_rd_poison),
-      .mrd_valid      (m_mrd_valid),
-      .mrd_part       (m_mrd_part),
-      .mrd_set        (m_mrd_set),
-      .mrd_way        (m_mrd_way),
-      .mrd_gnt        (s_mrd_gnt),
-      .mrr_data       (s_mrr_data),
-      .mrr_check      (s_mrr_check),
+      .clk              (clk),
+      .rst              (rst),
+      .wba_valid        (wba_valid),
+      .wba_line         (wba_line),
+      .wba_way          (wba_way),
+      .wb_free_valid    (wb_free_valid),
+      .wb_free_id       (wb_free_id),
+      .wb_state         (wb_state),
+      .wb_probed        (wb_probed),
+      .wb_busy          (wb_busy),
+      .wb_reading       (wb_reading),
+      .wb_line          (wb_line),
+      .wb_freed         (wb_freed),
+      .prd_valid        (prd_valid),
+      .prd_request      (prd_request),
+      .prd_set          (prd_set),
+      .prd_way          (prd_way),
+      .prd_ready        (prd_ready),
+      .prd_busy         (prd_busy),
+      .ptake_valid      (ptake_valid),
+      .ptake_id         (ptake_id),
+      .pfree_valid      (pfree_valid),
+      .pfree_id         (pfree_id),
+      .putm_sent_valid  (putm_sent_valid),
+      .putm_sent_id     (putm_sent_id),
+      .rsp_put_ack      (rsp_put_ack),
+      .rsp_id           (s_l2rsp_id[`LVL_WB_ID_W-1:0]),
+      .ram_rd_en        (ram_rd_en),
+      .ram_rd_addr      (ram_rd_addr),
+      .ram_rd_data      (ram_rd_data),
+      .ram_rd_poison    (ram_rd_poison),
+      .mrd_valid        (m_mrd_valid),
+      .mrd_part         (m_mrd_part),
+      .mrd_set          (m_mrd_set),
+      .mrd_way          (m_mrd_way),
+      .mrd_gnt          (s_mrd_gnt),
+      .mrr_data         (s_mrr_data),
+      .mrr_check        (s_mrr_check),
       .mde_valid        (m_mde_valid),
       .mde_uncorrectable(m_mde_uncorrectable),
       .mde_syndrome     (m_mde_syndrome),

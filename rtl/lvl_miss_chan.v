@@ -244,7 +244,7 @@ module lvl_miss_chan #(
     end
   end
 
-  assign m_l2req_data = data_from_ram_reg ? ram_rd_data : {{(`LVL_BEAT_W - `LVL_XLEN) {1'b0}}, ucw_data_reg};
+  assign m_l2req_data   = data_from_ram_reg ? ram_rd_data : {{(`LVL_BEAT_W - `LVL_XLEN) {1'b0}}, ucw_data_reg};
   assign m_l2req_poison = data_from_ram_reg && ram_rd_poison;
 
   // CREDIT COUNT

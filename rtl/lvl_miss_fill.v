@@ -37,23 +37,23 @@ module lvl_miss_fill #(
     output [PROTECT*`LVL_WAY_W-1:0] prot_way,
 
     // BANK WRITES
-    output                   fbw_valid,
-    output                   fbw_part,
-    output [ `LVL_SET_W-1:0] fbw_set,
-    output [ `LVL_WAY_W-1:0] fbw_way,
-    output [`LVL_BEAT_W-1:0] fbw_data,
+    output                                     fbw_valid,
+    output                                     fbw_part,
+    output [                   `LVL_SET_W-1:0] fbw_set,
+    output [                   `LVL_WAY_W-1:0] fbw_way,
+    output [                  `LVL_BEAT_W-1:0] fbw_data,
     output [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] fbw_check,
 
     // TAG AND STATE INSTALL
-    output                   fil_valid,
-    output                   fil_tag_we,
-    output [ `LVL_SET_W-1:0] fil_set,
-    output [ `LVL_WAY_W-1:0] fil_way,
-    output [ `LVL_TAG_W-1:0] fil_tag,
-    output [`LVL_MESI_W-1:0] fil_state,
-    output                   fil_pf,
-    output                   fil_repair,
-    output                   fil_parity,
+    output                       fil_valid,
+    output                       fil_tag_we,
+    output [     `LVL_SET_W-1:0] fil_set,
+    output [     `LVL_WAY_W-1:0] fil_way,
+    output [     `LVL_TAG_W-1:0] fil_tag,
+    output [    `LVL_MESI_W-1:0] fil_state,
+    output                       fil_pf,
+    output                       fil_repair,
+    output                       fil_parity,
     output [`LVL_TAG_WORD_W-1:0] fil_flip,
     output [`LVL_TAG_COPIES-1:0] fil_flip_copies,
 
@@ -114,7 +114,7 @@ module lvl_miss_fill #(
     end
   end
 
-  wire                   err_any = rsp_error || (rsp_beat && beat0_err_reg);
+  wire                          err_any = rsp_error || (rsp_beat && beat0_err_reg);
 
   // PREFETCH MARK
   // An error on a marked MSHR is reported as a plain fill, which installs
@@ -122,46 +122,46 @@ module lvl_miss_fill #(
   // here, so it is woken without the fault, replays and takes its own miss.
   // The mark is read again in F1 for the prefetched bit, so such a load
   // keeps the line from counting as prefetched a second time.
-  wire                   grant_pf = |(mshr_pf & entry_bit(rsp_id));
-  wire                   err_report = err_any && !grant_pf;
+  wire                          grant_pf = |(mshr_pf & entry_bit(rsp_id));
+  wire                          err_report = err_any && !grant_pf;
 
   // STAGE F1
-  reg                    f1_valid_reg;
-  reg                    f1_last_reg;
-  reg                    f1_err_reg;
-  reg                    f1_err_any_reg;
-  reg                    f1_unique_reg;
-  reg                    f1_upgrade_reg;
-  reg  [       ID_W-1:0] f1_id_reg;
-  reg  [     LINE_W-1:0] f1_line_reg;
-  reg  [      WAY_W-1:0] f1_way_reg;
-  reg  [`LVL_BEAT_W-1:0] f1_data_reg;
+  reg                           f1_valid_reg;
+  reg                           f1_last_reg;
+  reg                           f1_err_reg;
+  reg                           f1_err_any_reg;
+  reg                           f1_unique_reg;
+  reg                           f1_upgrade_reg;
+  reg  [              ID_W-1:0] f1_id_reg;
+  reg  [            LINE_W-1:0] f1_line_reg;
+  reg  [             WAY_W-1:0] f1_way_reg;
+  reg  [       `LVL_BEAT_W-1:0] f1_data_reg;
 
   // STAGE F2
-  reg                    f2_valid_reg;
-  reg                    f2_last_reg;
-  reg                    f2_err_any_reg;
-  reg                    f2_unique_reg;
-  reg                    f2_upgrade_reg;
-  reg  [       ID_W-1:0] f2_id_reg;
-  reg  [     LINE_W-1:0] f2_line_reg;
-  reg  [      WAY_W-1:0] f2_way_reg;
-  reg  [`LVL_BEAT_W-1:0] f2_data_reg;
-  reg  [     BEAT_CHECK_W-1:0] f2_check_reg;
-  reg                          f2_parity_reg;
-  reg  [`LVL_TAG_WORD_W-1:0] f2_flip_reg;
-  reg  [`LVL_TAG_COPIES-1:0] f2_copies_reg;
+  reg                           f2_valid_reg;
+  reg                           f2_last_reg;
+  reg                           f2_err_any_reg;
+  reg                           f2_unique_reg;
+  reg                           f2_upgrade_reg;
+  reg  [              ID_W-1:0] f2_id_reg;
+  reg  [            LINE_W-1:0] f2_line_reg;
+  reg  [             WAY_W-1:0] f2_way_reg;
+  reg  [       `LVL_BEAT_W-1:0] f2_data_reg;
+  reg  [      BEAT_CHECK_W-1:0] f2_check_reg;
+  reg                           f2_parity_reg;
+  reg  [   `LVL_TAG_WORD_W-1:0] f2_flip_reg;
+  reg  [   `LVL_TAG_COPIES-1:0] f2_copies_reg;
 
   // ERROR INJECTION
   // The flip is taken with the first beat of a Grant and applies to that
   // Grant's beats and install only, so its fields are held from then on.
-  reg                          inj_live_reg;
-  reg                          inj_tag_reg;
+  reg                           inj_live_reg;
+  reg                           inj_tag_reg;
   reg  [   `LVL_HALF_IDX_W-1:0] inj_half_reg;
   reg  [`LVL_INJECT_COPY_W-1:0] inj_copy_reg;
   reg  [   `LVL_TAG_WORD_W-1:0] inj_mask_reg;
 
-  wire first_beat = rsp_grant && !rsp_beat;
+  wire                          first_beat = rsp_grant && !rsp_beat;
   assign inj_taken = first_beat && inj_armed;
 
   always @(posedge clk) begin
@@ -182,10 +182,10 @@ module lvl_miss_fill #(
   end
 
   // FILL ENCODE
-  wire [     BEAT_CHECK_W-1:0] beat_check;
-  reg  [      `LVL_BEAT_W-1:0] beat_flip_data;
-  reg  [     BEAT_CHECK_W-1:0] beat_flip_check;
-  integer h;
+  wire    [BEAT_CHECK_W-1:0] beat_check;
+  reg     [ `LVL_BEAT_W-1:0] beat_flip_data;
+  reg     [BEAT_CHECK_W-1:0] beat_flip_check;
+  integer                    h;
 
   genvar half;
   generate
@@ -294,7 +294,7 @@ module lvl_miss_fill #(
   assign fbw_check = f2_check_reg;
 
   // INSTALL
-  wire install = f2_valid_reg && f2_last_reg;
+  wire                  install = f2_valid_reg && f2_last_reg;
 
   // TAG REPAIR WRITE
   // A repair is taken in a cycle whose next cycle has no fill tag write,
@@ -302,16 +302,16 @@ module lvl_miss_fill #(
   // way must still be valid, so every write by the miss unit to a way of the
   // repair queue is recorded, and the repair is dropped when its way was
   // written after its entry was queued.
-  reg                          rep_valid_reg;
-  reg                          rep_drop_reg;
-  reg [                 SET_W-1:0] rep_set_reg;
-  reg [                 WAY_W-1:0] rep_way_reg;
-  reg [            `LVL_TAG_W-1:0] rep_tag_reg;
-  reg                          rep_parity_reg;
-  reg [                  KEEP-1:0] keep_last_valid_reg;
-  reg [            KEEP*SET_W-1:0] keep_last_set_reg;
-  reg [            KEEP*WAY_W-1:0] keep_last_way_reg;
-  reg [                  KEEP-1:0] gone_reg;  // the kept way was written since it was queued
+  reg                   rep_valid_reg;
+  reg                   rep_drop_reg;
+  reg  [     SET_W-1:0] rep_set_reg;
+  reg  [     WAY_W-1:0] rep_way_reg;
+  reg  [`LVL_TAG_W-1:0] rep_tag_reg;
+  reg                   rep_parity_reg;
+  reg  [      KEEP-1:0] keep_last_valid_reg;
+  reg  [KEEP*SET_W-1:0] keep_last_set_reg;
+  reg  [KEEP*WAY_W-1:0] keep_last_way_reg;
+  reg  [      KEEP-1:0] gone_reg;  // the kept way was written since it was queued
 
   function written;
     input [SET_W-1:0] set;
@@ -333,21 +333,27 @@ module lvl_miss_fill #(
     end
   endfunction
 
-  reg [KEEP-1:0] keep_same;
-  reg [KEEP-1:0] gone_next;
-  reg            rtw_gone;
-  integer k2;
+  reg     [KEEP-1:0] keep_same;
+  reg     [KEEP-1:0] gone_next;
+  reg                rtw_gone;
+  integer            k2;
 
   always @* begin
-    rtw_gone = written(rtw_set, rtw_way, install, f2_line_reg[SET_W-1:0], f2_way_reg, inv_valid,
-                       inv_set, inv_way);
+    rtw_gone = written(rtw_set, rtw_way, install, f2_line_reg[SET_W-1:0], f2_way_reg, inv_valid, inv_set, inv_way);
     for (k2 = 0; k2 < KEEP; k2 = k2 + 1) begin
       keep_same[k2] = keep_valid[k2] && keep_last_valid_reg[k2] &&
                       (keep_set[k2*SET_W+:SET_W] == keep_last_set_reg[k2*SET_W+:SET_W]) &&
                       (keep_way[k2*WAY_W+:WAY_W] == keep_last_way_reg[k2*WAY_W+:WAY_W]);
-      gone_next[k2] = keep_valid[k2] && ((keep_same[k2] && gone_reg[k2]) ||
-                      written(keep_set[k2*SET_W+:SET_W], keep_way[k2*WAY_W+:WAY_W], install,
-                              f2_line_reg[SET_W-1:0], f2_way_reg, inv_valid, inv_set, inv_way));
+      gone_next[k2] = keep_valid[k2] && ((keep_same[k2] && gone_reg[k2]) || written(
+        keep_set[k2*SET_W+:SET_W],
+        keep_way[k2*WAY_W+:WAY_W],
+        install,
+        f2_line_reg[SET_W-1:0],
+        f2_way_reg,
+        inv_valid,
+        inv_set,
+        inv_way
+      ));
       if (keep_same[k2] && gone_reg[k2] && (keep_set[k2*SET_W+:SET_W] == rtw_set) &&
           (keep_way[k2*WAY_W+:WAY_W] == rtw_way)) begin
         rtw_gone = 1'b1;
@@ -385,8 +391,9 @@ module lvl_miss_fill #(
   // An invalidation in the write cycle itself leaves a repaired tag in an
   // invalid way, which is harmless, but the repair is reported as dropped.
   assign rtw_ready = rep_valid_reg;
-  assign rtw_dropped = rep_drop_reg ||
-      written(rep_set_reg, rep_way_reg, 1'b0, rep_set_reg, rep_way_reg, inv_valid, inv_set, inv_way);
+  assign rtw_dropped = rep_drop_reg || written(
+      rep_set_reg, rep_way_reg, 1'b0, rep_set_reg, rep_way_reg, inv_valid, inv_set, inv_way
+  );
 
   assign fil_valid = install || rep_write;
   assign fil_repair = rep_write;

@@ -10,16 +10,16 @@ module lvl_miss_mshr #(
     input rst,
 
     // LOAD MISSES, LS1
-    input  [                        1:0] mq_valid,
-    input  [          2*`LVL_LINE_W-1:0] mq_line,
-    input  [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] ldt_tags,
-    input  [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
-    input  [          2*`LVL_PLRU_W-1:0] ldt_plru,
-    input  [            2*`LVL_WAYS-1:0] ldt_skip,
-    input  [            2*`LVL_WAYS-1:0] ldt_bad,
-    output [                        3:0] mr_status,
-    output [       2*`LVL_MSHR_ID_W-1:0] mr_id,
-    output reg [                    1:0] mr_tag_bad,
+    input      [                        1:0] mq_valid,
+    input      [          2*`LVL_LINE_W-1:0] mq_line,
+    input      [ 2*`LVL_WAYS*`LVL_TAG_W-1:0] ldt_tags,
+    input      [2*`LVL_WAYS*`LVL_MESI_W-1:0] ldt_state,
+    input      [          2*`LVL_PLRU_W-1:0] ldt_plru,
+    input      [            2*`LVL_WAYS-1:0] ldt_skip,
+    input      [            2*`LVL_WAYS-1:0] ldt_bad,
+    output     [                        3:0] mr_status,
+    output     [       2*`LVL_MSHR_ID_W-1:0] mr_id,
+    output reg [                        1:0] mr_tag_bad,
 
     // OLDEST LOAD WAITING FOR AN MSHR
     input                       mw_valid,
@@ -72,10 +72,10 @@ module lvl_miss_mshr #(
     input                   repair_end,
 
     // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
-    input [            KEEP_SLOTS-1:0] keep_valid,
-    input [ KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
-    input [ KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
-    input [        `LVL_WAY_SLOTS-1:0] way_disable,
+    input [           KEEP_SLOTS-1:0] keep_valid,
+    input [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [       `LVL_WAY_SLOTS-1:0] way_disable,
 
     // WAY OF AN EVICTION HELD BY AN MSHR OR A FILL
     input  [`LVL_SET_W-1:0] evq_set,
@@ -451,7 +451,7 @@ module lvl_miss_mshr #(
       .mshr_line     (line_reg),
       .mshr_way      (way_reg),
       .mshr_getm     (getm_reg),
-      .mw_valid      (mw_valid),
+      .mw_request    (mw_valid),
       .mw_lq_id      (mw_lq_id),
       .mw_line       (mw_line),
       .pf_pend       (pf_pend_reg),
@@ -623,8 +623,7 @@ module lvl_miss_mshr #(
   // more load grants the loads are held off until it has one.
   wire own_full = side_own && !attachs && !wbs && !allocs;
   wire pend_done = side_pend && (attachs || wbs || allocs);
-  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} +
-                           {2'b00, side_mw_go && (attachs || allocs)};
+  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} + {2'b00, side_mw_go && (attachs || allocs)};
 
   always @(posedge clk) begin
     if (rst) begin

@@ -17,7 +17,7 @@ module lvl_miss_pipe #(
     input [            MSHR_ENTRIES-1:0] mshr_getm,
 
     // OLDEST WAITING LOAD AND OWNERSHIP PREFETCH
-    input                    mw_valid,
+    input                    mw_request,
     input [`LVL_LQ_ID_W-1:0] mw_lq_id,
     input [ `LVL_LINE_W-1:0] mw_line,
     input                    pf_pend,
@@ -52,10 +52,10 @@ module lvl_miss_pipe #(
     input                   repair_end,
 
     // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
-    input [            KEEP_SLOTS-1:0] keep_valid,
-    input [ KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
-    input [ KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
-    input [        `LVL_WAY_SLOTS-1:0] way_disable,
+    input [           KEEP_SLOTS-1:0] keep_valid,
+    input [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [       `LVL_WAY_SLOTS-1:0] way_disable,
 
     // WAYS HELD ELSEWHERE
     input [                  1:0] fcam_valid,
@@ -153,10 +153,10 @@ module lvl_miss_pipe #(
   // A set whose lookup met bad tag parity is not looked up again for an
   // entry or the waiting load until a repair ends. One set is kept, and a
   // second one only costs its requesters another lookup.
-  reg blocked_valid_reg;
-  reg [SET_W-1:0] blocked_set_reg;
+  reg                        blocked_valid_reg;
+  reg     [       SET_W-1:0] blocked_set_reg;
 
-  wire mw_go = mw_valid && !(blocked_valid_reg && (mw_line[SET_W-1:0] == blocked_set_reg));
+  wire                       mw_valid = mw_request && !(blocked_valid_reg && (mw_line[SET_W-1:0] == blocked_set_reg));
 
   always @* begin
     for (p = 0; p < N; p = p + 1) begin
@@ -176,13 +176,13 @@ module lvl_miss_pipe #(
   // The oldest waiting load and the entries that still need a victim take
   // turns at the tag port. The ownership prefetch comes next and a prefetch
   // request last, and both yield to the drain there.
-  wire v0_pending = (|pending_vec) && (!mw_go || !v0_turn_reg);
-  wire v0_pf = !(|pending_vec) && !mw_go && pf_pend && !(v1_valid_reg && v1_pf_reg);
-  wire v0_pfq = !(|pending_vec) && !mw_go && !pf_pend && pfq_valid;
-  assign t3m_valid = (|pending_vec) || mw_go || v0_pf || v0_pfq;
+  wire v0_pending = (|pending_vec) && (!mw_valid || !v0_turn_reg);
+  wire v0_pf = !(|pending_vec) && !mw_valid && pf_pend && !(v1_valid_reg && v1_pf_reg);
+  wire v0_pfq = !(|pending_vec) && !mw_valid && !pf_pend && pfq_valid;
+  assign t3m_valid = (|pending_vec) || mw_valid || v0_pf || v0_pfq;
   assign t3m_pf = v0_pf || v0_pfq;
   assign t3m_set   = v0_pending ? mshr_line[pending_id*LINE_W+:SET_W] :
-                     mw_go ? mw_line[SET_W-1:0] :
+                     mw_valid ? mw_line[SET_W-1:0] :
                      v0_pfq ? pfq_line[SET_W-1:0] : pf_line[SET_W-1:0];
   assign pfq_ready = v0_pfq && t3m_gnt;
 
@@ -201,11 +201,11 @@ module lvl_miss_pipe #(
 
   always @(posedge clk) begin
     if (rst) begin
-      v1_valid_reg   <= 1'b0;
-      v1_pfq_reg     <= 1'b0;
+      v1_valid_reg      <= 1'b0;
+      v1_pfq_reg        <= 1'b0;
       blocked_valid_reg <= 1'b0;
-      v0_turn_reg    <= 1'b0;
-      pend_after_reg <= {N{1'b0}};
+      v0_turn_reg       <= 1'b0;
+      pend_after_reg    <= {N{1'b0}};
     end else begin
       v1_valid_reg <= t3m_valid && t3m_gnt;
       v1_pfq_reg   <= pfq_ready;
@@ -214,7 +214,7 @@ module lvl_miss_pipe #(
       end else if (repair_end) begin
         blocked_valid_reg <= 1'b0;
       end
-      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_go) begin
+      if (t3m_valid && t3m_gnt && (|pending_vec) && mw_valid) begin
         v0_turn_reg <= !v0_turn_reg;
       end
       if (t3m_valid && t3m_gnt && v0_pending) begin
@@ -384,7 +384,7 @@ module lvl_miss_pipe #(
   wire pfq_dirty = v1_dirty;
   wire pfq_reserved = resv_way[v1_way];
   wire pfq_reserve_low = (free_count <= {1'b0, pfq_reserve});
-  wire pfq_waiter = mw_valid || own_pend;
+  wire pfq_waiter = mw_request || own_pend;
   wire pfq_wb_low = (wb_free_count < 3'd2);
   wire pfq_credit_low = ({1'b0, req_credit} < credit_need);
   wire pfq_mmio = v1_mmio_reg;

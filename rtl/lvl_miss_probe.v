@@ -129,14 +129,14 @@ module lvl_miss_probe #(
     end
   end
 
-  reg                    p1_valid_reg;
-  reg                    ack_valid_reg;
-  reg                    ack_has_data_reg;
-  reg                    ack_from_wb_reg;
-  reg                    ack_wait_read_reg;
+  reg p1_valid_reg;
+  reg ack_valid_reg;
+  reg ack_has_data_reg;
+  reg ack_from_wb_reg;
+  reg ack_wait_read_reg;
   reg [`LVL_WB_ID_W-1:0] ack_wb_id_reg;
-  reg [      LINE_W-1:0] ack_line_reg;
-  reg [       WAY_W-1:0] ack_way_reg;
+  reg [LINE_W-1:0] ack_line_reg;
+  reg [WAY_W-1:0] ack_way_reg;
 
   // A probe that met bad tag parity waits for the end of a repair, and the
   // probes behind it wait in order. An eviction goes ahead of the probes,
@@ -150,7 +150,7 @@ module lvl_miss_probe #(
                   !head_wb_wait && !prd_busy && !wait_repair_reg && !evq_valid;
 
   assign t3p_valid = evict_p0 || probe_p0;
-  assign t3p_set = evq_valid ? evq_set : head_line[SET_W-1:0];
+  assign t3p_set   = evq_valid ? evq_set : head_line[SET_W-1:0];
 
   // P1 LOOKUP
   reg [`LVL_WAYS-1:0] match;
@@ -296,7 +296,7 @@ module lvl_miss_probe #(
       end else if (repair_end) begin
         wait_repair_reg <= 1'b0;
       end
-      prb_credit     <= ack_sent;
+      prb_credit <= ack_sent;
       if (p1_done) begin
         ack_valid_reg     <= 1'b1;
         ack_wait_read_reg <= !wb_take && dirty;

@@ -33,10 +33,10 @@ module lvl_miss_victim #(
     input [              `LVL_WAY_W-1:0] prb_way,
 
     // WAYS UNDER REPAIR, BEING RETIRED OR DISABLED
-    input [                KEEP_SLOTS-1:0] keep_valid,
-    input [     KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
-    input [     KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
-    input [            `LVL_WAY_SLOTS-1:0] way_disable,
+    input [           KEEP_SLOTS-1:0] keep_valid,
+    input [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set,
+    input [KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
+    input [       `LVL_WAY_SLOTS-1:0] way_disable,
 
     // CHOICE
     output                   found,

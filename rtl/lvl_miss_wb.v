@@ -43,12 +43,12 @@ module lvl_miss_wb (
     output                    ram_rd_poison,
 
     // BANK READS
-    output                   mrd_valid,
-    output                   mrd_part,
-    output [ `LVL_SET_W-1:0] mrd_set,
-    output [ `LVL_WAY_W-1:0] mrd_way,
-    input                    mrd_gnt,
-    input  [`LVL_BEAT_W-1:0] mrr_data,
+    output                                     mrd_valid,
+    output                                     mrd_part,
+    output [                   `LVL_SET_W-1:0] mrd_set,
+    output [                   `LVL_WAY_W-1:0] mrd_way,
+    input                                      mrd_gnt,
+    input  [                  `LVL_BEAT_W-1:0] mrr_data,
     input  [`LVL_BEAT_HALVES*`LVL_CHECK_W-1:0] mrr_check,
 
     // ERROR REPORT OF ONE BEAT
@@ -116,9 +116,9 @@ module lvl_miss_wb (
   reg              prd_ready_reg;
   reg [       1:0] rd_valid_reg;
   reg [       1:0] rd_part_reg;
-  reg [SLOT_W-1:0] rd_slot_reg   [0:1];
-  reg [ SET_W-1:0] rd_set_reg    [0:1];
-  reg [ WAY_W-1:0] rd_way_reg    [0:1];
+  reg [SLOT_W-1:0] rd_slot_reg     [0:1];
+  reg [ SET_W-1:0] rd_set_reg      [0:1];
+  reg [ WAY_W-1:0] rd_way_reg      [0:1];
   reg [       1:0] rd_request_reg;
 
   reg [  ID_W-1:0] victim_id;
@@ -179,8 +179,8 @@ module lvl_miss_wb (
     if (start_probe || start_victim) begin
       job_part_reg <= 1'b0;
       job_slot_reg <= prd_pend_reg ? PROBE_SLOT : {1'b0, victim_id};
-      job_set_reg  <= prd_pend_reg ? prd_set_reg : line_reg[victim_id*LINE_W+:SET_W];
-      job_way_reg  <= prd_pend_reg ? prd_way_reg : way_reg[victim_id*WAY_W+:WAY_W];
+      job_set_reg <= prd_pend_reg ? prd_set_reg : line_reg[victim_id*LINE_W+:SET_W];
+      job_way_reg <= prd_pend_reg ? prd_way_reg : way_reg[victim_id*WAY_W+:WAY_W];
       job_request_reg <= prd_pend_reg && prd_request_reg;
     end else if (job_valid_reg && mrd_gnt) begin
       job_part_reg <= 1'b1;
@@ -196,8 +196,7 @@ module lvl_miss_wb (
   end
 
   assign prd_ready = prd_ready_reg;
-  assign prd_busy = prd_pend_reg || (job_valid_reg && (job_slot_reg == PROBE_SLOT)) ||
-                    (rd_valid_reg != 2'b00);
+  assign prd_busy  = prd_pend_reg || (job_valid_reg && (job_slot_reg == PROBE_SLOT)) || (rd_valid_reg != 2'b00);
 
   // READ DECODE
   // Each half is written corrected into the buffer. A half that is
@@ -304,7 +303,7 @@ module lvl_miss_wb (
 
   wire [WORD_W-1:0] ram_rd_word = probe_read_reg ? probe_rd_data : victim_rd_data;
 
-  assign ram_rd_data = ram_rd_word[`LVL_BEAT_W-1:0];
+  assign ram_rd_data   = ram_rd_word[`LVL_BEAT_W-1:0];
   assign ram_rd_poison = ram_rd_word[`LVL_BEAT_W];
 
   // ENTRY STATE

@@ -43,7 +43,39 @@ module lvl_miss_chk #(
     input logic                                   load_takes,
     input logic [                2*`LVL_WAYS-1:0] ldt_skip,
     input logic                                   first_pipe,
-    input logic [                 `LVL_WAY_W-1:0] load_way
+    input logic [                 `LVL_WAY_W-1:0] load_way,
+
+    // ERROR PROTECTION
+    input logic                                   m_l2req_poison,
+    input logic                                   s_rtw_valid,
+    input logic [                 `LVL_SET_W-1:0] s_rtw_set,
+    input logic [                 `LVL_WAY_W-1:0] s_rtw_way,
+    input logic [                 `LVL_TAG_W-1:0] s_rtw_tag,
+    input logic                                   m_rtw_ready,
+    input logic                                   s_evq_valid,
+    input logic                                   s_evq_drop,
+    input logic [                 `LVL_SET_W-1:0] s_evq_set,
+    input logic [                 `LVL_WAY_W-1:0] s_evq_way,
+    input logic [                `LVL_LINE_W-1:0] s_evq_line,
+    input logic                                   m_evq_ready,
+    input logic                                   fill_install,
+    input logic                                   repair_write,
+    input logic                                   first_beat,
+    input logic                                   m_inj_taken,
+    input logic                                   mshr_wba,
+    input logic                                   evict_wba,
+    input logic [                            1:0] load_alloc,
+    input logic [                            1:0] load_bad,
+    input logic                                   victim_valid,
+    input logic [                 `LVL_SET_W-1:0] victim_set,
+    input logic [                 `LVL_WAY_W-1:0] victim_way,
+    input logic [        `LVL_KEEP_SLOTS+1-1:0] keep_valid,
+    input logic [(`LVL_KEEP_SLOTS+1)*`LVL_SET_W-1:0] keep_set,
+    input logic [(`LVL_KEEP_SLOTS+1)*`LVL_WAY_W-1:0] keep_way,
+    input logic [             `LVL_WAY_SLOTS-1:0] way_disable,
+    input logic                                   v1_bad,
+    input logic                                   v1_takes,
+    input logic                                   v1_done
 );
 
   localparam int N = MSHR_ENTRIES;
@@ -258,6 +290,52 @@ module lvl_miss_chk #(
   a_snoop_queue_bound :
   assert property (snq_count <= 3'd6);
 
+  // TAG REPAIR WRITE
+  // The error unit holds a repair and an eviction unchanged until the miss
+  // unit takes them, and the miss unit answers only a request it holds.
+  a_rtw_held :
+  assert property (s_rtw_valid && !m_rtw_ready |=> s_rtw_valid && $stable({s_rtw_set, s_rtw_way, s_rtw_tag}));
+  a_rtw_ready_valid :
+  assert property (m_rtw_ready |-> s_rtw_valid);
+  a_repair_slot_free :
+  assert property (repair_write |-> !fill_install);
+
+  // EVICTION
+  a_evq_held :
+  assert property (s_evq_valid && !m_evq_ready |=>
+                   s_evq_valid && $stable({s_evq_drop, s_evq_set, s_evq_way, s_evq_line}));
+  a_evq_ready_valid :
+  assert property (m_evq_ready |-> s_evq_valid);
+  a_one_wb_allocation :
+  assert property (!(mshr_wba && evict_wba));
+
+  // POISON AND INJECTION
+  a_poison_on_data_beats :
+  assert property (m_l2req_poison |-> m_l2req_valid &&
+                   (m_l2req_op == `LVL_L2REQ_PUTM || m_l2req_op == `LVL_L2REQ_PROBE_ACK_DATA));
+  a_inject_first_beat :
+  assert property (m_inj_taken |-> first_beat);
+
+  // TAG PARITY
+  // No MSHR is taken by a load whose copy has bad parity, and a miss-pipe
+  // lookup that met bad parity neither ends its entry nor takes a victim.
+  a_no_alloc_on_bad_tag :
+  assert property ((load_alloc & load_bad) == 2'b00);
+  a_no_victim_on_bad_tag :
+  assert property (v1_bad |-> !v1_takes && !v1_done);
+
+  // VICTIM CHOICE
+  function automatic logic way_kept(logic [`LVL_SET_W-1:0] set, logic [`LVL_WAY_W-1:0] way);
+    way_kept = way_disable[{set, way}];
+    for (int i = 0; i <= `LVL_KEEP_SLOTS; i++) begin
+      if (keep_valid[i] && keep_set[i*`LVL_SET_W+:`LVL_SET_W] == set && keep_way[i*`LVL_WAY_W+:`LVL_WAY_W] == way)
+        way_kept = 1'b1;
+    end
+  endfunction
+
+  a_victim_not_kept :
+  assert property (victim_valid |-> !way_kept(victim_set, victim_way));
+
 endmodule
 
 bind lvl_miss lvl_miss_chk #(
@@ -294,7 +372,7 @@ bind lvl_miss lvl_miss_chk #(
     .fillw_valid    (gack_valid),
     .fillw_id       (gack_id),
     .gack_pend      (u_chan.gack_pend_reg),
-    .tag_write      (m_fil_valid),
+    .tag_write      (m_fil_valid && !m_fil_repair),
     .tag_write_id   (u_fill.f2_id_reg),
     .ack_credit     (u_chan.ack_credit_reg),
     .ucr_wait       (u_chan.ucr_wait_reg),
@@ -303,5 +381,35 @@ bind lvl_miss lvl_miss_chk #(
     .load_takes     (u_mshr.load_takes),
     .ldt_skip       (u_mshr.ldt_skip),
     .first_pipe     (u_mshr.first_pipe),
-    .load_way       (u_mshr.load_way)
+    .load_way       (u_mshr.load_way),
+    .m_l2req_poison (m_l2req_poison),
+    .s_rtw_valid    (s_rtw_valid),
+    .s_rtw_set      (s_rtw_set),
+    .s_rtw_way      (s_rtw_way),
+    .s_rtw_tag      (s_rtw_tag),
+    .m_rtw_ready    (m_rtw_ready),
+    .s_evq_valid    (s_evq_valid),
+    .s_evq_drop     (s_evq_drop),
+    .s_evq_set      (s_evq_set),
+    .s_evq_way      (s_evq_way),
+    .s_evq_line     (s_evq_line),
+    .m_evq_ready    (m_evq_ready),
+    .fill_install   (u_fill.install),
+    .repair_write   (m_fil_repair),
+    .first_beat     (u_fill.first_beat),
+    .m_inj_taken    (m_inj_taken),
+    .mshr_wba       (mshr_wba_valid),
+    .evict_wba      (evict_wba_valid),
+    .load_alloc     ({u_mshr.alloc1, u_mshr.alloc0}),
+    .load_bad       (u_mshr.mq_bad),
+    .victim_valid   (u_mshr.victim_valid),
+    .victim_set     (u_mshr.victim_set),
+    .victim_way     (u_mshr.victim_way),
+    .keep_valid     (keep_valid),
+    .keep_set       (keep_set),
+    .keep_way       (keep_way),
+    .way_disable    (s_way_disable),
+    .v1_bad         (u_mshr.v1_bad),
+    .v1_takes       (u_mshr.v1_takes),
+    .v1_done        (u_mshr.v1_done)
 );

@@ -26,7 +26,31 @@ module lvl_miss_cov #(
     input logic [               MSHR_ENTRIES-1:0] pf_join0,
     input logic [               MSHR_ENTRIES-1:0] pf_join1,
     input logic [               MSHR_ENTRIES-1:0] pf_join_wait,
-    input logic                                   pf_grant_error
+    input logic                                   pf_grant_error,
+
+    // ERROR PROTECTION
+    input logic [            `LVL_BEAT_HALVES-1:0] mde_valid,
+    input logic [            `LVL_BEAT_HALVES-1:0] mde_uncorrectable,
+    input logic [               `LVL_READER_W-1:0] mde_reader,
+    input logic                                    mde_request,
+    input logic                                    poison_beat,
+    input logic [                `LVL_L2REQ_W-1:0] poison_op,
+    input logic                                    poison_from_wb,
+    input logic                                    evict_done,
+    input logic [                             3:0] evict_kind,
+    input logic                                    evict_wait,
+    input logic                                    repair_ready,
+    input logic                                    repair_dropped,
+    input logic                                    repair_wait,
+    input logic                                    inj_taken,
+    input logic                                    inj_tag,
+    input logic [             `LVL_HALF_IDX_W-1:0] inj_half,
+    input logic [          `LVL_INJECT_COPY_W-1:0] inj_copy,
+    input logic                                    probe_tag_bad,
+    input logic                                    probe_waits,
+    input logic [                             3:0] v1_bad_kind,
+    input logic [                             1:0] load_bad,
+    input logic                                    victim_kept
 );
 
   localparam int LINE_W = `LVL_LINE_W;
@@ -88,6 +112,41 @@ module lvl_miss_cov #(
   c_pf_probe_marked: cover property (s_l2prb_valid && probe_marked);
   c_pf_grant_error: cover property (pf_grant_error);
 
+  // ERROR PROTECTION
+  // evict_kind holds an eviction's outcome (already I, silent, writeback,
+  // lost tag) and v1_bad_kind the miss-pipe lookup that met bad parity
+  // (entry, waiting load, ownership prefetch, prefetch request).
+  wire mde_probe = mde_reader == `LVL_READER_PROBE;
+  c_victim_corrected: cover property (!mde_probe && |(mde_valid & ~mde_uncorrectable));
+  c_victim_uncorrectable: cover property (!mde_probe && |(mde_valid & mde_uncorrectable));
+  c_probe_corrected: cover property (mde_probe && |(mde_valid & ~mde_uncorrectable));
+  c_probe_uncorrectable: cover property (mde_probe && |(mde_valid & mde_uncorrectable));
+  c_probe_to_s_scrub: cover property (mde_probe && mde_request && |(mde_valid & ~mde_uncorrectable));
+  c_probe_to_s_recovery: cover property (mde_probe && mde_request && |(mde_valid & mde_uncorrectable));
+  c_poison_putm: cover property (poison_beat && poison_op == `LVL_L2REQ_PUTM);
+  c_poison_probe_ack: cover property (poison_beat && poison_op == `LVL_L2REQ_PROBE_ACK_DATA && !poison_from_wb);
+  c_poison_probe_ack_wb: cover property (poison_beat && poison_op == `LVL_L2REQ_PROBE_ACK_DATA && poison_from_wb);
+  c_evict_idle: cover property (evict_done && evict_kind[0]);
+  c_evict_silent: cover property (evict_done && evict_kind[1]);
+  c_evict_writeback: cover property (evict_done && evict_kind[2]);
+  c_evict_lost_tag: cover property (evict_done && evict_kind[3]);
+  c_evict_wait: cover property (evict_wait);
+  c_repair_written: cover property (repair_ready && !repair_dropped);
+  c_repair_dropped: cover property (repair_ready && repair_dropped);
+  c_repair_fill_slot: cover property (repair_wait);
+  c_inject_beat0: cover property (inj_taken && !inj_tag && !inj_half[3]);
+  c_inject_beat1: cover property (inj_taken && !inj_tag && inj_half[3]);
+  c_inject_tag_copy: cover property (inj_taken && inj_tag && inj_copy != `LVL_INJECT_COPY_ALL);
+  c_inject_tag_all: cover property (inj_taken && inj_tag && inj_copy == `LVL_INJECT_COPY_ALL);
+  c_probe_tag_bad: cover property (probe_tag_bad);
+  c_probe_waits_repair: cover property (probe_waits);
+  c_miss_tag_bad_entry: cover property (v1_bad_kind[0]);
+  c_miss_tag_bad_load: cover property (v1_bad_kind[1]);
+  c_miss_tag_bad_own_prefetch: cover property (v1_bad_kind[2]);
+  c_miss_tag_bad_prefetch: cover property (v1_bad_kind[3]);
+  c_load_tag_bad: cover property (|load_bad);
+  c_victim_kept_way: cover property (victim_kept);
+
   // L2 REQUEST CLASSES AND CREDITS
   c_l2_req_sent: cover property (send_req);
   c_l2_req_no_credit: cover property (free && req_want && !req_ok);
@@ -136,5 +195,34 @@ bind lvl_miss lvl_miss_cov #(
     .pf_join0     (u_mshr.join0),
     .pf_join1     (u_mshr.join1),
     .pf_join_wait (u_mshr.joins),
-    .pf_grant_error(u_fill.rsp_grant && u_fill.rsp_beat && u_fill.err_any && u_fill.grant_pf)
+    .pf_grant_error(u_fill.rsp_grant && u_fill.rsp_beat && u_fill.err_any && u_fill.grant_pf),
+    .mde_valid    (m_mde_valid),
+    .mde_uncorrectable(m_mde_uncorrectable),
+    .mde_reader   (m_mde_reader),
+    .mde_request  (m_mde_request),
+    .poison_beat  (m_l2req_valid && m_l2req_poison),
+    .poison_op    (m_l2req_op),
+    .poison_from_wb(u_probe.ack_from_wb_reg),
+    .evict_done   (m_evq_ready),
+    .evict_kind   ({s_evq_drop && !u_probe.evict_idle,
+                    u_probe.evict_wb && !u_probe.evict_idle,
+                    !s_evq_drop && !u_probe.evict_wb && !u_probe.evict_idle,
+                    u_probe.evict_idle}),
+    .evict_wait   (u_probe.evict_p1 && !u_probe.evict_done),
+    .repair_ready (m_rtw_ready),
+    .repair_dropped(m_rtw_dropped),
+    .repair_wait  (s_rtw_valid && !u_fill.rep_valid_reg && !u_fill.rep_take),
+    .inj_taken    (m_inj_taken),
+    .inj_tag      (s_inj_tag),
+    .inj_half     (s_inj_half),
+    .inj_copy     (s_inj_copy),
+    .probe_tag_bad(u_probe.mtr_valid),
+    .probe_waits  (u_probe.wait_repair_reg && u_probe.fifo_valid_reg[0]),
+    .v1_bad_kind  ({u_mshr.v1_bad && u_mshr.u_pipe.v1_pfq_reg,
+                    u_mshr.v1_bad && u_mshr.v1_pf,
+                    u_mshr.v1_bad && u_mshr.v1_load,
+                    u_mshr.v1_bad && u_mshr.u_pipe.v1_entry}),
+    .load_bad     (u_mshr.mq_bad & s_mq_valid),
+    .victim_kept  (u_mshr.u_pipe.v1_valid_reg && (|(u_mshr.u_pipe.u_victim.kept &
+                   ~u_mshr.u_pipe.u_victim.exclude)))
 );
