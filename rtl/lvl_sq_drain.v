@@ -181,6 +181,8 @@ module lvl_sq_drain #(
   localparam [2:0] W_FILL = 3'd2;
   localparam [2:0] W_FREE = 3'd3;
   localparam [2:0] W_PUT = 3'd4;
+  localparam [2:0] W_MAINT = 3'd5;  // end of any maintenance group
+  localparam [2:0] W_REPAIR = 3'd6;  // end of any tag repair
 
   // Ownership status
   localparam [1:0] OWN_ATTACH = 2'd0;
@@ -295,6 +297,10 @@ module lvl_sq_drain #(
   end
 
   wire pick_valid;
+  wire d0_mnt;
+  wire mnt_busy;
+  wire mnt_repair;
+  reg mnt_wait_reg;  // the maintenance lookup met bad parity and waits for a repair
   wire [`LVL_TID_W-1:0] pick;
   wire d0_group;
   wire d0_amo;
@@ -351,6 +357,11 @@ module lvl_sq_drain #(
       .s_uc_busy       (uc_busy),
       .s_uc_tid        (uc_tid_reg),
       .s_slot_free     (slot_free_any),
+      .s_mnt_valid     (s_mnt_valid),
+      .s_mnt_urgent    (s_mnt_urgent),
+      .s_mnt_hold      (mnt_busy || mnt_wait_reg),
+      .s_mnt_set       (s_mnt_set),
+      .s_mnt_half      (s_mnt_half),
       .m_pick_valid    (pick_valid),
       .m_pick          (pick),
       .m_group         (d0_group),
@@ -359,6 +370,7 @@ module lvl_sq_drain #(
       .m_fence         (d0_fence),
       .m_drop          (d0_drop),
       .m_mmio          (d0_mmio),
+      .m_mnt           (d0_mnt),
       .m_dp            (g_dp),
       .m_dpart         (g_dpart),
       .m_e0            (g_e0),
@@ -374,7 +386,7 @@ module lvl_sq_drain #(
       .m_last          (g_last)
   );
 
-  wire d0_slot = d0_group || d0_amo || d0_amo_drop;
+  wire d0_slot = d0_group || d0_amo || d0_amo_drop || d0_mnt;
 
   // Start report, seen by the core one cycle later together with the started flag
   assign m_sqst_valid = d0_amo && !s_ent_started[g_e0];
@@ -386,6 +398,11 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   wire [`LVL_SQ_POS_W-1:0] cancel_start;
   wire cancel_start_part;
+  wire cancel_repair;
+  wire [THREADS-1:0] kill_thread;
+  wire [`LVL_SQ_POS_W-1:0] kill_start;
+  wire kill_start_part;
+  wire [THREADS-1:0] group_cancel;
   wire [1:0] wf_valid;
   wire [2*ID_W-1:0] wf_idx;
   wire [2*`LVL_TID_W-1:0] wf_tid;
@@ -412,11 +429,18 @@ module lvl_sq_drain #(
       .s_new_func         (s_ent_amo[g_e0*`LVL_AMO_W+:`LVL_AMO_W]),
       .s_new_size         (s_ent_size[g_e0*`LVL_SIZE_W+:`LVL_SIZE_W]),
       .s_new_offset       (s_ent_offset[g_e0*3+:3]),
+      .s_new_way          (s_mnt_way),
       .m_slot_free        (slot_free_any),
       .m_busy             (thread_busy),
-      .m_cancel           (cancel_thread),
+      .m_cancel           (group_cancel),
       .m_cancel_start     (cancel_start),
       .m_cancel_start_part(cancel_start_part),
+      .m_cancel_repair    (cancel_repair),
+      .m_kill             (kill_thread),
+      .m_kill_start       (kill_start),
+      .m_kill_start_part  (kill_start_part),
+      .m_mnt_busy         (mnt_busy),
+      .m_mnt_repair       (mnt_repair),
       .s_ent_data         (s_ent_data),
       .s_part_free        (s_part_free),
       .m_t3q_valid        (m_t3q_valid),
@@ -560,6 +584,8 @@ module lvl_sq_drain #(
     end
   endfunction
 
+  assign cancel_thread = group_cancel | kill_thread;
+
   reg [2:0] status_wait;
   always @(*) begin
     case (s_own_status)
@@ -604,7 +630,8 @@ module lvl_sq_drain #(
       case (wait_reg[t*3+:3])
         W_STATUS:
         if (own_pending_reg && own_tid_reg == t[`LVL_TID_W-1:0]) begin
-          if (wake_match(
+          if (s_own_tag_bad) wait_next[t*3+:3] = W_REPAIR;
+          else if (wake_match(
                   s_wk_valid, s_wk_kind, s_wk_id, status_wait, s_own_id
               ) || wake_match(
                   last_wk_valid_reg, last_wk_kind_reg, last_wk_id_reg, status_wait, s_own_id
@@ -613,6 +640,8 @@ module lvl_sq_drain #(
           else wait_next[t*3+:3] = status_wait;
         end
         W_FILL, W_FREE, W_PUT: if (wait_woken[t]) wait_next[t*3+:3] = W_NONE;
+        W_MAINT: if (s_ras_end[`LVL_END_MAINT]) wait_next[t*3+:3] = W_NONE;
+        W_REPAIR: if (s_ras_end[`LVL_END_REPAIR]) wait_next[t*3+:3] = W_NONE;
         default: ;
       endcase
     end
@@ -629,10 +658,13 @@ module lvl_sq_drain #(
       rr_reg <= RR_FIRST;
       own_pending_reg <= 1'b0;
       last_wk_valid_reg <= 1'b0;
+      mnt_wait_reg <= 1'b0;
       m_st_err_set <= {THREADS{1'b0}};
     end else begin
-      own_pending_reg <= m_own_valid;
+      own_pending_reg   <= m_own_valid;
       last_wk_valid_reg <= s_wk_valid;
+      if (mnt_repair) mnt_wait_reg <= 1'b1;
+      else if (s_ras_end[`LVL_END_REPAIR]) mnt_wait_reg <= 1'b0;
       m_st_err_set <= {THREADS{1'b0}};
 
       for (t = 0; t < THREADS; t = t + 1) begin
@@ -660,10 +692,16 @@ module lvl_sq_drain #(
           default: ;
         endcase
 
-        if (cancel_thread[t]) begin
-          wait_reg[t*3+:3] <= W_STATUS;
+        if (group_cancel[t]) begin
+          wait_reg[t*3+:3] <= cancel_repair ? W_REPAIR : W_STATUS;
           dptr_reg[t*POS_W+:POS_W] <= cancel_start;
           dpart_reg[t] <= cancel_start_part;
+        end
+        // The group stopped in D3 is older than any group cancelled in D2 in this cycle.
+        if (kill_thread[t]) begin
+          wait_reg[t*3+:3] <= W_MAINT;
+          dptr_reg[t*POS_W+:POS_W] <= kill_start;
+          dpart_reg[t] <= kill_start_part;
         end
 
         if (s_part_reset[t]) begin
@@ -733,20 +771,5 @@ module lvl_sq_drain #(
                      uc_part_reg || (uc_state_reg == UC_RSP && s_ucw_rsp_valid && uc_more);
     end
   end
-
-  // The pick takes the maintenance head, and a group waits on the end events
-  // or on a tag error of its ownership request, once maintenance groups are
-  // built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    s_mnt_valid,
-    s_mnt_set,
-    s_mnt_way,
-    s_mnt_half,
-    s_mnt_urgent,
-    s_own_tag_bad,
-    s_ras_end
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

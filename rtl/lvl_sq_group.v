@@ -25,13 +25,20 @@ module lvl_sq_group #(
     input wire [    `LVL_AMO_W-1:0] s_new_func,
     input wire [   `LVL_SIZE_W-1:0] s_new_size,
     input wire [               2:0] s_new_offset,
+    input wire [    `LVL_WAY_W-1:0] s_new_way,         // way of a maintenance group
 
     // slot state seen by D0
-    output reg                      m_slot_free,
-    output reg  [      THREADS-1:0] m_busy,
-    output reg  [      THREADS-1:0] m_cancel,
+    output reg m_slot_free,
+    output reg [THREADS-1:0] m_busy,
+    output reg [THREADS-1:0] m_cancel,
     output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
-    output wire                     m_cancel_start_part,
+    output wire m_cancel_start_part,
+    output reg m_cancel_repair,  // the lookup met bad parity
+    output reg [THREADS-1:0] m_kill,  // uncorrectable half of a clean line, wait for maintenance
+    output wire [`LVL_SQ_POS_W-1:0] m_kill_start,
+    output wire m_kill_start_part,
+    output reg m_mnt_busy,
+    output wire m_mnt_repair,  // the maintenance lookup met bad parity
 
     // entry data and partitions, padded to every entry and thread number
     input wire [(1<<`LVL_SQ_ID_W)*`LVL_XLEN-1:0] s_ent_data,
@@ -46,18 +53,18 @@ module lvl_sq_group #(
     input  wire [            `LVL_WAYS-1:0] s_t3r_bad,
 
     // bank requests
-    output reg  [          `LVL_HALVES-1:0] m_drb_rd_halves,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                             m_drb_urgent,
-    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [           `LVL_SET_W-1:0] m_drb_set,
-    output wire [           `LVL_WAY_W-1:0] m_drb_way,
-    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
+    output reg  [             `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                                m_drb_urgent,
+    input  wire [             `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [              `LVL_SET_W-1:0] m_drb_set,
+    output wire [              `LVL_WAY_W-1:0] m_drb_way,
+    output wire [          `LVL_HALVES*32-1:0] m_drb_wdata,
     output wire [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drb_check,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
-    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
-    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
-    input  wire [       `LVL_HALVES*32-1:0] s_drr_data,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [   `LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [   `LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    input  wire [          `LVL_HALVES*32-1:0] s_drr_data,
     input  wire [`LVL_HALVES*`LVL_CHECK_W-1:0] s_drr_check,
 
     // line state write
@@ -108,25 +115,25 @@ module lvl_sq_group #(
     output wire                      m_res_exc,
 
     // MAINTENANCE GROUP END
-    output wire                      m_mnd_valid,
-    output wire [  `LVL_MAINT_W-1:0] m_mnd_action,
-    output wire [   `LVL_SYND_W-1:0] m_mnd_syndrome,
-    output wire [   `LVL_LINE_W-1:0] m_mnd_line,
-    input  wire                      s_mnd_ready,
+    output wire                    m_mnd_valid,
+    output wire [`LVL_MAINT_W-1:0] m_mnd_action,
+    output wire [ `LVL_SYND_W-1:0] m_mnd_syndrome,
+    output wire [ `LVL_LINE_W-1:0] m_mnd_line,
+    input  wire                    s_mnd_ready,
 
     // ERROR REPORTS, D3 AND D1
-    output wire [             `LVL_HALVES-1:0] m_dde_valid,
-    output wire [             `LVL_HALVES-1:0] m_dde_uncorrectable,
-    output wire [             `LVL_HALVES-1:0] m_dde_poison,
+    output wire [            `LVL_HALVES-1:0] m_dde_valid,
+    output wire [            `LVL_HALVES-1:0] m_dde_uncorrectable,
+    output wire [            `LVL_HALVES-1:0] m_dde_poison,
     output wire [`LVL_HALVES*`LVL_SYND_W-1:0] m_dde_syndrome,
-    output wire [              `LVL_SET_W-1:0] m_dde_set,
-    output wire [              `LVL_WAY_W-1:0] m_dde_way,
-    output wire [             `LVL_LINE_W-1:0] m_dde_line,
-    output wire [           `LVL_READER_W-1:0] m_dde_reader,
-    output wire                                m_dtr_valid,
-    output wire [              `LVL_SET_W-1:0] m_dtr_set,
-    output wire [               `LVL_WAYS-1:0] m_dtr_ways,
-    output wire [           `LVL_READER_W-1:0] m_dtr_reader
+    output wire [             `LVL_SET_W-1:0] m_dde_set,
+    output wire [             `LVL_WAY_W-1:0] m_dde_way,
+    output wire [            `LVL_LINE_W-1:0] m_dde_line,
+    output wire [          `LVL_READER_W-1:0] m_dde_reader,
+    output wire                               m_dtr_valid,
+    output wire [             `LVL_SET_W-1:0] m_dtr_set,
+    output wire [              `LVL_WAYS-1:0] m_dtr_ways,
+    output wire [          `LVL_READER_W-1:0] m_dtr_reader
 );
 
   localparam ID_W = `LVL_SQ_ID_W;
@@ -148,11 +155,16 @@ module lvl_sq_group #(
   localparam [3:0] S_WRITE = 4'd7;  // write requests in program order
   localparam [3:0] S_LAST = 4'd8;  // last write in its access cycle
   localparam [3:0] S_FAIL = 4'd9;  // result without a write
+  localparam [3:0] S_MEND = 4'd10;  // maintenance group ends, lock held
 
   // Group kinds
   localparam [1:0] K_STORE = 2'd0;
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
+  localparam [1:0] K_MAINT = 2'd3;
+
+  localparam CHECK_W = `LVL_CHECK_W;
+  localparam UNIT_CHECK_W = 2 * CHECK_W;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -200,17 +212,33 @@ module lvl_sq_group #(
   reg [`LVL_SIZE_W-1:0] sl_size_reg[0:SLOTS-1];
   reg [2:0] sl_offset_reg[0:SLOTS-1];
   reg [XLEN-1:0] sl_old_reg[0:SLOTS-1];  // AMO old word, then the result
+  reg [UNITS*UNIT_CHECK_W-1:0] sl_check_reg[0:SLOTS-1];
+  reg sl_dirty_reg[0:SLOTS-1];  // line in M under the lock
+  reg sl_defer_reg[0:SLOTS-1];  // E line with a merge read: the state write waits for D3
+  reg [`LVL_MAINT_W-1:0] sl_action_reg[0:SLOTS-1];
+  reg [`LVL_SYND_W-1:0] sl_synd_reg[0:SLOTS-1];
   reg [SLOTS*SLOTS-1:0] older_reg;  // [i*SLOTS+j]: slot i holds an older group of its thread than slot j
+
+  // Group stopped in D3, acted on in the next cycle
+  reg kill_reg;
+  reg [2:0] kill_slot_reg;
+  reg [`LVL_TID_W-1:0] kill_tid_reg;
+  reg [POS_W-1:0] kill_start_reg;
+  reg kill_start_part_reg;
 
   reg [SLOTS-1:0] sl_busy;
   reg [SLOTS-1:0] sl_locked;
+  reg [SLOTS-1:0] sl_mnt;
   always @(*) begin
     m_busy = {THREADS{1'b0}};
+    m_mnt_busy = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       sl_busy[s]   = sl_state_reg[s] != S_IDLE;
       sl_locked[s] = (sl_state_reg[s] != S_IDLE) && (sl_state_reg[s] != S_LOOK);
+      sl_mnt[s]    = sl_busy[s] && sl_kind_reg[s] == K_MAINT;
+      if (sl_mnt[s]) m_mnt_busy = 1'b1;
       for (j = 0; j < THREADS; j = j + 1)
-      if (sl_busy[s] && sl_tid_reg[s] == j[`LVL_TID_W-1:0]) m_busy[j] = 1'b1;
+      if (sl_busy[s] && !sl_mnt[s] && sl_tid_reg[s] == j[`LVL_TID_W-1:0]) m_busy[j] = 1'b1;
     end
   end
 
@@ -271,10 +299,13 @@ module lvl_sq_group #(
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       fresh[s] = sl_fresh_reg[s];
-      fresh_fields[s*FILL_REC_W+:FILL_REC_W] = {sl_kind_reg[s], sl_count_reg[s], sl_bank_reg[s], sl_mask_reg[s]};
+      fresh_fields[s*FILL_REC_W+:FILL_REC_W] = {
+        sl_kind_reg[s], sl_count_reg[s], sl_bank_reg[s], sl_mask_reg[s]
+      };
       fresh_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
     end
-    {fill_kind, fill_count, fill_bank, fill_mask} = g_fill_select.select_onehot(fresh, fresh_fields);
+    {fill_kind, fill_count, fill_bank, fill_mask} =
+        g_fill_select.select_onehot(fresh, fresh_fields);
     fill_idx = g_idx_select.select_onehot(fresh, fresh_idx);
     fill_data = {UNITS * XLEN{1'b0}};
     fill_cmask = {UNITS * `LVL_MASK_W{1'b0}};
@@ -291,12 +322,18 @@ module lvl_sq_group #(
           cmask = cmask | fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W];
         end
       end
+      // A maintenance group keeps every old byte of its half.
+      if (fill_kind == K_MAINT) cmask = {`LVL_MASK_W{1'b0}};
       fill_data[u*XLEN+:XLEN] = cum;
       fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
       if (u < fill_count) begin
         fill_wrhalves = fill_wrhalves |
             unit_halves(fill_bank[u*3+:3], fill_mask[u*`LVL_MASK_W+:`LVL_MASK_W]);
         if (fill_kind == K_AMO) fill_rdneed = fill_rdneed | unit_halves(fill_bank[u*3+:3], cmask);
+        else if (fill_kind == K_MAINT)
+          fill_rdneed = fill_rdneed | unit_halves(
+            fill_bank[u*3+:3], fill_mask[u*`LVL_MASK_W+:`LVL_MASK_W]
+          );
         else if (fill_kind == K_STORE)
           fill_rdneed = fill_rdneed | unit_halves(
             fill_bank[u*3+:3],
@@ -314,23 +351,41 @@ module lvl_sq_group #(
   reg look_valid;
   reg [2:0] look_slot;
   reg [HALVES-1:0] look_rdneed;
+  reg [SLOTS-1:0] undecided;  // a merge read may still stop the group and keep its line clean
+  reg [SLOTS-1:0] same_set;
+  reg defer_next;
   always @(*) begin
+    defer_next = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      undecided[s] = (sl_state_reg[s] == S_TAG && sl_rdneed_reg[s] != {HALVES{1'b0}}) ||
+          (sl_defer_reg[s] && (sl_state_reg[s] == S_RDREQ || sl_state_reg[s] == S_RD1 ||
+                               sl_state_reg[s] == S_RD2));
+      if (sl_state_reg[s] == S_RD1 && sl_defer_reg[s]) defer_next = 1'b1;
+    end
     for (s = 0; s < SLOTS; s = s + 1) begin
       look_ok[s]  = sl_state_reg[s] == S_LOOK;
       look_rdneed = sl_fresh_reg[s] ? fill_rdneed : sl_rdneed_reg[s];
       for (j = 0; j < SLOTS; j = j + 1) begin
+        // A maintenance group knows only its set until its own lookup, so it is matched by set.
+        same_set[j] = (sl_mnt[s] || (sl_mnt[j] && sl_state_reg[j] == S_TAG)) &&
+                      sl_line_reg[j][`LVL_SET_W-1:0] == sl_line_reg[s][`LVL_SET_W-1:0];
+        if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && same_set[j]) look_ok[s] = 1'b0;
         // Lookups run in order per thread, so a thread's locked groups are always its oldest.
         if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
           look_ok[s] = 1'b0;
         // A younger store group of the same thread may share the line when it reads no half
         // that an older store group writes, because its writes follow the older group's in
-        // program order anyway.
+        // program order anyway. It waits while the older group's merge read can still stop it,
+        // or its own state write would make the line dirty with nothing written.
         if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
-            !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE &&
+            !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE && !sl_mnt[j] &&
+              !undecided[j] &&
               (look_rdneed == {HALVES{1'b0}} ||
                (sl_kind_reg[j] == K_STORE && (look_rdneed & sl_wrhalves_reg[j]) == {HALVES{1'b0}}))))
           look_ok[s] = 1'b0;
       end
+      // A lookup now would give a state write in the cycle of a deferred one.
+      if (defer_next) look_ok[s] = 1'b0;
     end
     look_valid = |look_ok;
     look_slot  = 3'd0;
@@ -363,7 +418,13 @@ module lvl_sq_group #(
   reg [POS_W-1:0] tag_start;
   reg tag_start_part;
   reg [SLOTS-1:0] tag_older;  // [s]: the group in D2 is older than slot s
+  reg [`LVL_WAY_W-1:0] tag_mnt_way;
+  reg [UNITS*XLEN-1:0] tag_data;
+  reg [UNITS*`LVL_MASK_W-1:0] tag_cmask;
   always @(*) begin
+    tag_mnt_way = {`LVL_WAY_W{1'b0}};
+    tag_data = {UNITS * XLEN{1'b0}};
+    tag_cmask = {UNITS * `LVL_MASK_W{1'b0}};
     tag_valid = 1'b0;
     tag_slot = 3'd0;
     tag_tid = {`LVL_TID_W{1'b0}};
@@ -388,25 +449,54 @@ module lvl_sq_group #(
         tag_start = sl_start_reg[s];
         tag_start_part = sl_start_part_reg[s];
         tag_older = older_reg[s*SLOTS+:SLOTS];
+        tag_mnt_way = sl_way_reg[s];
+        tag_data = sl_data_reg[s];
+        tag_cmask = sl_cmask_reg[s];
       end
     end
   end
 
+  reg tag_mnt;
+  reg tag_bad;
+  reg tag_drain;
+  reg tag_dirty;
+  reg tag_defer;
+  reg [`LVL_MESI_W-1:0] tag_mnt_state;
+  reg [`LVL_TAG_W-1:0] tag_mnt_tag;
+  reg [SLOTS-1:0] kill_slot;
   always @(*) begin
     tag_unique = 1'b0;
+    tag_dirty = 1'b0;
     tag_way = {`LVL_WAY_W{1'b0}};
+    tag_mnt_state = `LVL_MESI_I;
+    tag_mnt_tag = {`LVL_TAG_W{1'b0}};
     for (j = 0; j < `LVL_WAYS; j = j + 1) begin
       way_state = s_t3r_state[j*`LVL_MESI_W+:`LVL_MESI_W];
       if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == tag_line[LINE_W-1:`LVL_SET_W] &&
           (way_state == `LVL_MESI_E || way_state == `LVL_MESI_M)) begin
         tag_unique = 1'b1;
+        tag_dirty = way_state == `LVL_MESI_M;
         tag_way = j[`LVL_WAY_W-1:0];
       end
+      if (tag_mnt_way == j[`LVL_WAY_W-1:0]) begin
+        tag_mnt_state = way_state;
+        tag_mnt_tag   = s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W];
+      end
     end
-    tag_sc_fail = tag_valid && tag_kind == K_SC && !s_sc_ok;
-    tag_miss = tag_valid && !tag_sc_fail && !tag_unique;
+    tag_mnt = tag_valid && tag_kind == K_MAINT;
+    if (tag_mnt) begin
+      tag_way   = tag_mnt_way;
+      tag_dirty = tag_mnt_state == `LVL_MESI_M;
+    end
 
-    m_scq_valid = tag_valid && tag_kind == K_SC && (tag_sc_fail || tag_unique);
+    // A set with bad parity in a valid way is not acted on.
+    tag_bad = tag_valid && s_t3r_bad != {`LVL_WAYS{1'b0}};
+    tag_drain = tag_valid && !tag_mnt && !tag_bad;
+    tag_sc_fail = tag_drain && tag_kind == K_SC && !s_sc_ok;
+    tag_miss = tag_drain && !tag_sc_fail && !tag_unique;
+    tag_defer = tag_rdneed != {HALVES{1'b0}} && !tag_dirty;
+
+    m_scq_valid = tag_drain && tag_kind == K_SC && (tag_sc_fail || tag_unique);
 
     m_own_valid = tag_miss;
     m_own_line = tag_line;
@@ -414,21 +504,47 @@ module lvl_sq_group #(
     m_own_tid = tag_tid;
     m_own_atomic = tag_kind != K_STORE;
 
-    // A miss cancels the group and every younger group of its thread, none of which has written.
+    // A miss or bad parity cancels the group and every younger group of its thread, none of
+    // which has written. A maintenance group with bad parity only leaves its slot.
     cancel_slot = {SLOTS{1'b0}};
     m_cancel = {THREADS{1'b0}};
-    if (tag_miss) begin
+    m_cancel_repair = tag_bad;
+    if (tag_miss || (tag_bad && !tag_mnt)) begin
       for (s = 0; s < THREADS; s = s + 1) if (tag_tid == s[`LVL_TID_W-1:0]) m_cancel[s] = 1'b1;
       for (s = 0; s < SLOTS; s = s + 1)
-      if (sl_busy[s] && sl_tid_reg[s] == tag_tid && (s[2:0] == tag_slot || tag_older[s]))
+      if (sl_busy[s] && !sl_mnt[s] && sl_tid_reg[s] == tag_tid &&
+          (s[2:0] == tag_slot || tag_older[s]))
         cancel_slot[s] = 1'b1;
     end
+    if (tag_bad && tag_mnt) cancel_slot[tag_slot] = 1'b1;
+
+    // A group stopped in D3 takes every group of its thread with it. None has written, because
+    // the write stage drops the thread's writes of this cycle.
+    m_kill = {THREADS{1'b0}};
+    kill_slot = {SLOTS{1'b0}};
+    if (kill_reg) begin
+      for (s = 0; s < THREADS; s = s + 1) if (kill_tid_reg == s[`LVL_TID_W-1:0]) m_kill[s] = 1'b1;
+      for (s = 0; s < SLOTS; s = s + 1)
+      for (j = 0; j < SLOTS; j = j + 1)
+      if (sl_busy[s] && kill_slot_reg == j[2:0] && (j == s || older_reg[j*SLOTS+s]))
+        kill_slot[s] = 1'b1;
+    end
+    cancel_slot = cancel_slot | kill_slot;
   end
 
+  assign m_mnt_repair = tag_bad && tag_mnt;
+
+  // Tag repair request
+  assign m_dtr_valid = tag_bad;
+  assign m_dtr_set = tag_line[`LVL_SET_W-1:0];
+  assign m_dtr_ways = s_t3r_bad;
+  assign m_dtr_reader = tag_mnt ? `LVL_READER_MAINT :
+                        (tag_kind == K_AMO) ? `LVL_READER_AMO : `LVL_READER_DRAIN;
+
   // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
-  assign m_scq_tid  = tag_tid;
+  assign m_scq_tid = tag_tid;
   assign m_scq_line = tag_line;
-  assign m_scq_rob  = tag_rob;
+  assign m_scq_rob = tag_rob;
 
   // ---------------------------------------------------------------------------
   // LOCK LIST
@@ -436,7 +552,10 @@ module lvl_sq_group #(
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       m_lk_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_FAIL);
-      m_lk_line[s*LINE_W+:LINE_W] = sl_line_reg[s];
+      // A maintenance group locks its line from its lookup result, the first cycle it knows it.
+      if (sl_mnt[s] && sl_state_reg[s] == S_LOOK) m_lk_valid[s] = 1'b0;
+      m_lk_line[s*LINE_W+:LINE_W] = (sl_mnt[s] && sl_state_reg[s] == S_TAG) ?
+          {tag_mnt_tag, sl_line_reg[s][`LVL_SET_W-1:0]} : sl_line_reg[s];
       m_lk_set[s*`LVL_SET_W+:`LVL_SET_W] = sl_line_reg[s][`LVL_SET_W-1:0];
       // The lock takes the hit way in the lookup result cycle, to keep victim selection off it.
       m_lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] = (sl_state_reg[s] == S_TAG) ? tag_way : sl_way_reg[s];
@@ -456,15 +575,39 @@ module lvl_sq_group #(
   reg [UNITS*3-1:0] rd2_bank;
   reg [UNITS*`LVL_MASK_W-1:0] rd2_cmask;
   reg [UNITS*XLEN-1:0] rd2_data;
+  reg rd2_valid;
+  reg [2:0] rd2_slot;
+  reg [1:0] rd2_kind;
+  reg rd2_dirty;
+  reg rd2_defer;
+  reg [HALVES-1:0] rd2_rdneed;
+  reg [UNITS*UNIT_CHECK_W-1:0] rd2_check;
+  reg [`LVL_TID_W-1:0] rd2_tid;
+  reg [POS_W-1:0] rd2_start;
+  reg rd2_start_part;
+  reg [LINE_W-1:0] rd2_line;
+  reg [`LVL_WAY_W-1:0] rd2_way;
   always @(*) begin
-    rd_valid  = 1'b0;
-    rd_slot   = 3'd0;
-    rd_need   = {HALVES{1'b0}};
-    rd1_set   = {`LVL_SET_W{1'b0}};
-    rd1_way   = {`LVL_WAY_W{1'b0}};
-    rd2_bank  = {UNITS * 3{1'b0}};
+    rd2_valid = 1'b0;
+    rd2_slot = 3'd0;
+    rd2_kind = K_STORE;
+    rd2_dirty = 1'b0;
+    rd2_defer = 1'b0;
+    rd2_rdneed = {HALVES{1'b0}};
+    rd2_check = {UNITS * UNIT_CHECK_W{1'b0}};
+    rd2_tid = {`LVL_TID_W{1'b0}};
+    rd2_start = {POS_W{1'b0}};
+    rd2_start_part = 1'b0;
+    rd2_line = {LINE_W{1'b0}};
+    rd2_way = {`LVL_WAY_W{1'b0}};
+    rd_valid = 1'b0;
+    rd_slot = 3'd0;
+    rd_need = {HALVES{1'b0}};
+    rd1_set = {`LVL_SET_W{1'b0}};
+    rd1_way = {`LVL_WAY_W{1'b0}};
+    rd2_bank = {UNITS * 3{1'b0}};
     rd2_cmask = {UNITS * `LVL_MASK_W{1'b0}};
-    rd2_data  = {UNITS * XLEN{1'b0}};
+    rd2_data = {UNITS * XLEN{1'b0}};
     // The oldest waiting read of a thread goes first, because the writes follow in its order.
     for (s = 0; s < SLOTS; s = s + 1) begin
       rd_ok[s] = sl_state_reg[s] == S_RDREQ;
@@ -482,9 +625,21 @@ module lvl_sq_group #(
         rd1_way = sl_way_reg[s];
       end
       if (sl_state_reg[s] == S_RD2) begin
-        rd2_bank  = sl_bank_reg[s];
+        rd2_bank = sl_bank_reg[s];
         rd2_cmask = sl_cmask_reg[s];
-        rd2_data  = sl_data_reg[s];
+        rd2_data = sl_data_reg[s];
+        rd2_valid = 1'b1;
+        rd2_slot = s[2:0];
+        rd2_kind = sl_kind_reg[s];
+        rd2_dirty = sl_dirty_reg[s];
+        rd2_defer = sl_defer_reg[s];
+        rd2_rdneed = sl_rdneed_reg[s];
+        rd2_check = sl_check_reg[s];
+        rd2_tid = sl_tid_reg[s];
+        rd2_start = sl_start_reg[s];
+        rd2_start_part = sl_start_part_reg[s];
+        rd2_line = sl_line_reg[s];
+        rd2_way = sl_way_reg[s];
       end
     end
 
@@ -505,16 +660,138 @@ module lvl_sq_group #(
   // bank arbiter.
   wire rd_granted = rd_valid && rd_clear && ((rd_need & ~s_drg_gnt) == {HALVES{1'b0}});
 
-  // Merge of the old word under the group's bytes
-  reg [UNITS*XLEN-1:0] merged;
-  reg [XLEN-1:0] old_word;
+  // ---------------------------------------------------------------------------
+  // D3 DECODE, MERGE AND ENCODE
+  // ---------------------------------------------------------------------------
+  wire [UNITS*XLEN-1:0] merged;
+  wire [UNITS*UNIT_CHECK_W-1:0] merged_check;
+  wire [UNITS*XLEN-1:0] fixed_word;
+  wire [UNITS*2-1:0] unit_single;
+  wire [UNITS*2-1:0] unit_unc;
+  wire [UNITS*2-1:0] unit_poisoned;
+  wire [UNITS*2*`LVL_SYND_W-1:0] unit_synd;
+
+  genvar g;
+  generate
+    for (g = 0; g < UNITS; g = g + 1) begin : g_merge
+      wire [2:0] bank = rd2_bank[g*3+:3];
+
+      lvl_sq_merge u_merge (
+          .s_old_data     (s_drr_data[bank*XLEN+:XLEN]),
+          .s_old_check    (s_drr_check[bank*UNIT_CHECK_W+:UNIT_CHECK_W]),
+          .s_dirty        (rd2_dirty),
+          .s_cmask        (rd2_cmask[g*`LVL_MASK_W+:`LVL_MASK_W]),
+          .s_data         (rd2_data[g*XLEN+:XLEN]),
+          .s_store_check  (rd2_check[g*UNIT_CHECK_W+:UNIT_CHECK_W]),
+          .m_data         (merged[g*XLEN+:XLEN]),
+          .m_check        (merged_check[g*UNIT_CHECK_W+:UNIT_CHECK_W]),
+          .m_old          (fixed_word[g*XLEN+:XLEN]),
+          .m_single       (unit_single[g*2+:2]),
+          .m_uncorrectable(unit_unc[g*2+:2]),
+          .m_poisoned     (unit_poisoned[g*2+:2]),
+          .m_syndrome     (unit_synd[g*2*`LVL_SYND_W+:2*`LVL_SYND_W])
+      );
+    end
+  endgenerate
+
+  // An AMO is always the first unit, so the other corrected words go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fixed = ^fixed_word[UNITS*XLEN-1:XLEN];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Classes per half of the line, from any unit in its bank
+  reg [HALVES-1:0] half_single;
+  reg [HALVES-1:0] half_unc;
+  reg [HALVES-1:0] half_poisoned;
+  reg [HALVES*`LVL_SYND_W-1:0] half_synd;
+  integer h;
   always @(*) begin
-    for (u = 0; u < UNITS; u = u + 1) begin
-      old_word = s_drr_data[rd2_bank[u*3+:3]*XLEN+:XLEN];
-      merged[u*XLEN+:XLEN] = (old_word & ~byte_mask(rd2_cmask[u*`LVL_MASK_W+:`LVL_MASK_W])) |
-          (rd2_data[u*XLEN+:XLEN] & byte_mask(rd2_cmask[u*`LVL_MASK_W+:`LVL_MASK_W]));
+    half_single = {HALVES{1'b0}};
+    half_unc = {HALVES{1'b0}};
+    half_poisoned = {HALVES{1'b0}};
+    half_synd = {HALVES * `LVL_SYND_W{1'b0}};
+    for (h = 0; h < HALVES; h = h + 1) begin
+      for (u = 0; u < UNITS; u = u + 1) begin
+        if (rd2_bank[u*3+:3] == h[3:1]) begin
+          half_single[h] = unit_single[u*2+h%2];
+          half_unc[h] = unit_unc[u*2+h%2];
+          half_poisoned[h] = unit_poisoned[u*2+h%2];
+          half_synd[h*`LVL_SYND_W+:`LVL_SYND_W] = unit_synd[(u*2+h%2)*`LVL_SYND_W+:`LVL_SYND_W];
+        end
+      end
     end
   end
+
+  // Outcome of the read
+  wire [HALVES-1:0] read_single = half_single & rd2_rdneed;
+  wire [HALVES-1:0] read_unc = half_unc & rd2_rdneed;
+  wire [HALVES-1:0] read_lost = (half_poisoned | (rd2_dirty ? half_unc : {HALVES{1'b0}})) & rd2_rdneed;
+  wire rd2_mnt = rd2_valid && rd2_kind == K_MAINT;
+  reg [SLOTS-1:0] rd2_young;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      rd2_young[s] = 1'b0;
+      for (j = 0; j < SLOTS; j = j + 1)
+      if (rd2_valid && rd2_slot == j[2:0] && (j == s || older_reg[j*SLOTS+s])) rd2_young[s] = 1'b1;
+    end
+  end
+  wire rd2_user = rd2_valid && !rd2_mnt;
+  wire clean_unc = rd2_user && (rd2_kind == K_STORE || rd2_kind == K_AMO) && !rd2_dirty &&
+                   read_unc != {HALVES{1'b0}};
+  wire kill_next = clean_unc && !cancel_slot[rd2_slot];
+  wire amo_fault = rd2_user && rd2_kind == K_AMO && !clean_unc && read_lost != {HALVES{1'b0}};
+
+  // Maintenance outcome, from the one half the group read
+  reg [`LVL_MAINT_W-1:0] mnt_action;
+  reg [`LVL_SYND_W-1:0] mnt_synd;
+  always @(*) begin
+    mnt_synd = {`LVL_SYND_W{1'b0}};
+    for (h = 0; h < HALVES; h = h + 1) begin
+      if (rd2_rdneed[h]) mnt_synd = half_synd[h*`LVL_SYND_W+:`LVL_SYND_W];
+    end
+    if (read_single != {HALVES{1'b0}}) mnt_action = `LVL_MAINT_SCRUB;
+    else if (read_unc != {HALVES{1'b0}})
+      mnt_action = rd2_dirty ? `LVL_MAINT_DIRTY : `LVL_MAINT_CLEAN;
+    else mnt_action = `LVL_MAINT_NONE;
+  end
+  wire mnt_write = mnt_action == `LVL_MAINT_SCRUB || mnt_action == `LVL_MAINT_DIRTY;
+
+  // Error reports of store groups and AMOs
+  assign m_dde_valid = rd2_user ? (read_single | read_unc) : {HALVES{1'b0}};
+  assign m_dde_uncorrectable = rd2_user ? read_unc : {HALVES{1'b0}};
+  assign m_dde_poison = (rd2_user && rd2_kind == K_STORE && rd2_dirty) ? read_unc : {HALVES{1'b0}};
+  assign m_dde_syndrome = half_synd;
+  assign m_dde_set = rd2_line[`LVL_SET_W-1:0];
+  assign m_dde_way = rd2_way;
+  assign m_dde_line = rd2_line;
+  assign m_dde_reader = (rd2_kind == K_AMO) ? `LVL_READER_AMO : `LVL_READER_DRAIN;
+
+  // Store bytes encoded in D2, from the slot's flops
+  wire [UNITS*UNIT_CHECK_W-1:0] store_check;
+  reg [UNITS*XLEN-1:0] tag_bytes;
+  always @(*) begin
+    for (u = 0; u < UNITS; u = u + 1)
+    tag_bytes[u*XLEN+:XLEN] = tag_data[u*XLEN+:XLEN] &
+        byte_mask(tag_cmask[u*`LVL_MASK_W+:`LVL_MASK_W]);
+  end
+  generate
+    for (g = 0; g < UNITS * 2; g = g + 1) begin : g_store_code
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      lvl_secded u_encode (
+          .s_data         (tag_bytes[g*32+:32]),
+          .s_check        ({CHECK_W{1'b0}}),
+          .s_poison       (1'b0),
+          .m_check        (store_check[g*CHECK_W+:CHECK_W]),
+          .m_data         (),
+          .m_single       (),
+          .m_uncorrectable(),
+          .m_poisoned     (),
+          .m_syndrome     ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // AMO COMPUTE
@@ -553,6 +830,26 @@ module lvl_sq_group #(
   // Outside the operand block for the same reason, through the AMO ALU.
   wire [XLEN-1:0] calc_new_lanes = s_alu_new << {calc_offset, 3'b000};
 
+  // AMO result encoded after the ALU. An AMO covers whole halves.
+  wire [UNIT_CHECK_W-1:0] calc_check;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_amo_code
+      /* verilator lint_off PINCONNECTEMPTY */
+      lvl_secded u_encode (
+          .s_data         (calc_new_lanes[g*32+:32]),
+          .s_check        ({CHECK_W{1'b0}}),
+          .s_poison       (1'b0),
+          .m_check        (calc_check[g*CHECK_W+:CHECK_W]),
+          .m_data         (),
+          .m_single       (),
+          .m_uncorrectable(),
+          .m_poisoned     (),
+          .m_syndrome     ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
   // ---------------------------------------------------------------------------
   // WRITE STAGE
   // ---------------------------------------------------------------------------
@@ -568,6 +865,7 @@ module lvl_sq_group #(
   reg [SLOTS*UNITS*3-1:0] fl_bank;
   reg [SLOTS*UNITS*`LVL_MASK_W-1:0] fl_mask;
   reg [SLOTS*UNITS*XLEN-1:0] fl_data;
+  reg [SLOTS*UNITS*UNIT_CHECK_W-1:0] fl_check;
   reg [SLOTS*UNITS*ID_W-1:0] fl_idx;
   reg [SLOTS*UNITS-1:0] fl_last;
   reg [SLOTS*`LVL_ROB_W-1:0] fl_rob;
@@ -587,6 +885,8 @@ module lvl_sq_group #(
       fl_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_mask_reg[s];
       // A store group writes straight from its merge in the cycle of its read data.
       fl_data[s*UNITS*XLEN+:UNITS*XLEN] = (sl_state_reg[s] == S_RD2) ? merged : sl_data_reg[s];
+      fl_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W] = (sl_state_reg[s] == S_RD2) ?
+          merged_check : sl_check_reg[s];
       fl_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
       fl_last[s*UNITS+:UNITS] = sl_last_reg[s];
       fl_rob[s*`LVL_ROB_W+:`LVL_ROB_W] = sl_rob_reg[s];
@@ -623,6 +923,10 @@ module lvl_sq_group #(
       .s_bank         (fl_bank),
       .s_mask         (fl_mask),
       .s_data         (fl_data),
+      .s_check        (fl_check),
+      .s_kill         (kill_reg),
+      .s_kill_slots   (kill_slot),
+      .s_rd2_young    (rd2_young),
       .s_idx          (fl_idx),
       .s_last         (fl_last),
       .s_rob          (fl_rob),
@@ -667,14 +971,19 @@ module lvl_sq_group #(
 
   // Line state E to M in the cycle after a successful lookup, because the write that follows is
   // certain and two lines can be written in one cycle.
+  // A group that merges into an E line writes the state after its D3 read instead, because an
+  // uncorrectable half there stops it with the line still clean. No lookup is granted in its D2
+  // cycle, so the two state writes never meet.
+  wire tag_dsw = tag_drain && tag_unique && !tag_sc_fail && !tag_drop && !tag_defer;
+  wire rd2_dsw = rd2_user && rd2_defer && !clean_unc && !amo_fault && !cancel_slot[rd2_slot];
   reg dsw_valid_reg;
   reg [`LVL_SET_W-1:0] dsw_set_reg;
   reg [`LVL_WAY_W-1:0] dsw_way_reg;
   always @(posedge clk) begin
     if (rst) dsw_valid_reg <= 1'b0;
-    else dsw_valid_reg <= tag_valid && tag_unique && !tag_sc_fail && !tag_drop;
-    dsw_set_reg <= tag_line[`LVL_SET_W-1:0];
-    dsw_way_reg <= tag_way;
+    else dsw_valid_reg <= tag_dsw || rd2_dsw;
+    dsw_set_reg <= rd2_dsw ? rd2_line[`LVL_SET_W-1:0] : tag_line[`LVL_SET_W-1:0];
+    dsw_way_reg <= rd2_dsw ? rd2_way : tag_way;
   end
   assign m_dsw_valid         = dsw_valid_reg;
   assign m_dsw_set           = dsw_set_reg;
@@ -683,13 +992,16 @@ module lvl_sq_group #(
   // Restart point of a cancelled thread
   assign m_cancel_start      = tag_start;
   assign m_cancel_start_part = tag_start_part;
+  assign m_kill_start        = kill_start_reg;
+  assign m_kill_start_part   = kill_start_part_reg;
 
-  // A miss in D2 cancels its thread's new group as well.
+  // A miss in D2 or a stop in D3 cancels its thread's new group as well.
   reg new_cancelled;
   always @(*) begin
     new_cancelled = 1'b0;
     for (s = 0; s < THREADS; s = s + 1)
-    if (s_new_tid == s[`LVL_TID_W-1:0]) new_cancelled = m_cancel[s];
+    if (s_new_tid == s[`LVL_TID_W-1:0] && s_new_kind != K_MAINT)
+      new_cancelled = m_cancel[s] || m_kill[s];
   end
 
   // ---------------------------------------------------------------------------
@@ -706,7 +1018,12 @@ module lvl_sq_group #(
       case (sl_state_reg[s])
         S_LOOK:  if (look_valid && look_slot == s[2:0] && s_t3_gnt) state_next[s*4+:4] = S_TAG;
         S_TAG: begin
-          if (sl_kind_reg[s] == K_SC && !s_sc_ok) state_next[s*4+:4] = S_FAIL;
+          if (tag_bad) state_next[s*4+:4] = S_IDLE;
+          else if (sl_kind_reg[s] == K_MAINT && tag_mnt_state == `LVL_MESI_I)
+            state_next[s*4+:4] = S_MEND;
+          else if (sl_kind_reg[s] == K_MAINT)
+            state_next[s*4+:4] = (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
+          else if (sl_kind_reg[s] == K_SC && !s_sc_ok) state_next[s*4+:4] = S_FAIL;
           else if (!tag_unique) state_next[s*4+:4] = S_IDLE;
           else if (sl_rdneed_reg[s] != {HALVES{1'b0}})
             state_next[s*4+:4] = (rd_granted && rd_slot == s[2:0]) ? S_RD1 : S_RDREQ;
@@ -715,7 +1032,8 @@ module lvl_sq_group #(
         S_RDREQ: if (rd_granted && rd_slot == s[2:0]) state_next[s*4+:4] = S_RD1;
         S_RD1:   state_next[s*4+:4] = S_RD2;
         S_RD2: begin
-          if (sl_kind_reg[s] == K_AMO) state_next[s*4+:4] = S_CALC;
+          if (sl_kind_reg[s] == K_MAINT) state_next[s*4+:4] = mnt_write ? S_WRITE : S_MEND;
+          else if (sl_kind_reg[s] == K_AMO) state_next[s*4+:4] = amo_fault ? S_FAIL : S_CALC;
           else if (wa_slot == s[2:0] && wa_go) begin
             wptr_next[s*3+:3]  = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
             state_next[s*4+:4] = wa_done ? S_LAST : S_WRITE;
@@ -728,13 +1046,14 @@ module lvl_sq_group #(
         S_WRITE:
         if (wa_slot == s[2:0] && wa_go) begin
           wptr_next[s*3+:3] = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
-          if (wa_done) state_next[s*4+:4] = S_LAST;
+          if (wa_done) state_next[s*4+:4] = (sl_kind_reg[s] == K_MAINT) ? S_MEND : S_LAST;
         end else if (wb_slot == s[2:0] && wb_go) begin
           wptr_next[s*3+:3] = sl_wptr_reg[s] + 3'd1;
           if (wb_done) state_next[s*4+:4] = S_LAST;
         end
         S_LAST:  state_next[s*4+:4] = S_IDLE;
         S_FAIL:  if (wa_fail && wa_slot == s[2:0]) state_next[s*4+:4] = S_IDLE;
+        S_MEND:  if (s_mnd_ready) state_next[s*4+:4] = S_IDLE;
         default: ;
       endcase
     end
@@ -750,12 +1069,34 @@ module lvl_sq_group #(
         sl_fresh_reg[s] <= 1'b0;
       end
       older_reg <= {SLOTS * SLOTS{1'b0}};
+      kill_reg  <= 1'b0;
     end else begin
+      kill_reg <= kill_next;
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (sl_fresh_reg[s]) sl_fresh_reg[s] <= 1'b0;
         sl_state_reg[s] <= state_next[s*4+:4];
         sl_wptr_reg[s]  <= wptr_next[s*3+:3];
-        if (sl_state_reg[s] == S_TAG) sl_way_reg[s] <= tag_way;
+        if (sl_state_reg[s] == S_TAG) begin
+          sl_way_reg[s]   <= tag_way;
+          sl_dirty_reg[s] <= tag_dirty;
+          sl_defer_reg[s] <= tag_defer && !tag_mnt;
+          sl_check_reg[s] <= store_check;
+          if (sl_kind_reg[s] == K_MAINT) begin
+            sl_line_reg[s]   <= {tag_mnt_tag, sl_line_reg[s][`LVL_SET_W-1:0]};
+            sl_action_reg[s] <= `LVL_MAINT_NONE;
+            sl_synd_reg[s]   <= {`LVL_SYND_W{1'b0}};
+          end
+        end
+        if (sl_state_reg[s] == S_RD2) begin
+          sl_check_reg[s] <= merged_check;
+          if (sl_kind_reg[s] == K_MAINT) begin
+            sl_action_reg[s] <= mnt_action;
+            sl_synd_reg[s]   <= mnt_synd;
+          end
+          if (amo_fault) sl_drop_reg[s] <= 1'b1;
+        end
+        if (sl_state_reg[s] == S_CALC)
+          sl_check_reg[s] <= {sl_check_reg[s][UNITS*UNIT_CHECK_W-1:UNIT_CHECK_W], calc_check};
 
         // Fresh slot fill
         if (sl_fresh_reg[s]) begin
@@ -772,8 +1113,7 @@ module lvl_sq_group #(
                             (sl_state_reg[s] == S_RD2) ? merged :
                             {sl_data_reg[s][UNITS*XLEN-1:XLEN], calc_new_lanes};
         if (sl_state_reg[s] == S_RD2 || sl_state_reg[s] == S_CALC)
-          sl_old_reg[s] <= (sl_state_reg[s] == S_RD2) ? s_drr_data[sl_bank_reg[s][2:0]*XLEN+:XLEN] :
-                                                        calc_result;
+          sl_old_reg[s] <= (sl_state_reg[s] == S_RD2) ? fixed_word[XLEN-1:0] : calc_result;
 
         if (cancel_slot[s]) sl_state_reg[s] <= S_IDLE;
       end
@@ -799,35 +1139,49 @@ module lvl_sq_group #(
         sl_func_reg[free_slot] <= s_new_func;
         sl_size_reg[free_slot] <= s_new_size;
         sl_offset_reg[free_slot] <= s_new_offset;
+        sl_way_reg[free_slot] <= s_new_way;
+        sl_defer_reg[free_slot] <= 1'b0;
+        // A maintenance group belongs to no thread and orders with no group.
         for (s = 0; s < SLOTS; s = s + 1) begin
-          older_reg[s*SLOTS+{29'd0, free_slot}] <= sl_busy[s] && !cancel_slot[s] && (s[2:0] != free_slot);
+          older_reg[s*SLOTS+{29'd0, free_slot}] <= sl_busy[s] && !cancel_slot[s] && !sl_mnt[s] &&
+                                                   (s[2:0] != free_slot) && s_new_kind != K_MAINT;
           older_reg[{29'd0, free_slot}*SLOTS+s] <= 1'b0;
         end
       end
     end
   end
 
-  // ERROR REPORTS
-  // Every read is taken as clean until the merge decodes the check bits.
-  assign m_mnd_valid = 1'b0;
-  assign m_mnd_action = `LVL_MAINT_NONE;
-  assign m_mnd_syndrome = {`LVL_SYND_W{1'b0}};
-  assign m_mnd_line = {`LVL_LINE_W{1'b0}};
-  assign m_dde_valid = {`LVL_HALVES{1'b0}};
-  assign m_dde_uncorrectable = {`LVL_HALVES{1'b0}};
-  assign m_dde_poison = {`LVL_HALVES{1'b0}};
-  assign m_dde_syndrome = {(`LVL_HALVES * `LVL_SYND_W) {1'b0}};
-  assign m_dde_set = {`LVL_SET_W{1'b0}};
-  assign m_dde_way = {`LVL_WAY_W{1'b0}};
-  assign m_dde_line = {`LVL_LINE_W{1'b0}};
-  assign m_dde_reader = `LVL_READER_DRAIN;
-  assign m_dtr_valid = 1'b0;
-  assign m_dtr_set = {`LVL_SET_W{1'b0}};
-  assign m_dtr_ways = {`LVL_WAYS{1'b0}};
-  assign m_dtr_reader = `LVL_READER_DRAIN;
+  always @(posedge clk) begin
+    kill_slot_reg <= rd2_slot;
+    kill_tid_reg <= rd2_tid;
+    kill_start_reg <= rd2_start;
+    kill_start_part_reg <= rd2_start_part;
+  end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_t3r_bad, s_drr_check, s_mnd_ready};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE GROUP END
+  // ---------------------------------------------------------------------------
+  reg mend_valid;
+  reg [`LVL_MAINT_W-1:0] mend_action;
+  reg [`LVL_SYND_W-1:0] mend_synd;
+  reg [LINE_W-1:0] mend_line;
+  always @(*) begin
+    mend_valid  = 1'b0;
+    mend_action = `LVL_MAINT_NONE;
+    mend_synd   = {`LVL_SYND_W{1'b0}};
+    mend_line   = {LINE_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (sl_state_reg[s] == S_MEND) begin
+        mend_valid  = 1'b1;
+        mend_action = sl_action_reg[s];
+        mend_synd   = sl_synd_reg[s];
+        mend_line   = sl_line_reg[s];
+      end
+    end
+  end
+  assign m_mnd_valid = mend_valid;
+  assign m_mnd_action = mend_action;
+  assign m_mnd_syndrome = mend_synd;
+  assign m_mnd_line = mend_line;
 
 endmodule

@@ -40,6 +40,13 @@ module lvl_sq_pick #(
     input wire [             `LVL_TID_W-1:0] s_uc_tid,
     input wire                               s_slot_free,
 
+    // maintenance queue head
+    input wire                       s_mnt_valid,
+    input wire                       s_mnt_urgent,
+    input wire                       s_mnt_hold,    // a maintenance group in flight or waiting
+    input wire [     `LVL_SET_W-1:0] s_mnt_set,
+    input wire [`LVL_HALF_IDX_W-1:0] s_mnt_half,
+
     // pick
     output reg                   m_pick_valid,
     output reg  [`LVL_TID_W-1:0] m_pick,
@@ -49,6 +56,7 @@ module lvl_sq_pick #(
     output wire                  m_fence,
     output wire                  m_drop,
     output wire                  m_mmio,
+    output wire                  m_mnt,
 
     // group
     output wire [ `LVL_SQ_POS_W-1:0] m_dp,
@@ -76,6 +84,7 @@ module lvl_sq_pick #(
   localparam [1:0] K_STORE = 2'd0;
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
+  localparam [1:0] K_MAINT = 2'd3;
 
   integer t;
   integer u;
@@ -123,10 +132,18 @@ module lvl_sq_pick #(
     end
   end
 
+  // Maintenance group
+  // The head of the maintenance queue takes a free slot when no thread drains, and goes ahead of
+  // the threads once it has waited long enough at the head.
+  wire mnt_ready = s_mnt_valid && !s_mnt_hold && s_slot_free;
+  wire mnt_first = mnt_ready && s_mnt_urgent;
+  wire mnt_take = mnt_ready && (s_mnt_urgent || eligible == {THREADS{1'b0}});
+  assign m_mnt = mnt_take;
+
   // Round robin thread pick
   reg [THREADS-1:0] rr_high;
   always @(*) begin
-    m_pick_valid = |eligible;
+    m_pick_valid = |eligible && !mnt_first;
     m_pick = {`LVL_TID_W{1'b0}};
     rr_high = eligible & ~(s_rr - RR_FIRST);
     for (t = THREADS - 1; t >= 0; t = t - 1) if (eligible[t]) m_pick = t[`LVL_TID_W-1:0];
@@ -258,15 +275,18 @@ module lvl_sq_pick #(
   assign m_dp = g_dp;
   assign m_dpart = g_dpart;
   assign m_e0 = g_e0;
-  assign m_kind = g_kind;
-  assign m_line = g_line;
-  assign m_count = g_count;
   assign m_entries = g_entries;
-  assign m_pair = g_pair;
   assign m_next_part = g_next_part;
-  assign m_bank = g_bank;
-  assign m_mask = g_mask;
   assign m_idx = g_idx_all;
-  assign m_last = g_last;
+
+  // A maintenance group is one unit over its half, with no entry to free.
+  assign m_kind = mnt_take ? K_MAINT : g_kind;
+  assign m_line = mnt_take ? {{(LINE_W - `LVL_SET_W) {1'b0}}, s_mnt_set} : g_line;
+  assign m_count = mnt_take ? 3'd1 : g_count;
+  assign m_pair = mnt_take ? 1'b0 : g_pair;
+  assign m_bank = mnt_take ? {{(UNITS - 1) * 3{1'b0}}, s_mnt_half[3:1]} : g_bank;
+  assign m_mask = mnt_take ? {{(UNITS - 1) * `LVL_MASK_W{1'b0}}, s_mnt_half[0] ? 8'hF0 : 8'h0F} :
+                             g_mask;
+  assign m_last = mnt_take ? {UNITS{1'b0}} : g_last;
 
 endmodule

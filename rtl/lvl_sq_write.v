@@ -22,6 +22,10 @@ module lvl_sq_write #(
     input wire [SLOTS*UNITS*3-1:0] s_bank,
     input wire [SLOTS*UNITS*`LVL_MASK_W-1:0] s_mask,
     input wire [SLOTS*UNITS*`LVL_XLEN-1:0] s_data,
+    input wire [SLOTS*UNITS*2*`LVL_CHECK_W-1:0] s_check,
+    input wire s_kill,  // a group stopped in D3 last cycle
+    input wire [SLOTS-1:0] s_kill_slots,  // that group and the younger ones of its thread
+    input wire [SLOTS-1:0] s_rd2_young,  // the group in D3 and the younger ones of its thread
     input wire [SLOTS*UNITS*`LVL_SQ_ID_W-1:0] s_idx,
     input wire [SLOTS*UNITS-1:0] s_last,
     input wire [SLOTS*`LVL_ROB_W-1:0] s_rob,
@@ -82,6 +86,8 @@ module lvl_sq_write #(
   localparam [1:0] K_STORE = 2'd0;
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
+  localparam [1:0] K_MAINT = 2'd3;
+  localparam UNIT_CHECK_W = 2 * `LVL_CHECK_W;
 
   `include "lvl_sq_halves.vh"
 
@@ -159,8 +165,10 @@ module lvl_sq_write #(
   reg [SLOTS*SLOTS-1:0] other_bank;  // [s*SLOTS+j]: slots s and j write different banks next
   reg [2:0] pos0;
   reg [2:0] pos1;
+  reg [SLOTS-1:0] killed;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
+      killed[s] = s_kill_slots[s];
       pos0 = sl_wptr_reg[s];
       pos1 = sl_wptr_reg[s] + 3'd1;
       next_has1[s] = pos1 < sl_count_reg[s];
@@ -173,7 +181,7 @@ module lvl_sq_write #(
           unit_halves(sl_bank_reg[s][pos1[1:0]*3+:3],
                       sl_mask_reg[s][pos1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]) : {HALVES{1'b0}};
       slot_fail[s] = sl_state_reg[s] == S_FAIL;
-      slot_full[s] = s_part_free[sl_tid_reg[s]*7+:7] == 7'd0;
+      slot_full[s] = s_part_free[sl_tid_reg[s]*7+:7] == 7'd0 && sl_kind_reg[s] != K_MAINT;
       // A slot in its last access cycle has finished writing and no longer holds the next one back.
       for (j = 0; j < SLOTS; j = j + 1)
       held[s*SLOTS+j] = j != s && sl_busy[j] && sl_state_reg[j] != S_LAST &&
@@ -196,6 +204,7 @@ module lvl_sq_write #(
   reg [UNITS*3-1:0] a_bank;
   reg [UNITS*`LVL_MASK_W-1:0] a_mask;
   reg [UNITS*XLEN-1:0] a_data;
+  reg [UNITS*UNIT_CHECK_W-1:0] a_check;
   reg [UNITS*ID_W-1:0] a_idx;
   reg [UNITS-1:0] a_last;
   reg [`LVL_ROB_W-1:0] a_rob;
@@ -207,57 +216,62 @@ module lvl_sq_write #(
   reg [UNITS*3-1:0] b_bank;
   reg [UNITS*`LVL_MASK_W-1:0] b_mask;
   reg [UNITS*XLEN-1:0] b_data;
+  reg [UNITS*UNIT_CHECK_W-1:0] b_check;
   reg [UNITS*ID_W-1:0] b_idx;
   reg [UNITS-1:0] b_last;
   always @(*) begin
-    a_wptr = 2'd0;
-    a_tid  = {`LVL_TID_W{1'b0}};
-    a_kind = 2'd0;
-    a_line = {LINE_W{1'b0}};
-    a_way  = {`LVL_WAY_W{1'b0}};
-    a_drop = 1'b0;
-    a_bank = {UNITS * 3{1'b0}};
-    a_mask = {UNITS * `LVL_MASK_W{1'b0}};
-    a_data = {UNITS * XLEN{1'b0}};
-    a_idx  = {UNITS * ID_W{1'b0}};
-    a_last = {UNITS{1'b0}};
-    a_rob  = {`LVL_ROB_W{1'b0}};
-    a_old  = {XLEN{1'b0}};
-    b_wptr = 2'd0;
-    b_tid  = {`LVL_TID_W{1'b0}};
-    b_line = {LINE_W{1'b0}};
-    b_way  = {`LVL_WAY_W{1'b0}};
-    b_bank = {UNITS * 3{1'b0}};
-    b_mask = {UNITS * `LVL_MASK_W{1'b0}};
-    b_data = {UNITS * XLEN{1'b0}};
-    b_idx  = {UNITS * ID_W{1'b0}};
-    b_last = {UNITS{1'b0}};
+    a_wptr  = 2'd0;
+    a_tid   = {`LVL_TID_W{1'b0}};
+    a_kind  = 2'd0;
+    a_line  = {LINE_W{1'b0}};
+    a_way   = {`LVL_WAY_W{1'b0}};
+    a_drop  = 1'b0;
+    a_bank  = {UNITS * 3{1'b0}};
+    a_mask  = {UNITS * `LVL_MASK_W{1'b0}};
+    a_data  = {UNITS * XLEN{1'b0}};
+    a_check = {UNITS * UNIT_CHECK_W{1'b0}};
+    a_idx   = {UNITS * ID_W{1'b0}};
+    a_last  = {UNITS{1'b0}};
+    a_rob   = {`LVL_ROB_W{1'b0}};
+    a_old   = {XLEN{1'b0}};
+    b_wptr  = 2'd0;
+    b_tid   = {`LVL_TID_W{1'b0}};
+    b_line  = {LINE_W{1'b0}};
+    b_way   = {`LVL_WAY_W{1'b0}};
+    b_bank  = {UNITS * 3{1'b0}};
+    b_mask  = {UNITS * `LVL_MASK_W{1'b0}};
+    b_data  = {UNITS * XLEN{1'b0}};
+    b_check = {UNITS * UNIT_CHECK_W{1'b0}};
+    b_idx   = {UNITS * ID_W{1'b0}};
+    b_last  = {UNITS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (wr_slot == s[2:0]) begin
-        a_wptr = s_wptr[s*3+:2];
-        a_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
-        a_kind = s_kind[s*2+:2];
-        a_line = s_line[s*LINE_W+:LINE_W];
-        a_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
-        a_drop = s_drop[s];
-        a_bank = s_bank[s*UNITS*3+:UNITS*3];
-        a_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
-        a_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
-        a_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
-        a_last = s_last[s*UNITS+:UNITS];
-        a_rob  = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
-        a_old  = s_old[s*XLEN+:XLEN];
+        a_wptr  = s_wptr[s*3+:2];
+        a_tid   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        a_kind  = s_kind[s*2+:2];
+        a_line  = s_line[s*LINE_W+:LINE_W];
+        a_way   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        a_drop  = s_drop[s];
+        a_bank  = s_bank[s*UNITS*3+:UNITS*3];
+        a_mask  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        a_data  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        a_check = s_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W];
+        a_idx   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        a_last  = s_last[s*UNITS+:UNITS];
+        a_rob   = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
+        a_old   = s_old[s*XLEN+:XLEN];
       end
       if (wrb_slot == s[2:0]) begin
-        b_wptr = s_wptr[s*3+:2];
-        b_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
-        b_line = s_line[s*LINE_W+:LINE_W];
-        b_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
-        b_bank = s_bank[s*UNITS*3+:UNITS*3];
-        b_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
-        b_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
-        b_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
-        b_last = s_last[s*UNITS+:UNITS];
+        b_wptr  = s_wptr[s*3+:2];
+        b_tid   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        b_line  = s_line[s*LINE_W+:LINE_W];
+        b_way   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        b_bank  = s_bank[s*UNITS*3+:UNITS*3];
+        b_mask  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        b_data  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        b_check = s_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W];
+        b_idx   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        b_last  = s_last[s*UNITS+:UNITS];
       end
     end
   end
@@ -267,7 +281,7 @@ module lvl_sq_write #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       wr_ok[s] = ((sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
                   (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE)) &&
-                 (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}});
+                 (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}}) && !killed[s];
     end
     wr_seen = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -293,7 +307,7 @@ module lvl_sq_write #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && !wr_pick[s] &&
                   (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
-                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
+                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] && !killed[s] &&
                   ((wr_pick & other_bank[s*SLOTS+:SLOTS]) != {SLOTS{1'b0}}) &&
                   ((held[s*SLOTS+:SLOTS] & ~wr_pick) == {SLOTS{1'b0}});
     end
@@ -338,8 +352,11 @@ module lvl_sq_write #(
   // ACCESS CYCLE
   // ---------------------------------------------------------------------------
   // Access cycle of the write: bank write, visibility and removal. Record 0 is the older one.
-  reg [HALVES-1:0] w1_use_reg;
+  reg [2*HALVES-1:0] w1_use_reg;  // halves of each record
   reg [HALVES*32-1:0] w1_data_reg;
+  reg [HALVES*`LVL_CHECK_W-1:0] w1_check_reg;
+  reg [1:0] w1_young_reg;  // record of the group in D3 or a younger one of its thread
+  reg [1:0] w1_mnt_reg;  // record of a maintenance group
   reg [1:0] w1_vis_reg;
   reg [2*`LVL_TID_W-1:0] w1_tid_reg;
   reg [2*LINE_W-1:0] w1_line_reg;
@@ -356,6 +373,11 @@ module lvl_sq_write #(
   reg [XLEN-1:0] w1_res_data_reg;
 
   reg [HALVES*32-1:0] wr_data;
+  reg [HALVES*`LVL_CHECK_W-1:0] wr_check;
+  reg [HALVES-1:0] rec0_use;
+  reg [HALVES-1:0] rec1_use;
+  reg a_young;
+  reg b_young;
   reg [XLEN-1:0] u0_data;
   reg [XLEN-1:0] u1_data;
   reg [XLEN-1:0] wrb_data;
@@ -373,6 +395,20 @@ module lvl_sq_write #(
     wr_data[a_bank[wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
     if (wr_go1) wr_data[a_bank[wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
     if (wrb_go) wr_data[wrb_bank*XLEN+:XLEN] = wrb_data;
+
+    wr_check = {HALVES * `LVL_CHECK_W{1'b0}};
+    wr_check[a_bank[wr_u0[1:0]*3+:3]*UNIT_CHECK_W+:UNIT_CHECK_W] =
+        a_check[wr_u0[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+    if (wr_go1)
+      wr_check[a_bank[wr_u1[1:0]*3+:3]*UNIT_CHECK_W+:UNIT_CHECK_W] =
+          a_check[wr_u1[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+    if (wrb_go)
+      wr_check[wrb_bank*UNIT_CHECK_W+:UNIT_CHECK_W] = b_check[wrb_u[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+
+    rec0_use = b_first ? wrb_h : (wr_go0 ? wr_h0 : {HALVES{1'b0}});
+    rec1_use = wr_go1 ? wr_h1 : ((wrb_go && wr_go0) ? wrb_h : {HALVES{1'b0}});
+    a_young  = |(wr_pick & s_rd2_young);
+    b_young  = |(wrb_pick & s_rd2_young);
   end
 
   always @(posedge clk) begin
@@ -380,16 +416,19 @@ module lvl_sq_write #(
       w1_vis_reg  <= 2'b00;
       w1_free_reg <= 2'b00;
       w1_res_reg  <= 1'b0;
-      w1_use_reg  <= {HALVES{1'b0}};
+      w1_use_reg  <= {2 * HALVES{1'b0}};
     end else begin
       w1_vis_reg <= {wr_go1 || (wrb_go && wr_go0), wr_go0 || wrb_go};
       w1_free_reg[0] <= b_first ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
       w1_free_reg[1] <= (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
-      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && a_kind != K_STORE;
-      w1_use_reg <= (wr_go0 ? (wr_h0 | (wr_go1 ? wr_h1 : {HALVES{1'b0}})) : {HALVES{1'b0}}) |
-                    (wrb_go ? wrb_h : {HALVES{1'b0}});
+      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) &&
+                    (a_kind == K_AMO || a_kind == K_SC);
+      w1_use_reg <= {rec1_use, rec0_use};
     end
-    w1_data_reg <= wr_data;
+    w1_data_reg  <= wr_data;
+    w1_check_reg <= wr_check;
+    w1_young_reg <= {b_first ? 1'b0 : (wr_go1 ? a_young : b_young), b_first ? b_young : a_young};
+    w1_mnt_reg   <= {!b_first && wr_go1 && a_kind == K_MAINT, !b_first && a_kind == K_MAINT};
 
     // Record 0
     if (b_first) begin
@@ -452,12 +491,16 @@ module lvl_sq_write #(
     end
   end
 
-  assign m_drb_wr_use = w1_use_reg;
+  // A group stopped in D3 has its writes of that cycle, and those of younger groups of its
+  // thread, dropped here, because the stop is known only after the bank requests went out.
+  wire [1:0] w1_keep = ~({2{s_kill}} & w1_young_reg);
+  assign m_drb_wr_use = (w1_keep[0] ? w1_use_reg[0+:HALVES] : {HALVES{1'b0}}) |
+                        (w1_keep[1] ? w1_use_reg[HALVES+:HALVES] : {HALVES{1'b0}});
   assign m_drb_wdata = w1_data_reg;
-  assign m_drb_check = {(`LVL_HALVES * `LVL_CHECK_W) {1'b0}};
+  assign m_drb_check = w1_check_reg;
   assign m_drb_bank_set = bank_set;
   assign m_drb_bank_way = bank_way;
-  assign m_vis_valid = w1_vis_reg;
+  assign m_vis_valid = w1_vis_reg & w1_keep & ~w1_mnt_reg;
   assign m_vis_tid = w1_tid_reg;
   assign m_vis_addr = {
     w1_line_reg[LINE_W+:LINE_W],
@@ -483,10 +526,10 @@ module lvl_sq_write #(
   // ---------------------------------------------------------------------------
   // QUEUE UPDATES
   // ---------------------------------------------------------------------------
-  assign m_free_valid = w1_free_reg;
+  assign m_free_valid = w1_free_reg & w1_keep;
   assign m_free_idx   = w1_idx_reg;
   assign m_free_tid   = w1_tid_reg;
-  assign m_res_valid  = w1_res_reg;
+  assign m_res_valid  = w1_res_reg && w1_keep[0];
   assign m_res_tid    = w1_res_tid_reg;
   assign m_res_rob    = w1_rob_reg;
   assign m_res_data   = w1_res_data_reg;

@@ -56,6 +56,52 @@ module tb_sq;
 
   logic [63:0] l1_mem[LINES][8];  // data the bank writes leave in the L1
   logic [63:0] ref_mem[LINES][8];  // reference memory from the visibility trace
+  logic [6:0] l1_chk[LINES][16];  // check bits of each half
+
+  // Data code
+  // The columns are taken from the codec through its ports, because the code itself is the
+  // codec's to check. The testbench says when they differ from the masks of the interface
+  // specification, section Error protection.
+  localparam logic [31:0] CODE_MASK[7] = '{
+      32'h0894_965B,
+      32'h1129_2AAD,
+      32'h224E_4D36,
+      32'h4470_71C7,
+      32'h8783_81F8,
+      32'hF803_FE00,
+      32'hFFFC_0000
+  };
+  wire [6:0] code_column[32];
+  for (genvar i = 0; i < 32; i++) begin : g_column
+    lvl_secded u_column (
+        .s_data         (32'd1 << i),
+        .s_check        (7'd0),
+        .s_poison       (1'b0),
+        .m_check        (code_column[i]),
+        .m_data         (),
+        .m_single       (),
+        .m_uncorrectable(),
+        .m_poisoned     (),
+        .m_syndrome     ()
+    );
+  end
+  function automatic logic [6:0] encode(input logic [31:0] d);
+    encode = '0;
+    for (int i = 0; i < 32; i++) if (d[i]) encode = encode ^ code_column[i];
+  endfunction
+  initial begin
+    bit spec_code;
+    #0.5;
+    spec_code = 1;
+    for (int i = 0; i < 32; i++)
+      for (int j = 0; j < 7; j++) if (code_column[i][j] != CODE_MASK[j][i]) spec_code = 0;
+    if (!spec_code) $display("sq: note: the codec's columns differ from the specification's masks");
+    for (int i = 0; i < LINES; i++)
+      for (int w = 0; w < 8; w++) begin
+        l1_chk[i][w*2] = encode(l1_mem[i][w][31:0]);
+        l1_chk[i][w*2+1] = encode(l1_mem[i][w][63:32]);
+      end
+  end
   logic [1:0] l1_state[LINES];
   int fill_pending[LINES];  // cycle of fill, or NONE
   int fill_id[LINES];
@@ -104,7 +150,11 @@ module tb_sq;
         li = -1;
         for (int i = 0; i < LINES; i++) if (i % 8 == drb_set && i / 8 == drb_way) li = i;
         drr_data[h*32+:32] <= (li >= 0) ? l1_mem[li][h/2][(h%2)*32+:32] : 32'hdead_beef;
-      end else drr_data[h*32+:32] <= 32'hx;
+        drr_check[h*7+:7] <= (li >= 0) ? l1_chk[li][h] : 7'h55;
+      end else begin
+        drr_data[h*32+:32]  <= 32'hx;
+        drr_check[h*7+:7] <= 7'hx;
+      end
     end
   end
 
@@ -853,8 +903,14 @@ module tb_sq;
       end
       // The line state goes to M after the lookup, before the first write.
       if (l1_state[li] != 2'd3) fail($sformatf("bank write to line %0d in state %0d", li, l1_state[li]));
-      for (int h = b * 2; h < b * 2 + 2; h++)
-        if (drb_use[h]) l1_mem[li][h/2][(h%2)*32+:32] = drb_wdata[h*32+:32];
+      for (int h = b * 2; h < b * 2 + 2; h++) begin
+        if (!drb_use[h]) continue;
+        l1_mem[li][h/2][(h%2)*32+:32] = drb_wdata[h*32+:32];
+        l1_chk[li][h] = drb_check[h*7+:7];
+        if (drb_check[h*7+:7] !== encode(drb_wdata[h*32+:32]))
+          fail($sformatf("line %0d half %0d written with check %h, code of its data %h", li, h,
+                         drb_check[h*7+:7], encode(drb_wdata[h*32+:32])));
+      end
     end
     if (banks == 2) n_two_bank++;
   endtask
@@ -988,6 +1044,9 @@ module tb_sq;
     int c;
     bit found;
     c = cycle;
+
+    // Error reports
+    check_errors();
 
     // Dispatch IDs and tails
     for (int t = 0; t < T; t++)
@@ -1478,6 +1537,16 @@ module tb_sq;
         end
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ERROR REPORTS
+  // ---------------------------------------------------------------------------
+  // Without injected errors every half reads clean and the drain reports nothing.
+  task automatic check_errors();
+    if (dde_valid != 0) fail($sformatf("error report on halves %h with no error injected", dde_valid));
+    if (dtr_valid) fail("tag repair request with no error injected");
+    if (mnd_valid) fail("maintenance group end with no maintenance request");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -75,6 +75,31 @@
   wire [8*3-1:0] drb_bank_way;
   wire [511:0] drb_wdata;
   reg [511:0] drr_data;
+  wire [16*7-1:0] drb_check;
+  reg [16*7-1:0] drr_check;
+  reg [7:0] t3r_bad = '0;
+  reg own_tag_bad = 1'b0;
+  reg [1:0] ras_end = '0;
+  reg mnt_valid = 1'b0;
+  reg [5:0] mnt_set = '0;
+  reg [2:0] mnt_way = '0;
+  reg [3:0] mnt_half = '0;
+  reg mnt_urgent = 1'b0;
+  reg mnd_ready = 1'b0;
+  wire mnd_valid;
+  wire [1:0] mnd_action;
+  wire [6:0] mnd_syndrome;
+  wire [49:0] mnd_line;
+  wire [15:0] dde_valid, dde_uncorrectable, dde_poison;
+  wire [16*7-1:0] dde_syndrome;
+  wire [5:0] dde_set;
+  wire [2:0] dde_way;
+  wire [49:0] dde_line;
+  wire [2:0] dde_reader;
+  wire dtr_valid;
+  wire [5:0] dtr_set;
+  wire [7:0] dtr_ways;
+  wire [2:0] dtr_reader;
   wire dsw_valid;
   wire [5:0] dsw_set;
   wire [2:0] dsw_way;
@@ -261,31 +286,31 @@
       .m_sqst_tid          (sqst_tid),
       .m_sqst_rob          (sqst_rob),
       .m_st_err_set        (st_err_set),
-      .s_t3r_bad           ('0),
-      .s_drr_check         ('0),
-      .s_own_tag_bad       ('0),
-      .s_ras_end           ('0),
-      .s_mnt_valid         ('0),
-      .s_mnt_set           ('0),
-      .s_mnt_way           ('0),
-      .s_mnt_half          ('0),
-      .s_mnt_urgent        ('0),
-      .s_mnd_ready         ('0),
-      .m_drb_check         (),
-      .m_mnd_valid         (),
-      .m_mnd_action        (),
-      .m_mnd_syndrome      (),
-      .m_mnd_line          (),
-      .m_dde_valid         (),
-      .m_dde_uncorrectable (),
-      .m_dde_poison        (),
-      .m_dde_syndrome      (),
-      .m_dde_set           (),
-      .m_dde_way           (),
-      .m_dde_line          (),
-      .m_dde_reader        (),
-      .m_dtr_valid         (),
-      .m_dtr_set           (),
-      .m_dtr_ways          (),
-      .m_dtr_reader        ()
+      .s_t3r_bad           (t3r_bad),
+      .s_drr_check         (drr_check),
+      .s_own_tag_bad       (own_tag_bad),
+      .s_ras_end           (ras_end),
+      .s_mnt_valid         (mnt_valid),
+      .s_mnt_set           (mnt_set),
+      .s_mnt_way           (mnt_way),
+      .s_mnt_half          (mnt_half),
+      .s_mnt_urgent        (mnt_urgent),
+      .s_mnd_ready         (mnd_ready),
+      .m_drb_check         (drb_check),
+      .m_mnd_valid         (mnd_valid),
+      .m_mnd_action        (mnd_action),
+      .m_mnd_syndrome      (mnd_syndrome),
+      .m_mnd_line          (mnd_line),
+      .m_dde_valid         (dde_valid),
+      .m_dde_uncorrectable (dde_uncorrectable),
+      .m_dde_poison        (dde_poison),
+      .m_dde_syndrome      (dde_syndrome),
+      .m_dde_set           (dde_set),
+      .m_dde_way           (dde_way),
+      .m_dde_line          (dde_line),
+      .m_dde_reader        (dde_reader),
+      .m_dtr_valid         (dtr_valid),
+      .m_dtr_set           (dtr_set),
+      .m_dtr_ways          (dtr_ways),
+      .m_dtr_reader        (dtr_reader)
   );

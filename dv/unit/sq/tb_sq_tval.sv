@@ -307,6 +307,7 @@ module tb_sq_tval;
     amores_ready = 1;
     ucw_ready = 1;
     drr_data = '0;
+    drr_check = '0;
     own_status = 0;
     own_id = 0;
     wk_valid = '0;
