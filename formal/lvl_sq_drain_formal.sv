@@ -59,7 +59,9 @@ module lvl_sq_drain_formal (
     input logic [               2-1:0] probe_dpart,
     input logic [               2-1:0] probe_tdrop,
     input logic [               2-1:0] probe_uc_state,
-    input logic [               2-1:0] probe_w1_free
+    input logic [               2-1:0] probe_w1_free,
+    input logic [               2-1:0] probe_w1_mnt,
+    input logic                        probe_kill
 );
 
   localparam T = 2;
@@ -590,6 +592,8 @@ module lvl_sq_drain_formal (
       `CHECK(1, probe_tdrop == '0);
       `CHECK(1, free == recorded);
       `CHECK(1, probe_w1_free == vis_valid);
+      // merge reads are clean and no maintenance group runs
+      `CHECK(1, probe_w1_mnt == '0 && !probe_kill);
       for (int t = 0; t < T; t++) begin
         `CHECK(1, head[t*POS_W+2+:4] == 4'(t));
         `CHECK(1, head_ring[t] == vis_reg[t]);

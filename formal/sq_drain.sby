@@ -20,7 +20,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v
+read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v lvl_sq_merge.v lvl_secded.v
 chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
 hierarchy -top lvl_sq_drain
 g1: read_slang -I. -DGROUP=1 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
@@ -80,6 +80,8 @@ connect -set probe_dpart u_drain.dpart_reg
 connect -set probe_tdrop u_drain.drop_reg
 connect -set probe_uc_state u_drain.uc_state_reg
 connect -set probe_w1_free u_drain.u_group.u_write.w1_free_reg
+connect -set probe_w1_mnt u_drain.u_group.u_write.w1_mnt_reg
+connect -set probe_kill u_drain.u_group.kill_reg
 cd ..
 peepopt
 opt -full
@@ -97,4 +99,6 @@ setundef -anyseq
 ../rtl/lvl_sq_pick.v
 ../rtl/lvl_sq_group.v
 ../rtl/lvl_sq_write.v
+../rtl/lvl_sq_merge.v
+../rtl/lvl_secded.v
 lvl_sq_drain_formal.sv

@@ -9,6 +9,7 @@ dv/chk/lvl_lq_chk.sv
 dv/chk/lvl_mdp_chk.sv
 dv/chk/lvl_miss_chk.sv
 dv/chk/lvl_sq_chk.sv
+dv/chk/lvl_sq_error_chk.sv
 dv/chk/lvl_st_pipe_chk.sv
 dv/chk/lvl_fwd_own_chk.sv
 dv/chk/lvl_drain_order_chk.sv

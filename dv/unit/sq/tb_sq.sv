@@ -685,6 +685,15 @@ module tb_sq;
       ref_mem[i][w] = l1_mem[i][w];
     end
     if (!$value$plusargs("cycles=%d", stop_at)) stop_at = CYCLES;
+    t3r_bad = '0;
+    own_tag_bad = 0;
+    ras_end = '0;
+    mnt_valid = 0;
+    mnt_set = '0;
+    mnt_way = '0;
+    mnt_half = '0;
+    mnt_urgent = 0;
+    mnd_ready = 0;
     if ($test$plusargs("noflush")) p_flush = 0;
     // Store bandwidth: one thread, aligned words to random resident lines, 1.7 loads a cycle holding 21% of the banks
     perf = $test$plusargs("perf");

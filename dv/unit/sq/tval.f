@@ -11,4 +11,5 @@ rtl/lvl_sq_pick.v
 rtl/lvl_sq_ptr.v
 rtl/lvl_sq_report.v
 dv/chk/lvl_sq_chk.sv
+dv/chk/lvl_sq_error_chk.sv
 dv/unit/sq/tb_sq_tval.sv
