@@ -728,7 +728,12 @@ module lvl_sq_group #(
   wire [HALVES-1:0] read_lost = (half_poisoned | (rd2_dirty ? half_unc : {HALVES{1'b0}})) & rd2_rdneed;
   wire rd2_mnt = rd2_valid && rd2_kind == K_MAINT;
   reg [SLOTS-1:0] rd2_young;
+  reg rd2_cancelled;
   always @(*) begin
+    rd2_cancelled = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (sl_state_reg[s] == S_RD2 && cancel_slot[s]) rd2_cancelled = 1'b1;
+    end
     for (s = 0; s < SLOTS; s = s + 1) begin
       rd2_young[s] = 1'b0;
       for (j = 0; j < SLOTS; j = j + 1)
@@ -738,7 +743,7 @@ module lvl_sq_group #(
   wire rd2_user = rd2_valid && !rd2_mnt;
   wire clean_unc = rd2_user && (rd2_kind == K_STORE || rd2_kind == K_AMO) && !rd2_dirty &&
                    read_unc != {HALVES{1'b0}};
-  wire kill_next = clean_unc && !cancel_slot[rd2_slot];
+  wire kill_next = clean_unc && !rd2_cancelled;
   wire amo_fault = rd2_user && rd2_kind == K_AMO && !clean_unc && read_lost != {HALVES{1'b0}};
 
   // Maintenance outcome, from the one half the group read
@@ -975,7 +980,7 @@ module lvl_sq_group #(
   // uncorrectable half there stops it with the line still clean. No lookup is granted in its D2
   // cycle, so the two state writes never meet.
   wire tag_dsw = tag_drain && tag_unique && !tag_sc_fail && !tag_drop && !tag_defer;
-  wire rd2_dsw = rd2_user && rd2_defer && !clean_unc && !amo_fault && !cancel_slot[rd2_slot];
+  wire rd2_dsw = rd2_user && rd2_defer && !clean_unc && !amo_fault && !rd2_cancelled;
   reg dsw_valid_reg;
   reg [`LVL_SET_W-1:0] dsw_set_reg;
   reg [`LVL_WAY_W-1:0] dsw_way_reg;
