@@ -27,6 +27,9 @@ rtl/lvl_misalign.v
 rtl/lvl_pf.v
 rtl/lvl_pf_queue.v
 rtl/lvl_ras.v
+rtl/lvl_ras_event.v
+rtl/lvl_ras_history.v
+rtl/lvl_ras_queue.v
 rtl/lvl_miss.v
 rtl/lvl_miss_chan.v
 rtl/lvl_miss_event.v
