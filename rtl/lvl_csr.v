@@ -104,6 +104,11 @@ module lvl_csr #(
   localparam [ADDR_W-1:0] REG_PERF_PROBES = 8'hA8;
   localparam [ADDR_W-1:0] REG_PERF_PF_GETS = 8'hB0;
   localparam [ADDR_W-1:0] REG_PERF_PF_USEFUL = 8'hB8;
+  localparam [ADDR_W-1:0] REG_RAS_STATUS = `LVL_REG_RAS_STATUS;
+  localparam [ADDR_W-1:0] REG_RAS_CTRL = `LVL_REG_RAS_CTRL;
+  localparam [ADDR_W-1:0] REG_RAS_INJECT = `LVL_REG_RAS_INJECT;
+  localparam [ADDR_W-1:0] REG_RAS_CE_COUNT = `LVL_REG_RAS_CE_COUNT;
+  localparam [ADDR_W-1:0] REG_RAS_UE_COUNT = `LVL_REG_RAS_UE_COUNT;
 
   // RESET VALUES
   localparam [15:0] SHARE_THRESH_RESET = 16'd256;
@@ -137,6 +142,41 @@ module lvl_csr #(
   reg [RSV_W-1:0] pf_reserve_reg;
   reg [THREADS-1:0] pf_clear_reg;
   reg mmio_write_reg;
+
+  // error registers
+  localparam KINDS = `LVL_KINDS;
+  localparam COUNT_W = `LVL_RAS_COUNT_W;
+  localparam EVENTS_W = `LVL_EVENTS_W;
+  localparam BIT_W = `LVL_INJECT_BIT_W;
+  localparam TAG_WORD_W = `LVL_TAG_WORD_W;
+  localparam [BIT_W-1:0] CODE_BITS = `LVL_CODE_W;
+  localparam [BIT_W-1:0] TAG_BITS = `LVL_TAG_WORD_W;
+  localparam [KINDS-1:0] CTRL_RESET = `LVL_CTRL_RESET;
+  reg ras_valid_reg;
+  reg ras_overflow_reg;
+  reg [KINDS-1:0] ras_pending_reg;
+  reg [`LVL_KIND_W-1:0] ras_kind_reg;
+  reg [`LVL_READER_W-1:0] ras_reader_reg;
+  reg [`LVL_SET_W-1:0] ras_set_reg;
+  reg [`LVL_WAY_W-1:0] ras_way_reg;
+  reg [`LVL_HALF_IDX_W-1:0] ras_half_reg;
+  reg [`LVL_SYND_W-1:0] ras_syndrome_reg;
+  reg [`LVL_TAG_COPIES-1:0] ras_copies_reg;
+  reg [KINDS-2:0] ras_enable_reg;
+  wire [KINDS-1:0] ras_enable;
+  reg [1:0] ras_irq_reg;
+  reg [COUNT_W-1:0] ras_ce_count_reg;
+  reg [COUNT_W-1:0] ras_ue_count_reg;
+  reg inj_armed_reg;
+  reg inj_tag_reg;
+  reg [`LVL_HALF_IDX_W-1:0] inj_half_reg;
+  reg [`LVL_INJECT_COPY_W-1:0] inj_copy_reg;
+  reg [BIT_W-1:0] inj_bit0_reg;
+  reg [BIT_W-1:0] inj_bit1_reg;
+  reg inj_two_reg;
+  reg [TAG_WORD_W-1:0] inj_mask_reg;
+  reg [63:0] ras_status;
+  reg [63:0] ras_inject;
 
   // ACCESS DECODE
   // The port takes an access in every cycle out of reset.
@@ -224,6 +264,11 @@ module lvl_csr #(
       REG_PERF_PROBES: read_data = perf_probes_reg;
       REG_PERF_PF_GETS: read_data = perf_pf_gets_reg;
       REG_PERF_PF_USEFUL: read_data = perf_pf_useful_reg;
+      REG_RAS_STATUS: read_data = ras_status;
+      REG_RAS_CTRL: read_data[KINDS-1:0] = ras_enable;
+      REG_RAS_INJECT: read_data = ras_inject;
+      REG_RAS_CE_COUNT: read_data[COUNT_W-1:0] = ras_ce_count_reg;
+      REG_RAS_UE_COUNT: read_data[COUNT_W-1:0] = ras_ue_count_reg;
       default: read_data = 64'd0;
     endcase
   end
@@ -340,31 +385,162 @@ module lvl_csr #(
   assign m_st_error = st_error_reg;
 
   // L1D ERROR REGISTERS
-  // RAS_STATUS, RAS_CTRL, RAS_INJECT and the error counters read as zero
-  // until they are built, so no interrupt is raised and nothing is armed.
-  assign m_ras_irq = 2'b00;
-  assign m_inj_armed = 1'b0;
-  assign m_inj_tag = 1'b0;
-  assign m_inj_half = {`LVL_HALF_IDX_W{1'b0}};
-  assign m_inj_copy = {`LVL_INJECT_COPY_W{1'b0}};
-  assign m_inj_mask = {`LVL_TAG_WORD_W{1'b0}};
+  // A write and the events of the cycle in which it takes effect meet in one
+  // update: the write clears first and the events are applied after it.
+  wire status_write = write && addr == REG_RAS_STATUS;
+  wire ctrl_write = write && addr == REG_RAS_CTRL;
+  wire inject_write = write && addr == REG_RAS_INJECT;
+  wire ce_write = write && addr == REG_RAS_CE_COUNT;
+  wire ue_write = write && addr == REG_RAS_UE_COUNT;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_error_inputs = ^{
-    s_rev_valid,
-    s_rev_kind,
-    s_rev_reader,
-    s_rev_set,
-    s_rev_way,
-    s_rev_half,
-    s_rev_syndrome,
-    s_rev_copies,
-    s_rev_kinds,
-    s_rev_overflow,
-    s_rev_ce_count,
-    s_rev_ue_count,
-    s_inj_taken
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KINDS-1:0] pending_clear = status_write ? s_csr_wdata[`LVL_STATUS_PENDING_LSB+:KINDS] : {KINDS{1'b0}};
+  wire valid_kept = ras_valid_reg && !(status_write && s_csr_wdata[`LVL_STATUS_VALID]);
+  wire overflow_kept = ras_overflow_reg && !(status_write && s_csr_wdata[`LVL_STATUS_OVERFLOW]);
+  wire [KINDS-1:0] pending_next = (ras_pending_reg & ~pending_clear) | (s_rev_valid ? s_rev_kinds : {KINDS{1'b0}});
+  wire record = s_rev_valid && !valid_kept;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ras_valid_reg <= 1'b0;
+      ras_overflow_reg <= 1'b0;
+      ras_pending_reg <= {KINDS{1'b0}};
+      ras_kind_reg <= `LVL_KIND_CORRECTED;
+      ras_reader_reg <= `LVL_READER_LOAD0;
+      ras_set_reg <= {`LVL_SET_W{1'b0}};
+      ras_way_reg <= {`LVL_WAY_W{1'b0}};
+      ras_half_reg <= {`LVL_HALF_IDX_W{1'b0}};
+      ras_syndrome_reg <= {`LVL_SYND_W{1'b0}};
+      ras_copies_reg <= {`LVL_TAG_COPIES{1'b0}};
+    end else begin
+      ras_valid_reg <= valid_kept || s_rev_valid;
+      ras_overflow_reg <= overflow_kept || (s_rev_valid && (valid_kept || s_rev_overflow));
+      ras_pending_reg <= pending_next;
+      if (record) begin
+        ras_kind_reg <= s_rev_kind;
+        ras_reader_reg <= s_rev_reader;
+        ras_set_reg <= s_rev_set;
+        ras_way_reg <= s_rev_way;
+        ras_half_reg <= s_rev_half;
+        ras_syndrome_reg <= s_rev_syndrome;
+        ras_copies_reg <= s_rev_copies;
+      end
+    end
+  end
+
+  always @(*) begin
+    ras_status = 64'd0;
+    ras_status[`LVL_STATUS_VALID] = ras_valid_reg;
+    ras_status[`LVL_STATUS_OVERFLOW] = ras_overflow_reg;
+    ras_status[`LVL_STATUS_PENDING_LSB+:KINDS] = ras_pending_reg;
+    ras_status[`LVL_STATUS_KIND_LSB+:`LVL_KIND_W] = ras_kind_reg;
+    ras_status[`LVL_STATUS_READER_LSB+:`LVL_READER_W] = ras_reader_reg;
+    ras_status[`LVL_STATUS_SET_LSB+:`LVL_SET_W] = ras_set_reg;
+    ras_status[`LVL_STATUS_WAY_LSB+:`LVL_WAY_W] = ras_way_reg;
+    ras_status[`LVL_STATUS_HALF_LSB+:`LVL_HALF_IDX_W] = ras_half_reg;
+    ras_status[`LVL_STATUS_SYND_LSB+:`LVL_SYND_W] = ras_syndrome_reg;
+    ras_status[`LVL_STATUS_COPIES_LSB+:`LVL_TAG_COPIES] = ras_copies_reg;
+  end
+
+  // INTERRUPT ENABLES
+  // FATAL has no enable flop, so it reads as 1 and ignores writes.
+  always @(posedge clk) begin
+    if (rst) begin
+      ras_enable_reg <= CTRL_RESET[KINDS-2:0];
+    end else if (ctrl_write) begin
+      ras_enable_reg <= s_csr_wdata[KINDS-2:0];
+    end
+  end
+
+  assign ras_enable = {1'b1, ras_enable_reg};
+
+  // INTERRUPT
+  // Both bits are flops that take the PENDING bits of the same update, and
+  // the enables as they stood before it, so a RAS_CTRL write reaches the
+  // interrupt one cycle after it takes effect.
+  always @(posedge clk) begin
+    if (rst) begin
+      ras_irq_reg <= 2'b00;
+    end else begin
+      ras_irq_reg[0] <= |(pending_next & ras_enable);
+      ras_irq_reg[1] <= pending_next[`LVL_KIND_FATAL];
+    end
+  end
+
+  assign m_ras_irq = ras_irq_reg;
+
+  // ERROR COUNTERS
+  wire [COUNT_W:0] ce_sum = {1'b0, ce_write ? {COUNT_W{1'b0}} : ras_ce_count_reg} + {{(COUNT_W + 1 - EVENTS_W) {1'b0}}, s_rev_ce_count};
+  wire [COUNT_W:0] ue_sum = {1'b0, ue_write ? {COUNT_W{1'b0}} : ras_ue_count_reg} + {{(COUNT_W + 1 - EVENTS_W) {1'b0}}, s_rev_ue_count};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ras_ce_count_reg <= {COUNT_W{1'b0}};
+      ras_ue_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      ras_ce_count_reg <= ce_sum[COUNT_W] ? {COUNT_W{1'b1}} : ce_sum[COUNT_W-1:0];
+      ras_ue_count_reg <= ue_sum[COUNT_W] ? {COUNT_W{1'b1}} : ue_sum[COUNT_W-1:0];
+    end
+  end
+
+  // ERROR INJECTION
+  // The flip mask is built when the register is written. A bit number at or
+  // above the width of the chosen word flips nothing.
+  wire inject_tag = s_csr_wdata[`LVL_INJECT_TAG];
+  wire [BIT_W-1:0] inject_bit0 = s_csr_wdata[`LVL_INJECT_BIT0_LSB+:BIT_W];
+  wire [BIT_W-1:0] inject_bit1 = s_csr_wdata[`LVL_INJECT_BIT1_LSB+:BIT_W];
+  wire inject_two = s_csr_wdata[`LVL_INJECT_TWO];
+  wire [BIT_W-1:0] inject_width = inject_tag ? TAG_BITS : CODE_BITS;
+  reg [TAG_WORD_W-1:0] inject_mask;
+  integer b;
+
+  always @(*) begin
+    inject_mask = {TAG_WORD_W{1'b0}};
+    for (b = 0; b < TAG_WORD_W; b = b + 1) begin
+      if ((inject_bit0 == b[BIT_W-1:0] && inject_bit0 < inject_width) ||
+          (inject_two && inject_bit1 == b[BIT_W-1:0] && inject_bit1 < inject_width))
+        inject_mask[b] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_armed_reg <= 1'b0;
+      inj_tag_reg   <= 1'b0;
+      inj_half_reg  <= {`LVL_HALF_IDX_W{1'b0}};
+      inj_copy_reg  <= {`LVL_INJECT_COPY_W{1'b0}};
+      inj_bit0_reg  <= {BIT_W{1'b0}};
+      inj_bit1_reg  <= {BIT_W{1'b0}};
+      inj_two_reg   <= 1'b0;
+      inj_mask_reg  <= {TAG_WORD_W{1'b0}};
+    end else if (inject_write) begin
+      inj_armed_reg <= s_csr_wdata[`LVL_INJECT_ARM];
+      inj_tag_reg   <= inject_tag;
+      inj_half_reg  <= s_csr_wdata[`LVL_INJECT_HALF_LSB+:`LVL_HALF_IDX_W];
+      inj_copy_reg  <= s_csr_wdata[`LVL_INJECT_COPY_LSB+:`LVL_INJECT_COPY_W];
+      inj_bit0_reg  <= inject_bit0;
+      inj_bit1_reg  <= inject_bit1;
+      inj_two_reg   <= inject_two;
+      inj_mask_reg  <= inject_mask;
+    end else if (s_inj_taken) begin
+      inj_armed_reg <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    ras_inject = 64'd0;
+    ras_inject[`LVL_INJECT_ARM] = inj_armed_reg;
+    ras_inject[`LVL_INJECT_TAG] = inj_tag_reg;
+    ras_inject[`LVL_INJECT_HALF_LSB+:`LVL_HALF_IDX_W] = inj_half_reg;
+    ras_inject[`LVL_INJECT_COPY_LSB+:`LVL_INJECT_COPY_W] = inj_copy_reg;
+    ras_inject[`LVL_INJECT_BIT0_LSB+:BIT_W] = inj_bit0_reg;
+    ras_inject[`LVL_INJECT_BIT1_LSB+:BIT_W] = inj_bit1_reg;
+    ras_inject[`LVL_INJECT_TWO] = inj_two_reg;
+  end
+
+  assign m_inj_armed = inj_armed_reg;
+  assign m_inj_tag   = inj_tag_reg;
+  assign m_inj_half  = inj_half_reg;
+  assign m_inj_copy  = inj_copy_reg;
+  assign m_inj_mask  = inj_mask_reg;
 
 endmodule
