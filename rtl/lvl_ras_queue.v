@@ -146,24 +146,28 @@ module lvl_ras_queue (
     mreq_way = {WAY_W{1'b0}};
     mreq_half = {HALF_W{1'b0}};
     mreq_reader = {READER_W{1'b0}};
-    for (i = MREQ_N - 1; i >= 0; i = i - 1) begin
-      if (mreq_cand[i]) begin
-        if (i < LOAD_REQ) begin
-          mreq_set = s_lde_set[(i/2)*SET_W+:SET_W];
-          mreq_way = s_lde_way[(i/2)*WAY_W+:WAY_W];
-          mreq_half = {s_lde_bank[(i/2)*`LVL_BANK_W+:`LVL_BANK_W], i[0]};
-          mreq_reader = (i < 2) ? `LVL_READER_LOAD0 : `LVL_READER_LOAD1;
-        end else if (i < LOAD_REQ + DRAIN_REQ) begin
-          mreq_set = s_dde_set;
-          mreq_way = s_dde_way;
-          mreq_half = i[HALF_W-1:0] - LOAD_REQ[HALF_W-1:0];
-          mreq_reader = s_dde_reader;
-        end else begin
-          mreq_set = s_mde_set;
-          mreq_way = s_mde_way;
-          mreq_half = {s_mde_part, i[2:0]};
-          mreq_reader = s_mde_reader;
-        end
+    for (i = BEAT_REQ - 1; i >= 0; i = i - 1) begin
+      if (s_mde_request[i]) begin
+        mreq_set = s_mde_set;
+        mreq_way = s_mde_way;
+        mreq_half = {s_mde_part, i[2:0]};
+        mreq_reader = s_mde_reader;
+      end
+    end
+    for (i = DRAIN_REQ - 1; i >= 0; i = i - 1) begin
+      if (s_dde_request[i]) begin
+        mreq_set = s_dde_set;
+        mreq_way = s_dde_way;
+        mreq_half = i[HALF_W-1:0];
+        mreq_reader = s_dde_reader;
+      end
+    end
+    for (i = LOAD_REQ - 1; i >= 0; i = i - 1) begin
+      if (s_lde_request[i]) begin
+        mreq_set = s_lde_set[(i/2)*SET_W+:SET_W];
+        mreq_way = s_lde_way[(i/2)*WAY_W+:WAY_W];
+        mreq_half = {s_lde_bank[(i/2)*`LVL_BANK_W+:`LVL_BANK_W], i[0]};
+        mreq_reader = (i < 2) ? `LVL_READER_LOAD0 : `LVL_READER_LOAD1;
       end
     end
   end
