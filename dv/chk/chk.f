@@ -19,3 +19,4 @@ dv/chk/lvl_lq_count_chk.sv
 dv/chk/lvl_pf_chk.sv
 dv/chk/lvl_pf_drop_chk.sv
 dv/chk/lvl_secded_chk.sv
+dv/chk/lvl_ras_chk.sv

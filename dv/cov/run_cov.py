@@ -23,6 +23,7 @@ COVER_FILES = {
     "tb_sq": ["dv/cov/lvl_sq_cov.sv"],
     "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
     "tb_ram_sp": [],
+    "tb_ras": ["dv/cov/lvl_ras_cov.sv"],
 }
 
 # One compile of the top-level testbench takes minutes, so only the builds
@@ -33,6 +34,7 @@ COVER_PARAMS = {
     "tb_sq": [()],
     "tb_miss": [()],
     "tb_ram_sp": [()],
+    "tb_ras": [()],
 }
 
 VERILATOR_OPTIONS = [
