@@ -74,6 +74,7 @@ package lvl_tb_pkg;
     bit check_fwd;  // the forwarding model classes the load at issue
     bit resident;  // the test keeps the load's line in the L1D
     bit fence_all_asid;  // SFENCE.VMA with rs2 = x0
+    int ld_pipe_only = -1;  // a directed test issues the load on this pipe only
 
     // execution state, cleared on every dispatch
     bit [`LVL_ROB_W-1:0] rob;
@@ -130,6 +131,7 @@ package lvl_tb_pkg;
       u.fence_all_asid = fence_all_asid;
       u.check_fwd = check_fwd;
       u.resident = resident;
+      u.ld_pipe_only = ld_pipe_only;
       return u;
     endfunction
 
@@ -158,6 +160,193 @@ package lvl_tb_pkg;
       return $sformatf("%s.%0d va=%h rob=%0d seq=%0d", ops[op], 1 << size, va, rob, seq);
     endfunction
   endclass
+
+  // L1D DATA CODE
+  // The (39,32) Hsiao code of a data half: check bit j is the XOR of the data bits under
+  // mask j, and a poisoned half stores its code with every check bit inverted.
+  localparam bit [31:0] ECC_MASK[7] = '{
+      32'h0894965B,
+      32'h11292AAD,
+      32'h224E4D36,
+      32'h447071C7,
+      32'h878381F8,
+      32'hF803FE00,
+      32'hFFFC0000
+  };
+  localparam bit [6:0] ECC_POISON = 7'h7F;
+
+  typedef enum int {
+    ECC_CLEAN,
+    ECC_CORRECTED,
+    ECC_POISONED,
+    ECC_UNCORRECTABLE
+  } ecc_class_e;
+
+  function automatic bit [6:0] ecc_check(bit [31:0] data);
+    bit [6:0] check;
+    for (int j = 0; j < 7; j++) check[j] = ^(data & ECC_MASK[j]);
+    return check;
+  endfunction
+
+  function automatic bit [38:0] ecc_encode(bit [31:0] data);
+    return {ecc_check(data), data};
+  endfunction
+
+  function automatic bit [38:0] ecc_poison(bit [31:0] data);
+    return {ecc_check(data) ^ ECC_POISON, data};
+  endfunction
+
+  // Column of word bit i: a data bit's column is read out of the masks.
+  function automatic bit [6:0] ecc_column(int i);
+    bit [6:0] column = 0;
+    if (i >= 32) return 7'(1 << (i - 32));
+    for (int j = 0; j < 7; j++) column[j] = ECC_MASK[j][i];
+    return column;
+  endfunction
+
+  function automatic bit [6:0] ecc_syndrome(bit [38:0] word);
+    return word[38:32] ^ ecc_check(word[31:0]);
+  endfunction
+
+  // Class of a stored word and the data a reader uses; flipped is the corrected bit or -1.
+  function automatic ecc_class_e ecc_decode(bit [38:0] word, output bit [31:0] data,
+                                            output int flipped);
+    bit [6:0] syndrome = ecc_syndrome(word);
+    data = word[31:0];
+    flipped = -1;
+    if (syndrome == 0) return ECC_CLEAN;
+    if (syndrome == ECC_POISON) return ECC_POISONED;
+    for (int i = 0; i < 39; i++)
+    if (ecc_column(i) == syndrome) begin
+      flipped = i;
+      if (i < 32) data[i] = ~data[i];
+      return ECC_CORRECTED;
+    end
+    return ECC_UNCORRECTABLE;
+  endfunction
+
+  function automatic bit tag_parity(bit [43:0] tag);
+    return ^tag;
+  endfunction
+
+  function automatic bit [44:0] tag_word(bit [43:0] tag);
+    return {tag_parity(tag), tag};
+  endfunction
+
+  // L1D ERROR REGISTERS
+  localparam bit [7:0] REG_RAS_STATUS = 8'h60;
+  localparam bit [7:0] REG_RAS_CTRL = 8'h68;
+  localparam bit [7:0] REG_RAS_INJECT = 8'h70;
+  localparam bit [7:0] REG_RAS_CE_COUNT = 8'hC0;
+  localparam bit [7:0] REG_RAS_UE_COUNT = 8'hC8;
+  localparam bit [5:0] RAS_CTRL_RESET = 6'h3C;
+
+  localparam int RAS_CORRECTED = 0;
+  localparam int RAS_REFETCHED = 1;
+  localparam int RAS_POISONED = 2;
+  localparam int RAS_TAG_REPAIRED = 3;
+  localparam int RAS_WAY_RETIRED = 4;
+  localparam int RAS_FATAL = 5;
+
+  localparam int READER_LOAD0 = 0;
+  localparam int READER_LOAD1 = 1;
+  localparam int READER_DRAIN = 2;
+  localparam int READER_AMO = 3;
+  localparam int READER_VICTIM = 4;
+  localparam int READER_PROBE = 5;
+  localparam int READER_MISS = 6;
+  localparam int READER_MAINT = 7;
+
+  localparam int COPY_LOAD0 = 0;
+  localparam int COPY_LOAD1 = 1;
+  localparam int COPY_THIRD = 2;
+
+  typedef struct packed {
+    bit [2:0] copies;
+    bit [6:0] syndrome;
+    bit [3:0] half;
+    bit [2:0] way;
+    bit [5:0] set;
+    bit [3:0] reader;
+    bit [2:0] kind;
+  } ras_record_t;
+
+  function automatic bit [63:0] ras_status_word(bit valid, bit overflow, bit [5:0] pending,
+                                                ras_record_t rec);
+    bit [63:0] value = 0;
+    value[0] = valid;
+    value[1] = overflow;
+    value[13:8] = pending;
+    value[18:16] = rec.kind;
+    value[23:20] = rec.reader;
+    value[29:24] = rec.set;
+    value[34:32] = rec.way;
+    value[39:36] = rec.half;
+    value[46:40] = rec.syndrome;
+    value[50:48] = rec.copies;
+    return value;
+  endfunction
+
+  function automatic ras_record_t ras_status_record(bit [63:0] value);
+    ras_record_t rec;
+    rec.kind = value[18:16];
+    rec.reader = value[23:20];
+    rec.set = value[29:24];
+    rec.way = value[34:32];
+    rec.half = value[39:36];
+    rec.syndrome = value[46:40];
+    rec.copies = value[50:48];
+    return rec;
+  endfunction
+
+  function automatic bit [63:0] ras_inject_word(bit tag, int half, int copy, int bit0, int bit1,
+                                                bit two);
+    bit [63:0] value = 0;
+    value[0] = 1;
+    value[1] = tag;
+    value[5:2] = half[3:0];
+    value[7:6] = copy[1:0];
+    value[13:8] = bit0[5:0];
+    value[21:16] = bit1[5:0];
+    value[24] = two;
+    return value;
+  endfunction
+
+  // L1D RAM FAULTS
+  // Requests to the RAM fault module, which applies them on the next falling edge. A data
+  // target is half h of the line at bank word {way, set}; a tag target is one copy of a way.
+  typedef enum int {
+    RAM_FLIP,
+    RAM_STUCK,
+    RAM_FREE,
+    RAM_PEEK,
+    RAM_POKE
+  } ram_op_e;
+
+  typedef struct {
+    ram_op_e op;
+    int way;
+    int set;
+    int index;  // bit of the word
+    bit value;  // stuck value
+    bit [44:0] word;  // poke value
+  } ram_req_t;
+
+  ram_req_t ram_data_reqs[16][$];
+  ram_req_t ram_tag_reqs[3][8][$];
+  bit [44:0] ram_peeked[int];  // by ram_key
+  int ram_writes[int];  // writes seen on watched words
+  bit ram_watch[int];
+  int ram_served = 0;
+  bit ram_faults_built = 0;  // the fault module is compiled in
+
+  function automatic int ram_data_key(int half, int way, int set);
+    return (half << 9) | (way << 6) | set;
+  endfunction
+
+  function automatic int ram_tag_key(int copy, int way, int set);
+    return 32'h1_0000 | (copy << 9) | (way << 6) | set;
+  endfunction
 
   // RANDOM NUMBERS
   // A private generator, so that a seed gives the same stimulus in every simulator.
@@ -310,6 +499,8 @@ package lvl_tb_pkg;
   bit l2_req_credit_hold = 0;  // request-class credits are kept back
   bit l2_grant_error[bit [`LVL_LINE_W-1:0]];  // Grants of these lines carry an error
   bit l2_uc_error_next = 0;  // the next uncached response carries an error
+  bit l2_poison[bit [`LVL_LINE_W-1:0]];  // lines written back with a lost half
+  bit [`LVL_LINE_W-1:0] l2_last_grant = 0;
   bit l2_idle = 0;
   bit l2_drained = 0;
   bit l2_credits_home = 0;  // no credit return pending or in flight
