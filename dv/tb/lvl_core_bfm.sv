@@ -191,6 +191,21 @@ module lvl_core_bfm
     return parts;
   endfunction
 
+  // A load or LR that takes a byte of a lost half, or an AMO on one, faults with the VA of
+  // the part that holds the byte. An SC reads nothing and never faults for it.
+  function automatic bit lost_fault(lvl_uop u, bit [63:0] tval);
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    bit [7:0] bytes = 0;
+    int first = 8 - u.va[2:0];
+    bit split = is_split(u.va, u.bytes());
+    if (u.op == `LVL_OP_SC || u.op == `LVL_OP_STORE) return 0;
+    access_pa(u, pa0, pa1, pa);
+    for (int b = 0; b < u.bytes(); b++)
+    if (tval == u.va && (!split || b < first) || split && tval == part1_va(u.va) && b >= first)
+      bytes[b] = 1;
+    return model.loss_explains(pa, bytes, u.disp_ev);
+  endfunction
+
   function automatic void check_exception(lvl_uop u, bit [`LVL_EXC_W-1:0] cause, bit [63:0] tval);
     bit exp_exc;
     bit [`LVL_EXC_W-1:0] exp_cause;
@@ -203,6 +218,7 @@ module lvl_core_bfm
     if (exp_exc && cause == exp_cause && tval == exp_tval) return;
     // an AMO or SC whose ownership request fails raises a store/AMO access fault at its VA
     if (cause == access && (parts[0] && tval == u.va || parts[1] && tval == part1_va(u.va))) return;
+    if (cause == access && lost_fault(u, tval)) return;
     if (parts != 0)
       tb_error($sformatf(
                "%s: exception cause %0d tval %h, an injected error gives cause %0d tval %h",
@@ -351,6 +367,7 @@ module lvl_core_bfm
             tau_lo,
             tau_hi
         ));
+        if (!u.res_exc) model.check_lost_read(TID, pa, u.bytes(), tau_lo, tau_hi, who(u));
         if (u.op == `LVL_OP_LR) model.commit_lr(TID, pa0, u.res_cycle, u.disp_cycle);
         if (u.chase) begin
           chase_last = u.res_data;
@@ -591,6 +608,14 @@ module lvl_core_bfm
       if (killed_now(u)) break;
       if (u.chase && !u.ld_issued && !chase_ready(i)) continue;
       if (u.uses_ld_port() && !u.ld_issued && !u.ld_hold && u.ld_at <= cycle) begin
+        if (u.ld_pipe_only >= 0 && next < 2 && u.ld_pipe_only != pipe_order[next]) begin
+          if (next == 0 && ld_ready[u.ld_pipe_only]) begin
+            pipe_order[1] = pipe_order[0];
+            pipe_order[0] = u.ld_pipe_only;
+          end else begin
+            continue;
+          end
+        end
         while (next < 2 && !ld_ready[pipe_order[next]]) begin
           stat_ld_blocked[pipe_order[next]]++;
           next++;

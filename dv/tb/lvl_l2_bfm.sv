@@ -17,6 +17,7 @@ module lvl_l2_bfm
     input  logic [    `LVL_BEAT_W-1:0] m_l2req_data,
     input  logic                       m_l2req_beat,
     input  logic                       m_l2req_last,
+    input  logic                       m_l2req_poison,
     output logic [`LVL_L2_CLASSES-1:0] s_l2req_credit,
     // response channel
     output logic                       s_l2rsp_valid,
@@ -59,6 +60,7 @@ module lvl_l2_bfm
     int size;
     bit [7:0] mask;
     bit [511:0] data;
+    bit [1:0] poison;
     longint arrival;
   endclass
 
@@ -74,6 +76,7 @@ module lvl_l2_bfm
     bit [511:0] ext_data = 0;
     longint probe_sent = 0;
     bit directed = 0;
+    bit dirty = 0;  // a store was visible since the unique Grant
   endclass
 
   class lvl_l2_rsp;
@@ -105,6 +108,15 @@ module lvl_l2_bfm
   bit putm_busy[int];
   int pending_ext;
   int credits_issued[2];  // initial credits of the last reset
+
+  // Beats written back with poison, in order
+  typedef struct {
+    longint cycle;
+    int op;
+    line_t line;
+    int beat;
+  } poison_beat_t;
+  poison_beat_t poison_log[$];
 
   function automatic lvl_l2_line get_line(line_t line);
     if (!lines.exists(line)) lines[line] = new();
@@ -176,10 +188,13 @@ module lvl_l2_bfm
       tb_error($sformatf("L2: PutM for %s with a miss outstanding", line_name(line)));
     if (is_mmio_reg_prev(msg.addr))
       tb_error($sformatf("L2: PutM for %s, which is MMIO space under the registers", line_name(line)));
+    model.check_beats(line, msg.data, msg.poison, "PutM");
     void'(model.check_line(line, msg.data, "PutM data"));
     model.putm_sent(line);
     l2_mem[line] = msg.data;
+    if (msg.poison != 0) l2_poison[line] = 1;
     state.dir = DIR_I;
+    state.dirty = 0;
     state.putm_wait = 1;
     putm_busy[msg.id] = 1;
     rsp.op = `LVL_L2RSP_PUT_ACK;
@@ -278,12 +293,15 @@ module lvl_l2_bfm
       if (state.dir != DIR_O)
         tb_error($sformatf(
                  "L2: ProbeAck with data for %s, which the L1D does not own", line_name(line)));
+      model.check_beats(line, msg.data, msg.poison, "ProbeAck");
       void'(model.check_line(line, msg.data, "ProbeAck data"));
       l2_mem[line] = msg.data;
+      if (msg.poison != 0) l2_poison[line] = 1;
     end else begin
       void'(model.check_line(line, mem_line(line), "L2 copy after a ProbeAck without data"));
     end
     model.probe_done(line, state.probe_sent);
+    state.dirty = 0;
     if (state.busy == BUSY_PROBE_WRITE) begin
       if (state.ext_mask != 0) begin
         model.ext_write(line, state.ext_mask, state.ext_data);
@@ -356,6 +374,21 @@ module lvl_l2_bfm
     return_credit(msg_class(msg.op));
   endfunction
 
+  function automatic void log_poison(lvl_l2_msg msg, int beat);
+    poison_log.push_back('{cycle: cycle, op: msg.op, line: msg.addr[`LVL_PA_W-1:6], beat: beat});
+    tb_info($sformatf("L2: %s of line %h beat %0d carries poison",
+                      msg.op == `LVL_L2REQ_PUTM ? "PutM" : "ProbeAckData", msg.addr, beat));
+  endfunction
+
+  // The L1D holds the line in M, as far as the ports show.
+  function automatic bit l1_dirty(line_t line);
+    return lines.exists(line) && lines[line].dir == DIR_O && lines[line].dirty;
+  endfunction
+
+  function automatic bit l1_may_hold(line_t line);
+    return lines.exists(line) && lines[line].dir != DIR_I;
+  endfunction
+
   // Beats of the request channel; a message takes its credit with the first beat.
   task automatic take_beat();
     lvl_l2_msg msg;
@@ -368,6 +401,8 @@ module lvl_l2_bfm
         return;
       end
       part.data[511:256] = m_l2req_data;
+      part.poison[1] = m_l2req_poison;
+      if (m_l2req_poison) log_poison(part, 1);
       msg = part;
       part = null;
       take_message(msg);
@@ -382,7 +417,11 @@ module lvl_l2_bfm
     msg.mask = m_l2req_mask;
     msg.data = 0;
     msg.data[255:0] = m_l2req_data;
+    msg.poison = {1'b0, m_l2req_poison};
     msg.arrival = cycle;
+    if (m_l2req_poison && !two_beats(msg.op))
+      tb_error($sformatf("L2: message %0d for %h carries poison", msg.op, msg.addr));
+    if (m_l2req_poison) log_poison(msg, 0);
     if (m_l2req_beat != 0 || m_l2req_last != !two_beats(msg.op)) begin
       tb_error($sformatf(
                "L2: message %0d for %h starts with beat %0d last %0d",
@@ -428,6 +467,7 @@ module lvl_l2_bfm
                ));
     if (addr[2:0] != 0)
       tb_error($sformatf("L2: visibility record address %h is not 8-byte aligned", addr));
+    if (lines.exists(line)) lines[line].dirty = 1;
     model.vis(tid, addr, m_vis_mask[slot*`LVL_MASK_W+:`LVL_MASK_W],
               m_vis_data[slot*`LVL_XLEN+:`LVL_XLEN]);
   endtask
@@ -465,10 +505,12 @@ module lvl_l2_bfm
     lvl_l2_line state = lines[rsp.line];
     bit unique_grant = rsp.op == `LVL_L2REQ_GETM || chance(10 * cfg_exclusive_pct);
     bit [511:0] data = mem_line(rsp.line);
-    rsp.err = chance(cfg_grant_err_per_mille) || l2_grant_error.exists(rsp.line);
+    rsp.err = chance(cfg_grant_err_per_mille) || l2_grant_error.exists(rsp.line) ||
+        l2_poison.exists(rsp.line);
     rsp.unique_grant = unique_grant;
     stat_grants++;
     model.miss_granted(rsp.line);
+    l2_last_grant = rsp.line;
     // beats are taken in this cycle and the next, and the tag is written two cycles later
     if (l2_get_logging && !rsp.err) l2_fill_at[rsp.line] = cycle + 3;
     if (rsp.err) begin
@@ -477,6 +519,7 @@ module lvl_l2_bfm
     end else begin
       void'(model.check_line(rsp.line, data, "Grant data"));
       state.dir = unique_grant ? DIR_O : DIR_S;
+      state.dirty = 0;
     end
     s_l2rsp_valid = 1;
     s_l2rsp_op = `LVL_L2RSP_GRANT;

@@ -22,6 +22,16 @@ package lvl_tso_pkg;
     int writer;
   } write_t;
 
+  // Loss of a half from an event on: 0 readable, 1 may be lost, 2 lost
+  localparam int LOSS_NONE = 0;
+  localparam int LOSS_MAYBE = 1;
+  localparam int LOSS_LOST = 2;
+
+  typedef struct {
+    longint ev;
+    int state;
+  } loss_t;
+
   class lvl_st_rec;
     int tid;
     int nparts;
@@ -99,6 +109,8 @@ package lvl_tso_pkg;
     longint grant_errs[bit [`LVL_LINE_W-1:0]][$];  // cycles of the first beat of failed Grants
     bit mmio_open[`LVL_MAX_THREADS];  // an uncached write awaits its response
     bit mmio_failed[`LVL_MAX_THREADS];  // an uncached write failed since the last rise
+    loss_t loss[bit [`LVL_PA_W-3:0]][$];  // by half address
+    longint lost_faults = 0;  // access faults explained by a lost half
     longint loads_checked = 0;
     longint stores_checked = 0;
     longint atomics_checked = 0;
@@ -168,6 +180,9 @@ package lvl_tso_pkg;
         if (!hist.exists(pa) && !base.exists(pa)) base[pa] = mem_byte(pa);
         hist[pa].push_back('{ev: ev_count, cycle: cycle, value: data[8*b+:8], writer: writer});
       end
+      // a write of a whole half encodes it afresh, a partial write keeps its loss
+      for (int h = 0; h < 2; h++)
+      if (mask[4*h+:4] == 4'hF) set_loss({addr[`LVL_PA_W-1:3], h[0], 2'b0}, LOSS_NONE);
       return ev_count;
     endfunction
 
@@ -188,6 +203,7 @@ package lvl_tso_pkg;
     function bit check_line(bit [`LVL_LINE_W-1:0] line, bit [511:0] data, string what);
       for (int b = 0; b < 64; b++) begin
         bit [`LVL_PA_W-1:0] pa = {line, b[5:0]};
+        if (l2_poison.exists(line) || loss_now(pa) != LOSS_NONE) continue;
         if (data[8*b+:8] != value_now(pa)) begin
           tb_error($sformatf(
                    "%s: line %h byte %0d is %h, memory holds %h",
@@ -211,6 +227,7 @@ package lvl_tso_pkg;
     function void final_memory_check();
       int bad = 0;
       foreach (hist[pa]) begin
+        if (l2_poison.exists(pa[`LVL_PA_W-1:6]) || loss_now(pa) != LOSS_NONE) continue;
         if (mem_byte(pa) != value_now(pa)) begin
           if (bad < 4)
             tb_error($sformatf(
@@ -227,6 +244,104 @@ package lvl_tso_pkg;
         end
       end
       if (bad > 0) tb_error($sformatf("final memory: %0d bytes differ", bad));
+    endfunction
+
+    // LOST HALVES
+    function void set_loss(bit [`LVL_PA_W-1:0] pa, int state);
+      bit [`LVL_PA_W-3:0] half = pa[`LVL_PA_W-1:2];
+      if (loss_now(pa) == state) return;
+      loss[half].push_back('{ev: ev_count, state: state});
+    endfunction
+
+    function int loss_at(bit [`LVL_PA_W-1:0] pa, longint tau);
+      bit [`LVL_PA_W-3:0] half = pa[`LVL_PA_W-1:2];
+      if (loss.exists(half))
+        for (int i = loss[half].size() - 1; i >= 0; i--) if (loss[half][i].ev <= tau) return loss[half][i].state;
+      return LOSS_NONE;
+    endfunction
+
+    function int loss_now(bit [`LVL_PA_W-1:0] pa);
+      return loss_at(pa, ev_count);
+    endfunction
+
+    // The highest and lowest loss of a half over the events [lo, hi].
+    function void loss_range(bit [`LVL_PA_W-1:0] pa, longint lo, longint hi, output int most,
+                             output int least);
+      bit [`LVL_PA_W-3:0] half = pa[`LVL_PA_W-1:2];
+      most  = loss_at(pa, lo);
+      least = most;
+      if (loss.exists(half))
+        foreach (loss[half][i])
+        if (loss[half][i].ev > lo && loss[half][i].ev <= hi) begin
+          if (loss[half][i].state > most) most = loss[half][i].state;
+          if (loss[half][i].state < least) least = loss[half][i].state;
+        end
+    endfunction
+
+    // An access fault of a load, LR or AMO is legal when one of the given bytes lay in a half
+    // that was or may have been lost at some event since the dispatch.
+    function bit loss_explains(bit [`LVL_PA_W-1:0] pa[8], bit [7:0] bytes, longint disp_ev);
+      int most, least;
+      for (int b = 0; b < 8; b++) begin
+        if (!bytes[b]) continue;
+        loss_range(pa[b], disp_ev, ev_count, most, least);
+        if (most != LOSS_NONE) begin
+          lost_faults++;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // A load that returned a value took no byte of a half that was lost over its whole window,
+    // unless a store of its own thread that was not yet visible gave it that byte.
+    function void check_lost_read(int tid, bit [`LVL_PA_W-1:0] pa[8], int nbytes, longint tau_lo,
+                                  longint tau_hi, string what);
+      for (int b = 0; b < nbytes; b++) begin
+        int most, least;
+        loss_range(pa[b], tau_lo, tau_hi, most, least);
+        if (least != LOSS_LOST || own_byte(tid, pa[b], tau_lo)) continue;
+        tb_error($sformatf("%s: returned byte %h of a lost half instead of an access fault", what,
+                           pa[b]));
+        return;
+      end
+    endfunction
+
+    function bit own_byte(int tid, bit [`LVL_PA_W-1:0] pa, longint tau);
+      foreach (stores[tid][i]) begin
+        lvl_st_rec rec = stores[tid][i];
+        for (int p = 0; p < rec.nparts; p++)
+        if (rec.addr[p] == {pa[`LVL_PA_W-1:3], 3'b0} && rec.mask[p][pa[2:0]] &&
+            !(rec.visible[p] && rec.vis_ev[p] <= tau))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // A written-back beat with poison holds a lost half, and one without holds none. A lost
+    // half is the only one whose bytes the beat may leave undefined.
+    function void check_beats(bit [`LVL_LINE_W-1:0] line, bit [511:0] data, bit [1:0] poison,
+                              string what);
+      for (int beat = 0; beat < 2; beat++) begin
+        int lost = 0;
+        int maybe = 0;
+        int candidate = -1;
+        for (int h = 8 * beat; h < 8 * beat + 8; h++) begin
+          int state = loss_now({line, h[3:0], 2'b0});
+          if (state == LOSS_LOST) lost++;
+          if (state == LOSS_MAYBE) begin
+            maybe++;
+            candidate = h;
+          end
+        end
+        if (poison[beat] && lost + maybe == 0)
+          tb_error($sformatf("%s: line %h beat %0d carries poison, but no half of it is lost", what,
+                             {line, 6'b0}, beat));
+        if (!poison[beat] && lost > 0)
+          tb_error($sformatf("%s: line %h beat %0d carries a lost half without poison", what,
+                             {line, 6'b0}, beat));
+        if (poison[beat] && lost == 0 && maybe == 1) set_loss({line, candidate[3:0], 2'b0}, LOSS_LOST);
+      end
     endfunction
 
     // STORES
@@ -835,6 +950,10 @@ package lvl_tso_pkg;
                      pa, nbytes
                  )
                  ));
+      for (int b = 0; b < nbytes; b++)
+      if (loss_at(pa + b, w.ev - 1) == LOSS_LOST)
+        tb_error($sformatf("%s: wrote over byte %h of a lost half instead of an access fault", what,
+                           pa + b));
       old = w.old >> (8 * pa[2:0]);
       expected = amo_apply(u.amo, old, u.data, nbytes);
       if (sign_extend(w.data >> (8 * pa[2:0]), nbytes, 1) != sign_extend(expected, nbytes, 1))
@@ -954,6 +1073,7 @@ package lvl_tso_pkg;
       judge_unexplained_sc();
       foreach (hist[pa]) base[pa] = mem_byte(pa);
       hist.delete();
+      loss.delete();
       probes.delete();
       probes_open.delete();
       misses.delete();
