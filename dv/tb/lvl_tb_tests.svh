@@ -315,6 +315,12 @@ task automatic finish_test();
   bit [63:0] value;
   wait_idle(cfg_watchdog * 4, "end of test");
   wait_stores(20000);
+  if (ecc_flip_period > 0 || ecc_flip_loads > 0) begin
+    ecc_flip_period = 0;
+    ecc_flip_loads = 0;
+    ecc_flip_stop = 1;
+    ecc_random_end();
+  end
   l2_drain = 1;
   begin
     int waited = 0;
@@ -405,12 +411,16 @@ task automatic report();
                       stat_sfences, stat_sfence_waits));
 endtask
 
-function automatic void target(string name, real value, real limit);
+string target_suffix = "";  // names the figures of a run with injected errors
+
+function automatic void target(string base_name, real value, real limit);
+  string name = {base_name, target_suffix};
   $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value >= limit ? "PASS" : "FAIL");
   if (value < limit) tb_error($sformatf("target %s: %0.3f below %0.3f", name, value, limit));
 endfunction
 
-function automatic void target_max(string name, real value, real limit);
+function automatic void target_max(string base_name, real value, real limit);
+  string name = {base_name, target_suffix};
   $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value <= limit ? "PASS" : "FAIL");
   if (value > limit) tb_error($sformatf("target %s: %0.3f above %0.3f", name, value, limit));
 endfunction
@@ -459,6 +469,14 @@ task automatic run_random(int count);
     feed_random(count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
+  end else if (test_name == "rnd_ecc") begin
+    if (ras_ready(test_name)) begin
+      ecc_flip_period = 200;
+      fork
+        ecc_flipper();
+      join_none
+    end
+    feed_random(count);
   end else begin
     feed_random(count);
   end
@@ -468,7 +486,7 @@ endtask
 task automatic setup_random();
   default_regions();
   case (test_name)
-    "rnd_basic", "rnd_rinit": ;
+    "rnd_basic", "rnd_rinit", "rnd_ecc": ;
     "rnd_bp": begin
       cfg_req_credits = 2;
       cfg_ack_credits = 1;
@@ -1652,6 +1670,7 @@ initial begin
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(WARM_BASE, 128);
       measure_ld_st("tgt_ld_st_bw_8b", 1, 8, 20000);
       measure_ld_st("tgt_ld_st_bw_4b", 1, 4, 20000);
       measure_ld_st("tgt_ld_st_bw_mix", 1, 0, 20000);
@@ -1660,7 +1679,15 @@ initial begin
     "tgt_fill_bw": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(0, 0);
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
+    end
+    "dir_ecc_load_ce", "dir_ecc_clean_refetch", "dir_ecc_poison", "dir_ecc_ec2", "dir_ecc_ec3",
+        "dir_ecc_drain_merge", "dir_ecc_amo", "dir_ecc_probe", "dir_tag_ec1", "dir_tag_repair",
+        "dir_tag_ec5", "dir_ecc_ec4", "dir_ecc_inject", "dir_ecc_queues", "dir_ecc_reset": begin
+      wait_reset_done();
+      ecc_dir_run(test_name);
+      finish_test();
     end
     "cov_csr": begin
       wait_reset_done();
@@ -1691,6 +1718,7 @@ initial begin
     "tgt_fair": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(WARM_BASE, 48);
       test_fair(20000);
     end
     "dir_share": begin

@@ -10,4 +10,5 @@ dv/tb/lvl_core_arb.sv
 dv/tb/lvl_core_bfm.sv
 dv/tb/lvl_l2_bfm.sv
 dv/tb/lvl_walker_bfm.sv
+dv/tb/lvl_ram_faults.sv
 dv/tb/tb.sv

@@ -1,5 +1,6 @@
 `timescale 1ps / 1ps
 `include "lvl_defs.vh"
+`include "lvl_ram_paths.svh"
 
 module tb
   import lvl_tb_pkg::*;
@@ -154,6 +155,8 @@ module tb
   logic [2*`LVL_PA_W-1:0] m_vis_addr;
   logic [2*`LVL_MASK_W-1:0] m_vis_mask;
   logic [2*`LVL_XLEN-1:0] m_vis_data;
+  logic [1:0] m_ras_irq;
+  logic m_l2req_poison;
 
   // DESIGN UNDER TEST
   // A synthesized netlist has no parameters, so LVL_NETLIST leaves them off
@@ -267,6 +270,10 @@ module tb
       .m_l2req_data(m_l2req_data),
       .m_l2req_beat(m_l2req_beat),
       .m_l2req_last(m_l2req_last),
+`ifdef LVL_RAS
+      .m_l2req_poison(m_l2req_poison),
+      .m_ras_irq(m_ras_irq),
+`endif
       .s_l2req_credit(s_l2req_credit),
       .s_l2rsp_valid(s_l2rsp_valid),
       .s_l2rsp_op(s_l2rsp_op),
@@ -292,6 +299,20 @@ module tb
       .m_vis_mask(m_vis_mask),
       .m_vis_data(m_vis_data)
   );
+
+  // ERROR PROTECTION
+  // A build without the error ports drives them low, and every test of the
+  // protection then fails on ras_built.
+`ifdef LVL_RAS
+  localparam bit RAS_BUILT = 1;
+
+  lvl_ram_faults u_ram_faults (.clk(clk));
+`else
+  localparam bit RAS_BUILT = 0;
+
+  assign m_ras_irq = 2'b00;
+  assign m_l2req_poison = 1'b0;
+`endif
 
   // CORE
   logic [T-1:0] disp_req;
@@ -452,6 +473,7 @@ module tb
       .m_l2req_data(m_l2req_data),
       .m_l2req_beat(m_l2req_beat),
       .m_l2req_last(m_l2req_last),
+      .m_l2req_poison(m_l2req_poison),
       .s_l2req_credit(s_l2req_credit),
       .s_l2rsp_valid(s_l2rsp_valid),
       .s_l2rsp_op(s_l2rsp_op),
@@ -691,5 +713,6 @@ module tb
   `include "rv_tests.sv"
   `include "lvl_dir_pf.svh"
   `include "lvl_dir_prefetch.svh"
+  `include "lvl_dir_ecc.svh"
 
 endmodule
