@@ -39,6 +39,10 @@ file                            contents
 ``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
 ``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
 ``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
+``dv/tb/dir/lvl_dir_ecc.svh``   error protection: RAM fault and register tasks, the event checker and its tests
+``dv/tb/lvl_ram_faults.sv``     bit flips and stuck bits in the L1D RAM models
+``dv/tb/lvl_ram_paths.svh``     paths of the L1D RAM macro instances and the ``LVL_RAS`` switch
+``dv/tb/lvl_ecc_code_test.sv``  self-test of the testbench's data code and tag parity
 ``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
 =============================== ==================================================================
 
@@ -176,6 +180,101 @@ walker checks
 that no walk ID is reused while outstanding, that at most four walks are
 outstanding, and that each walk carries the mode, root and ASID of its
 thread.
+
+Error protection
+----------------
+
+The testbench checks the SECDED code of the L1D data and the parity of its
+tags (interface specification, section Error protection) without reading the
+RTL. Faults go straight into the RAM models, and the checks see only the
+ports, the registers and the RAM contents.
+
+Data code
+~~~~~~~~~
+
+``lvl_tb_pkg`` holds its own (39,32) encoder and decoder, built from the
+masks ``M[j]`` of the specification. ``ecc_decode`` classes a word as clean,
+corrected (with the bit), poisoned or uncorrectable, and ``tag_word`` gives a
+tag with its parity. The ``ecc_code`` test checks the masks against the
+specification's column table, that every column has weight three and is
+used once, that every single flip of 64 words is corrected and every double
+flip is uncorrectable and never 0x7F, that a poisoned word has syndrome 0x7F
+for any data and one more flip gives weight 4 or 6, and that every single
+flip of a tag word breaks its parity.
+
+RAM faults
+~~~~~~~~~~
+
+``lvl_ram_faults`` is instantiated in ``tb`` and reaches every data half,
+check array and tag copy through the macros of ``lvl_ram_paths.svh``, the
+only file that names instances inside the design. Tests queue requests, and
+the module applies them on the next falling edge:
+
+=========== ==================================================================
+request     effect
+=========== ==================================================================
+flip        invert one bit of a half's 39-bit word or a tag copy's 45-bit word
+stuck       hold one bit at a value, applied again after every write of the word
+free        remove the stuck bits of a word
+peek        read the word as the macros hold it
+poke        write the whole word
+=========== ==================================================================
+
+A data word is addressed by half, way and set, since half ``h`` of a line
+lies in bank ``h/2`` at bank word {way, set}. A tag word is addressed by copy,
+way and set. To find the way that holds a line, a test searches the third
+copy's tag words of the set for the line's tag with good parity. Line state is
+held in flops, so the tests do this only while the line has been in its set
+once since reset and no stale tag can match.
+
+``LVL_RAS`` connects ``m_ras_irq`` and ``m_l2req_poison`` and instantiates the
+fault module. Without it both ports read 0, and every test of the protection
+fails at its start. It is defined in ``lvl_ram_paths.svh`` once ``lvl_top``
+has the ports and the paths name the real instances.
+
+Lost halves in the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model keeps, for each half, its loss over the event order:
+readable, may be lost, or lost. Tests set it when they corrupt a half: lost
+for a double error in a line in M or a poisoned half, and may be lost for a
+double error in a clean line, which another thread's store can turn into a
+dirty recovery. A write event that covers a whole half makes it readable, and
+a partial write leaves it as it was.
+
+- An access fault of a load or LR (cause 5) at the VA of a part, or of an AMO
+  (cause 7) at its VA, is legal when some byte of that part lay in a half
+  that was or may have been lost at an event since the dispatch.
+- A load that returned a value must not have taken a byte of a half that
+  was lost over the whole window of its legal events, unless an own store not
+  yet visible gave it that byte.
+- An AMO must not write over a byte of a lost half.
+- A PUTM or PROBE_ACK_DATA beat with ``m_l2req_poison`` must hold a half that
+  is or may be lost, and a beat without it must hold no lost half. Bytes of
+  such halves are skipped by every data comparison and by the final memory
+  check.
+
+The L2 BFM keeps a poison flag per line, set by any beat with poison, answers
+a GETS or GETM of a flagged line with a Grant with error, logs every
+poisoned beat, and flags poison on any other message. It also follows which
+lines the L1D holds and which of them a visible store has made dirty since
+their unique Grant.
+
+Error registers
+~~~~~~~~~~~~~~~
+
+A test states each event that it expects, with kind, reader, set, way, half,
+syndrome and copies, and an order number (events of one number come in one
+cycle). ``ras_check`` reads RAS_STATUS, both counters and RAS_CTRL, and
+compares them and ``m_ras_irq`` with what the events give under the rules of
+the specification: the first event by order and then by the priority of
+kind, reader and half is recorded, OVERFLOW is set when more than one came,
+PENDING holds every kind, the counters add each event in its column and stop
+at 0xFFFF, and after VALID is cleared the record fields keep their values.
+Where the specification leaves the first reader open (a store's ownership
+prefetch or its drain meets a tag error first), the record chooses among
+the named readers. ``m_ras_irq[1]`` may never rise unless a fatal error is
+expected, and neither bit may be unknown after reset.
 
 Reference model and checking rule
 ---------------------------------
@@ -625,6 +724,37 @@ tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle war
 tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+These rows fail until the RTL has the protection, and each is listed in the
+known issues until then. ``ecc_code`` needs no RTL and passes.
+
+===================== ====================================================================
+test                  checks
+===================== ====================================================================
+ecc_code              the testbench's code against the specification's column table (see Data code)
+dir_ecc_load_ce       every one of the 39 bits flipped in a resident half, on each pipe: the load returns its value at t+4 with no replay, one CORRECTED event with the pipe, set, way, half and the bit's column, the counter reads 0 in t+5 and 1 in t+6, and the half reads clean after the scrub
+dir_ecc_clean_refetch double errors in shared and exclusive lines: a load of the half, or an 8-byte load that takes the half's bytes from an older store kept uncommitted behind a held miss, completes with its value, the event is REFETCHED and the line is fetched again exactly once
+dir_ecc_poison        double errors in dirty lines: the load faults at its VA, the half holds its data poisoned, later loads fault with no new event, the line leaves by a probe or an eviction with poison on the beat of the half and no event, and the L2 answers the next miss with an error
+dir_ecc_ec2           EC-2 over 16 offsets between thread 0's load of half 9 of an exclusive line with a double error and thread 1's store to half 0: the event is REFETCHED or POISONED, the store is in the trace and both threads read it, and at least one round is a dirty recovery
+dir_ecc_ec3           EC-3: eight byte stores of values of both parities into a poisoned half keep it poisoned with the merged data, every later load faults, amoadd.w faults with cause 7 and leaves the word unchanged, no event, and a whole-half store or an SC clears the poison
+dir_ecc_drain_merge   a partial store into a corrected half (CORRECTED by the drain, merged data written clean), into a dirty line's double error (POISONED, merged data poisoned) and into an exclusive line's double error (REFETCHED, the store lands after the refetch)
+dir_ecc_amo           amoadd.w on a corrected half, on an exclusive line's double error (refetched, then performed) and on a dirty line's double error (cause 7, nothing written, POISONED), an LR of the poisoned half faults and the SC after it fails, an LR of an exclusive line's double error completes after the refetch
+dir_ecc_probe         probes to I and to S and evictions of dirty lines with a corrected or a double error: corrected data leaves, a double error leaves with poison (POISONED by the probe or victim read), a probe to S scrubs a corrected half and recovers an uncorrectable one
+dir_tag_ec1           EC-1: a tag flip that equals another way's tag, on each pipe: the load of the other line replays and returns its own value, TAG_REPAIRED with the copy's bit, and all three copies hold the tag again
+dir_tag_repair        single flips in each copy, found by each pipe, a store, a probe and a miss of the set, with the reader in the record
+dir_tag_ec5           EC-5: two copies flipped at different bits and three copies at different bits are repaired by majority (COPIES 101 and 111), the dirty line then answers a probe, and one bit in all three copies of a dirty line is fatal, after which the block is reset
+dir_ecc_ec4           EC-4: a stuck bit in the third copy retires its way after the second repair (TAG_REPAIRED, then WAY_RETIRED), the probe is answered, the dirty line leaves by PUTM, stores and misses of the set finish; then stuck double faults retire seven ways of one set one by one (REFETCHED, then WAY_RETIRED in the UE counter), the eighth is fatal with no retirement, and after reset all eight ways hold lines
+dir_ecc_inject        RAS_INJECT: a single, a double and a repeated data bit, a bit past the word, a disarmed flip, a flip lost to a Grant with error, and tag flips in each copy and in all three. The word in the RAM model is the encoded word XOR the mask, ARM clears, and the next reader reports the expected event (a lost tag of a clean line for all three copies, whose way is taken from the record)
+dir_ecc_queues        six corrected halves read two per cycle (six events), halves left unscrubbed by dropped requests found again until all are clean, two pipes reading one half in one cycle (two events, pipe 0 recorded), and three tag errors at once with a repair queue of two
+dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
+rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model, RAS_UE_COUNT stays within the double flips and poisoned beats, at least one CORRECTED event is counted, and no fatal error comes
+tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
+tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
+tgt_fair_ecc          tgt_fair with the same flips in the hit threads' lines
+===================== ====================================================================
 
 Prefetcher
 ~~~~~~~~~~
@@ -2123,6 +2253,27 @@ Not yet verified
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
+- Error protection: the RAM paths in ``lvl_ram_paths.svh`` are placeholders
+  until the RTL exists, and the macros for the check array and the wider
+  tag macros are assumed to have the ports and array of the models in
+  ``rtl/ram``. The fault module was run against a stand-in hierarchy only.
+- Error protection: the specification does not say which way a fill
+  chooses. dir_ecc_ec4 assumes that the refetch after a clean recovery in a
+  full set takes the way that the recovery emptied, and would fail without a
+  retirement if it did not.
+- Error protection: after the error that would retire an eighth way, the
+  specification leaves open whether the pair stays in the history, so
+  dir_ecc_ec4 checks only the first event of that step, that FATAL is
+  pending and that no retirement came.
+- Error protection: the random tests bound RAS_UE_COUNT from above and
+  require some CORRECTED event, but do not predict either counter exactly.
+  Which load passes read a corrected half before its scrub is not visible at
+  the ports when a pass replays for another reason, and a probe can end a
+  recovery before it runs.
+- Error protection: a double error in a clean line is only "may be lost" in
+  the random tests, so there a load of a half that was in fact poisoned is
+  allowed to fault or to return its value. The directed tests, which know
+  the line is dirty, require the fault.
 - The synthesized netlist is simulated only by ``make pnr``, outside CI, and
   only from X. It runs the reset check and one top-level test (rnd_basic,
   seed 1), and both pass.

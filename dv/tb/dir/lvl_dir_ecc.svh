@@ -310,8 +310,8 @@ task automatic ecc_bring(int tid, bit [63:0] pa, bit dirty, bit exclusive = 0);
   lvl_uop u;
   int saved = cfg_exclusive_pct;
   cfg_exclusive_pct = exclusive ? 100 : 0;
-  if (dirty) push(tid, dir_uop(tid, `LVL_OP_STORE, 8, pa, rnd64()));
-  else ecc_load(tid, pa, 8, -1, u);
+  if (dirty) push(tid, dir_uop(tid, `LVL_OP_STORE, 8, pa & ~64'h7, rnd64()));
+  else ecc_load(tid, pa & ~64'h7, 8, -1, u);
   dir_quiet(tid);
   cfg_exclusive_pct = saved;
 endtask
@@ -368,7 +368,6 @@ task automatic dir_ecc_load_ce();
     int way;
     longint replays = stat_replays;
     lvl_uop u;
-    bit [63:0] value;
     ecc_way(pa, way);
     ram_flip_data(pa[5:2], way, pa[11:6], index);
     ras_expect(RAS_CORRECTED, pipe, pa[11:6], way, pa[5:2], ecc_column(index), 0);
@@ -426,6 +425,7 @@ task automatic dir_ecc_clean_refetch();
       push(0, dir_uop(0, `LVL_OP_LOAD, 8, held));
       push(0, dir_uop(0, `LVL_OP_STORE, 4, pa & ~64'h3, rnd64()));
       u = fixed(dir_uop(0, `LVL_OP_LOAD, 8, pa & ~64'h7), 8, -1, -1);
+      u.ld_pipe_only = round % 2;
       push(0, u);
       dir_wait_result(u, "load that takes the half from a store");
       wait_cycles(60);
@@ -542,6 +542,7 @@ task automatic dir_ecc_ec2();
     ram_flip_data(9, way, pa[11:6], second);
     model.set_loss(pa, LOSS_MAYBE);
     load = dir_uop(0, `LVL_OP_LOAD, 4, pa);
+    load.ld_pipe_only = round % 2;
     store = dir_uop(1, `LVL_OP_STORE, 8, store_pa, 64'hec20_0000 + round);
     fork
       push(0, load);
@@ -701,6 +702,7 @@ task automatic dir_ecc_amo();
     if (kind == 3) begin
       // an LR of a lost or recovered half, then an SC, which must fail after a fault
       u = dir_uop(0, `LVL_OP_LR, 4, pa);
+      u.ld_pipe_only = 0;
       push(0, u);
       dir_wait_result(u, "LR of a double error");
       dir_quiet(0);
@@ -1059,7 +1061,7 @@ task automatic dir_ecc_inject();
         tb_error($sformatf("round %0d: half holds %h after the fill, expected %h", round, word,
                            ecc_encode(ecc_half_value(pa)) ^ mask));
       if (two && bit1 != bit0) model.set_loss(pa, LOSS_MAYBE);
-      ecc_load(0, pa, 4, -1, u);
+      ecc_load(0, pa, 4, 0, u);
       ecc_expect_value(u, "load of the injected half");
       if (two && bit1 != bit0)
         ras_expect(RAS_REFETCHED, u.ld_pipe, pa[11:6], way, pa[5:2], pair_syndrome(bit0, bit1), 0);
