@@ -750,7 +750,7 @@ dir_ecc_ec4           EC-4: a stuck bit in the third copy retires its way after 
 dir_ecc_inject        RAS_INJECT: a single, a double and a repeated data bit, a bit past the word, a disarmed flip, a flip lost to a Grant with error, and tag flips in each copy and in all three. The word in the RAM model is the encoded word XOR the mask, ARM clears, and the next reader reports the expected event (a lost tag of a clean line for all three copies, whose way is taken from the record)
 dir_ecc_queues        six corrected halves read two per cycle (six events), halves left unscrubbed by dropped requests found again until all are clean, two pipes reading one half in one cycle (two events, pipe 0 recorded), and three tag errors at once with a repair queue of two
 dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
-rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model, RAS_UE_COUNT stays within the double flips and poisoned beats, at least one CORRECTED event is counted, and no fatal error comes
+rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
 tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
 tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
 tgt_fair_ecc          tgt_fair with the same flips in the hit threads' lines
@@ -2265,11 +2265,12 @@ Not yet verified
   specification leaves open whether the pair stays in the history, so
   dir_ecc_ec4 checks only the first event of that step, that FATAL is
   pending and that no retirement came.
-- Error protection: the random tests bound RAS_UE_COUNT from above and
-  require some CORRECTED event, but do not predict either counter exactly.
-  Which load passes read a corrected half before its scrub is not visible at
-  the ports when a pass replays for another reason, and a probe can end a
-  recovery before it runs.
+- Error protection: the random tests bound RAS_CE_COUNT from below and
+  RAS_UE_COUNT from above, but do not predict either counter exactly. The
+  specification does not say whether a load pass that reads a corrected half
+  and then replays for another reason reports it, drain, AMO, victim and
+  probe reads of flipped halves are not counted by the testbench, and a
+  probe can end a recovery before it runs.
 - Error protection: a double error in a clean line is only "may be lost" in
   the random tests, so there a load of a half that was in fact poisoned is
   allowed to fault or to return its value. The directed tests, which know

@@ -726,6 +726,23 @@ module lvl_core_bfm
     end
   endfunction
 
+  // A load result read every half of its access, except one of whose bytes a store of the
+  // thread that is not yet visible may have given it.
+  function automatic void log_result(lvl_uop u);
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    ld_result_t entry;
+    access_pa(u, pa0, pa1, pa);
+    entry.cycle = cycle;
+    for (int b = 0; b < u.bytes(); b++) begin
+      bit forwarded = 0;
+      for (int k = 0; k < u.bytes(); k++)
+      if (pa[k][`LVL_PA_W-1:2] == pa[b][`LVL_PA_W-1:2] && model.own_byte(TID, pa[k], model.ev_count))
+        forwarded = 1;
+      if (!forwarded && !(pa[b][`LVL_PA_W-1:2] inside {entry.halves})) entry.halves.push_back(pa[b][`LVL_PA_W-1:2]);
+    end
+    ld_results.push_back(entry);
+  endfunction
+
   // POSITIVE EDGE: take the LSU's events of the cycle, then the granted transfers
   task automatic take_result(int port);
     bit [`LVL_ROB_W-1:0] rob = ldres_rob[port*ROB_W+:ROB_W];
@@ -769,6 +786,7 @@ module lvl_core_bfm
              u.res_cause
              ));
     if (u.res_exc && !behind_sfence(index)) check_exception(u, u.res_cause, u.res_tval);
+    if (ld_result_logging && u.uses_ld_port() && !u.res_exc) log_result(u);
     if (u.expect_hit || u.fwd_hit) begin
       stat_hit_latency_checked++;
       if (cycle != u.issue_cycle + 4 || port != u.ld_pipe)

@@ -389,6 +389,10 @@ module lvl_l2_bfm
     return lines.exists(line) && lines[line].dir != DIR_I;
   endfunction
 
+  function automatic bit l1_miss_open(line_t line);
+    return lines.exists(line) && (lines[line].gets.size() > 0 || lines[line].grant_state != 0);
+  endfunction
+
   // Beats of the request channel; a message takes its credit with the first beat.
   task automatic take_beat();
     lvl_l2_msg msg;

@@ -52,8 +52,10 @@ module lvl_ram_faults
       written_word = -1;
       if (`LVL_RAM_CHECK(B, S).ce_in && `LVL_RAM_CHECK(B, S).we_in) begin
         written_word = int'(`LVL_RAM_CHECK(B, S).addr_in);
-        if (ram_watch.exists(ram_data_key(h, written_word / 64, written_word % 64)))
+        if (ram_watch.exists(ram_data_key(h, written_word / 64, written_word % 64))) begin
           ram_writes[ram_data_key(h, written_word / 64, written_word % 64)]++;
+          ram_write_at[ram_data_key(h, written_word / 64, written_word % 64)].push_back(cycle);
+        end
       end
     end
 

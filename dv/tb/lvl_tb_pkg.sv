@@ -333,6 +333,7 @@ package lvl_tb_pkg;
   } ram_req_t;
 
   ram_req_t ram_data_reqs[16][$];
+  longint ram_write_at[int][$];  // cycles of the writes seen on watched words
   ram_req_t ram_tag_reqs[3][8][$];
   bit [44:0] ram_peeked[int];  // by ram_key
   int ram_writes[int];  // writes seen on watched words
@@ -540,6 +541,15 @@ package lvl_tb_pkg;
     int outcome;
   } ld_pass_t;
   ld_pass_t ld_pass_log[$];
+
+  // Load results that read the L1D, with the halves they took no byte of from a store of
+  // their thread, kept while ld_result_logging is set
+  typedef struct {
+    longint cycle;
+    bit [`LVL_PA_W-3:0] halves[$];
+  } ld_result_t;
+  ld_result_t ld_results[$];
+  bit ld_result_logging = 0;
   longint l2_fill_at[bit [`LVL_LINE_W-1:0]];  // cycle in which the last Grant's tag is written
 
   // Error records that make an exception or a dropped store legal

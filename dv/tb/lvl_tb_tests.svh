@@ -472,6 +472,8 @@ task automatic run_random(int count);
   end else if (test_name == "rnd_ecc") begin
     if (ras_ready(test_name)) begin
       ecc_flip_period = 200;
+      l2_get_logging = 1;
+      ld_result_logging = 1;
       fork
         ecc_flipper();
       join_none

@@ -1273,6 +1273,14 @@ int ecc_flips = 0;
 int ecc_doubles = 0;
 bit ecc_flip_stop = 0;
 int ecc_flipped[int];  // writes seen on a flipped word when it was flipped
+
+typedef struct {
+  int key;
+  bit [63:0] pa;
+  longint cycle;
+  bit double;
+} ecc_flip_t;
+ecc_flip_t ecc_flip_log[$];
 bit [63:0] ecc_flip_lines[$];
 
 function automatic longint loads_committed();
@@ -1300,7 +1308,8 @@ task automatic ecc_flipper();
     else if (regions.size() > 0) pa = pick_line();
     else pa = {l2_last_grant, 6'b0};
     pa = {pa[63:6], 4'(rnd(16)), 2'b0};
-    if (!u_l2.l1_may_hold(line_of(pa))) continue;
+    // a miss in flight may fill the line into another way than the one its tag names
+    if (!u_l2.l1_may_hold(line_of(pa)) || u_l2.l1_miss_open(line_of(pa))) continue;
     for (int w = 0; w < 8; w++) begin
       ram_peek_tag(COPY_THIRD, w, pa[11:6], word);
       if (word === tag_word(pa[55:12])) begin
@@ -1316,6 +1325,8 @@ task automatic ecc_flipper();
     if (!ram_writes.exists(ram_data_key(pa[5:2], way, pa[11:6]))) ram_writes[ram_data_key(pa[5:2], way, pa[11:6])] = 0;
     ecc_flipped[ram_data_key(pa[5:2], way, pa[11:6])] = ram_writes[ram_data_key(pa[5:2], way, pa[11:6])];
     double = ecc_flip_loads == 0 && ecc_flips % 4 == 3 && !u_l2.l1_dirty(line_of(pa));
+    ecc_flip_log.push_back('{key: ram_data_key(pa[5:2], way, pa[11:6]), pa: pa, cycle: cycle,
+                             double: double});
     begin
       int first = rnd(39);
       ram_flip_data(pa[5:2], way, pa[11:6], first);
@@ -1329,12 +1340,39 @@ task automatic ecc_flipper();
   end
 endtask
 
+// Load results that surely read a single flip: the pass read the word after the flip and
+// before its first write, and before the line could have moved, which takes a miss.
+function automatic int ecc_certain_reads();
+  int count = 0;
+  foreach (ecc_flip_log[i]) begin
+    ecc_flip_t flip = ecc_flip_log[i];
+    longint window_end = cycle;
+    if (flip.double) continue;
+    if (ram_write_at.exists(flip.key))
+      foreach (ram_write_at[flip.key][w])
+      if (ram_write_at[flip.key][w] > flip.cycle && ram_write_at[flip.key][w] < window_end)
+        window_end = ram_write_at[flip.key][w];
+    foreach (l2_get_log[g])
+    if (l2_get_log[g].line == line_of(flip.pa) && l2_get_log[g].cycle > flip.cycle &&
+        l2_get_log[g].cycle < window_end)
+      window_end = l2_get_log[g].cycle;
+    foreach (ld_results[r])
+    if (ld_results[r].cycle >= flip.cycle + 8 && ld_results[r].cycle + 4 <= window_end &&
+        flip.pa[`LVL_PA_W-1:2] inside {ld_results[r].halves})
+      count++;
+  end
+  return count;
+endfunction
+
 task automatic ecc_random_end();
   bit [63:0] ce, ue;
+  int certain = ecc_certain_reads();
   ras_read(REG_RAS_CE_COUNT, ce);
   ras_read(REG_RAS_UE_COUNT, ue);
-  tb_info($sformatf("error protection: %0d flips (%0d double), %0d corrected and %0d uncorrectable events, %0d faults on lost halves",
-                    ecc_flips, ecc_doubles, ce, ue, model.lost_faults));
+  tb_info($sformatf("error protection: %0d flips (%0d double), %0d corrected and %0d uncorrectable events, %0d load results surely read a flip, %0d faults on lost halves",
+                    ecc_flips, ecc_doubles, ce, ue, certain, model.lost_faults));
+  if (ce < certain)
+    tb_error($sformatf("RAS_CE_COUNT %0d below the %0d load results that read a single flip", ce, certain));
   if (m_ras_irq[1] !== 0) tb_error("fatal error in random traffic");
   if (ecc_doubles == 0 && ue != 0) tb_error($sformatf("RAS_UE_COUNT %0d with single flips only", ue));
   if (ue > ecc_doubles + u_l2.poison_log.size())
@@ -1351,6 +1389,7 @@ task automatic ecc_target_flips(bit [63:0] base, int lines);
   if (!ras_ready(test_name)) return;
   target_suffix = "_ecc";
   ecc_flip_loads = every;
+  l2_get_logging = 1;
   for (int k = 0; k < lines; k++) ecc_flip_lines.push_back(base + 64 * k);
   fork
     ecc_flipper();
