@@ -301,8 +301,8 @@ module tb
   );
 
   // ERROR PROTECTION
-  // A build without the error ports drives them low, and every test of the
-  // protection then fails on ras_built.
+  // Without LVL_RAS the error ports read 0, and every test of the protection
+  // fails at its start.
 `ifdef LVL_RAS
   localparam bit RAS_BUILT = 1;
 
