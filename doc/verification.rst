@@ -627,7 +627,7 @@ Reference model
 ============== ====================================================================
 test           checks
 ============== ====================================================================
-tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence)
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence, a fault and a value on a lost half, byte and whole-half writes of it, poison on written-back beats)
 ============== ====================================================================
 
 Random traffic

@@ -335,6 +335,71 @@ module lvl_tso_model_test
       $error("a load after a fence committed seen_before the older store was visible, unnoticed");
     end
 
+    // Lost halves: a load may fault on a byte of a half lost since its dispatch, must not return
+    // a byte of a half lost over its whole window, and a whole-half write ends the loss.
+    begin
+      bit [55:0] lost = C + 8;
+      bit [7:0] bytes = 8'h01;
+      bit [55:0] half_list[8];
+      bytes_of(lost, half_list);
+      if (model.loss_explains(half_list, bytes, model.ev_count)) begin
+        failures++;
+        $error("a fault on a readable half was explained");
+      end
+      model.set_loss(lost, LOSS_LOST);
+      if (!model.loss_explains(half_list, bytes, model.ev_count)) begin
+        failures++;
+        $error("a fault on a lost half was refused");
+      end
+      seen_before   = captured;
+      error_capture = 1;
+      model.check_lost_read(0, half_list, 4, model.ev_count, model.ev_count, "value of a lost half");
+      error_capture = 0;
+      expect_error("value of a lost half", seen_before);
+      seen_before   = captured;
+      error_capture = 1;
+      model.check_lost_read(0, half_list, 4, model.ev_count - 1, model.ev_count, "lost within the window");
+      error_capture = 0;
+      if (captured != seen_before) begin
+        failures++;
+        $error("a value read before the loss was refused");
+      end
+
+      // a byte write keeps the loss, a write of the whole half ends it
+      void'(model.write_word({lost[55:3], 3'b0}, 8'h02, 64'h5500, 3));
+      if (model.loss_now(lost) != LOSS_LOST) begin
+        failures++;
+        $error("a byte store cleared the loss");
+      end
+      void'(model.write_word({lost[55:3], 3'b0}, 8'h0f, 64'h1234_5678, 3));
+      if (model.loss_now(lost) != LOSS_NONE || model.loss_now(lost + 4) != LOSS_NONE) begin
+        failures++;
+        $error("a whole-half store left the loss");
+      end
+      model.check_lost_read(0, half_list, 4, model.ev_count, model.ev_count, "value after the clear");
+
+      // a written-back beat carries poison exactly when it holds a lost half
+      model.set_loss(C + 40, LOSS_LOST);
+      seen_before   = captured;
+      error_capture = 1;
+      model.check_beats(C[55:6], 0, 2'b10, "poison in the beat of a lost half");
+      error_capture = 0;
+      if (captured != seen_before) begin
+        failures++;
+        $error("poison on the beat of a lost half was refused");
+      end
+      seen_before   = captured;
+      error_capture = 1;
+      model.check_beats(C[55:6], 0, 2'b11, "poison in a beat with no lost half");
+      error_capture = 0;
+      expect_error("poison in a beat with no lost half", seen_before);
+      seen_before   = captured;
+      error_capture = 1;
+      model.check_beats(C[55:6], 0, 2'b00, "lost half without poison");
+      error_capture = 0;
+      expect_error("lost half without poison", seen_before);
+    end
+
     if (failures == 0 && errors == 0)
       $display("TEST PASSED lvl_tso_model_test (%0d expected errors seen)", captured);
     else $error("TEST FAILED lvl_tso_model_test: %0d failures", failures);
