@@ -470,14 +470,13 @@ task automatic run_random(int count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
   end else if (test_name == "rnd_ecc") begin
-    if (ras_ready(test_name)) begin
-      ecc_flip_period = 200;
-      l2_get_logging = 1;
-      ld_result_logging = 1;
-      fork
-        ecc_flipper();
-      join_none
-    end
+    if (!ras_ready(test_name)) finish_test();
+    ecc_flip_period = 200;
+    l2_get_logging = 1;
+    ld_result_logging = 1;
+    fork
+      ecc_flipper();
+    join_none
     feed_random(count);
   end else begin
     feed_random(count);

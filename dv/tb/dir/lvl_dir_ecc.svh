@@ -1386,7 +1386,7 @@ endtask
 task automatic ecc_target_flips(bit [63:0] base, int lines);
   int every = 0;
   if (!$value$plusargs("ecc_loads=%d", every) || every <= 0) return;
-  if (!ras_ready(test_name)) return;
+  if (!ras_ready(test_name)) finish_test();
   target_suffix = "_ecc";
   ecc_flip_loads = every;
   l2_get_logging = 1;
