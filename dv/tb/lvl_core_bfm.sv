@@ -738,7 +738,8 @@ module lvl_core_bfm
       for (int k = 0; k < u.bytes(); k++)
       if (pa[k][`LVL_PA_W-1:2] == pa[b][`LVL_PA_W-1:2] && model.own_byte(TID, pa[k], model.ev_count))
         forwarded = 1;
-      if (!forwarded && !(pa[b][`LVL_PA_W-1:2] inside {entry.halves})) entry.halves.push_back(pa[b][`LVL_PA_W-1:2]);
+      if (!forwarded && !ld_result_reads(entry, pa[b][`LVL_PA_W-1:2]))
+        entry.halves.push_back(pa[b][`LVL_PA_W-1:2]);
     end
     ld_results.push_back(entry);
   endfunction

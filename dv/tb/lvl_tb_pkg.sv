@@ -550,6 +550,11 @@ package lvl_tb_pkg;
   } ld_result_t;
   ld_result_t ld_results[$];
   bit ld_result_logging = 0;
+
+  function automatic bit ld_result_reads(ld_result_t entry, bit [`LVL_PA_W-3:0] half);
+    foreach (entry.halves[i]) if (entry.halves[i] == half) return 1;
+    return 0;
+  endfunction
   longint l2_fill_at[bit [`LVL_LINE_W-1:0]];  // cycle in which the last Grant's tag is written
 
   // Error records that make an exception or a dropped store legal

@@ -1358,7 +1358,7 @@ function automatic int ecc_certain_reads();
       window_end = l2_get_log[g].cycle;
     foreach (ld_results[r])
     if (ld_results[r].cycle >= flip.cycle + 8 && ld_results[r].cycle + 4 <= window_end &&
-        flip.pa[`LVL_PA_W-1:2] inside {ld_results[r].halves})
+        ld_result_reads(ld_results[r], flip.pa[`LVL_PA_W-1:2]))
       count++;
   end
   return count;
