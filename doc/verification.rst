@@ -196,8 +196,8 @@ Data code
 masks ``M[j]`` of the specification. ``ecc_decode`` classes a word as clean,
 corrected (with the bit), poisoned or uncorrectable, and ``tag_word`` gives a
 tag with its parity. The ``ecc_code`` test checks the masks against the
-specification's column table, that every column has weight three and is
-used once, that every single flip of 64 words is corrected and every double
+specification's column table, that every data column has weight three and
+no column is used twice, that every single flip of 64 words is corrected and every double
 flip is uncorrectable and never 0x7F, that a poisoned word has syndrome 0x7F
 for any data and one more flip gives weight 4 or 6, and that every single
 flip of a tag word breaks its parity.
