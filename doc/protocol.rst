@@ -404,6 +404,55 @@ We decided these points:
 - A prefetch that loses the third tag copy to the fill, the probe pipe, D1
   or a waiting operation is dropped and not retried.
 
+Error protection
+----------------
+
+The error protection of the L1D (architecture, section "Error protection of
+the L1D") adds no message, no line state and no credit, so the message model
+is unchanged. A line dropped by a clean recovery or by a lost tag leaves as
+the silent clean eviction that the protocol already has, and the L2 serves
+its own copy on the next miss. A retired way leaves as an ordinary eviction,
+with a PUTM through the writeback buffer when the line is dirty and silently
+when it is clean. Poison is a flag on the data beats of PUTM and
+PROBE_ACK_DATA, and the L2 returns it as the error flag of a GRANT, which
+is the GRANT error row of the table above. No state meets a message that it
+did not meet before, and the directory stays imprecise in the same direction
+only.
+
+The error path is a pipeline question: the maintenance groups run through
+the drain pipe under the line lock, the repair shares the tag ports and the
+tag-write slot with the fill, and victim choice must skip ways in repair.
+The error model (``model/lvl_ecc.m``) settled these rules, which continue
+the list above.
+
+29. A drain whose merge read finds an uncorrectable half on a line that is E
+    under the lock writes nothing. It queues a recovery, unlocks and starts
+    again at D0, so the line is refetched and the store lands in good data.
+    Only a line that is M under the lock takes the merged value poisoned,
+    because there the half's data is already lost.
+30. A recovery acts only when the half it reads in D2 is still
+    uncorrectable. A half that now reads clean is left alone, one with a
+    single-bit error is scrubbed, and a poisoned half stays poisoned.
+    Without this, a whole-half store that lands between the report and the
+    recovery is poisoned, and the store is lost.
+31. A scrub writes the value it read in D2. The line lock keeps every store
+    off the half, so that value is still the last write even when a further
+    flip has made the array word uncorrectable after D2, and the write
+    restores it.
+
+We decided these points:
+
+- The maintenance queue keeps no tag. D1 takes the line lock for the tag in
+  the third copy, and every decision comes from the state and the half read
+  under that lock, so a request that outlives its line acts correctly on the
+  line that replaced it or does nothing.
+- A drain that makes an E line dirty while another half of it is
+  uncorrectable, and not yet read, is accepted. The L2's copy of that half
+  becomes stale with the store, and the recovery poisons the half, which
+  keeps the error visible.
+- The history of four {set, way} pairs is modelled as one bit per way,
+  which is exact for a set of two ways.
+
 Models
 ------
 
@@ -461,6 +510,50 @@ that a probe meets a prefetch MSHR before and after a load joins it, that a
 probe meets a prefetched line, and that a GRANT error meets a prefetch with
 no waiter and a joined load.
 
+The error model (``model/lvl_ecc.m``) is cycle by cycle like the pipeline
+model, over one set. It has the three tag copies of every way, each a tag
+bit and its parity bit (two lines, so a flipped tag names the other line),
+the SECDED state of every half (clean, single-bit, uncorrectable, poisoned,
+poisoned with one more flip) with its value, the drain pipe (D1, D2, D3 and
+the write stage) with its line locks, the two-entry maintenance queue and
+its groups (scrub, recovery, retirement), the two-entry repair queue with
+its read of all three copies and its write in a free tag-write slot, the
+history and disable bits, victim choice, the fill's tag write, the
+writeback buffer, probes from another core, and one load that reads a load
+tag copy and a half. Drains of up to two threads are the only source of
+misses (GETM). Faults are inputs of the cycle: a transient flip of a tag or
+parity bit in one copy, a transient flip of a data bit, and a stuck bit of
+either kind that flips again after every write of its word. Each kind has
+its own budget, and a word takes at most one transient tag flip and a half
+at most two data flips, which is the coverage of parity and SECDED. A ghost
+keeps the last write of every half and whether it has been lost. The model
+checks:
+
+- no store is lost: the copy that stands for each half (the dirty way, the
+  writeback buffer, a PUTM in flight or the L2) holds its last write, unless
+  the half was lost to a fault and every such copy is marked,
+- poison is never dropped, and a half is lost only by a fault on its only
+  good copy (a store merged into poison, or a recovery that poisons good
+  data, is an error),
+- a clean copy holds the last write, no line is held in two ways, a unique
+  line is owned at the L2, and a retired way holds nothing,
+- no writeback leaves with an address other than its line's, no load or
+  drain hits another line, and a repair writes only the right tag,
+- a repair drops a dirty line only when no copy and not the majority has
+  good parity (and that is the fatal error),
+- every probe, drain, load and writeback can still complete, with a stuck
+  bit present, or the set has reached the fatal error.
+
+The ecc_data run has not yet reached a verdict within the CPU limit (it
+had explored 3.6 million states, with no error, when the limit stopped it),
+so the model must be cut further before its passing runs count. The two
+counterexamples below were found by runs of the first draft, with the
+rules of this note that came later still switched off. make model repeats
+them with those rules in place, which has not yet been run.
+
+Liveness is rumur's (completion stays reachable), as for the other models.
+The 64-cycle aging of a maintenance group is scaled to MAINT_AGE cycles.
+
 Liveness is checked in rumur's sense, which is that completion stays
 reachable from every state. That does not prove that it happens under every
 schedule, so the fairness rule and the wake rules are checked as safety
@@ -507,6 +600,22 @@ What the models leave out
   where pipe_pf_credit_unsent stops on it, and the same size with the rule
   in place did not finish in five minutes. The runs with rule 26 in place
   therefore have at most two ways, where it is not exercised.
+
+- The error model has one set, two lines, two ways and two halves a line.
+  The limit of seven retired ways of eight is scaled to one of two, so the
+  second retirement in the set is the fatal one. The configuration that
+  make model runs, ecc_data, is a cut with data faults only, one way (so
+  its first retirement is fatal), one storing thread and the load reading
+  one load tag copy. The counterexample runs have two ways. No
+  configuration with tag faults or stuck bits has been run yet, so EC-4
+  (progress with a stuck bit), EC-5 (the repair's sources) and the
+  retirement limit are written into the model but not yet checked.
+- The error model has no load queue, no load misses, no MSHR waits or miss
+  pipe (each thread has an MSHR, and a drain whose set has no victim starts
+  again at D0), no LR, SC or AMO, one probe at a time handled in one stage,
+  and one request credit. Loads do not wait for a repair of their set and
+  replay at once. RAS_STATUS, the counters, RAS_CTRL and RAS_INJECT are not
+  modelled, and a fatal error stops the model.
 
 Counterexamples and their tests
 -------------------------------
@@ -645,6 +754,32 @@ that set first so that the named line is the PLRU victim.
   credits both prefetches must be sent. With one credit taken by a demand
   miss at most one may be sent, and a later demand miss must still find a
   credit.
+
+``lvl_dir_ecc_drain_clean_merge`` (rule 29, run ecc_drain_merges_poison)
+  Thread 0's byte store to A misses, and GETM A brings A in E. The testbench
+  flips two bits of the half that the store merges into before the drain's
+  D2. The test checks that nothing is written into the half, that a
+  recovery drops A silently, that a second GETM A is sent, and that a load
+  of A then returns the store's byte and the L2's other bytes with no access
+  fault. In the first draft the drain wrote the merged value poisoned into
+  the E line, and the store was lost although the L2 held the half.
+
+``lvl_dir_ecc_store_before_recovery`` (rule 30, run ecc_recovery_by_state)
+  Thread 0's word store to half 1 of A misses, and A comes in E. The
+  testbench flips two bits of half 1, and a load of half 1 queues its
+  recovery and waits. The drain then writes the whole half, so A is M and
+  the half clean, before the recovery reaches D1 (one test each for the
+  recovery one to four cycles behind the write stage). The test checks that
+  the recovery writes nothing, that no poison is reported, and that the
+  load and a PUTM of A carry the stored word. In the first draft the
+  recovery poisoned the half because A was M.
+
+``lvl_dir_ecc_scrub_then_flip``
+  A is M with a single-bit error in half 1, and a load queues its scrub.
+  The testbench flips a second bit of half 1 in the cycle after the scrub's
+  D2. The test checks that the scrub writes the corrected value, that no
+  uncorrectable error or poison is reported, and that the next load
+  returns the value with no error.
 
 Two more runs switch a drop rule off, pipe_pf_on_present_line (rule 27) and
 pipe_pf_takes_waiting_mshr (rule 28). The specification had both drops from

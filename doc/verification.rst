@@ -1361,6 +1361,19 @@ slightly different number of states each time, because two threads search.
      - 28 (pipe_pf_wide)
      - a prefetch takes the MSHR of a waiting op
      - 28,247
+   * - ecc_drain_merges_poison
+     - 29 (error model, two ways, data faults, first draft)
+     - a store is merged into poison while the L2 holds the half
+     - 71,752
+   * - ecc_recovery_by_state
+     - 30 (error model, two ways, data faults, first draft)
+     - a half with good data is poisoned
+     - 1,329,293
+
+The error model's passing run, ecc_data, stopped at its CPU limit after 3.6
+million states with no error and no verdict, so it fails ``make model``
+until the model is cut further. The two error-model figures above come from
+the first-draft runs that found them, not from a ``make model`` run.
 
 Formal proofs
 -------------

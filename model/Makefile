@@ -14,6 +14,10 @@ PIPE_PF_LOAD := THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PREFETCH=1 USE_GRANT_ERRORS
 PIPE_PF_WIDE := LINES=3 WAYS=2 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PROBES=0 USE_PREFETCH=1 REQ_CREDITS=2 PROBE_CREDITS=1
 PIPE_PF_CREDIT := LINES=3 WAYS=3 MSHRS=3 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PROBES=0 USE_PREFETCH=1 REQ_CREDITS=2 PROBE_CREDITS=1
 
+# error protection configurations, each a cut of the error model
+ECC_DATA := WAYS=1 TAG_FLIPS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 STUCK_BITS=0 LOAD_COPIES=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
+ECC_DATA_WIDE := TAG_FLIPS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 STUCK_BITS=0 LOAD_COPIES=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
+
 PROTO_CHECKS := proto proto_wb_until_putm proto_miss_on_writeback \
   proto_probe_passes_putm proto_probe_passes_grant proto_getm_without_data \
   proto_putm_behind_busy_line
@@ -28,16 +32,20 @@ PIPE_CHECKS := pipe_miss pipe_wide pipe_lock pipe_lrsc pipe_fair \
   pipe_miss_pipe_probe_unlocked pipe_pf_credit_unsent pipe_pf_on_present_line \
   pipe_pf_takes_waiting_mshr
 
-.PHONY: all message pipeline $(PROTO_CHECKS) $(PIPE_CHECKS)
+ECC_CHECKS := ecc_data ecc_drain_merges_poison ecc_recovery_by_state
+
+.PHONY: all message pipeline errors $(PROTO_CHECKS) $(PIPE_CHECKS) $(ECC_CHECKS)
 
 # each verifier uses both cores
 .NOTPARALLEL:
 
-all: message pipeline
+all: message pipeline errors
 
 message: $(PROTO_CHECKS)
 
 pipeline: $(PIPE_CHECKS)
+
+errors: $(ECC_CHECKS)
 
 # MESSAGE MODEL
 proto:
@@ -140,3 +148,13 @@ pipe_pf_on_present_line:
 
 pipe_pf_takes_waiting_mshr:
 	$(RUN) $@ lvl_pipe 'a prefetch takes the MSHR of a waiting op' $(PIPE_PF_WIDE) PF_DROP_WAITING=0
+
+# ERROR PROTECTION
+ecc_data:
+	$(RUN) $@ lvl_ecc pass $(ECC_DATA)
+
+ecc_drain_merges_poison:
+	$(RUN) $@ lvl_ecc 'a store is merged into poison while the L2 holds the half' $(ECC_DATA_WIDE) DRAIN_RECOVERS_CLEAN=0
+
+ecc_recovery_by_state:
+	$(RUN) $@ lvl_ecc 'a half with good data is poisoned' $(ECC_DATA_WIDE) RECOVERY_READS_HALF=0
