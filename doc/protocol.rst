@@ -545,7 +545,8 @@ checks:
   bit present, or the set has reached the fatal error.
 
 The ecc_data run has not yet reached a verdict within the CPU limit (it
-had explored 3.6 million states, with no error, when the limit stopped it),
+had explored 4.8 million states, with no error, when a limit of 400 s of
+CPU time stopped it),
 so the model must be cut further before its passing runs count. The two
 counterexamples below were found by runs of the first draft, with the
 rules of this note that came later still switched off. make model repeats

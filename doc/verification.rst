@@ -1370,8 +1370,8 @@ slightly different number of states each time, because two threads search.
      - a half with good data is poisoned
      - 1,329,293
 
-The error model's passing run, ecc_data, stopped at its CPU limit after 3.6
-million states with no error and no verdict, so it fails ``make model``
+The error model's passing run, ecc_data, was stopped by a limit of 400 s of
+CPU time after 4.8 million states, with no error and no verdict, so it fails ``make model``
 until the model is cut further. The two error-model figures above come from
 the first-draft runs that found them, not from a ``make model`` run.
 
