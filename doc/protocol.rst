@@ -456,7 +456,7 @@ We decided these points:
 Models
 ------
 
-``make model`` runs both models with rumur. Each run is limited to 600 s of
+``make model`` runs the three models with rumur. Each run is limited to 600 s of
 CPU time, which is five minutes on two cores, and the limit counts CPU time
 so that a busy machine does not fail a run. A run either must find no error
 or, for a variant with one rule switched off, must stop on the named error.

@@ -1206,7 +1206,7 @@ count within its partition.
 Protocol models
 ---------------
 
-The two Murphi models of the protocol note (section Models) run with
+The three Murphi models of the protocol note (section Models) run with
 ``make model``, outside CI. Each run must end without error, or a run with
 one rule switched off must stop on the named error. Every pipeline run has
 one probe credit, and the runs without prefetch have one request credit.
