@@ -1361,7 +1361,7 @@ the simulator reports as a warning.
 Protocol models
 ---------------
 
-The two Murphi models of the protocol note (section Models) run with
+The three Murphi models of the protocol note (section Models) run with
 ``make model``, outside CI. Each run must end without error, or a run with
 one rule switched off must stop on the named error. Every pipeline run has
 one probe credit, and the runs without prefetch have one request credit.
@@ -1516,6 +1516,19 @@ slightly different number of states each time, because two threads search.
      - 28 (pipe_pf_wide)
      - a prefetch takes the MSHR of a waiting op
      - 28,247
+   * - ecc_drain_merges_poison
+     - 29 (error model, two ways, data faults, first draft)
+     - a store is merged into poison while the L2 holds the half
+     - 71,752
+   * - ecc_recovery_by_state
+     - 30 (error model, two ways, data faults, first draft)
+     - a half with good data is poisoned
+     - 1,329,293
+
+The error model's passing run, ecc_data, was stopped by a limit of 400 s of
+CPU time after 4.8 million states, with no error and no verdict, so it fails ``make model``
+until the model is cut further. The two error-model figures above come from
+the first-draft runs that found them, not from a ``make model`` run.
 
 Formal proofs
 -------------
