@@ -513,6 +513,9 @@ module lvl_ld_pipe #(
   reg [PCH_W-1:0] ls2_pch_reg;
   reg ls2_trained_reg;
   reg [PGSZ_W-1:0] ls2_pgsz_reg;
+  reg [`LVL_WAYS-1:0] ls2_bad_reg;
+  reg [`LVL_WAY_W-1:0] ls2_way_reg;
+  reg ls2_dirty_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -557,6 +560,9 @@ module lvl_ld_pipe #(
     ls2_pch_reg         <= ls1_pch_reg;
     ls2_trained_reg     <= ls1_trained_reg;
     ls2_pgsz_reg        <= s_tlbr_pgsz;
+    ls2_bad_reg         <= s_dcr_bad;
+    ls2_way_reg         <= s_dcr_way;
+    ls2_dirty_reg       <= s_dcr_dirty;
     m_swk_tid           <= ls1_tid_reg;
     m_swk_rob           <= ls1_rob_reg;
   end
@@ -637,6 +643,23 @@ module lvl_ld_pipe #(
       s_snp_valid, s_snp_line, s_snp_tid, s_snp_all, ls2_tid_reg, ls2_line
   );
 
+  // LS2 DECODE
+  wire [XLEN-1:0] dcr_data;
+  wire [`LVL_BANK_HALVES-1:0] dcr_corrected;
+  wire [`LVL_BANK_HALVES-1:0] dcr_uncorrectable;
+  wire [`LVL_BANK_HALVES-1:0] dcr_poisoned;
+  wire [`LVL_BANK_HALVES*`LVL_SYND_W-1:0] dcr_syndrome;
+
+  lvl_ld_decode u_decode (
+      .s_dcr_data     (s_dcr_data),
+      .s_dcr_check    (s_dcr_check),
+      .m_data         (dcr_data),
+      .m_corrected    (dcr_corrected),
+      .m_uncorrectable(dcr_uncorrectable),
+      .m_poisoned     (dcr_poisoned),
+      .m_syndrome     (dcr_syndrome)
+  );
+
   // LS3
   lvl_ld_pipe_ls3 #(
       .PIPE(PIPE)
@@ -675,14 +698,14 @@ module lvl_ld_pipe #(
       .s_ls2_pch          (ls2_pch_reg),
       .s_ls2_trained      (ls2_trained_reg),
       .s_ls2_pgsz         (ls2_pgsz_reg),
-      .s_ls2_bad          ({`LVL_WAYS{1'b0}}),
-      .s_ls2_way          ({`LVL_WAY_W{1'b0}}),
-      .s_ls2_dirty        (1'b0),
-      .s_dcr_data         (s_dcr_data),
-      .s_dcr_corrected    ({`LVL_BANK_HALVES{1'b0}}),
-      .s_dcr_uncorrectable({`LVL_BANK_HALVES{1'b0}}),
-      .s_dcr_poisoned     ({`LVL_BANK_HALVES{1'b0}}),
-      .s_dcr_syndrome     ({(`LVL_BANK_HALVES * `LVL_SYND_W) {1'b0}}),
+      .s_ls2_bad          (ls2_bad_reg),
+      .s_ls2_way          (ls2_way_reg),
+      .s_ls2_dirty        (ls2_dirty_reg),
+      .s_dcr_data         (dcr_data),
+      .s_dcr_corrected    (dcr_corrected),
+      .s_dcr_uncorrectable(dcr_uncorrectable),
+      .s_dcr_poisoned     (dcr_poisoned),
+      .s_dcr_syndrome     (dcr_syndrome),
       .s_mr_status        (s_mr_status),
       .s_mr_id            (s_mr_id),
       .s_mr_tag_bad       (s_mr_tag_bad),
@@ -780,11 +803,5 @@ module lvl_ld_pipe #(
       .m_ltr_set          (m_ltr_set),
       .m_ltr_ways         (m_ltr_ways)
   );
-
-  // The tag parity, hit state and check bits reach the LS2 registers and
-  // the decoders once the arrays carry them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_dcr_bad, s_dcr_way, s_dcr_dirty, s_dcr_check};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -181,6 +181,10 @@ module lvl_ld_pipe_ls3 #(
   localparam PCH_W = `LVL_PCH_W;
   localparam PGSZ_W = `LVL_PGSZ_W;
   localparam HISTORY = 3;  // wake events kept for the LS3 compare
+  localparam END_W = `LVL_END_W;
+  localparam HALVES = `LVL_BANK_HALVES;
+  localparam SYND_W = `LVL_SYND_W;
+  localparam HALF_LANES = MASK_W / HALVES;
   localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
   localparam [1:0] MR_ALLOC = 2'd1;
@@ -280,6 +284,14 @@ module lvl_ld_pipe_ls3 #(
   reg [PCH_W-1:0] ls3_pch_reg;
   reg ls3_trained_reg;
   reg [PGSZ_W-1:0] ls3_pgsz_reg;
+  reg [`LVL_WAYS-1:0] ls3_bad_reg;
+  reg [`LVL_WAY_W-1:0] ls3_way_reg;
+  reg ls3_dirty_reg;
+  reg [HALVES-1:0] ls3_corrected_reg;
+  reg [HALVES-1:0] ls3_uncorrectable_reg;
+  reg [HALVES-1:0] ls3_poisoned_reg;
+  reg [HALVES*SYND_W-1:0] ls3_syndrome_reg;
+  reg ls3_mr_tag_bad_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -290,40 +302,48 @@ module lvl_ld_pipe_ls3 #(
   end
 
   always @(posedge clk) begin
-    ls3_pair_reg        <= s_ls2_pair;
-    ls3_part1_reg       <= s_ls2_part1;
-    ls3_lq_id_reg       <= s_ls2_lq_id;
-    ls3_tid_reg         <= s_ls2_tid;
-    ls3_rob_reg         <= s_ls2_rob;
-    ls3_op_reg          <= s_ls2_op;
-    ls3_size_reg        <= s_ls2_size;
-    ls3_unsigned_reg    <= s_ls2_unsigned;
-    ls3_sq_tail_reg     <= s_ls2_sq_tail;
-    ls3_offset_reg      <= s_ls2_offset;
-    ls3_va_reg          <= s_ls2_va;
-    ls3_mask_reg        <= s_ls2_mask;
-    ls3_err_reg         <= s_ls2_err;
-    ls3_first_split_reg <= s_ls2_first_split;
-    ls3_lr_mis_reg      <= s_ls2_lr_mis;
-    ls3_gnt_reg         <= s_ls2_gnt;
-    ls3_word_reg        <= s_ls2_word;
-    ls3_tlb_hit_reg     <= s_ls2_tlb_hit;
-    ls3_tlb_miss_reg    <= s_ls2_tlb_miss;
-    ls3_walk_id_reg     <= s_ls2_walk_id;
-    ls3_mq_full_reg     <= s_ls2_mq_full;
-    ls3_pf_reg          <= s_ls2_pf;
-    ls3_af_reg          <= s_ls2_af;
-    ls3_mmio_reg        <= s_ls2_mmio;
-    ls3_hit_reg         <= s_ls2_hit;
-    ls3_mq_reg          <= s_ls2_mq;
-    ls3_fwd_req_reg     <= s_ls2_wants_data;
-    ls3_event_reg       <= s_ls2_event;
-    ls3_cache_data_reg  <= s_dcr_data;
-    ls3_mr_status_reg   <= s_mr_status;
-    ls3_mr_id_reg       <= s_mr_id;
-    ls3_pch_reg         <= s_ls2_pch;
-    ls3_trained_reg     <= s_ls2_trained;
-    ls3_pgsz_reg        <= s_ls2_pgsz;
+    ls3_pair_reg          <= s_ls2_pair;
+    ls3_part1_reg         <= s_ls2_part1;
+    ls3_lq_id_reg         <= s_ls2_lq_id;
+    ls3_tid_reg           <= s_ls2_tid;
+    ls3_rob_reg           <= s_ls2_rob;
+    ls3_op_reg            <= s_ls2_op;
+    ls3_size_reg          <= s_ls2_size;
+    ls3_unsigned_reg      <= s_ls2_unsigned;
+    ls3_sq_tail_reg       <= s_ls2_sq_tail;
+    ls3_offset_reg        <= s_ls2_offset;
+    ls3_va_reg            <= s_ls2_va;
+    ls3_mask_reg          <= s_ls2_mask;
+    ls3_err_reg           <= s_ls2_err;
+    ls3_first_split_reg   <= s_ls2_first_split;
+    ls3_lr_mis_reg        <= s_ls2_lr_mis;
+    ls3_gnt_reg           <= s_ls2_gnt;
+    ls3_word_reg          <= s_ls2_word;
+    ls3_tlb_hit_reg       <= s_ls2_tlb_hit;
+    ls3_tlb_miss_reg      <= s_ls2_tlb_miss;
+    ls3_walk_id_reg       <= s_ls2_walk_id;
+    ls3_mq_full_reg       <= s_ls2_mq_full;
+    ls3_pf_reg            <= s_ls2_pf;
+    ls3_af_reg            <= s_ls2_af;
+    ls3_mmio_reg          <= s_ls2_mmio;
+    ls3_hit_reg           <= s_ls2_hit;
+    ls3_mq_reg            <= s_ls2_mq;
+    ls3_fwd_req_reg       <= s_ls2_wants_data;
+    ls3_event_reg         <= s_ls2_event;
+    ls3_cache_data_reg    <= s_dcr_data;
+    ls3_mr_status_reg     <= s_mr_status;
+    ls3_mr_id_reg         <= s_mr_id;
+    ls3_pch_reg           <= s_ls2_pch;
+    ls3_trained_reg       <= s_ls2_trained;
+    ls3_pgsz_reg          <= s_ls2_pgsz;
+    ls3_bad_reg           <= s_ls2_bad;
+    ls3_way_reg           <= s_ls2_way;
+    ls3_dirty_reg         <= s_ls2_dirty;
+    ls3_corrected_reg     <= s_dcr_corrected;
+    ls3_uncorrectable_reg <= s_dcr_uncorrectable;
+    ls3_poisoned_reg      <= s_dcr_poisoned;
+    ls3_syndrome_reg      <= s_dcr_syndrome;
+    ls3_mr_tag_bad_reg    <= s_mr_tag_bad;
   end
 
   wire ls3_alive = ls3_valid_reg && !flush_hit(
@@ -374,6 +394,34 @@ module lvl_ld_pipe_ls3 #(
   wire [4*(HISTORY+1)*KIND_W-1:0] wk_all_kind = {wk_hist_kind_reg, s_wk_kind};
   wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
   wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
+
+  // END EVENTS
+  // The end of a maintenance group or a tag repair is kept for the same
+  // cycles as the wake slots.
+  reg [END_W*HISTORY-1:0] end_hist_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      end_hist_reg <= {END_W * HISTORY{1'b0}};
+    end else begin
+      end_hist_reg <= {end_hist_reg[END_W*(HISTORY-1)-1:0], s_ras_end};
+    end
+  end
+
+  wire [END_W*(HISTORY+1)-1:0] end_all = {end_hist_reg, s_ras_end};
+
+  function automatic end_seen;
+    input [WAIT_W-1:0] wait_kind;
+    input [END_W*(HISTORY+1)-1:0] ev_end;
+    integer e;
+    begin
+      end_seen = 1'b0;
+      for (e = 0; e < HISTORY + 1; e = e + 1) begin
+        if (wait_kind == `LVL_WAIT_MAINT && ev_end[e*END_W+`LVL_END_MAINT]) end_seen = 1'b1;
+        if (wait_kind == `LVL_WAIT_REPAIR && ev_end[e*END_W+`LVL_END_REPAIR]) end_seen = 1'b1;
+      end
+    end
+  endfunction
 
   function automatic wake_seen;
     input [WAIT_W-1:0] wait_kind;
@@ -436,6 +484,27 @@ module lvl_ld_pipe_ls3 #(
       wk_all_err
   );
 
+  // TAG AND DATA ERRORS
+  // A half counts as taken when a byte of the part comes from it and not
+  // from the selected store.
+  wire ls3_translated = ls3_tlb_hit_reg && !ls3_pf_reg && !ls3_af_reg;
+  wire ls3_tag_bad = |ls3_bad_reg;
+  reg [HALVES-1:0] half_read;
+  reg [HALVES-1:0] half_taken;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < HALVES; h = h + 1) begin
+      half_read[h] = |ls3_mask_reg[h*HALF_LANES+:HALF_LANES];
+      half_taken[h] = |(ls3_mask_reg[h*HALF_LANES+:HALF_LANES] &
+                        ~s_fwdr_mask[h*HALF_LANES+:HALF_LANES]);
+    end
+  end
+
+  wire [HALVES-1:0] half_lost = ls3_poisoned_reg | (ls3_uncorrectable_reg & {HALVES{ls3_dirty_reg}});
+  wire data_lost = |(half_taken & half_lost);
+  wire data_refetch = |(half_taken & ls3_uncorrectable_reg);
+
   // OWN PART STATUS
   reg own_exc;
   reg [EXC_W-1:0] own_cause;
@@ -481,6 +550,8 @@ module lvl_ld_pipe_ls3 #(
       end else begin
         raw_wait = `LVL_WAIT_TURN;
       end
+    end else if (ls3_tag_bad) begin
+      raw_wait = `LVL_WAIT_REPAIR;
     end else if (ls3_event) begin
       raw_wait = `LVL_WAIT_NONE;
     end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
@@ -498,7 +569,15 @@ module lvl_ld_pipe_ls3 #(
     end else if (!ls3_gnt_reg) begin
       raw_wait = `LVL_WAIT_NONE;
     end else if (ls3_hit_reg) begin
-      own_ok = 1'b1;
+      if (data_lost) begin
+        own_exc = 1'b1;
+      end else if (data_refetch) begin
+        raw_wait = `LVL_WAIT_MAINT;
+      end else begin
+        own_ok = 1'b1;
+      end
+    end else if (ls3_mq_reg && ls3_mr_tag_bad_reg) begin
+      raw_wait = `LVL_WAIT_REPAIR;
     end else if (ls3_mq_reg) begin
       case (ls3_mr_status_reg)
         MR_ATTACH, MR_ALLOC: begin
@@ -525,7 +604,11 @@ module lvl_ld_pipe_ls3 #(
   // A wake that came while the load was in flight makes it replay at once.
   // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
   // the next free MSHR and a replay would only compete with it.
-  wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
+  wire own_woken = wake_seen(
+      raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id
+  ) || end_seen(
+      raw_wait, end_all
+  );
   wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
 
   // Store lanes replace cache lanes. The mask names the selected store's lanes whatever the
@@ -695,30 +778,19 @@ module lvl_ld_pipe_ls3 #(
   end
 
   // ERROR REPORTS
-  // No pass reports an error or waits on one until the decode and the
-  // tag check of LS2 feed this stage.
-  assign m_lde_valid = {`LVL_BANK_HALVES{1'b0}};
-  assign m_lde_uncorrectable = {`LVL_BANK_HALVES{1'b0}};
-  assign m_lde_syndrome = {(`LVL_BANK_HALVES * `LVL_SYND_W) {1'b0}};
-  assign m_lde_set = {`LVL_SET_W{1'b0}};
-  assign m_lde_way = {`LVL_WAY_W{1'b0}};
-  assign m_lde_bank = {`LVL_BANK_W{1'b0}};
-  assign m_ltr_valid = 1'b0;
-  assign m_ltr_set = {`LVL_SET_W{1'b0}};
-  assign m_ltr_ways = {`LVL_WAYS{1'b0}};
+  // A pass reports the halves it read from a hit way whose set had good
+  // parity. Poisoned halves were counted when they were poisoned.
+  wire ls3_read = ls3_valid_reg && ls3_hit_reg && ls3_translated && !ls3_mmio_reg && !ls3_tag_bad;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    s_ls2_bad,
-    s_ls2_way,
-    s_ls2_dirty,
-    s_dcr_corrected,
-    s_dcr_uncorrectable,
-    s_dcr_poisoned,
-    s_dcr_syndrome,
-    s_mr_tag_bad,
-    s_ras_end
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign m_lde_valid = {HALVES{ls3_read}} & half_read & (ls3_corrected_reg | ls3_uncorrectable_reg);
+  assign m_lde_uncorrectable = ls3_uncorrectable_reg;
+  assign m_lde_syndrome = ls3_syndrome_reg;
+  assign m_lde_set = ls3_va_reg[11:6];
+  assign m_lde_way = ls3_way_reg;
+  assign m_lde_bank = ls3_va_reg[5:3];
+
+  assign m_ltr_valid = ls3_valid_reg && ls3_tag_bad;
+  assign m_ltr_set = ls3_va_reg[11:6];
+  assign m_ltr_ways = ls3_bad_reg;
 
 endmodule

@@ -514,7 +514,7 @@ module lvl_lq #(
   lvl_lq_pick #(
       .LQ_ENTRIES(N)
   ) u_pick (
-      .s_ready(ent_ready),
+      .s_ready(ent_ready & {N{!s_rtr_next}}),
       .s_pair (ent_pair),
       .s_older(older),
       .m_pick0(pick0),
@@ -670,11 +670,5 @@ module lvl_lq #(
   assign m_lq_miss_wait = miss_wait_reg;
 
   assign m_squash_rob = squash_rob;
-
-  // The replay picker yields the cycle of a tag repair read once the repair
-  // unit asks for it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = s_rtr_next;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

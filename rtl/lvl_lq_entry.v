@@ -137,10 +137,28 @@ module lvl_lq_entry #(
   localparam PCH_W = `LVL_PCH_W;
   localparam XLEN = `LVL_XLEN;
 
-  // Wait codes that only the LQ uses, in the gap below DONE
-  localparam [WAIT_W-1:0] WAIT_ISSUE = 4'd12;  // dispatched, core issue pending
-  localparam [WAIT_W-1:0] WAIT_FLIGHT = 4'd13;  // in a load pipe
-  localparam [WAIT_W-1:0] WAIT_COMMIT = 4'd14;  // AMO, SC or started MMIO load
+  // PIPE WAIT CODES
+  // The entry keeps one more bit than a pipe reports, for its own codes.
+  localparam STATE_W = WAIT_W + 1;
+  localparam [STATE_W-1:0] WAIT_NONE = {1'b0, `LVL_WAIT_NONE};
+  localparam [STATE_W-1:0] WAIT_TLB = {1'b0, `LVL_WAIT_TLB};
+  localparam [STATE_W-1:0] WAIT_TLB_ANY = {1'b0, `LVL_WAIT_TLB_ANY};
+  localparam [STATE_W-1:0] WAIT_MISS = {1'b0, `LVL_WAIT_MISS};
+  localparam [STATE_W-1:0] WAIT_MSHR_FULL = {1'b0, `LVL_WAIT_MSHR_FULL};
+  localparam [STATE_W-1:0] WAIT_ST_DATA = {1'b0, `LVL_WAIT_ST_DATA};
+  localparam [STATE_W-1:0] WAIT_ST_DRAIN = {1'b0, `LVL_WAIT_ST_DRAIN};
+  localparam [STATE_W-1:0] WAIT_ST_ADDR = {1'b0, `LVL_WAIT_ST_ADDR};
+  localparam [STATE_W-1:0] WAIT_TURN = {1'b0, `LVL_WAIT_TURN};
+  localparam [STATE_W-1:0] WAIT_WB = {1'b0, `LVL_WAIT_WB};
+  localparam [STATE_W-1:0] WAIT_PAIR = {1'b0, `LVL_WAIT_PAIR};
+  localparam [STATE_W-1:0] WAIT_MAINT = {1'b0, `LVL_WAIT_MAINT};
+  localparam [STATE_W-1:0] WAIT_REPAIR = {1'b0, `LVL_WAIT_REPAIR};
+  localparam [STATE_W-1:0] WAIT_DONE = {1'b0, `LVL_WAIT_DONE};
+
+  // Wait codes that only the LQ uses
+  localparam [STATE_W-1:0] WAIT_ISSUE = 5'd16;  // dispatched, core issue pending
+  localparam [STATE_W-1:0] WAIT_FLIGHT = 5'd17;  // in a load pipe
+  localparam [STATE_W-1:0] WAIT_COMMIT = 5'd18;  // AMO, SC or started MMIO load
 
   localparam [LQ_ID_W-1:0] MY_ID = INDEX;
 
@@ -182,7 +200,7 @@ module lvl_lq_entry #(
   reg                   trained_reg;  // trained its thread's prefetcher
   reg                   exc_reg;
   reg                   started_reg;
-  reg     [ WAIT_W-1:0] wait_reg;
+  reg     [STATE_W-1:0] wait_reg;
   reg     [  WID_W-1:0] wait_id_reg;
   reg     [   XLEN-1:0] va_reg;
   reg     [        1:0] pa_valid_reg;
@@ -325,7 +343,7 @@ module lvl_lq_entry #(
   // WAKE MATCH
   // The wait being recorded by a pipe this cycle is compared as well, so an
   // event that coincides with LS3 is not lost.
-  wire [WAIT_W-1:0] cur_wait = lqu_hit ? lqu_wait : wait_reg;
+  wire [STATE_W-1:0] cur_wait = lqu_hit ? {1'b0, lqu_wait} : wait_reg;
   wire [WID_W-1:0] cur_id = lqu_hit ? lqu_wait_id : wait_id_reg;
 
   reg event_wake;
@@ -341,35 +359,38 @@ module lvl_lq_entry #(
       wid  = s_wk_id[s*WID_W+:WID_W];
       if (s_wk_valid[s]) begin
         case (cur_wait)
-          `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
-          `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) event_wake = 1'b1;
-          `LVL_WAIT_MISS:
+          WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
+          WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) event_wake = 1'b1;
+          WAIT_MISS:
           if (kind == `LVL_WAKE_FILL && wid == cur_id) begin
             event_wake = 1'b1;
             fill_err   = fill_err | s_wk_err[s];
           end
           // A stored MSHR_FULL wait ends by a grant from the miss pipe
-          `LVL_WAIT_MSHR_FULL: if (kind == `LVL_WAKE_MSHR_FREE && lqu_hit) event_wake = 1'b1;
-          `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && wid == cur_id) event_wake = 1'b1;
-          `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && wid == cur_id) event_wake = 1'b1;
-          `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && wid == cur_id) event_wake = 1'b1;
+          WAIT_MSHR_FULL: if (kind == `LVL_WAKE_MSHR_FREE && lqu_hit) event_wake = 1'b1;
+          WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && wid == cur_id) event_wake = 1'b1;
+          WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && wid == cur_id) event_wake = 1'b1;
+          WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && wid == cur_id) event_wake = 1'b1;
           default: ;
         endcase
       end
     end
   end
 
+  // END OF A MAINTENANCE GROUP OR TAG REPAIR
+  wire end_wake = (cur_wait == WAIT_MAINT && s_ras_end[`LVL_END_MAINT]) ||
+      (cur_wait == WAIT_REPAIR && s_ras_end[`LVL_END_REPAIR]);
+
   // A store-position wait also ends once the head has passed that position,
   // or the partition is empty, which covers a repartition of the thread.
-  wire sq_wait = cur_wait == `LVL_WAIT_ST_DATA || cur_wait == `LVL_WAIT_ST_DRAIN ||
-      cur_wait == `LVL_WAIT_ST_ADDR;
+  wire sq_wait = cur_wait == WAIT_ST_DATA || cur_wait == WAIT_ST_DRAIN || cur_wait == WAIT_ST_ADDR;
   wire drain_wake = sq_wait && (pos_older(cur_id[POS_W-1:0], head) || head == tail);
 
   // ADDRESS COMPARES
   wire [LINE_W-1:0] line0 = word0_reg[WORD_W-1:3];
   wire [LINE_W-1:0] line1 = word1_reg[WORD_W-1:3];
   wire is_load = !amo_reg;
-  wire done = wait_reg == `LVL_WAIT_DONE;
+  wire done = wait_reg == WAIT_DONE;
 
   reg snoop_hit;
 
@@ -406,12 +427,14 @@ module lvl_lq_entry #(
   wire older_than_pending = !pending || !`LVL_ROB_YOUNGER_EQ(rob_reg, pending_rob);
 
   // WAIT STATE
-  wire waiting = wait_reg >= `LVL_WAIT_TLB && wait_reg <= `LVL_WAIT_WB;
-  wire snoop_reexec = waiting && wait_reg != `LVL_WAIT_TURN && snoop_hit;
-  wire wake = (event_wake || drain_wake) && (lqu_hit || (waiting && wait_reg != `LVL_WAIT_TURN));
-  wire mg_hit = s_mg_valid && s_mg_lq_id == MY_ID && wait_reg == `LVL_WAIT_MSHR_FULL;
+  wire waiting = (wait_reg >= WAIT_TLB && wait_reg <= WAIT_WB) ||
+      wait_reg == WAIT_MAINT || wait_reg == WAIT_REPAIR;
+  wire snoop_reexec = waiting && wait_reg != WAIT_TURN && snoop_hit;
+  wire wake = (event_wake || drain_wake || end_wake) &&
+      (lqu_hit || (waiting && wait_reg != WAIT_TURN));
+  wire mg_hit = s_mg_valid && s_mg_lq_id == MY_ID && wait_reg == WAIT_MSHR_FULL;
 
-  reg [WAIT_W-1:0] wait_next;
+  reg [STATE_W-1:0] wait_next;
   reg [WID_W-1:0] wait_id_next;
 
   always @* begin
@@ -420,15 +443,15 @@ module lvl_lq_entry #(
     if (s_pick) wait_next = WAIT_FLIGHT;
     if ((lqw_hit0 || lqw_hit1) && wait_reg == WAIT_ISSUE) wait_next = WAIT_FLIGHT;
     if (lqu_hit) begin
-      wait_next = lqu_wait;
+      wait_next = {1'b0, lqu_wait};
       wait_id_next = lqu_wait_id;
     end
     if (mg_hit) begin
-      wait_next = `LVL_WAIT_MISS;
+      wait_next = WAIT_MISS;
       wait_id_next = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_mg_mshr_id};
     end
     if (s_mm_start) wait_next = WAIT_COMMIT;
-    if (wake || (snoop_reexec && !lqu_hit)) wait_next = `LVL_WAIT_NONE;
+    if (wake || (snoop_reexec && !lqu_hit)) wait_next = WAIT_NONE;
   end
 
   // REGISTERS
@@ -532,7 +555,7 @@ module lvl_lq_entry #(
   end
 
   // OUTPUTS
-  wire ready_state = wait_reg == `LVL_WAIT_NONE || wait_reg == `LVL_WAIT_PAIR;
+  wire ready_state = wait_reg == WAIT_NONE || wait_reg == WAIT_PAIR;
   wire full_part = wait_id_reg[0];
 
   assign m_valid = valid_reg;
@@ -550,7 +573,7 @@ module lvl_lq_entry #(
   assign m_va = va_reg;
   assign m_word = word0_reg;
   assign m_ready = valid_reg && ready_state && !flush_kill;
-  assign m_pair = split_reg || wait_reg == `LVL_WAIT_PAIR;
+  assign m_pair = split_reg || wait_reg == WAIT_PAIR;
   // An AMO, SC or started MMIO load counts as an unperformed older load
   // until its result is taken for the core, because its access completes
   // somewhere in between. A snoop in that cycle still raises its squash with
@@ -559,17 +582,11 @@ module lvl_lq_entry #(
   assign m_unperf = valid_reg && (wait_reg == WAIT_COMMIT ? !result_reg : !done);
   assign m_cand = (chk_hit || snoop_squash) && !free && older_than_pending;
   assign m_chk_cand = chk_hit;
-  assign m_full_wait = valid_reg && wait_reg == `LVL_WAIT_MSHR_FULL && !mg_hit && !free;
+  assign m_full_wait = valid_reg && wait_reg == WAIT_MSHR_FULL && !mg_hit && !free;
   assign m_full_line = full_part ? line1 : line0;
-  assign m_turn_ready = valid_reg && wait_reg == `LVL_WAIT_TURN && !flush_kill && turn_valid &&
+  assign m_turn_ready = valid_reg && wait_reg == WAIT_TURN && !flush_kill && turn_valid &&
       turn_rob == rob_reg && head == sq_tail_reg;
-  assign m_miss_wait = valid_reg && (wait_reg == `LVL_WAIT_MISS || wait_reg == `LVL_WAIT_MSHR_FULL);
+  assign m_miss_wait = valid_reg && (wait_reg == WAIT_MISS || wait_reg == WAIT_MSHR_FULL);
   assign m_free = free;
-
-  // The end events wake the maintenance and repair waits once the pipes
-  // record them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^s_ras_end;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

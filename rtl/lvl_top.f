@@ -15,6 +15,7 @@ rtl/lvl_dcache_tags.v
 rtl/lvl_dtlb.v
 rtl/lvl_dtlb_match.v
 rtl/lvl_dtlb_mq.v
+rtl/lvl_ld_decode.v
 rtl/lvl_ld_pipe.v
 rtl/lvl_ld_pipe_ls3.v
 rtl/lvl_lq.v
@@ -39,6 +40,7 @@ rtl/lvl_miss_victim.v
 rtl/lvl_miss_wb.v
 rtl/lvl_ram_2p.v
 rtl/lvl_ram_sp.v
+rtl/lvl_secded.v
 rtl/lvl_share_ctrl.v
 rtl/lvl_sq.v
 rtl/lvl_sq_drain.v
