@@ -48,7 +48,22 @@ module lvl_ld_pipe_chk #(
     input logic                   ls3_part1_reg,
     input logic [  `LVL_OP_W-1:0] ls3_op_reg,
     input logic                   ls3_mmio_reg,
-    input logic                   ls3_trained_reg
+    input logic                   ls3_trained_reg,
+
+    input logic [       `LVL_WAYS-1:0] s_dcr_bad,
+    input logic                        s_mr_tag_bad,
+    input logic [      `LVL_END_W-1:0] s_ras_end,
+    input logic [`LVL_BANK_HALVES-1:0] m_lde_valid,
+    input logic                        m_ltr_valid,
+    input logic [      `LVL_EXC_W-1:0] m_res_cause,
+    input logic [       `LVL_XLEN-1:0] m_res_tval,
+    input logic                        m_pr_ok,
+    input logic                        ls3_tag_bad,
+    input logic                        ls3_translated,
+    input logic                        ls3_hit_reg,
+    input logic                        data_lost,
+    input logic                        data_refetch,
+    input logic [       `LVL_XLEN-1:0] ls3_va_reg
 );
 
   default clocking cb @(posedge clk);
@@ -171,6 +186,42 @@ module lvl_ld_pipe_chk #(
   a_pft_known :
   assert property (!$isunknown(m_pft_valid) && !(m_lqu_valid && $isunknown(m_lqu_trained)));
 
+  // TAG PARITY
+  // A pass whose set had bad parity in its copy uses none of its data, asks
+  // for no MSHR and reports no data error.
+  a_tag_bad_no_data :
+  assert property (ls3_alive && ls3_tag_bad && ls3_translated && !ls3_mmio_reg |->
+                   !(m_res_valid && !m_res_exc) && !(m_pr_valid && m_pr_ok));
+
+  a_tag_bad_no_mshr :
+  assert property (m_mq_valid && (|s_dcr_bad) |=> s_mr_tag_bad);
+
+  a_tag_bad_no_reports :
+  assert property (m_ltr_valid |-> m_lde_valid == '0);
+
+  // DATA ERRORS
+  // No lost or uncorrectable half that the part takes from the L1D reaches a
+  // result, and a lost half of a single load faults with its own address.
+  a_error_data_unused :
+  assert property ((m_res_valid && !m_res_exc) || (m_pr_valid && m_pr_ok) |->
+                   !(ls3_hit_reg && (data_lost || data_refetch)));
+
+  a_lost_fault :
+  assert property (ls3_decides && !ls3_pair_reg && m_res_valid && m_res_exc && ls3_hit_reg &&
+                   ls3_translated && !ls3_mmio_reg && data_lost |->
+                   m_res_cause == `LVL_EXC_LD_ACCESS && m_res_tval == ls3_va_reg);
+
+  a_reports_from_hits :
+  assert property (m_lde_valid != '0 |-> ls3_valid_reg && ls3_hit_reg && ls3_translated &&
+                   !ls3_mmio_reg);
+
+  // END EVENTS
+  // An end of the awaited kind in LS0 to LS3 already turned the wait into a replay
+  a_end_not_recorded :
+  assert property (m_lqu_valid |->
+                   !(m_lqu_wait == `LVL_WAIT_MAINT && s_ras_end[`LVL_END_MAINT]) &&
+                   !(m_lqu_wait == `LVL_WAIT_REPAIR && s_ras_end[`LVL_END_REPAIR]));
+
 endmodule
 
 bind lvl_ld_pipe lvl_ld_pipe_chk #(
@@ -220,5 +271,19 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .ls3_part1_reg  (u_ls3.ls3_part1_reg),
     .ls3_op_reg     (u_ls3.ls3_op_reg),
     .ls3_mmio_reg   (u_ls3.ls3_mmio_reg),
-    .ls3_trained_reg(u_ls3.ls3_trained_reg)
+    .ls3_trained_reg(u_ls3.ls3_trained_reg),
+    .s_dcr_bad      (s_dcr_bad),
+    .s_mr_tag_bad   (s_mr_tag_bad),
+    .s_ras_end      (s_ras_end),
+    .m_lde_valid    (m_lde_valid),
+    .m_ltr_valid    (m_ltr_valid),
+    .m_res_cause    (m_res_cause),
+    .m_res_tval     (m_res_tval),
+    .m_pr_ok        (m_pr_ok),
+    .ls3_tag_bad    (u_ls3.ls3_tag_bad),
+    .ls3_translated (u_ls3.ls3_translated),
+    .ls3_hit_reg    (u_ls3.ls3_hit_reg),
+    .data_lost      (u_ls3.data_lost),
+    .data_refetch   (u_ls3.data_refetch),
+    .ls3_va_reg     (u_ls3.ls3_va_reg)
 );

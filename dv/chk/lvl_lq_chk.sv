@@ -18,6 +18,7 @@ module lvl_lq_chk #(
 
     input [               1:0] m_rp_next,
     input [               1:0] m_rp_valid,
+    input                      s_rtr_next,
     input [               1:0] m_rp_pair,
     input [2*`LVL_LQ_ID_W-1:0] m_rp_lq_id,
 
@@ -122,6 +123,10 @@ module lvl_lq_chk #(
   a_rp_distinct :
   assert property (@(posedge clk) disable iff (rst)
       m_rp_valid == 2'b11 && !m_rp_pair[0] |-> rp_id0 != rp_id1);
+  // No replay enters a pipe in the cycle in which a tag repair reads the load copies
+  a_rp_not_on_repair_read :
+  assert property (@(posedge clk) disable iff (rst) s_rtr_next |-> m_rp_next == 2'b00);
+
   a_pick_not_freed :
   assert property (@(posedge clk) disable iff (rst) (pick_any & ent_free) == 0);
 
@@ -152,6 +157,7 @@ bind lvl_lq lvl_lq_chk #(
     .pick_any(pick_any),
     .m_rp_next(m_rp_next),
     .m_rp_valid(m_rp_valid),
+    .s_rtr_next(s_rtr_next),
     .m_rp_pair(m_rp_pair),
     .m_rp_lq_id(m_rp_lq_id),
     .s_lqu_valid(s_lqu_valid),
@@ -278,4 +284,68 @@ bind lvl_lq_requests lvl_lq_requests_chk #(
     .s_mm_ready(s_mm_ready),
     .m_mm_lq_id(m_mm_lq_id),
     .mm_kill(mm_kill)
+);
+
+// Bound assertions of one load queue entry's error waits.
+module lvl_lq_entry_chk #(
+    parameter STATE_W = 5
+) (
+    input clk,
+    input rst,
+
+    input                   valid_reg,
+    input                   free,
+    input                   alloc_hit,
+    input                   lqu_hit,
+    input [`LVL_WAIT_W-1:0] lqu_wait,
+    input [    STATE_W-1:0] wait_reg,
+    input [ `LVL_END_W-1:0] s_ras_end
+);
+
+  localparam [STATE_W-1:0] MAINT = {1'b0, `LVL_WAIT_MAINT};
+  localparam [STATE_W-1:0] REPAIR = {1'b0, `LVL_WAIT_REPAIR};
+  localparam [STATE_W-1:0] NONE = {1'b0, `LVL_WAIT_NONE};
+
+  wire stays = valid_reg && !free && !alloc_hit;
+
+  // END EVENTS WAKE THEIR OWN WAITS
+  a_maint_wake :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && !lqu_hit && wait_reg == MAINT && s_ras_end[`LVL_END_MAINT] |=> wait_reg == NONE);
+  a_repair_wake :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && !lqu_hit && wait_reg == REPAIR && s_ras_end[`LVL_END_REPAIR] |=> wait_reg == NONE);
+  a_maint_wake_recorded :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && lqu_hit && lqu_wait == `LVL_WAIT_MAINT && s_ras_end[`LVL_END_MAINT] |=>
+      wait_reg == NONE);
+  a_repair_wake_recorded :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && lqu_hit && lqu_wait == `LVL_WAIT_REPAIR && s_ras_end[`LVL_END_REPAIR] |=>
+      wait_reg == NONE);
+
+  // Only an end of its own kind, a snoop or a free ends an error wait
+  a_maint_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && !lqu_hit && wait_reg == MAINT && !s_ras_end[`LVL_END_MAINT] |=>
+      wait_reg == MAINT || wait_reg == NONE);
+  a_repair_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && !lqu_hit && wait_reg == REPAIR && !s_ras_end[`LVL_END_REPAIR] |=>
+      wait_reg == REPAIR || wait_reg == NONE);
+
+endmodule
+
+bind lvl_lq_entry lvl_lq_entry_chk #(
+    .STATE_W(STATE_W)
+) u_lq_entry_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .valid_reg(valid_reg),
+    .free     (free),
+    .alloc_hit(alloc_hit),
+    .lqu_hit  (lqu_hit),
+    .lqu_wait (lqu_wait),
+    .wait_reg (wait_reg),
+    .s_ras_end(s_ras_end)
 );

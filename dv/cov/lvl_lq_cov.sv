@@ -1,12 +1,16 @@
 `include "lvl_defs.vh"
 
-module lvl_lq_cov (
+module lvl_lq_cov #(
+    parameter LQ_ENTRIES = 72
+) (
     input logic                      clk,
     input logic                      rst,
     input logic [               1:0] s_lqu_valid,
     input logic [ 2*`LVL_WAIT_W-1:0] s_lqu_wait,
     input logic                      m_mm_valid,
-    input logic                      s_mm_ready
+    input logic                      s_mm_ready,
+    input logic                      s_rtr_next,
+    input logic [    LQ_ENTRIES-1:0] ent_ready
 );
 
   default clocking cb @(posedge clk);
@@ -33,6 +37,11 @@ module lvl_lq_cov (
   c_wait_wb: cover property (waits[`LVL_WAIT_WB]);
   c_wait_pair: cover property (waits[`LVL_WAIT_PAIR]);
   c_wait_done: cover property (waits[`LVL_WAIT_DONE]);
+  c_wait_maint: cover property (waits[`LVL_WAIT_MAINT]);
+  c_wait_repair: cover property (waits[`LVL_WAIT_REPAIR]);
+
+  // REPLAY HELD FOR A TAG REPAIR READ
+  c_repair_read_hold: cover property (s_rtr_next && |ent_ready);
 
   // MMIO LOAD
   c_mmio_load: cover property (m_mm_valid && s_mm_ready);
@@ -54,7 +63,11 @@ module lvl_lq_entry_cov (
     input logic [    `LVL_TID_W-1:0] tid_reg,
     input logic [               1:0] pa_valid_reg,
     input logic [   `LVL_LINE_W-1:0] line0,
-    input logic [   `LVL_LINE_W-1:0] line1
+    input logic [   `LVL_LINE_W-1:0] line1,
+    input logic [    `LVL_END_W-1:0] s_ras_end,
+    input logic                      valid_reg,
+    input logic                      waiting,
+    input logic                      end_wake
 );
 
   default clocking cb @(posedge clk);
@@ -76,7 +89,15 @@ module lvl_lq_entry_cov (
   c_squash_probe_evict: cover property (m_cand && snoop_squash && port_hit[0]);
   c_squash_sibling_write: cover property (m_cand && snoop_squash && |port_hit[2:1]);
 
+  // END EVENTS
+  c_end_wake_maint: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_MAINT]);
+  c_end_wake_repair: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_REPAIR]);
+
 endmodule
 
-bind lvl_lq lvl_lq_cov u_lvl_lq_cov (.*);
+bind lvl_lq lvl_lq_cov #(
+    .LQ_ENTRIES(LQ_ENTRIES)
+) u_lvl_lq_cov (
+    .*
+);
 bind lvl_lq_entry lvl_lq_entry_cov u_lvl_lq_entry_cov (.*);

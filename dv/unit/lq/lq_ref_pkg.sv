@@ -81,6 +81,8 @@ package lq_ref_pkg;
     int mg_id;
     int mg_mshr;
     bit mm_ready;
+    bit ras_end[2];  // a maintenance group ended, a tag repair ended
+    bit rtr_next;  // a tag repair reads the load copies in the next cycle
   } lq_in_t;
 
   // Fields carried by the read and replay buses
@@ -174,7 +176,8 @@ package lq_ref_pkg;
   endfunction
 
   function automatic bit is_waiting(int reason);
-    return reason >= `LVL_WAIT_TLB && reason <= `LVL_WAIT_WB;
+    return (reason >= `LVL_WAIT_TLB && reason <= `LVL_WAIT_WB) || reason == `LVL_WAIT_MAINT ||
+        reason == `LVL_WAIT_REPAIR;
   endfunction
 
   function automatic entry_t blank_entry();
@@ -281,6 +284,11 @@ package lq_ref_pkg;
       pick[0] = first;
       pick[1] = -1;
       pair = 0;
+      // No replay goes out in the cycle of a tag repair read
+      if (in.rtr_next) begin
+        pick[0] = -1;
+        return;
+      end
       if (first >= 0 && is_pair(first)) begin
         pick[1] = first;
         pair = 1;
@@ -370,6 +378,9 @@ package lq_ref_pkg;
                             output bit err);
       bit hit = 0;
       err = 0;
+      // Any end of a maintenance group or a tag repair ends those waits
+      if (reason == `LVL_WAIT_MAINT && in.ras_end[0]) hit = 1;
+      if (reason == `LVL_WAIT_REPAIR && in.ras_end[1]) hit = 1;
       for (int s = 0; s < 4; s++) begin
         if (!in.wk_valid[s]) continue;
         case (reason)

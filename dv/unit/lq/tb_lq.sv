@@ -116,6 +116,8 @@ module tb_lq;
   reg  [       T*POS_W-1:0] sq_head;
   reg  [       T*POS_W-1:0] sq_tail;
   reg  [             T-1:0] turn_valid;
+  reg  [               1:0] ras_end;
+  reg                       rtr_next;
   reg  [       T*ROB_W-1:0] turn_rob;
   wire [             N-1:0] lq_free_mask;
   wire [             T-1:0] lq_miss_wait;
@@ -259,8 +261,8 @@ module tb_lq;
       .m_mm_size(mm_size),
       .m_mm_unsigned(mm_unsigned),
       .s_mm_ready(mm_ready),
-      .s_ras_end('0),
-      .s_rtr_next('0)
+      .s_ras_end(ras_end),
+      .s_rtr_next(rtr_next)
   );
 
   // ENVIRONMENT STATE
@@ -321,6 +323,8 @@ module tb_lq;
   int n_trained_replay = 0;
   int n_mm = 0;
   int n_mw = 0;
+  int n_end_wake = 0;
+  int n_rtr_hold = 0;
   int n_ares = 0;
   bit ares_offer = 0;
   int n_commit = 0;
@@ -418,6 +422,8 @@ module tb_lq;
     mg_lq_id   = in.mg_id[LQ_ID_W-1:0];
     mg_mshr_id = in.mg_mshr[`LVL_MSHR_ID_W-1:0];
     mm_ready   = in.mm_ready;
+    ras_end    = {in.ras_end[1], in.ras_end[0]};
+    rtr_next   = in.rtr_next;
   endtask
 
   // COMPARISON WITH THE MODEL
@@ -628,9 +634,11 @@ module tb_lq;
           end else if (r < 92) begin
             w   = r < 84 ? `LVL_WAIT_ST_DATA : (r < 88 ? `LVL_WAIT_ST_DRAIN : `LVL_WAIT_ST_ADDR);
             wid = fwd >= 0 ? fwd : pos_add(t, sq_tail_pos[t], 0);
-          end else begin
+          end else if (r < 95) begin
             w   = `LVL_WAIT_WB;
             wid = $urandom_range(0, 3);
+          end else begin
+            w = r < 98 ? `LVL_WAIT_MAINT : `LVL_WAIT_REPAIR;
           end
         end
         in.lqu_valid[p] = 1;
@@ -980,6 +988,9 @@ module tb_lq;
     end
     in.mm_ready = $urandom_range(0, 1);
     if (mm_valid && in.mm_ready) n_mm++;
+    // Ends of maintenance groups and tag repairs, and repair reads
+    for (int k = 0; k < 2; k++) in.ras_end[k] = $urandom_range(0, 39) == 0;
+    in.rtr_next = $urandom_range(0, 49) == 0;
   endtask
 
   // CLOCKING
@@ -1330,6 +1341,66 @@ module tb_lq;
     d_idle(2);
   endtask
 
+  // MAINTENANCE AND REPAIR WAITS
+  // A wait ends only at the end of its own kind, also in the cycle in which it
+  // is recorded, and no replay is picked in the cycle before a repair read.
+  task automatic case_error_waits();
+    int ops[4] = '{`LVL_OP_LOAD, 0, 0, 0};
+    int robs[4] = '{60, 0, 0, 0};
+    int ids[4] = '{31, 0, 0, 0};
+    int tails[4] = '{0, 0, 0, 0};
+    int tw = 1 % T;
+    $display("case: maintenance and repair waits");
+    do_reset(1);
+    tails[0] = sq_tail_pos[tw];
+    d_dispatch(tw, 1, ops, robs, ids, tails);
+    settle();
+    next_cycle();
+    in.rd_id[0] = 31;
+    settle();
+    next_cycle();
+    d_lqw(0, 31, 0, make_word(5, 0), 8'hff);
+    settle();
+    next_cycle();
+    settle();
+    next_cycle();
+    d_lqu(0, 31, `LVL_WAIT_MAINT, 0);
+    settle();
+    next_cycle();
+    in.ras_end[1] = 1;
+    settle();
+    if (rp_next[0] !== 1'b0) fail("maintenance wait replayed early");
+    next_cycle();
+    settle();
+    if (rp_next[0] !== 1'b0) fail("repair end woke a maintenance wait");
+    in.ras_end[0] = 1;
+    settle();
+    next_cycle();
+    in.rtr_next = 1;
+    settle();
+    if (rp_next !== 2'b00) fail("replay picked before a repair read");
+    next_cycle();
+    settle();
+    if (rp_next[0] !== 1'b1) fail("maintenance end was lost");
+    next_cycle();
+    if (rp_valid[0] !== 1'b1 || rp_lq_id[0+:LQ_ID_W] != 31) fail("woken load did not replay");
+    settle();
+    next_cycle();
+    d_lqw(0, 31, 0, make_word(5, 0), 8'hff);
+    settle();
+    next_cycle();
+    settle();
+    next_cycle();
+    d_lqu(0, 31, `LVL_WAIT_REPAIR, 0);
+    in.ras_end[1] = 1;
+    settle();
+    next_cycle();
+    settle();
+    if (rp_next[0] !== 1'b1) fail("repair end in the LS3 cycle was lost");
+    next_cycle();
+    d_idle(2);
+  endtask
+
   // SPLIT LOAD, SECOND PART CHECKED
   task automatic case_split();
     int ops[4] = '{`LVL_OP_LOAD, `LVL_OP_LOAD, 0, 0};
@@ -1469,6 +1540,7 @@ module tb_lq;
     case_second_review();
     case_store_check();
     case_wake_window();
+    case_error_waits();
     case_split();
     case_amo_result();
 
@@ -1479,6 +1551,13 @@ module tb_lq;
       if (c == reset_at) do_reset($urandom_range(1, 3));
       random_cycle();
       settle();
+      for (int i = 0; i < N; i++) begin
+        if (ref_model.ent[i].valid && ref_model.ent[i].phase == PH_WAIT &&
+            ((ref_model.ent[i].reason == `LVL_WAIT_MAINT && in.ras_end[0]) ||
+             (ref_model.ent[i].reason == `LVL_WAIT_REPAIR && in.ras_end[1])))
+          n_end_wake++;
+        if (in.rtr_next && ref_model.is_ready(i, in)) n_rtr_hold++;
+      end
       for (int t = 0; t < T; t++) if (squash_valid[t]) n_squash++;
       if (train_valid) n_train++;
       for (int p = 0; p < 2; p++) if (rp_valid[p] && rp_trained[p]) n_trained_replay++;
@@ -1486,11 +1565,11 @@ module tb_lq;
     end
 
     $display(
-        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, trained replays %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d",
+        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, trained replays %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d, end wakes %0d, repair holds %0d",
         cycles, n_replay, n_pair, n_squash, n_train, n_trained_replay, n_mm, n_mw, n_ares,
-        n_commit, n_flush, n_reset);
+        n_commit, n_flush, n_reset, n_end_wake, n_rtr_hold);
     if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_trained_replay == 0 || n_mm == 0 ||
-        n_ares == 0 || n_commit == 0 || n_flush == 0)
+        n_ares == 0 || n_commit == 0 || n_flush == 0 || n_end_wake == 0 || n_rtr_hold == 0)
       fail("random traffic left a feature unexercised");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS");
