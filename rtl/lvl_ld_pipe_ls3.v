@@ -783,7 +783,7 @@ module lvl_ld_pipe_ls3 #(
   wire ls3_read = ls3_valid_reg && ls3_hit_reg && ls3_translated && !ls3_mmio_reg && !ls3_tag_bad;
 
   assign m_lde_valid = {HALVES{ls3_read}} & half_read & (ls3_corrected_reg | ls3_uncorrectable_reg);
-  assign m_lde_uncorrectable = ls3_uncorrectable_reg;
+  assign m_lde_uncorrectable = ls3_uncorrectable_reg & m_lde_valid;
   assign m_lde_syndrome = ls3_syndrome_reg;
   assign m_lde_set = ls3_va_reg[11:6];
   assign m_lde_way = ls3_way_reg;
