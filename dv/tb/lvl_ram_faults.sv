@@ -98,30 +98,55 @@ module lvl_ram_faults
       stuck_t stuck[$];
       int written_set = -1;
 
-      function automatic bit [44:0] read_word(int set);
-        bit [63:0] low = 64'(`LVL_RAM_TAG_LOW(c, w).mem[set]);
-        bit [63:0] high = 64'(`LVL_RAM_TAG_HIGH(c, w).mem[set]);
-        bit [63:0] value = (low & ((64'd1 << `LVL_RAM_TAG_LOW_W) - 1)) | (high << `LVL_RAM_TAG_LOW_W);
-        return value[44:0];
-      endfunction
+      // MACRO ACCESS
+      // The third copy is an instance outside the load copies' generate loop,
+      // so its macros have paths of their own. Both branches carry one label,
+      // and the code below names the same block for every copy.
+      if (c < 2) begin : g_macros
+        wire written = `LVL_RAM_TAG_LOW(c, w).ce_in && `LVL_RAM_TAG_LOW(c, w).we_in;
+        wire [5:0] written_row = `LVL_RAM_TAG_LOW(c, w).addr_in;
 
-      function automatic void write_word(int set, bit [44:0] value);
-        bit [63:0] wide = 64'(value);
-        `LVL_RAM_TAG_LOW(c, w).mem[set] = wide[`LVL_RAM_TAG_LOW_W-1:0];
-        `LVL_RAM_TAG_HIGH(c, w).mem[set] = wide >> `LVL_RAM_TAG_LOW_W;
-      endfunction
+        function automatic bit [44:0] read_word(int set);
+          bit [63:0] low = 64'(`LVL_RAM_TAG_LOW(c, w).mem[set]);
+          bit [63:0] high = 64'(`LVL_RAM_TAG_HIGH(c, w).mem[set]);
+          bit [63:0] value = (low & ((64'd1 << `LVL_RAM_TAG_LOW_W) - 1)) | (high << `LVL_RAM_TAG_LOW_W);
+          return value[44:0];
+        endfunction
+
+        function automatic void write_word(int set, bit [44:0] value);
+          bit [63:0] wide = 64'(value);
+          `LVL_RAM_TAG_LOW(c, w).mem[set] = wide[`LVL_RAM_TAG_LOW_W-1:0];
+          `LVL_RAM_TAG_HIGH(c, w).mem[set] = wide >> `LVL_RAM_TAG_LOW_W;
+        endfunction
+      end else begin : g_macros
+        wire written = `LVL_RAM_TAG3_LOW(w).ce_in && `LVL_RAM_TAG3_LOW(w).we_in;
+        wire [5:0] written_row = `LVL_RAM_TAG3_LOW(w).addr_in;
+
+        function automatic bit [44:0] read_word(int set);
+          bit [63:0] low = 64'(`LVL_RAM_TAG3_LOW(w).mem[set]);
+          bit [63:0] high = 64'(`LVL_RAM_TAG3_HIGH(w).mem[set]);
+          bit [63:0] value = (low & ((64'd1 << `LVL_RAM_TAG_LOW_W) - 1)) | (high << `LVL_RAM_TAG_LOW_W);
+          return value[44:0];
+        endfunction
+
+        function automatic void write_word(int set, bit [44:0] value);
+          bit [63:0] wide = 64'(value);
+          `LVL_RAM_TAG3_LOW(w).mem[set] = wide[`LVL_RAM_TAG_LOW_W-1:0];
+          `LVL_RAM_TAG3_HIGH(w).mem[set] = wide >> `LVL_RAM_TAG_LOW_W;
+        endfunction
+      end
 
       function automatic void hold(stuck_t entry);
-        bit [44:0] value = read_word(entry.set);
+        bit [44:0] value = g_macros.read_word(entry.set);
         value[entry.index] = entry.value;
-        write_word(entry.set, value);
+        g_macros.write_word(entry.set, value);
       endfunction
 
       // both macros of a way are written together
       always @(posedge clk) begin
         written_set = -1;
-        if (`LVL_RAM_TAG_LOW(c, w).ce_in && `LVL_RAM_TAG_LOW(c, w).we_in) begin
-          written_set = int'(`LVL_RAM_TAG_LOW(c, w).addr_in);
+        if (g_macros.written) begin
+          written_set = int'(g_macros.written_row);
           if (ram_watch.exists(ram_tag_key(c, w, written_set)))
             ram_writes[ram_tag_key(c, w, written_set)]++;
         end
@@ -132,11 +157,11 @@ module lvl_ram_faults
 
         while (ram_tag_reqs[c][w].size() > 0) begin
           ram_req_t req = ram_tag_reqs[c][w].pop_front();
-          bit [44:0] value = read_word(req.set);
+          bit [44:0] value = g_macros.read_word(req.set);
           case (req.op)
             RAM_FLIP: begin
               value[req.index] = ~value[req.index];
-              write_word(req.set, value);
+              g_macros.write_word(req.set, value);
             end
             RAM_STUCK: begin
               stuck.push_back('{way: w, set: req.set, index: req.index, value: req.value});
@@ -148,10 +173,10 @@ module lvl_ram_faults
               stuck.delete(i);
               break;
             end
-            RAM_POKE: write_word(req.set, req.word);
+            RAM_POKE: g_macros.write_word(req.set, req.word);
             default: ;
           endcase
-          ram_peeked[ram_tag_key(c, w, req.set)] = read_word(req.set);
+          ram_peeked[ram_tag_key(c, w, req.set)] = g_macros.read_word(req.set);
           ram_served++;
         end
       end
