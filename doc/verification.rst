@@ -122,6 +122,12 @@ credit 0 to 2 cycles after it takes the message, and holds a Grant or probe
 until an acknowledgement credit is reserved for the answer. It starts with
 the specification's two probe credits.
 
+While a test turns it on, the BFM logs every GetS and GetM it takes, in
+order, with the cycle, the MSHR ID and the line. The prefetch-model tests
+compare the prefetch GETS in this log with the model's targets, and the
+tgt_pf_stream rows and the tests from dir_pf_dirty_victim to dir_pf_reset
+read each line's GETS and GETM from it.
+
 The same model stands for the other cores. A test gives it a list of lines,
 and with a set chance per cycle it reads one (a probe to S when the L1D owns
 it) or writes a few bytes of one (a probe to I when the L1D holds it). Tests
@@ -637,9 +643,9 @@ sweeps with few MSHRs, the litmus suite and the three targets that way, with
 the same thresholds. In tgt_fill_bw_pf only fills of lines that loads read
 count. Such a test prints PERF_PF_GETS and PERF_PF_USEFUL at its end, and a
 random test over the cold lines with no reset in the middle fails if no
-prefetch was sent. The directed tests log every GETS, GETM, PUTM and Grant per line and
-the first load issue per line, and tell a prefetch from a demand miss by
-which lines the test accesses.
+prefetch was sent. The directed tests take GETS and GETM from the L2 BFM's
+log, record PUTM, Grants and the first load issue of each line at the ports,
+and tell a prefetch from a demand miss by which lines the test accesses.
 
 =================== ====================================================================
 test                checks

@@ -86,12 +86,9 @@ task automatic pf_report();
 endtask
 
 // L2 AND LOAD PORT LOG
-// GETS, GETM, PUTM and Grants per physical line, and the first load issue per
-// virtual line, since the last pf_log_clear.
+// PUTM and Grants per physical line and the first load issue per virtual line,
+// since the last pf_log_clear. GETS and GETM come from the L2 BFM's log.
 bit pf_log_on = 0;
-int pf_gets[pf_line_t];
-longint pf_gets_first[pf_line_t];
-int pf_getm[pf_line_t];
 int pf_putm[pf_line_t];
 longint pf_grant_last[pf_line_t];
 int pf_grant_errors[pf_line_t];
@@ -99,25 +96,20 @@ pf_line_t pf_id_line[int];
 longint pf_load_first[pf_line_t];
 longint pf_fill_cycle[$];
 pf_line_t pf_fill_line[$];
-longint pf_gets_cycle[$];
-pf_line_t pf_gets_line[$];
-longint pf_getm_cycle[$];
-pf_line_t pf_getm_line[$];
+
+function automatic void pf_logging(bit on);
+  pf_log_on = on;
+  l2_get_logging = on;
+endfunction
 
 function automatic void pf_log_clear();
-  pf_gets.delete();
-  pf_gets_first.delete();
-  pf_getm.delete();
+  l2_get_log.delete();
   pf_putm.delete();
   pf_grant_last.delete();
   pf_grant_errors.delete();
   pf_load_first.delete();
   pf_fill_cycle.delete();
   pf_fill_line.delete();
-  pf_gets_cycle.delete();
-  pf_gets_line.delete();
-  pf_getm_cycle.delete();
-  pf_getm_line.delete();
 endfunction
 
 localparam int PF_LOG_GETS = 0;
@@ -127,8 +119,6 @@ localparam int PF_LOG_GRANT_ERR = 3;
 
 function automatic void pf_bump(int kind, pf_line_t line);
   case (kind)
-    PF_LOG_GETS: pf_gets[line] = pf_gets.exists(line) ? pf_gets[line] + 1 : 1;
-    PF_LOG_GETM: pf_getm[line] = pf_getm.exists(line) ? pf_getm[line] + 1 : 1;
     PF_LOG_PUTM: pf_putm[line] = pf_putm.exists(line) ? pf_putm[line] + 1 : 1;
     default: pf_grant_errors[line] = pf_grant_errors.exists(line) ? pf_grant_errors[line] + 1 : 1;
   endcase
@@ -144,19 +134,8 @@ always @(posedge clk) begin
   end else if (pf_log_on) begin
     if (m_l2req_valid && !m_l2req_beat) begin
       pf_req_line = m_l2req_addr[`LVL_PA_W-1:6];
-      if (m_l2req_op == `LVL_L2REQ_GETS) begin
-        pf_bump(PF_LOG_GETS, pf_req_line);
-        if (!pf_gets_first.exists(pf_req_line)) pf_gets_first[pf_req_line] = cycle;
-        pf_gets_cycle.push_back(cycle);
-        pf_gets_line.push_back(pf_req_line);
+      if (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM)
         pf_id_line[m_l2req_id] = pf_req_line;
-      end
-      if (m_l2req_op == `LVL_L2REQ_GETM) begin
-        pf_bump(PF_LOG_GETM, pf_req_line);
-        pf_getm_cycle.push_back(cycle);
-        pf_getm_line.push_back(pf_req_line);
-        pf_id_line[m_l2req_id] = pf_req_line;
-      end
       if (m_l2req_op == `LVL_L2REQ_PUTM) pf_bump(PF_LOG_PUTM, pf_req_line);
     end
     if (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT && s_l2rsp_beat &&
@@ -181,12 +160,23 @@ end
 
 function automatic int pf_count(int kind, bit [63:0] pa);
   pf_line_t line = pa[`LVL_PA_W-1:6];
+  int count = 0;
   case (kind)
-    PF_LOG_GETS: return pf_gets.exists(line) ? pf_gets[line] : 0;
-    PF_LOG_GETM: return pf_getm.exists(line) ? pf_getm[line] : 0;
+    PF_LOG_GETS, PF_LOG_GETM: begin
+      int op = kind == PF_LOG_GETS ? `LVL_L2REQ_GETS : `LVL_L2REQ_GETM;
+      foreach (l2_get_log[i]) if (l2_get_log[i].op == op && l2_get_log[i].line == line) count++;
+      return count;
+    end
     PF_LOG_PUTM: return pf_putm.exists(line) ? pf_putm[line] : 0;
     default: return pf_grant_errors.exists(line) ? pf_grant_errors[line] : 0;
   endcase
+endfunction
+
+// Cycle of the line's first GETS in the log, or -1.
+function automatic longint pf_first_gets(pf_line_t line);
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETS && l2_get_log[i].line == line) return l2_get_log[i].cycle;
+  return -1;
 endfunction
 
 // Fills in [from, to) of lines that a load has read by now.
@@ -261,7 +251,7 @@ task automatic pf_dirty_run(bit on, output real load_lat, output real store_lat,
   dir_quiet(0, 60000);
   wait_cycles(50);
   pf_log_clear();
-  pf_log_on = 1;
+  pf_logging(1);
   if (on) pf_set(8'h82);
   for (int k = 0; k < 32; k++) begin
     lvl_uop load = dir_uop(0, `LVL_OP_LOAD, 8, PF_BASE + 64'h10_0000 + 128 * k);
@@ -293,17 +283,18 @@ task automatic pf_dirty_run(bit on, output real load_lat, output real store_lat,
   low_gets  = 0;
   high_gets = 0;
   odd_putm  = 0;
-  foreach (pf_gets[line]) begin
-    int set = line[5:0];
-    if (set % 2 == 1 && set < 33) low_gets += pf_gets[line];
-    if (set % 2 == 1 && set >= 33) high_gets += pf_gets[line];
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETS) begin
+    int set = l2_get_log[i].line[5:0];
+    if (set % 2 == 1 && set < 33) low_gets++;
+    if (set % 2 == 1 && set >= 33) high_gets++;
   end
   foreach (pf_putm[line]) if (line[0]) odd_putm += pf_putm[line];
   pf_read(PF_GETS, perf_gets);
   if (perf_gets != low_gets + high_gets)
     tb_error($sformatf("pf_dirty_victim: PERF_PF_GETS %0d, %0d GETS of next lines seen", perf_gets,
                        low_gets + high_gets));
-  pf_log_on = 0;
+  pf_logging(0);
   tb_info($sformatf(
           "MEASURE dir_pf_dirty_victim prefetch %s: load latency %0.1f, store latency %0.1f, GETS in dirty odd sets %0d, in clean odd sets %0d, PUTM in odd sets %0d",
           on ? "on" : "off", load_lat, store_lat, low_gets, high_gets, odd_putm));
@@ -445,17 +436,19 @@ task automatic pf_reserve_waiters(int round);
     end
   join
   dir_quiet(1);
-  foreach (pf_gets_cycle[i]) begin
-    if (is_waiter.exists(pf_gets_line[i])) last_waiter = pf_gets_cycle[i];
-    if (is_target.exists(pf_gets_line[i]) && first_prefetch < 0) first_prefetch = pf_gets_cycle[i];
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETS) begin
+    if (is_waiter.exists(l2_get_log[i].line)) last_waiter = l2_get_log[i].cycle;
+    if (is_target.exists(l2_get_log[i].line) && first_prefetch < 0) first_prefetch = l2_get_log[i].cycle;
   end
   if (pf_count(PF_LOG_GETM, waiter[4]) == 0) begin
     tb_error("pf_reserve: the waiting store never sent GETM");
     last_waiter = -1;
   end
-  foreach (pf_getm_cycle[i])
-  if (pf_getm_line[i] == line_of(waiter[4]) && pf_getm_cycle[i] > last_waiter)
-    last_waiter = pf_getm_cycle[i];
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETM && l2_get_log[i].line == line_of(waiter[4]) &&
+      l2_get_log[i].cycle > last_waiter)
+    last_waiter = l2_get_log[i].cycle;
   tb_info($sformatf("pf_reserve round %0d: last request of a waiting access at %0d, first prefetch GETS at %0d",
                     round, last_waiter, first_prefetch));
   foreach (waiter[j])
@@ -473,7 +466,7 @@ task automatic dir_pf_reserve();
   bit [63:0] value;
   dir_need_threads(2);
   cfg_issue_delay_max = 0;
-  pf_log_on = 1;
+  pf_logging(1);
   csr_read_reg(PF_CTRL, value);
   // Thread 0 keeps up to 21 loads waiting on misses. A miss-bound thread's LQ
   // cap would hold some of them back at dispatch, so no thread is miss-bound.
@@ -504,7 +497,7 @@ task automatic dir_pf_join();
   dir_need_threads(2);
   cfg_keep_retired = 1;
   pf_set_threads(bytes);
-  pf_log_on = 1;
+  pf_logging(1);
   for (int round = 0; round < 12; round++) begin
     int kind = round % 3;  // 0 load, 1 store with a unique Grant, 2 store with a shared Grant
     bit [63:0] x = PF_BASE + 64'h100_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
@@ -596,7 +589,7 @@ task automatic dir_pf_join();
       tb_error($sformatf("pf_join pair round %0d: %0d GETS of the prefetched line", round,
                          pf_count(PF_LOG_GETS, p)));
   end
-  pf_log_on = 0;
+  pf_logging(0);
   dir_require(joined > 0, "load of another thread joining a prefetch MSHR");
   dir_require(paired > 0, "two loads of one prefetched line in one cycle");
 endtask
@@ -666,9 +659,8 @@ task automatic dir_pf_upgrade(bit check_results = 0);
   for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
   dir_quiet(1);
   pf_set_threads(bytes);
-  pf_log_on = 1;
+  pf_logging(1);
   ld_issue_logging = 1;
-  l2_get_logging = 1;
   pf_read(PF_USEFUL, useful_start);
 
   for (int round = 0; round < rounds; round++) begin
@@ -742,14 +734,13 @@ task automatic dir_pf_upgrade(bit check_results = 0);
     void'(dir_value(0, neighbour, "load of another word of P"));
 
     // the testbench's count: a prefetch GETS, no later GETS, and a load after it
-    if (pf_count(PF_LOG_GETS, p) == 1 && pf_gets_first.exists(line_of(p)) &&
-        pf_load_first.exists(line_of(p)) && pf_load_first[line_of(p)] > pf_gets_first[line_of(p)])
+    if (pf_count(PF_LOG_GETS, p) == 1 && pf_first_gets(line_of(p)) >= 0 &&
+        pf_load_first.exists(line_of(p)) && pf_load_first[line_of(p)] > pf_first_gets(line_of(p)))
       counted++;
   end
   pf_read(PF_USEFUL, useful_end);
-  pf_log_on = 0;
+  pf_logging(0);
   ld_issue_logging = 0;
-  l2_get_logging = 0;
   tb_info($sformatf("pf_upgrade: %0d rounds, %0d with a hit reading the L1D in the install cycle (pipe 0 in %0d, pipe 1 in %0d); a pass read it then on pipe 0 in %0d rounds and on pipe 1 in %0d; %0d replays of thread 1's loads",
                     rounds, met_rounds, hit_met[0], hit_met[1], met[0], met[1], replays));
   tb_info($sformatf("pf_upgrade: PERF_PF_USEFUL rose by %0d, the testbench counts %0d", useful_end - useful_start,
@@ -778,9 +769,8 @@ task automatic dir_fill_hit_result();
   cfg_keep_retired = 1;
   for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
   dir_quiet(1);
-  pf_log_on = 1;
+  pf_logging(1);
   ld_issue_logging = 1;
-  l2_get_logging = 1;
 
   for (int round = 0; round < rounds; round++) begin
     bit [63:0] miss = PF_BASE + 64'h320_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
@@ -814,7 +804,7 @@ task automatic dir_fill_hit_result();
     tb_info($sformatf("fill_hit_result round %0d: load %0d cycles into the stream, install at %0d, passes reading the L1D then: pipe 0 %0d (%0d hits), pipe 1 %0d (%0d hits)",
                       round, 8 + lead, install, passes[0], hits[0], passes[1], hits[1]));
   end
-  pf_log_on = 0;
+  pf_logging(0);
   tb_info($sformatf("fill_hit_result: %0d rounds of a load-miss fill; a pass of thread 1 read the L1D in the install cycle on pipe 0 in %0d rounds (%0d with a hit) and on pipe 1 in %0d (%0d with a hit); %0d replays of thread 1's loads",
                     rounds, met[0], hit_met[0], met[1], hit_met[1], replays));
   dir_require(met[0] > 0, "load-miss install in the L1D read cycle of a pipe 0 load of another line");
@@ -836,7 +826,7 @@ endtask
 task automatic dir_pf_probe();
   int early = 0, late = 0;
   cfg_keep_retired = 1;
-  pf_log_on = 1;
+  pf_logging(1);
   for (int round = 0; round < 6; round++) begin
     bit [63:0] p = PF_BASE + 64'h200_0000 + 64'(round) * 64'h1000 + 64'(round % 8) * 128 + 64;
     bit [63:0] value = 64'hBEEF_0000 + round;
@@ -851,7 +841,7 @@ task automatic dir_pf_probe();
     l2_line_hold[line_of(p)] = 1;
     void'(pf_load(0, p - 64));
     pf_wait_gets(p, 1, "prefetch GETS of P");
-    gets_at = pf_gets_first.exists(line_of(p)) ? pf_gets_first[line_of(p)] : cycle;
+    gets_at = pf_first_gets(line_of(p)) >= 0 ? pf_first_gets(line_of(p)) : cycle;
     proto_ext_write(p + 8, value);
     if (proto_probed(p) > gets_at && !pf_grant_last.exists(line_of(p))) early++;
     l2_line_hold.delete(line_of(p));
@@ -914,7 +904,7 @@ task automatic dir_pf_probe();
       tb_error($sformatf("pf_probe round %0d: PERF_PF_USEFUL rose by %0d at the load after a probe to %s",
                          round, useful1 - useful0, to_shared ? "S" : "I"));
   end
-  pf_log_on = 0;
+  pf_logging(0);
   dir_require(early > 0, "probe to I of a line whose prefetch GETS is outstanding");
   dir_require(late > 0, "probe of a prefetched line after its Grant");
 endtask
@@ -928,7 +918,7 @@ task automatic dir_pf_grant_err();
   int faults = 0;
   cfg_keep_retired = 1;
   pf_set(8'h82);
-  pf_log_on = 1;
+  pf_logging(1);
   for (int round = 0; round < 8; round++) begin
     bit joined = round % 2;
     bit [63:0] x = PF_BASE + 64'h300_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
@@ -969,7 +959,7 @@ task automatic dir_pf_grant_err();
   end
   csr_read_reg(8'h40, value);
   if (value != 0) tb_error($sformatf("pf_grant_err: ST_ERROR reads %h", value));
-  pf_log_on = 0;
+  pf_logging(0);
   dir_require(faults == 4, $sformatf("access fault of a load that joined a failed prefetch (%0d of 4)",
                                      faults));
 endtask
@@ -995,8 +985,10 @@ endtask
 
 function automatic int pf_set_gets(longint from, longint to);
   int count = 0;
-  foreach (pf_gets_cycle[i])
-  if (pf_gets_cycle[i] >= from && pf_gets_cycle[i] <= to && pf_gets_line[i][5:0] == PF_SET) count++;
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETS && l2_get_log[i].cycle >= from && l2_get_log[i].cycle <= to &&
+      l2_get_log[i].line[5:0] == PF_SET)
+    count++;
   return count;
 endfunction
 
@@ -1006,7 +998,7 @@ task automatic dir_pf_victim();
   dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_exclusive_pct = 100;
-  pf_log_on = 1;
+  pf_logging(1);
   for (int round = 0; round < 16; round++) begin
     int kind = round % 4;
     bit [63:0] page0 = PF_BASE + 64'h500_0000 + 64'(round) * 64'h10_0000;
@@ -1079,7 +1071,7 @@ task automatic dir_pf_victim();
                       pf_set_gets(from, cycle)));
   end
   pf_set(8'h80);
-  pf_log_on = 0;
+  pf_logging(0);
   dir_require(lr_rounds == 4, "SC success after prefetches into the set of its LR");
   dir_require(in_window > 0, "prefetch into the set of a running AMO");
 endtask
@@ -1177,10 +1169,11 @@ task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bi
   longint step = stride;  // signed, so a negative stride is not zero-extended below
   longint count = span / (step < 0 ? -step : step);
   longint loads0, start, lines = 0, hits = 0;
+  longint gets_first[pf_line_t];
   bit [63:0] first = step > 0 ? va : va + 64'(span + step);
   pf_set(thread_byte);
   pf_log_clear();
-  pf_log_on = 1;
+  pf_logging(1);
   loads0 = stat_loads_committed[0];
   start = cycle;
   fork
@@ -1196,6 +1189,9 @@ task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bi
   join
   wait_idle(20000, name);
   rate = real'(stat_loads_committed[0] - loads0) / real'(cycle - start);
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].op == `LVL_L2REQ_GETS && !gets_first.exists(l2_get_log[i].line))
+    gets_first[l2_get_log[i].line] = l2_get_log[i].cycle;
   foreach (pf_load_first[vline]) begin
     bit exc;
     bit [`LVL_EXC_W-1:0] cause;
@@ -1204,10 +1200,10 @@ task automatic pf_stream_run(string name, bit [63:0] va, int kib, int stride, bi
     translate(0, {8'b0, vline, 6'b0}, 0, exc, cause, pa);
     line = pa[`LVL_PA_W-1:6];
     lines++;
-    if (!pf_gets_first.exists(line) || pf_gets_first[line] < pf_load_first[vline]) hits++;
+    if (!gets_first.exists(line) || gets_first[line] < pf_load_first[vline]) hits++;
   end
   covered = lines > 0 ? real'(hits) / real'(lines) : 0.0;
-  pf_log_on = 0;
+  pf_logging(0);
   tb_info($sformatf("MEASURE %s prefetch %s: %0.3f loads per cycle, %0d loads, %0d lines, %0.1f%% covered",
                     name, thread_byte[0] ? "on" : "off", rate, count, lines, 100.0 * covered));
 endtask
