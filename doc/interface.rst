@@ -812,6 +812,25 @@ of up to 8 aligned bytes is one record. A misaligned store is two records,
 part 0 first. Several stores coalesced into one group still give one record
 each, in program order. MMIO stores do not appear.
 
+Ways and victims
+----------------
+
+The L1D has 64 sets of 8 ways, and a line lives in set ``PA[11:6]``. After
+reset every way is invalid and every set's seven PLRU bits are 0. The bits
+form a tree: bit 0 chooses between ways 0 to 3 (0) and ways 4 to 7 (1), bits
+1 and 2 choose a pair in the lower and the upper four, and bits 3 to 6 choose
+a way in pairs 0 to 3. A load hit, a store write and the install of a fill
+each set the three bits on their way's path to point away from that way.
+
+A miss chooses its victim when its MSHR is allocated, among the ways of the
+set that it may take (not locked, not reserved for a fill, not held by a
+writeback, a probe or another rule of this note). When some of those ways
+are invalid, the choice is made among the invalid ones only. It walks the
+tree from bit 0 and at each node follows the bit when that side holds a way
+it may take, and the other side when it does not. A line keeps its way until
+it is invalidated or evicted, and an upgrade of a line in S installs it in
+its own way.
+
 Ordering where requests meet
 ----------------------------
 
