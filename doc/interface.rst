@@ -892,7 +892,7 @@ Ordering where requests meet
   ``g+1`` that reads one of those banks and hits replays. One that misses
   requests its line on that pass as usual.
 - Fill tag write and loads: the tag and state of the fill's way are written
-  in cycle ``W = G+3``, where ``G`` is the cycle of the GRANT's first beat.
+  in cycle ``W = L+2``, where ``L`` is the cycle of the GRANT's second beat.
   A load issued in ``W`` cannot read that way of its own set, so the L1D
   keeps a 4-bit hash of every tag, whose bit ``i`` is the XOR of
   ``PA[12+i+4k]`` for ``k`` = 0 to 10. The load replays when its set differs
