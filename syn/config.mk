@@ -56,7 +56,10 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(MODULE_$(BLOCK))
 export DESIGN_NICKNAME = $(BLOCK)
 export FLOW_VARIANT = $(SIZE)
-export VERILOG_FILES = $(addprefix $(ROOT_DIR)/,$(filter-out +incdir%,$(shell cat $(ROOT_DIR)/rtl/lvl_top.f)))
+# Only the block's own files are read, because the run record of synthesis,
+# from which the block's RTL record is taken, lists at most 64 inputs.
+export VERILOG_FILES := $(shell python3 $(SYN_DIR)/block_files.py $(ROOT_DIR)/rtl/lvl_top.f $(DESIGN_NAME))
+$(if $(VERILOG_FILES),,$(error no files found for block $(BLOCK)))
 export VERILOG_INCLUDE_DIRS = $(ROOT_DIR)/rtl
 export VERILOG_TOP_PARAMS = $(foreach name,$(PARAMS_$(BLOCK)),$(name) $($(name)_$(SIZE))) \
   $(if $(filter ld_pipe%,$(BLOCK)),PIPE $(patsubst ld_pipe%,%,$(BLOCK)))
