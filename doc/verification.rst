@@ -658,8 +658,8 @@ dir_pf_dirty_victim every line of the L1D dirty except in the odd sets from 33 u
 dir_pf_reserve      PF_CTRL after reset and after writes of DIST 0 and of RSV above its range. For RSV from 0 to MSHR_ENTRIES - 1, a next-line prefetch must be sent when its trigger leaves more than RSV MSHRs free and dropped when it leaves exactly RSV, with PERF_PF_GETS to match. Then every MSHR is held busy, four loads wait for one, and a second thread's hit stream offers stride prefetches while the MSHRs are freed one by one: no prefetch GETS may leave before the last waiting load's GETS or a waiting store's GETM, and some must leave after them
 dir_pf_reserve_m4   dir_pf_reserve with four MSHRs
 dir_pf_join         twelve prefetches held at the L2. Another thread's load joins (PERF_PF_USEFUL counts it once, and a later hit does not), or its store meets the MSHR and writes the line after a unique Grant without GETM (a later load counts as useful) or with one GETM after a shared Grant. Then two loads of one prefetched line in one cycle count once. One GETS per line
-dir_pf_upgrade      24 rounds in which thread 0's next-line prefetch of P is granted shared and its store to P then upgrades the line with one GETM, while thread 1 hits its own lines on both pipes. The store's start and P's latency are swept so that the upgrade's tag write (three cycles after the first Grant beat) falls in the L1D read cycle of thread 1's loads on pipe 0 and on pipe 1, and both cases must be reached. Thread 1's replays are counted, and dir_fill_hit_result checks them. The store and the other hits leave PERF_PF_USEFUL alone, the first loads of P afterwards raise it by one and return the store's value, and its total must equal the testbench's count of prefetched lines loaded after their GETS
-dir_fill_hit_result 24 rounds in which thread 0's load misses a cold line while thread 1 hits its own lines on both pipes, with the load's start and the line's latency swept so that the fill's tag write falls in the L1D read cycle of thread 1's loads on either pipe, and then the rounds of dir_pf_upgrade. Every load of thread 1 must return its result at t+4, none may replay, and both pipes must be reached in each part
+dir_pf_upgrade      24 rounds in which thread 0's next-line prefetch of P is granted shared and its store to P then upgrades the line with one GETM, while thread 1 hits its own lines on both pipes. The store's start and P's latency are swept so that loads of thread 1 on pipe 0 and on pipe 1 are issued in the upgrade's tag-write cycle (two cycles after the last Grant beat), and both cases must be reached. The store and the other hits leave PERF_PF_USEFUL alone, the first loads of P afterwards raise it by one and return the store's value, and its total must equal the testbench's count of prefetched lines loaded after their GETS. dir_fill_hit_result runs these rounds again and checks every pass of thread 1
+dir_fill_hit_result thread 1's eight lines are placed in sets 32 to 39, four in way 0 and four in way 4 by the testbench's PLRU model. Four of them evict a line of a full set, and in two of those sets a hit first moves the victim from way 0 to way 4. Then 24 rounds in which thread 0's load misses a cold line while thread 1 hits its lines on both pipes, with the load's start and the line's latency swept, and the rounds of dir_pf_upgrade. Each pass of thread 1 is predicted as a replay when it is issued the cycle after a Grant beat and reads a bank that the beat writes, when it is on pipe 1 and pipe 0 reads another word of its bank (the LSU's own replays included), or when it is issued in the tag-write cycle and the way model holds its line in the fill's way of another set, and as a result otherwise. A replay that was not predicted and a predicted one that did not happen both fail, each replayed load must commit the reference model's value, and m_ld_ready may be low only in a cycle in which a replay of the LSU enters that pipe. Each part must reach a tag-write replay and a result in the tag-write cycle on each pipe and a bank replay for each beat, and prints its counts
 dir_pf_probe        another core writes a line whose prefetch GETS is held, so the probe to I meets the MSHR, and the Grant's new value is read without a second GETS. Another core writes or reads a prefetched line 0 to 7 cycles after its Grant: after a probe to I the next load misses and is not useful, after a probe to S it hits and is
 dir_pf_grant_err    Grant errors on prefetches: with no waiter nothing is reported and the line misses again, and a load that joined takes an access fault at its VA. ST_ERROR stays clear
 dir_pf_victim       a set of eight clean lines, and a second thread's misses whose next lines fall in the set, while the first thread holds an LR reservation in the set (its held SC must succeed), runs AMOs or drains stores into the set, or waits on a held miss of the set. Every line of the set is read back under the reference model

@@ -594,49 +594,465 @@ task automatic dir_pf_join();
   dir_require(paired > 0, "two loads of one prefetched line in one cycle");
 endtask
 
+// WAY MODEL
+// The testbench's own record of the set and way of every line, kept from the
+// ports by the PLRU and victim rules. The model chooses a victim when the GETS
+// or GETM leaves, later than the MSHR's allocation, so the tests keep every
+// other touch out of the miss's set around that time.
+localparam int WAY_SETS = 64;
+localparam int WAY_WAYS = 8;
+
+typedef struct {
+  int id;
+  pf_line_t line;
+  int set;
+  int way;
+  bit upgrade;
+  longint first_beat;
+  longint last_beat;
+  longint tag_write;
+  bit error;
+} way_fill_t;
+
+bit way_model_on = 0;
+bit way_model_late = 0;  // a Grant came before the model was on
+bit way_valid[WAY_SETS][WAY_WAYS];
+pf_line_t way_line[WAY_SETS][WAY_WAYS];
+bit way_reserved[WAY_SETS][WAY_WAYS];
+bit [6:0] way_plru[WAY_SETS];
+way_fill_t way_open[int];  // by MSHR ID, from the request to the tag write
+way_fill_t way_due[$];  // last beat taken, tag write to come
+way_fill_t way_fills[$];  // tag writes since the window opened
+
+// The ways of every set at each tag write, one image per entry of way_fills
+typedef struct {
+  bit valid[WAY_SETS][WAY_WAYS];
+  pf_line_t line[WAY_SETS][WAY_WAYS];
+} way_image_t;
+way_image_t way_images[$];
+
+function automatic void way_model_reset();
+  for (int s = 0; s < WAY_SETS; s++) begin
+    way_plru[s] = 0;
+    for (int w = 0; w < WAY_WAYS; w++) begin
+      way_valid[s][w] = 0;
+      way_reserved[s][w] = 0;
+    end
+  end
+  way_open.delete();
+  way_due.delete();
+endfunction
+
+function automatic int way_set_of(pf_line_t line);
+  return int'(line[5:0]);
+endfunction
+
+function automatic int way_find(pf_line_t line);
+  int set = way_set_of(line);
+  for (int w = 0; w < WAY_WAYS; w++) if (way_valid[set][w] && way_line[set][w] == line) return w;
+  return -1;
+endfunction
+
+function automatic void way_touch(int set, int way);
+  way_plru[set][0] = !way[2];
+  way_plru[set][1+way[2]] = !way[1];
+  way_plru[set][3+way[2:1]] = !way[0];
+endfunction
+
+function automatic bit way_side_open(bit allowed[WAY_WAYS], int first, int count);
+  for (int w = first; w < first + count; w++) if (allowed[w]) return 1;
+  return 0;
+endfunction
+
+// Victim walk, or -1 when the set has no way the miss may take.
+function automatic int way_victim(int set);
+  bit allowed[WAY_WAYS];
+  bit any_invalid = 0;
+  int half, pair, way;
+  for (int w = 0; w < WAY_WAYS; w++) begin
+    allowed[w] = !way_reserved[set][w];
+    if (allowed[w] && !way_valid[set][w]) any_invalid = 1;
+  end
+  if (any_invalid) for (int w = 0; w < WAY_WAYS; w++) allowed[w] &= !way_valid[set][w];
+  if (!way_side_open(allowed, 0, WAY_WAYS)) return -1;
+
+  half = way_plru[set][0];
+  if (!way_side_open(allowed, 4 * half, 4)) half = 1 - half;
+  pair = 2 * half + way_plru[set][1+half];
+  if (!way_side_open(allowed, 2 * pair, 2)) pair = pair ^ 1;
+  way = 2 * pair + way_plru[set][3+pair];
+  if (!allowed[way]) way = way ^ 1;
+  return way;
+endfunction
+
+// Tag hash of the tag-write rule: bit i is the XOR of PA[12+i+4k], k = 0 to 10.
+function automatic bit [3:0] way_hash(pf_line_t line);
+  bit [63:0] pa = 64'(line) << 6;
+  bit [3:0] hash = 0;
+  for (int i = 0; i < 4; i++) for (int k = 0; k <= 10; k++) hash[i] ^= pa[12+i+4*k];
+  return hash;
+endfunction
+
+// Virtual address of the load that the core issued with this ROB ID, at or
+// before the given cycle.
+function automatic bit fh_load_va(int tid, bit [`LVL_ROB_W-1:0] rob, longint latest,
+                                  output bit [63:0] va);
+  for (int i = ld_issue_log.size() - 1; i >= 0; i--)
+  if (ld_issue_log[i].tid == tid && ld_issue_log[i].cycle <= latest && ld_issue_log[i].uop.rob == rob) begin
+    va = ld_issue_log[i].uop.va;
+    return 1;
+  end
+  va = 0;
+  return 0;
+endfunction
+
+function automatic lvl_uop fh_load_uop(int tid, bit [`LVL_ROB_W-1:0] rob, longint latest);
+  for (int i = ld_issue_log.size() - 1; i >= 0; i--)
+  if (ld_issue_log[i].tid == tid && ld_issue_log[i].cycle <= latest && ld_issue_log[i].uop.rob == rob)
+    return ld_issue_log[i].uop;
+  return null;
+endfunction
+
+// Ready and core issues per cycle while the window is open
+bit fh_window_on = 0;
+bit [1:0] fh_ready[longint];
+bit [1:0] fh_core_issue[longint];
+
+function automatic void way_install(way_fill_t fill);
+  way_image_t image;
+  way_valid[fill.set][fill.way] = 1;
+  way_line[fill.set][fill.way] = fill.line;
+  way_reserved[fill.set][fill.way] = 0;
+  way_touch(fill.set, fill.way);
+  if (fh_window_on) begin
+    image.valid = way_valid;
+    image.line  = way_line;
+    way_fills.push_back(fill);
+    way_images.push_back(image);
+  end
+endfunction
+
+function automatic void way_hit(string what, bit [63:0] pa);
+  pf_line_t line = pa[`LVL_PA_W-1:6];
+  int way = way_find(line);
+  if (way < 0)
+    tb_error($sformatf("way model: %s of %h hit a line that the model does not hold", what, pa));
+  else way_touch(way_set_of(line), way);
+endfunction
+
+function automatic void way_request(int id, bit [`LVL_PA_W-1:0] pa);
+  way_fill_t fill;
+  fill.id = id;
+  fill.line = pa[`LVL_PA_W-1:6];
+  fill.set = way_set_of(fill.line);
+  fill.way = way_find(fill.line);
+  fill.upgrade = fill.way >= 0;
+  fill.first_beat = -1;
+  fill.error = 0;
+  if (!fill.upgrade) begin
+    fill.way = way_victim(fill.set);
+    if (fill.way < 0) begin
+      tb_error($sformatf("way model: no victim way in set %0d for line %h", fill.set, pa));
+      return;
+    end
+    way_valid[fill.set][fill.way] = 0;
+  end
+  way_reserved[fill.set][fill.way] = 1;
+  way_open[id] = fill;
+endfunction
+
+always @(posedge clk) begin
+  if (rst) begin
+    way_model_reset();
+  end else begin
+    if (!way_model_on && s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT) way_model_late = 1;
+    if (way_model_on) begin
+      bit [63:0] va;
+
+      // tag writes
+      while (way_due.size() > 0 && way_due[0].tag_write <= cycle) way_install(way_due.pop_front());
+
+      // load hits and store writes
+      for (int p = 0; p < 2; p++) begin
+        if (m_ldres_valid[p] && !m_ldres_exc[p]) begin
+          if (fh_load_va(m_ldres_tid[p*`LVL_TID_W+:`LVL_TID_W], m_ldres_rob[p*`LVL_ROB_W+:`LVL_ROB_W],
+                         cycle, va))
+            way_hit("load hit", va);
+          else tb_error($sformatf("way model: result on port %0d at %0d for no load the core issued", p, cycle));
+        end
+        if (m_vis_valid[p]) way_hit("store write", 64'(m_vis_addr[p*`LVL_PA_W+:`LVL_PA_W]));
+      end
+
+      // misses and upgrades
+      if (m_l2req_valid && !m_l2req_beat &&
+          (m_l2req_op == `LVL_L2REQ_GETS || m_l2req_op == `LVL_L2REQ_GETM))
+        way_request(int'(m_l2req_id), m_l2req_addr);
+
+      // Grant beats
+      if (s_l2rsp_valid && s_l2rsp_op == `LVL_L2RSP_GRANT) begin
+        int id;
+        way_fill_t fill;
+        id = int'(s_l2rsp_id);
+        if (!way_open.exists(id)) tb_error($sformatf("way model: Grant for MSHR %0d, which has no request", id));
+        else if (!s_l2rsp_beat) way_open[id].first_beat = cycle;
+        else begin
+          fill = way_open[id];
+          way_open.delete(id);
+          fill.last_beat = cycle;
+          fill.tag_write = cycle + 2;
+          fill.error = s_l2rsp_error;
+          if (fill.error) begin
+            way_reserved[fill.set][fill.way] = 0;
+            if (fill.upgrade) way_valid[fill.set][fill.way] = 0;
+          end else way_due.push_back(fill);
+        end
+      end
+
+      if (s_l2prb_valid) tb_error("way model: a probe arrived, and the model does not follow probes");
+
+      if (fh_window_on) begin
+        fh_ready[cycle] = m_ld_ready;
+        fh_core_issue[cycle] = s_ld_valid & m_ld_ready;
+      end
+    end
+  end
+end
+
+function automatic void way_model_start();
+  if (way_model_late) tb_error("way model: started after the first Grant since reset");
+  way_model_on = 1;
+endfunction
+
+// FILLS MEETING LOADS
+// Every pass of thread 1 in a round's window is predicted from the rules on
+// fill data, fill tag writes and two loads in one bank, and compared with
+// what it did. Counts are kept per round kind: 0 load misses, 1 upgrades.
+localparam int FH_BANK0 = 1;  // first Grant beat on banks 0 to 3
+localparam int FH_BANK1 = 2;  // second beat on banks 4 to 7
+localparam int FH_PIPE1 = 4;  // pipe 0 reads another word of the bank
+localparam int FH_TAG = 8;  // tag write of a fill in another set
+
+longint fh_window_start;
+int fh_passes[2];
+int fh_replays[2];
+int fh_wrong[2];
+int fh_tag_replays[2][2];  // by kind and pipe, the tag rule alone
+int fh_tag_hits[2][2];  // passes issued in W that returned their result
+int fh_bank_replays[2][2];  // by kind and beat, the bank rule alone
+int fh_pipe1_replays[2];
+int fh_ready_low[2];  // cycles with ready low, each taken by an LSU replay
+int fh_ready_checked[2];  // W, the beats' issue cycles and the beats' write cycles
+
+function automatic void fh_window_open();
+  ld_pass_log.delete();
+  way_fills.delete();
+  way_images.delete();
+  fh_ready.delete();
+  fh_core_issue.delete();
+  fh_window_start = cycle;
+  fh_window_on = 1;
+endfunction
+
+function automatic int fh_bank(bit [63:0] pa);
+  return int'(pa[5:3]);
+endfunction
+
+// The tag-write rule for a load issued in the tag write cycle of a fill.
+function automatic bit fh_tag_replay(way_fill_t fill, way_image_t image, bit [63:0] pa);
+  pf_line_t line = pa[`LVL_PA_W-1:6];
+  int set = way_set_of(line);
+  if (set == fill.set) return 0;
+  for (int w = 0; w < WAY_WAYS; w++)
+  if (w != fill.way && image.valid[set][w] && image.line[set][w] == line) return 0;
+  return image.valid[set][fill.way] && way_hash(image.line[set][fill.way]) == way_hash(line);
+endfunction
+
+function automatic string fh_reasons(int reasons);
+  string text = "";
+  if (reasons & FH_BANK0) text = {text, " first-beat bank"};
+  if (reasons & FH_BANK1) text = {text, " second-beat bank"};
+  if (reasons & FH_PIPE1) text = {text, " pipe-0 bank"};
+  if (reasons & FH_TAG) text = {text, " tag write"};
+  return reasons == 0 ? " none" : text;
+endfunction
+
+function automatic void fh_report(string name, int round, string text);
+  if (fh_wrong[0] + fh_wrong[1] <= 12) tb_error($sformatf("%s round %0d: %s", name, round, text));
+  else tb_info($sformatf("%s round %0d: %s", name, round, text));
+endfunction
+
+function automatic void fh_check_window(string name, int round, int kind);
+  int pass_at[longint];
+  longint window_end = cycle;
+  fh_window_on = 0;
+
+  foreach (ld_pass_log[i]) pass_at[2*ld_pass_log[i].cycle+ld_pass_log[i].pipe] = i;
+
+  // predicted outcome of each pass of thread 1
+  foreach (ld_pass_log[i])
+  if (ld_pass_log[i].tid == 1) begin
+    ld_pass_t pass = ld_pass_log[i];
+    bit [63:0] pa;
+    int reasons = 0;
+    bit at_tag_write = 0;
+    bit replayed = pass.outcome == PASS_REPLAY;
+    if (!fh_load_va(1, pass.rob, pass.cycle + 1, pa)) begin
+      fh_wrong[kind]++;
+      fh_report(name, round, $sformatf("no issued load of thread 1 for the pass on pipe %0d at %0d", pass.pipe,
+                                       pass.cycle));
+      continue;
+    end
+    if (way_find(pa[`LVL_PA_W-1:6]) < 0) begin
+      fh_wrong[kind]++;
+      fh_report(name, round, $sformatf("thread 1's line %h is not in the way model", pa));
+      continue;
+    end
+
+    foreach (way_fills[f])
+    if (!way_fills[f].error) begin
+      if (pass.cycle == way_fills[f].first_beat + 1 && fh_bank(pa) < 4) reasons |= FH_BANK0;
+      if (pass.cycle == way_fills[f].last_beat + 1 && fh_bank(pa) >= 4) reasons |= FH_BANK1;
+      if (pass.cycle == way_fills[f].tag_write) begin
+        at_tag_write = 1;
+        if (fh_tag_replay(way_fills[f], way_images[f], pa)) reasons |= FH_TAG;
+      end
+    end
+
+    if (pass.pipe == 1 && pass_at.exists(2 * pass.cycle)) begin
+      ld_pass_t other = ld_pass_log[pass_at[2*pass.cycle]];
+      bit [63:0] other_pa;
+      if (!fh_load_va(other.tid, other.rob, other.cycle + 1, other_pa)) begin
+        fh_wrong[kind]++;
+        fh_report(name, round, $sformatf("no issued load of thread %0d for the pass on pipe 0 at %0d", other.tid,
+                                         other.cycle));
+        continue;
+      end
+      if (fh_bank(other_pa) == fh_bank(pa) && other_pa[`LVL_PA_W-1:3] != pa[`LVL_PA_W-1:3])
+        reasons |= FH_PIPE1;
+    end
+
+    fh_passes[kind]++;
+    if (replayed) fh_replays[kind]++;
+    if (pass.outcome != PASS_RESULT && pass.outcome != PASS_REPLAY) begin
+      fh_wrong[kind]++;
+      fh_report(name, round, $sformatf("thread 1's load of %h on pipe %0d at %0d gave neither a result nor a replay at t+4",
+                                       pa, pass.pipe, pass.cycle));
+    end else if (replayed != (reasons != 0)) begin
+      fh_wrong[kind]++;
+      fh_report(name, round, $sformatf("thread 1's load of %h (bank %0d) on pipe %0d at %0d: expected %s (rules:%s), seen %s",
+                                       pa, fh_bank(pa), pass.pipe, pass.cycle, reasons != 0 ? "replay" : "result",
+                                       fh_reasons(reasons), replayed ? "replay" : "result"));
+    end else begin
+      if (reasons == FH_TAG) fh_tag_replays[kind][pass.pipe]++;
+      if (reasons == 0 && at_tag_write) fh_tag_hits[kind][pass.pipe]++;
+      if (reasons == FH_BANK0) fh_bank_replays[kind][0]++;
+      if (reasons == FH_BANK1) fh_bank_replays[kind][1]++;
+      if (reasons == FH_PIPE1) fh_pipe1_replays[kind]++;
+    end
+
+    // a replayed load must still commit the reference model's value
+    if (replayed) begin
+      lvl_uop load = fh_load_uop(1, pass.rob, pass.cycle + 1);
+      if (load != null) void'(dir_value(1, load, "replayed load of thread 1"));
+    end
+  end
+
+  // Ready falls only for the LSU's own replays, which then take the pipe.
+  for (longint c = fh_window_start; c < window_end; c++)
+  if (fh_ready.exists(c))
+    for (int p = 0; p < 2; p++)
+    if (!fh_ready[c][p]) begin
+      if (pass_at.exists(2 * c + p)) fh_ready_low[kind]++;
+      else begin
+        fh_wrong[kind]++;
+        fh_report(name, round, $sformatf("m_ld_ready[%0d] low at %0d, and no replay of the LSU entered the pipe", p, c));
+      end
+    end
+  foreach (way_fills[f])
+  if (!way_fills[f].error) begin
+    longint meets[5] = '{way_fills[f].first_beat + 1, way_fills[f].last_beat + 1, way_fills[f].tag_write,
+                         way_fills[f].first_beat + 3, way_fills[f].last_beat + 3};
+    foreach (meets[m])
+    if (!fh_ready.exists(meets[m])) begin
+      fh_wrong[kind]++;
+      fh_report(name, round, $sformatf("the window closed before cycle %0d of the fill of %h", meets[m],
+                                       64'(way_fills[f].line) << 6));
+    end else fh_ready_checked[kind]++;
+  end
+endfunction
+
+function automatic void fh_summary(string name, int kind);
+  tb_info($sformatf("%s: %0d passes of thread 1 predicted, %0d replays, %0d wrong; tag-write replays pipe 0 %0d, pipe 1 %0d; tag-write results pipe 0 %0d, pipe 1 %0d; bank replays first beat %0d, second beat %0d; pipe-1 bank replays %0d; ready low %0d times for a replay, checked in %0d fill cycles",
+                    name, fh_passes[kind], fh_replays[kind], fh_wrong[kind], fh_tag_replays[kind][0],
+                    fh_tag_replays[kind][1], fh_tag_hits[kind][0], fh_tag_hits[kind][1],
+                    fh_bank_replays[kind][0], fh_bank_replays[kind][1], fh_pipe1_replays[kind],
+                    fh_ready_low[kind], fh_ready_checked[kind]));
+  for (int pipe = 0; pipe < 2; pipe++) begin
+    dir_require(fh_tag_replays[kind][pipe] > 0, $sformatf("%s: tag-write replay on pipe %0d", name, pipe));
+    dir_require(fh_tag_hits[kind][pipe] > 0, $sformatf("%s: result of a load issued in W on pipe %0d", name, pipe));
+  end
+  dir_require(fh_bank_replays[kind][0] > 0, $sformatf("%s: bank replay for the first Grant beat", name));
+  dir_require(fh_bank_replays[kind][1] > 0, $sformatf("%s: bank replay for the second Grant beat", name));
+endfunction
+
 // UPGRADE
 // Thread 0's next-line prefetch of P is granted shared, and thread 0's store
 // to P then needs ownership, so P is upgraded by a GETM while it is
 // resident. Only a load pass, an eviction or a probe to I clears the
 // prefetched bit, so the first load of P after the upgrade counts as useful.
 // Thread 1 keeps both pipes busy with hits on its own lines meanwhile, and
-// the store's start and P's latency are swept so that the install's tag
-// write falls in the L1D read cycle (issue plus 2) of hits on either pipe.
-// The tag write is taken from the L2 model, three cycles after the Grant's
-// first beat. Thread 1's replays in those cycles are counted here, and
-// dir_fill_hit_result checks them.
+// the store's start and P's latency are swept so that loads of thread 1 on
+// either pipe are issued in the tag-write cycle (last Grant beat plus 2).
 localparam bit [63:0] PF_UPGRADE_HOT = PF_BASE + 64'h300_0000;  // thread 1's resident lines
+localparam int FH_HOT_SET = 32;  // no round's miss uses sets 32 to 39
 
-// Thread 1's passes since the pass log was cleared, by pipe: those that read
-// the L1D in the install cycle, those of them that returned a result, and
-// replays. Thread 1 has no stores and its lines stay resident, so each of
-// its passes must return its result at t+4.
-function automatic void fill_hit_passes(string name, int round, longint install, bit check,
-                                        ref int passes[2], ref int hits[2], ref int replays);
+function automatic bit [63:0] fh_hot_line(int index);
+  return PF_UPGRADE_HOT + 64 * (FH_HOT_SET + index);
+endfunction
+
+// Thread 1's eight lines, one in each of sets 32 to 39. Thread 0 first puts
+// lines of its own there: none in sets 32 and 33, one in 34 and 35, and one
+// in every way of sets 36 to 39. A second hit on the first line of sets 36
+// and 37 turns their PLRU walk from way 0 to way 4. Thread 1's lines then
+// take way 0 in sets 32, 33, 38 and 39 and way 4 in the others. Those of
+// sets 36 to 39 evict, and only the touch rules tell which way.
+function automatic int fh_fillers(int index);
+  return index < 2 ? 0 : index < 4 ? 1 : WAY_WAYS;
+endfunction
+
+function automatic bit [63:0] fh_filler(int index, int level);
+  return fh_hot_line(index) + 64'h1000 * (level + 1);
+endfunction
+
+task automatic fill_hit_setup();
+  for (int level = 0; level < WAY_WAYS; level++) begin
+    for (int index = 0; index < 8; index++) if (level < fh_fillers(index)) pf_bring(0, fh_filler(index, level));
+    dir_quiet(0);
+  end
+  for (int index = 4; index < 6; index++) pf_bring(0, fh_filler(index, 0));
+  dir_quiet(0);
+  for (int index = 0; index < 8; index++) pf_bring(1, fh_hot_line(index));
+  dir_quiet(1);
+endtask
+
+// Passes of thread 1 issued in the tag-write cycle, and those that returned a result
+function automatic void fill_hit_met(longint tag_write, ref int passes[2], ref int hits[2]);
   foreach (ld_pass_log[i])
-  if (ld_pass_log[i].tid == 1) begin
-    if (ld_pass_log[i].cycle + 2 == install) begin
-      passes[ld_pass_log[i].pipe]++;
-      if (ld_pass_log[i].outcome == PASS_RESULT) hits[ld_pass_log[i].pipe]++;
-    end
-    if (ld_pass_log[i].outcome == PASS_REPLAY) begin
-      if (check && replays < 4)
-        tb_error($sformatf("%s round %0d: thread 1's load of a resident line entered pipe %0d at %0d and replayed, the fill's tag write is at %0d",
-                           name, round, ld_pass_log[i].pipe, ld_pass_log[i].cycle, install));
-      replays++;
-    end
+  if (ld_pass_log[i].tid == 1 && ld_pass_log[i].cycle == tag_write) begin
+    passes[ld_pass_log[i].pipe]++;
+    if (ld_pass_log[i].outcome == PASS_RESULT) hits[ld_pass_log[i].pipe]++;
   end
 endfunction
 
 // Two hits of thread 1 per cycle while it has room, until the line's fill has
-// been installed for eight cycles.
+// been installed for eight cycles. The words sweep all eight banks.
 task automatic fill_hit_stream(bit [63:0] pa, bit need_getm);
   int waited = 0;
   while (waited++ < 3000 && (need_getm && pf_count(PF_LOG_GETM, pa) == 0 || !l2_fill_at.exists(line_of(pa)) ||
                              cycle < l2_fill_at[line_of(pa)] + 8)) begin
     if (stream[1].size() < 8)
       for (int k = 0; k < 2; k++) begin
-        lvl_uop hit = dir_uop(1, `LVL_OP_LOAD, 8, PF_UPGRADE_HOT + 64 * ((waited + 3 * k) % 8) + 8 * k);
+        lvl_uop hit = dir_uop(1, `LVL_OP_LOAD, 8, fh_hot_line((waited + 3 * k) % 8) + 8 * ((3 * waited + 4 * k) % 8));
         hit.ld_delay = 0;
         push(1, hit);
       end
@@ -647,7 +1063,7 @@ endtask
 task automatic dir_pf_upgrade(bit check_results = 0);
   bit [7:0] bytes[`LVL_MAX_THREADS] = '{8'h82, 8'h80, 8'h80, 8'h80};
   int rounds = 24;
-  int met[2] = '{0, 0};  // rounds with a pass reading the L1D in the install cycle
+  int met[2] = '{0, 0};  // rounds with a pass issued in the tag-write cycle
   int hit_met[2] = '{0, 0};  // the same, where the pass returned its result
   int met_rounds = 0;
   int replays = 0;
@@ -656,11 +1072,11 @@ task automatic dir_pf_upgrade(bit check_results = 0);
   dir_need_threads(2);
   cfg_keep_retired = 1;
   cfg_exclusive_pct = 0;
-  for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
+  ld_issue_logging = 1;
+  if (!check_results) fill_hit_setup();
   dir_quiet(1);
   pf_set_threads(bytes);
   pf_logging(1);
-  ld_issue_logging = 1;
   pf_read(PF_USEFUL, useful_start);
 
   for (int round = 0; round < rounds; round++) begin
@@ -687,7 +1103,7 @@ task automatic dir_pf_upgrade(bit check_results = 0);
     pf_read(PF_USEFUL, useful0);
 
     // the store's upgrade under a stream of hits on both pipes
-    ld_pass_log.delete();
+    fh_window_open();
     l2_fill_at.delete();
     fork
       fill_hit_stream(p, 1);
@@ -700,7 +1116,10 @@ task automatic dir_pf_upgrade(bit check_results = 0);
     dir_quiet(0);
     dir_quiet(1);
     if (l2_fill_at.exists(line_of(p))) install = l2_fill_at[line_of(p)];
-    fill_hit_passes("pf_upgrade", round, install, check_results, passes, hits, replays);
+    if (check_results) fh_check_window("pf_upgrade", round, 1);
+    else fh_window_on = 0;
+    fill_hit_met(install, passes, hits);
+    foreach (ld_pass_log[i]) if (ld_pass_log[i].tid == 1 && ld_pass_log[i].outcome == PASS_REPLAY) replays++;
     for (int pipe = 0; pipe < 2; pipe++) begin
       if (passes[pipe] > 0) met[pipe]++;
       if (hits[pipe] > 0) hit_met[pipe]++;
@@ -715,7 +1134,7 @@ task automatic dir_pf_upgrade(bit check_results = 0);
     pf_read(PF_USEFUL, useful2);
     l2_line_latency.delete(line_of(p));
 
-    tb_info($sformatf("pf_upgrade round %0d: store %0d cycles into the stream, install at %0d, passes reading the L1D then: pipe 0 %0d (%0d hits), pipe 1 %0d (%0d hits)",
+    tb_info($sformatf("pf_upgrade round %0d: store %0d cycles into the stream, tag write at %0d, passes issued then: pipe 0 %0d (%0d results), pipe 1 %0d (%0d results)",
                       round, 8 + lead, install, passes[0], hits[0], passes[1], hits[1]));
     if (pf_count(PF_LOG_GETS, p) != 1)
       tb_error($sformatf("pf_upgrade round %0d: %0d GETS of P", round, pf_count(PF_LOG_GETS, p)));
@@ -740,8 +1159,7 @@ task automatic dir_pf_upgrade(bit check_results = 0);
   end
   pf_read(PF_USEFUL, useful_end);
   pf_logging(0);
-  ld_issue_logging = 0;
-  tb_info($sformatf("pf_upgrade: %0d rounds, %0d with a hit reading the L1D in the install cycle (pipe 0 in %0d, pipe 1 in %0d); a pass read it then on pipe 0 in %0d rounds and on pipe 1 in %0d; %0d replays of thread 1's loads",
+  tb_info($sformatf("pf_upgrade: %0d rounds, %0d with a result of a load issued in the tag-write cycle (pipe 0 in %0d, pipe 1 in %0d); a pass was issued then on pipe 0 in %0d rounds and on pipe 1 in %0d; %0d replays of thread 1's loads",
                     rounds, met_rounds, hit_met[0], hit_met[1], met[0], met[1], replays));
   tb_info($sformatf("pf_upgrade: PERF_PF_USEFUL rose by %0d, the testbench counts %0d", useful_end - useful_start,
                     counted));
@@ -749,28 +1167,28 @@ task automatic dir_pf_upgrade(bit check_results = 0);
     tb_error($sformatf("pf_upgrade: PERF_PF_USEFUL rose by %0d, the testbench counts %0d useful prefetches",
                        useful_end - useful_start, counted));
   dir_require(counted > 0, "prefetched line upgraded by a store and loaded afterwards");
-  dir_require(met[0] > 0, "upgrade install in the L1D read cycle of a pipe 0 load of another line");
-  dir_require(met[1] > 0, "upgrade install in the L1D read cycle of a pipe 1 load of another line");
+  dir_require(met[0] > 0, "load of another line on pipe 0 issued in the upgrade's tag-write cycle");
+  dir_require(met[1] > 0, "load of another line on pipe 1 issued in the upgrade's tag-write cycle");
+  if (check_results) fh_summary("pf_upgrade", 1);
 endtask
 
 // FILLS MEETING HITS
 // Thread 0's load misses a cold line while thread 1 keeps both pipes busy
 // with hits on its own resident lines. The load's start and the line's
-// latency are swept so that the fill's tag write falls in the L1D read
-// cycle of hits on either pipe. Every hit must return its result at t+4,
-// because ready falls in tag-write cycles instead. The upgrade of a
-// prefetched line follows with the same check.
+// latency are swept so that thread 1's loads meet the Grant beats and the
+// tag write on either pipe. The upgrade rounds follow under the same
+// predictions.
 task automatic dir_fill_hit_result();
   int rounds = 24;
-  int met[2] = '{0, 0};
-  int hit_met[2] = '{0, 0};
-  int replays = 0;
   dir_need_threads(2);
+  way_model_start();
   cfg_keep_retired = 1;
-  for (int i = 0; i < 8; i++) pf_bring(1, PF_UPGRADE_HOT + 64 * i);
-  dir_quiet(1);
-  pf_logging(1);
   ld_issue_logging = 1;
+  fill_hit_setup();
+  for (int index = 0; index < 8; index++)
+    tb_info($sformatf("fill_hit_result: thread 1's line %h in set %0d way %0d", fh_hot_line(index),
+                      FH_HOT_SET + index, way_find(line_of(fh_hot_line(index)))));
+  pf_logging(1);
 
   for (int round = 0; round < rounds; round++) begin
     bit [63:0] miss = PF_BASE + 64'h320_0000 + 64'(round) * 64'h1000 + 64'(round % 16) * 128;
@@ -781,7 +1199,7 @@ task automatic dir_fill_hit_result();
     lvl_uop load;
 
     pf_log_clear();
-    ld_pass_log.delete();
+    fh_window_open();
     l2_fill_at.delete();
     l2_line_latency[line_of(miss)] = cfg_l2_latency + round / 12;
     fork
@@ -795,22 +1213,20 @@ task automatic dir_fill_hit_result();
     dir_quiet(1);
     l2_line_latency.delete(line_of(miss));
     if (l2_fill_at.exists(line_of(miss))) install = l2_fill_at[line_of(miss)];
-    fill_hit_passes("fill_hit_result", round, install, 1, passes, hits, replays);
-    for (int pipe = 0; pipe < 2; pipe++) begin
-      if (passes[pipe] > 0) met[pipe]++;
-      if (hits[pipe] > 0) hit_met[pipe]++;
-    end
+    fh_check_window("fill_hit_result", round, 0);
+    fill_hit_met(install, passes, hits);
     void'(dir_value(0, load, "load of the missed line"));
-    tb_info($sformatf("fill_hit_result round %0d: load %0d cycles into the stream, install at %0d, passes reading the L1D then: pipe 0 %0d (%0d hits), pipe 1 %0d (%0d hits)",
-                      round, 8 + lead, install, passes[0], hits[0], passes[1], hits[1]));
+    tb_info($sformatf("fill_hit_result round %0d: load %0d cycles into the stream, line in set %0d way %0d, tag write at %0d, passes issued then: pipe 0 %0d (%0d results), pipe 1 %0d (%0d results)",
+                      round, 8 + lead, way_set_of(line_of(miss)), way_find(line_of(miss)), install, passes[0],
+                      hits[0], passes[1], hits[1]));
   end
   pf_logging(0);
-  tb_info($sformatf("fill_hit_result: %0d rounds of a load-miss fill; a pass of thread 1 read the L1D in the install cycle on pipe 0 in %0d rounds (%0d with a hit) and on pipe 1 in %0d (%0d with a hit); %0d replays of thread 1's loads",
-                    rounds, met[0], hit_met[0], met[1], hit_met[1], replays));
-  dir_require(met[0] > 0, "load-miss install in the L1D read cycle of a pipe 0 load of another line");
-  dir_require(met[1] > 0, "load-miss install in the L1D read cycle of a pipe 1 load of another line");
+  fh_summary("fill_hit_result load misses", 0);
 
   dir_pf_upgrade(1);
+
+  // The end-of-test checks probe every line, which the way model does not follow.
+  way_model_on = 0;
 endtask
 
 // PROBES
