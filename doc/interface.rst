@@ -818,9 +818,11 @@ Ways and victims
 The L1D has 64 sets of 8 ways, and a line lives in set ``PA[11:6]``. After
 reset every way is invalid and every set's seven PLRU bits are 0. The bits
 form a tree: bit 0 chooses between ways 0 to 3 (0) and ways 4 to 7 (1), bits
-1 and 2 choose a pair in the lower and the upper four, and bits 3 to 6 choose
-a way in pairs 0 to 3. A load hit, a store write and the install of a fill
-each set the three bits on their way's path to point away from that way.
+1 and 2 choose between the lower (0) and the upper (1) pair of ways 0 to 3
+and of ways 4 to 7, and bits 3 to 6 choose the even (0) or the odd (1) way of
+pairs 0 to 3 (ways 0 and 1 to ways 6 and 7). A load that reads a line from
+the L1D, a store write and the install of a fill each set the three bits on
+their way's path to point away from that way.
 
 A miss chooses its victim when its MSHR is allocated, among the ways of the
 set that it may take (not locked, not reserved for a fill, not held by a
@@ -884,7 +886,9 @@ Ordering where requests meet
   one thread: the load forwards from the store, waits for it, or is replayed.
   It never returns memory older than the store.
 - Two loads in one cycle to one bank: both are served when they read the
-  same word, otherwise the load on pipe 1 replays.
+  same word, otherwise the load on pipe 1 replays. The L1D has eight banks of
+  8-byte words, and a load reads bank ``PA[5:3]`` of each part. A word is the
+  same when its set, way and bank are.
 - Fill data and loads on its banks: a GRANT beat without error that arrives
   in cycle ``g`` is written in the cycle in which loads issued in ``g+1``
   read the data banks. The first beat takes banks 0 to 3 (line bytes 0 to
