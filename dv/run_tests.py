@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -62,11 +63,30 @@ def read_known(path):
     return known
 
 
+def build_key(test):
+    """Rows with the same key run the same compiled design. A row with simulator options
+    gets a build of its own, because an option such as a random start state can depend on
+    the seed."""
+    options = tuple(w for w in test["extra"] if w.startswith("--"))
+    return (test["top"], tuple(test["filelists"]), tuple(sorted(test["params"])),
+            options, test["name"] if options else "")
+
+
+def build_name(key):
+    top, filelists, params, _, own = key
+    words = [top] + [p.replace("=", "").replace("_ENTRIES", "").lower() for p in params]
+    if filelists != tuple(DEFAULT_FILELISTS):
+        words.append(os.path.splitext(os.path.basename(filelists[-1]))[0])
+    return "_".join(words + ([own] if own else []))
+
+
 def command(test):
     cmd = [os.path.join(ROOT, "tools", "sim.sh")]
     for filelist in test["filelists"]:
         cmd += ["-f", filelist]
     cmd += ["--top", test["top"], "--seed", str(test["seed"])]
+    if test.get("build_dir"):
+        cmd += ["--build-dir", test["build_dir"]]
     for param in test["params"]:
         cmd += ["-G", param]
     for word in test["extra"]:
@@ -180,21 +200,43 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # BUILDS
+    # Each run compiles its builds afresh in its own folder, so no build outlives a change
+    # of the RTL or the testbench. The last row of a build in the list, usually its
+    # shortest, runs first and compiles it, and the other rows start once it has ended.
+    cache = os.path.join(args.build, "builds")
+    shutil.rmtree(cache, ignore_errors=True)
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test), []).append(test)
+    followers = {}
+    for key, rows in groups.items():
+        folder = os.path.join(cache, build_name(key))
+        os.makedirs(folder)
+        for test in rows:
+            test["build_dir"] = folder
+        followers[rows[-1]["name"]] = rows[:-1]
+
     results = Results(known)
     started = time.time()
     busy = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run, t, args.build, args.timeout): t for t in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, ran, reason, targets, seconds = future.result()
-            busy += seconds
-            for line in targets:
-                print("  " + line)
-            results.add(test["name"], ok, reason, f"{seconds:.0f}s",
-                        os.path.join(args.build, test["name"] + ".log"), ran)
-    print(f"{len(tests)} tests in {time.time() - started:.0f} s on {args.jobs} jobs, "
-          f"{busy:.0f} processor seconds")
+        futures = {pool.submit(run, rows[-1], args.build, args.timeout): rows[-1]
+                   for rows in groups.values()}
+        while futures:
+            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test = futures.pop(future)
+                for other in followers.get(test["name"], []):
+                    futures[pool.submit(run, other, args.build, args.timeout)] = other
+                ok, ran, reason, targets, seconds = future.result()
+                busy += seconds
+                for line in targets:
+                    print("  " + line)
+                results.add(test["name"], ok, reason, f"{seconds:.0f}s",
+                            os.path.join(args.build, test["name"] + ".log"), ran)
+    print(f"{len(tests)} tests of {len(groups)} builds in {time.time() - started:.0f} s on "
+          f"{args.jobs} jobs, {busy:.0f} processor seconds")
     return results.summary()
 
 
