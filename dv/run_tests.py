@@ -210,12 +210,14 @@ def main():
     for test in tests:
         groups.setdefault(build_key(test), []).append(test)
     followers = {}
+    unfinished = {}
     for key, rows in groups.items():
         folder = os.path.join(cache, build_name(key))
         os.makedirs(folder)
         for test in rows:
             test["build_dir"] = folder
         followers[rows[-1]["name"]] = rows[:-1]
+        unfinished[folder] = len(rows)
 
     results = Results(known)
     started = time.time()
@@ -231,6 +233,10 @@ def main():
                     futures[pool.submit(run, other, args.build, args.timeout)] = other
                 ok, ran, reason, targets, seconds = future.result()
                 busy += seconds
+                # a build takes a few hundred megabytes, so it goes once its last row has run
+                unfinished[test["build_dir"]] -= 1
+                if not unfinished[test["build_dir"]]:
+                    shutil.rmtree(test["build_dir"], ignore_errors=True)
                 for line in targets:
                     print("  " + line)
                 results.add(test["name"], ok, reason, f"{seconds:.0f}s",
