@@ -202,8 +202,9 @@ def main():
 
     # BUILDS
     # Each run compiles its builds afresh in its own folder, so no build outlives a change
-    # of the RTL or the testbench. The last row of a build in the list, usually its
-    # shortest, runs first and compiles it, and the other rows start once it has ended.
+    # of the RTL or the testbench. The last row of each build in the list, usually its
+    # shortest, runs first and compiles it. The other rows wait for it and then start in
+    # the order of the list, so the longest start first.
     cache = os.path.join(args.build, "builds")
     shutil.rmtree(cache, ignore_errors=True)
     groups = {}
@@ -222,15 +223,20 @@ def main():
     results = Results(known)
     started = time.time()
     busy = 0.0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run, rows[-1], args.build, args.timeout): rows[-1]
-                   for rows in groups.values()}
-        while futures:
-            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+    jobs = max(1, args.jobs)
+    order = {test["name"]: number for number, test in enumerate(tests)}
+    ready = [rows[-1] for rows in groups.values()]
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while ready or running:
+            while ready and len(running) < jobs:
+                test = ready.pop(0)
+                running[pool.submit(run, test, args.build, args.timeout)] = test
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                test = futures.pop(future)
-                for other in followers.get(test["name"], []):
-                    futures[pool.submit(run, other, args.build, args.timeout)] = other
+                test = running.pop(future)
+                ready = sorted(ready + followers.get(test["name"], []),
+                               key=lambda t: (t["name"] not in followers, order[t["name"]]))
                 ok, ran, reason, targets, seconds = future.result()
                 busy += seconds
                 # a build takes a few hundred megabytes, so it goes once its last row has run
