@@ -16,8 +16,4 @@ while [ $# -gt 0 ]; do
     *) args+=("$1"); shift ;;
   esac
 done
-
-# One simulation thread per run. The runners keep every core busy with runs side
-# by side, and the simulator's worker threads then cost about 15% more processor
-# time without shortening the run.
-exec poppy sim "${args[@]}" --threads 1 --seed "$seed"
+exec poppy sim "${args[@]}" --seed "$seed"
