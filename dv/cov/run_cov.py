@@ -26,6 +26,9 @@ COVER_FILES = {
 
 # One compile of the top-level testbench takes minutes, so only the builds
 # below run under coverage. Tests of other sizes run only in the simulator.
+# A row that repeats an earlier row of the list with another seed alone is
+# also left out, because the simulator runs every seed and such a row adds
+# long runs and little coverage.
 COVER_PARAMS = {
     "tb": [("THREADS=1",), ("THREADS=2",), ("THREADS=4",)],
     "tb_lq": [()],
@@ -288,16 +291,21 @@ def main():
             os.remove(os.path.join(build, "run", old))
 
     known = run_tests.read_known(args.known)
-    tests, skipped = [], []
+    tests, skipped, reseeded = [], [], []
+    runs = set()
     for test in run_tests.read_tests(args.list):
         if not re.search(args.filter, test["name"]):
             continue
         allowed = COVER_PARAMS.get(test["top"], [])
-        if tuple(sorted(test["params"])) in allowed and re.search(args.builds, build_name(build_key(test))):
-            tests.append(test)
-        else:
+        if tuple(sorted(test["params"])) not in allowed or not re.search(args.builds, build_name(build_key(test))):
             skipped.append(test["name"])
+        elif build_key(test) + tuple(test["extra"]) in runs:
+            reseeded.append(test["name"])
+        else:
+            runs.add(build_key(test) + tuple(test["extra"]))
+            tests.append(test)
     print(f"not run under coverage (no RTL, or a size without a coverage build): {' '.join(skipped) or 'none'}")
+    print(f"not run under coverage (an earlier row differs only in its seed): {' '.join(reseeded) or 'none'}")
     if not tests:
         print("no test selected")
         return 1
