@@ -68,25 +68,31 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 This tree is release 1.1 of the LSU. It adds the per-thread stride and
 next-line prefetcher to release 1.0, and its RTL is that of commit
-ed9be28. The default build has 4 threads, 72 LQ entries, 48 SQ entries
+f50faa2. The default build has 4 threads, 72 LQ entries, 48 SQ entries
 and 16 MSHRs, the parameters of `lvl_top`. The prefetcher is off after
-reset, so every test of release 1.0 runs unchanged. The release was declared
-because all of the following hold:
+reset, so every test of release 1.0 runs unchanged. Since the release was
+first declared at ed9be28, the RTL changed only where the miss unit's five
+copies of its MSHR ID decode became one include and the prefetcher's three
+lookups of a thread's clear became one function. Synthesis of the
+prefetcher, and of the miss unit with four of those decodes shared, gave
+netlists identical to those of ed9be28, and the equivalence tool proved that
+RTL equal to the old netlists at the default and the t2 build. The fill
+pipeline's copy, shared last, was followed by the miss unit's own tests and
+the whole test list. It stands as a release because all of the following
+hold:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with every thread's prefetcher on;
-- one call of `make pnr` on the RTL of ed9be28 laid out all 15 blocks, the
+- one call of `make pnr` on the RTL of f50faa2 laid out all 15 blocks, the
   prefetcher among them, with no DRC violation and no negative setup or hold
   slack at WC and BC, proved every routed netlist equal to its RTL with no
   x left in any reference, and passed both netlist checks;
 - `make formal` proves all five properties unbounded, the MSHR proof with
   the prefetch requests as free inputs, and the coverage and mutation
   figures meet their targets;
-- the known issues list no data corruption and no hang. They hold one test
-  whose hits replay in a fill's tag-write cycle where the specification
-  promises their result four cycles after issue (dir_fill_hit_result, a
-  behaviour of release 1.0 that the prefetcher tests brought out) and one
-  test weakness (rule-removal probe P27, which the ports do not reach);
+- the known issues list no failing test, no data corruption and no hang.
+  They hold one test weakness (rule-removal probe P27, which the ports do
+  not reach);
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
@@ -172,7 +178,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
 | cells, flip-flops, area | | 616,066 cells, 77,080 flip-flops, 83,472 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at ed9be28 | all 15 | 15 of 15 | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call on the RTL of f50faa2 | all 15 | 15 of 15 | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -183,14 +189,33 @@ sends 63. With a
 cycle, pipe 1's record is then dropped, and the eight loads in flight keep
 the stream ahead of most targets, so those streams gain little.
 
+A fill's two data beats take their banks from the loads of one issue cycle
+each, and its tag write hides one way of every other set from the loads of
+one cycle, as the interface specification states under Ordering where
+requests meet. Release 1.1 listed these replays as a failing test because
+the specification then lowered `m_ld_ready` in tag-write cycles instead. The
+RTL already followed the architecture, so the specification now states the
+rules, `m_ld_ready` stays up, and dir_fill_hit_result and dir_pf_upgrade
+predict every pass of thread 1 in their rounds from those rules and a PLRU
+model of their own: 3,520 and 3,728 passes, 94 and 100 replays, none
+mispredicted (`make test`). The figures below are the same before that
+change (52da02c) and after it (f50faa2).
+
+| figure | 52da02c | f50faa2 | make target (test) |
+|---|---|---|---|
+| line fills per cycle, misses mixed with hits | 0.362 | 0.362 | `make test` (dir_dr10) |
+| line fills per cycle, independent load misses | 0.362 | 0.362 | `make test` (tgt_fill_bw) |
+| hit threads' shares beside a pointer chase, longest LQ wait (THREADS=4) | 0.963, 0.960, 0.955, 207 cycles | 0.963, 0.960, 0.955, 207 cycles | `make test` (tgt_fair) |
+
 The design meets 2.5 ns by the synthesis estimate of layout, with 23.1 ps
 to spare, and its worst path runs from a drain slot's state in the store
 queue's group unit into the drain pointer. The figure moves by tens of ps
-between near-identical trees: the tree before the last RTL change, which
-rewrote one flag of the miss unit, gave +11.6 ps, and the tree before the
+between near-identical trees: in release 1.1's work, the tree before one
+flag of the miss unit was rewritten gave +11.6 ps, and the tree before the
 LQ's predictor-training and MMIO-offer registers lost their wide enables
 gave -12.2 ps on the second of those paths. The synthesis figures come from
-the run inside `make pnr` at ed9be28. The verification note lists what
+the run inside `make pnr` on the RTL of f50faa2, and they equal those of
+ed9be28 to the cell. The verification note lists what
 is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
 
 ## Physical design
@@ -239,32 +264,35 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=2` on the RTL of ed9be28, as
+Figures from one call of `make pnr PNR_JOBS=2` on the RTL of f50faa2, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps. The column "laid out at" names the
-commit at each block's synthesis. The call started at
-e1c8ca1, and while it ran only documents, tests and the mutation table
-changed, so the later blocks record 863369a. Every block's RTL record
-matches the RTL of ed9be28, the last commit that changed `rtl/`, and the
-config, the constraints and the flow's scripts did not change in between.
+commit at each block's synthesis. The call ran at 8077d48, whose RTL,
+config, constraints and layout scripts are those of the tree, so every
+block's RTL record matches the current tree. Since then only the simulation
+wrapper that the netlist checks call has gained a build-folder option. Each block now reads only the files of
+its own modules, because the synthesis run record that the RTL record is
+taken from lists at most 64 inputs, which the whole file list had passed.
+Every figure equals that of release 1.1 at ed9be28, because the netlists
+are the same.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | e1c8ca1 |
-| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | e1c8ca1 |
-| csr | default | 4,798 | 598.9 | 233.5 | 30.0 | 1382.5 | 28.5 | 0 | 0 | equivalent | 863369a |
-| ld_pipe1 | default | 7,292 | 862.8 | 334.6 | 23.4 | 1079.2 | 13.8 | 0 | 0 | equivalent | 863369a |
-| ld_pipe0 | default | 7,696 | 903.6 | 371.4 | 25.4 | 1096.4 | 15.3 | 0 | 0 | equivalent | 863369a |
-| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 863369a |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 863369a |
-| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 863369a |
-| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 863369a |
-| dcache | default | 57,541 | 20890.0 | 114.9 | 54.0 | 975.2 | 22.3 | 0 | 0 | equivalent | 863369a |
-| miss | default | 56,862 | 7010.3 | 222.4 | 41.6 | 1012.8 | 18.8 | 0 | 0 | equivalent | 863369a |
-| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 863369a |
-| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 863369a |
-| sq | t2 | 85,349 | 10784.9 | 311.5 | 40.4 | 1173.1 | 14.8 | 0 | 0 | equivalent | 863369a |
-| lq | t2 | 96,098 | 12165.5 | 395.5 | 77.2 | 1113.2 | 36.0 | 0 | 0 | equivalent | 863369a |
+| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | 8077d48 |
+| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 8077d48 |
+| csr | default | 4,798 | 598.9 | 233.5 | 30.0 | 1382.5 | 28.5 | 0 | 0 | equivalent | 8077d48 |
+| ld_pipe1 | default | 7,292 | 862.8 | 334.6 | 23.4 | 1079.2 | 13.8 | 0 | 0 | equivalent | 8077d48 |
+| ld_pipe0 | default | 7,696 | 903.6 | 371.4 | 25.4 | 1096.4 | 15.3 | 0 | 0 | equivalent | 8077d48 |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 8077d48 |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 8077d48 |
+| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 8077d48 |
+| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 8077d48 |
+| dcache | default | 57,541 | 20890.0 | 114.9 | 54.0 | 975.2 | 22.3 | 0 | 0 | equivalent | 8077d48 |
+| miss | default | 56,862 | 7010.3 | 222.4 | 41.6 | 1012.8 | 18.8 | 0 | 0 | equivalent | 8077d48 |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 8077d48 |
+| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 8077d48 |
+| sq | t2 | 85,349 | 10784.9 | 311.5 | 40.4 | 1173.1 | 14.8 | 0 | 0 | equivalent | 8077d48 |
+| lq | t2 | 96,098 | 12165.5 | 395.5 | 77.2 | 1113.2 | 36.0 | 0 | 0 | equivalent | 8077d48 |
 
 Every reference is free of x, so each block proves plain "equivalent". The
 L1D and the store queue proved only "equivalent-x" in release 1.0, because
