@@ -524,6 +524,13 @@ the run, but a listed test that cannot start (its file list or the simulator
 is missing) still fails. A known-issue test that passes is reported so its
 entry can be removed. Every test in the list runs in CI.
 
+Rows with the same top, file lists and parameters, and no simulator
+options, share one build. The runner compiles each build once per run, in a
+folder of the run's own build folder that it empties first, so a build never
+outlives a change of the RTL or the testbench. The last row of each build
+compiles it, and the other rows of the build then start in the order of the
+list. A build folder is removed after its last row.
+
 Unless a table says otherwise, a test uses seed 1 and a THREADS=1 build with
 the default queue sizes (LQ 72, SQ 48, 16 MSHRs). In a random test name, the
 suffix ``_N`` is the seed.
@@ -1980,7 +1987,10 @@ testbench is long. The builds are:
 - each unit testbench at its default sizes.
 
 The reduced builds, the other unit sizes and the parameter sweep run only in
-the simulator. ``tso_model`` and the litmus enumeration contain no RTL.
+the simulator. ``tso_model`` and the litmus enumeration contain no RTL. A row
+that repeats an earlier row of the list with another seed alone also runs
+only in the simulator, because it adds long runs and little coverage. The
+coverage run prints the rows it leaves out under each rule.
 A random-start test randomizes every register of the build in Verilator
 (``+verilator+rand+reset+2``), not only the named module.
 
