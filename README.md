@@ -138,12 +138,24 @@ half as many proofs at once as there are cores, because each proof runs its
 base case and its induction step side by side. A target that exits non-zero or ends without writing its
 status fails the run, and so does `make test` or `make coverage` unless its
 last line reads `N passed, 0 failed`.
-The CI run of release 1.0 took 1,543 s on eight cores with a warm
-compiler cache. Release 1.1 adds 47 test rows and ten mutation rows. Its
-run on eight cores, beside a layout run of `make pnr` and with a cold
-compiler cache, took 3,281 s: the proofs, lint and elaboration 300 s, test
-and coverage 2,781 s more, and the mutants 200 s. On an idle machine we
-expect about 40 minutes, past the half-hour aim, but this was not measured.
+The test runner compiles each build of the test list once per run (35
+builds for 227 rows), and `make coverage` leaves out the 19 rows that repeat
+an earlier row with another seed alone: rnd_shared_t4_2, rnd_probe_t4_2 to
+_4, rnd_t4_2 to _4, rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4,
+rnd_basic_2 and _3, rnd_bp_2, rnd_err_2, rnd_probe_2 and rnd_flush_2. The
+simulator still runs all of them. A clean run of `.ci/run` on the release
+1.1 tree before these changes, alone on an idle eight-core machine with an
+empty HOME, took 4,021 s. A clean run of this tree with an empty HOME on the
+same kind of eight-core machine, beside a layout run of `make pnr` for its
+first hour and other simulations throughout (load average 10 to 78), took
+4,757 s: lint, elaboration and the proofs 456 s, `make test` 2,022 s
+(12,644 processor seconds), `make coverage` until 4,244 s (5,608 processor
+seconds compiling and 3,071 running), and the mutants 513 s. The CI misses
+its half-hour aim. Nearly all of the time is simulation in `make test` and
+the compile of the three top-level coverage builds, which shared builds and
+fewer coverage rows shorten only a little. We expect about 55 minutes on an
+idle eight-core machine, which was not measured, and over three hours on
+two cores.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
@@ -173,7 +185,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' share beside a pointer chase, longest LQ wait, prefetchers on (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.961, 0.955, 207 cycles | `make test` (tgt_fair_pf) |
 | longest wait for an LQ entry, four miss streams, prefetchers on | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss_pf) |
 | formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.5% (4,117 of 4,138), 99.2% (1,400 of 1,412), 120 of 120 | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
 | mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
 | cells, flip-flops, area | | 616,066 cells, 77,080 flip-flops, 83,472 um2 | `make synth` |
