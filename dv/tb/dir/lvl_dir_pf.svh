@@ -695,22 +695,18 @@ endfunction
 
 // Virtual address of the load that the core issued with this ROB ID, at or
 // before the given cycle.
-function automatic bit fh_load_va(int tid, bit [`LVL_ROB_W-1:0] rob, longint latest,
-                                  output bit [63:0] va);
-  for (int i = ld_issue_log.size() - 1; i >= 0; i--)
-  if (ld_issue_log[i].tid == tid && ld_issue_log[i].cycle <= latest && ld_issue_log[i].uop.rob == rob) begin
-    va = ld_issue_log[i].uop.va;
-    return 1;
-  end
-  va = 0;
-  return 0;
-endfunction
-
 function automatic lvl_uop fh_load_uop(int tid, bit [`LVL_ROB_W-1:0] rob, longint latest);
   for (int i = ld_issue_log.size() - 1; i >= 0; i--)
   if (ld_issue_log[i].tid == tid && ld_issue_log[i].cycle <= latest && ld_issue_log[i].uop.rob == rob)
     return ld_issue_log[i].uop;
   return null;
+endfunction
+
+function automatic bit fh_load_va(int tid, bit [`LVL_ROB_W-1:0] rob, longint latest,
+                                  output bit [63:0] va);
+  lvl_uop load = fh_load_uop(tid, rob, latest);
+  va = load == null ? 0 : load.va;
+  return load != null;
 endfunction
 
 // Ready and core issues per cycle while the window is open
