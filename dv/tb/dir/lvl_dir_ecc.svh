@@ -1007,9 +1007,9 @@ task automatic dir_ecc_ec4();
 endtask
 
 // RAS_INJECT: every kind of flip reaches the next fill and is found by the next reader.
-// The fill of a tag round comes from a load pinned to a pipe whose copy is not flipped, because
-// the load reads its tags again after the fill. With all three copies flipped, that load finds
-// the lost tag itself.
+// A missed load is issued again by the LSU on either pipe and reads that pipe's copy after the
+// fill, so a flip in a load copy is brought in by a store, whose drain looks up only the third
+// copy. With all three copies flipped, the fill's own load finds the lost tag.
 task automatic dir_ecc_inject();
   ecc_setup(1);
   for (int round = 0; round < 12; round++) begin
@@ -1020,7 +1020,6 @@ task automatic dir_ecc_inject();
     int bit1 = other_bit(bit0);
     bit tag = round >= 6;
     int copy = round % 4;
-    int fill_pipe = !tag ? -1 : copy == 0 ? 1 : copy == 2 ? -1 : 0;
     bit two = round == 1 || round == 2;
     bit [63:0] arm, value;
     lvl_uop u;
@@ -1043,7 +1042,8 @@ task automatic dir_ecc_inject();
       l2_grant_error.delete(line_of(pa));
       dir_quiet(0);
     end
-    ecc_load(0, fill_va, 8, fill_pipe, u);
+    if (tag && copy < 2) push(0, dir_uop(0, `LVL_OP_STORE, 8, fill_va, rnd64()));
+    else ecc_load(0, fill_va, 8, -1, u);
     dir_quiet(0);
     ras_read(REG_RAS_INJECT, value);
     if (value[0]) tb_error($sformatf("round %0d: ARM still set after the fill", round));
@@ -1157,16 +1157,20 @@ task automatic dir_ecc_queues();
   // both pipes read one corrected half in one cycle: two events, pipe 0 recorded
   begin
     lvl_uop pair[2];
+    bit group_random = cfg_group_random;
     ram_flip_data(lines[0][5:2], ways[0], lines[0][11:6], 11);
     for (int p = 0; p < 2; p++) begin
       pair[p] = fixed(dir_uop(0, `LVL_OP_LOAD, 4, lines[0]), 0, -1, -1);
       pair[p].ld_pipe_only = p;
       pair[p].expect_hit = 1;
     end
+    // both in one dispatch group, so that both issue in the cycle after it
+    cfg_group_random = 0;
     @(posedge clk);
     push(0, pair[0]);
     push(0, pair[1]);
     ras_settle();
+    cfg_group_random = group_random;
     if (pair[0].issue_cycle == pair[1].issue_cycle) begin
       for (int p = 0; p < 2; p++)
       ras_expect(RAS_CORRECTED, p, lines[0][11:6], ways[0], lines[0][5:2], ecc_column(11), 0);
