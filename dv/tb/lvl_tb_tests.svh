@@ -1683,7 +1683,8 @@ initial begin
       ecc_target_flips(0, 0);
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
     end
-    "dir_ecc_load_ce", "dir_ecc_clean_refetch", "dir_ecc_poison", "dir_ecc_ec2", "dir_ecc_ec3",
+    "dir_ecc_load_ce", "dir_ecc_clean_refetch", "dir_ecc_clean_snoop",
+        "dir_ecc_poison", "dir_ecc_ec2", "dir_ecc_ec3",
         "dir_ecc_drain_merge", "dir_ecc_amo", "dir_ecc_probe", "dir_tag_ec1", "dir_tag_repair",
         "dir_tag_ec5", "dir_ecc_ec4", "dir_ecc_inject", "dir_ecc_queues", "dir_ecc_reset": begin
       wait_reset_done();

@@ -99,6 +99,7 @@ package lvl_tso_pkg;
     longint probes_open[bit [`LVL_LINE_W-1:0]][$];  // sent, not yet acknowledged
     lvl_miss_rec misses[bit [5:0]][$];  // GETS and GETM by set
     longint putms[bit [`LVL_LINE_W-1:0]][$];
+    longint drops[bit [`LVL_LINE_W-1:0]][$];  // lines the L1D dropped without a message
     longint sc_fail_checked = 0;
     lvl_sc_rec sc_unexplained[$];  // failures that only a later miss of the set can explain
     int sc_fail_causes[string];
@@ -767,6 +768,13 @@ package lvl_tso_pkg;
       putms[line].push_back(cycle);
     endfunction
 
+    // A clean recovery, a lost tag or a retirement drops a line with no message, so only the
+    // test knows of it. It reports the drop once it has seen the event, so the drop came at or
+    // before this cycle.
+    function void line_dropped(bit [`LVL_LINE_W-1:0] line);
+      drops[line].push_back(cycle);
+    endfunction
+
     // A miss that allocates before the SC may send its request after the SC's result, so any
     // miss of another line of the set that was still outstanding at or after from counts.
     function string set_miss(bit [`LVL_LINE_W-1:0] line, longint from);
@@ -838,6 +846,10 @@ package lvl_tso_pkg;
         for (int i = 0; i < putms[line].size(); i++)
         if (putms[line][i] >= from && putms[line][i] <= upto)
           return $sformatf("writeback of the line at %0d", putms[line][i]);
+      if (drops.exists(line))
+        foreach (drops[line][i])
+        if (drops[line][i] >= from && drops[line][i] <= upto)
+          return $sformatf("line dropped by the L1D by %0d", drops[line][i]);
       // a failed Grant after the start answers the SC's own request, which must fault instead
       if (grant_errs.exists(line))
         foreach (grant_errs[line][k])
@@ -1044,6 +1056,11 @@ package lvl_tso_pkg;
                        probes[line][i].sent,
                        probes[line][i].acked
                        ));
+          if (drops.exists(line))
+            foreach (drops[line][i])
+            if (drops[line][i] > resv_cycle[tid] && drops[line][i] < judged)
+              tb_error($sformatf("%s: succeeded after the L1D dropped the line by cycle %0d", what,
+                                 drops[line][i]));
           for (int b = 0; b < 64; b++) begin
             bit [`LVL_PA_W-1:0] byte_pa = {line, b[5:0]};
             if (!hist.exists(byte_pa)) continue;
@@ -1078,6 +1095,7 @@ package lvl_tso_pkg;
       probes_open.delete();
       misses.delete();
       putms.delete();
+      drops.delete();
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin
         stores[t].delete();
         stash[t].delete();

@@ -451,6 +451,89 @@ task automatic dir_ecc_clean_refetch();
   dir_require(refetched == 8, "a clean line with a double error is fetched again");
 endtask
 
+// SNOOP EVENT OF A CLEAN RECOVERY
+// The recovery invalidates the line as a probe would. A younger load that has read the line
+// while an older load of its thread waits at the L2 is squashed no later than the older
+// load's result, and an LR reservation on the line is cleared, so the next SC fails.
+task automatic dir_ecc_clean_snoop();
+  int squashed = 0;
+  int failed = 0;
+  ecc_setup(1);
+  for (int round = 0; round < 8; round++) begin
+    bit [63:0] line = ecc_line(300 + round, 8 + round);
+    bit [63:0] pa = line + 4 * rnd(8);  // beat 0, so the other loads read beat 1 only
+    bit [63:0] other = line + 32 + 8 * rnd(4);
+    bit [63:0] held = ecc_line(400 + round, 62);
+    int pipe = round % 2;
+    int first = rnd(39);
+    int second = other_bit(first);
+    int way;
+    lvl_uop trigger;
+    ecc_bring(0, pa, 0, round % 4 >= 2);
+    ecc_way(pa, way);
+    ras_clear();
+    ram_flip_data(pa[5:2], way, pa[11:6], first);
+    ram_flip_data(pa[5:2], way, pa[11:6], second);
+    model.set_loss(pa, LOSS_MAYBE);
+    trigger = dir_uop(0, `LVL_OP_LOAD, 4, pa & ~64'h3);
+    trigger.ld_pipe_only = pipe;
+
+    if (round < 4) begin
+      lvl_uop older, younger;
+      longint squash_at = -1;
+      bit [`LVL_ROB_W-1:0] squash_rob = 0;
+      l2_line_hold[line_of(held)] = 1;
+      older = dir_uop(0, `LVL_OP_LOAD, 8, held);
+      younger = dir_uop(0, `LVL_OP_LOAD, 8, other);
+      push(0, older);
+      push(0, younger);
+      dir_wait_result(younger, "younger load of the line");
+      push(0, trigger);
+
+      // the hold ends once the squash is seen, or after 1000 cycles without one
+      for (int waited = 0; !older.res_valid && waited < 5000; waited++) begin
+        if (squash_at >= 0 || waited == 1000) l2_line_hold.delete(line_of(held));
+        @(negedge clk);
+        if (m_squash_valid[0] && squash_at < 0) begin
+          squash_at = cycle;
+          squash_rob = m_squash_rob[`LVL_ROB_W-1:0];
+        end
+      end
+      l2_line_hold.delete(line_of(held));
+      dir_quiet(0);
+      if (squash_at < 0 || squash_at > older.res_cycle)
+        tb_error($sformatf("round %0d: no squash by the older load's result in cycle %0d (squash in %0d)",
+                           round, older.res_cycle, squash_at));
+      else if (squash_rob != younger.rob)
+        tb_error($sformatf("round %0d: squash from ROB %0d, the younger load that read the line is %0d",
+                           round, squash_rob, younger.rob));
+      else squashed++;
+    end else begin
+      lvl_uop lr, sc;
+      lr = dir_uop(0, `LVL_OP_LR, 8, other);
+      push(0, lr);
+      dir_wait_result(lr, "LR of the line");
+      dir_quiet(0);
+      push(0, trigger);
+      dir_wait_result(trigger, "load of the double error");
+      ras_settle();
+      model.line_dropped(line_of(pa));
+      sc = dir_uop(0, `LVL_OP_SC, 8, other, rnd64());
+      push(0, sc);
+      dir_quiet(0);
+      if (dir_value(0, sc, "SC after the recovery") != 1)
+        tb_error($sformatf("round %0d: the SC succeeded after the recovery of its line", round));
+      else failed++;
+    end
+    ecc_expect_value(trigger, "load of a clean line with a double error");
+    ras_expect(RAS_REFETCHED, pipe, pa[11:6], way, pa[5:2], pair_syndrome(first, second), 0);
+    ras_check_clear($sformatf("round %0d", round));
+    model.set_loss(pa, LOSS_NONE);
+  end
+  dir_require(squashed == 4, "a clean recovery squashes a younger load that read the line");
+  dir_require(failed == 4, "a clean recovery clears the reservation on the line");
+endtask
+
 // DOUBLE ERRORS IN DIRTY LINES
 // The load faults and the half is poisoned with its data as read. Later loads fault without
 // an event. The half leaves with poison on its beat, by a probe and by an eviction, and the
@@ -501,12 +584,18 @@ task automatic dir_ecc_poison();
       for (int k = 1; k <= 8; k++) ecc_bring(0, ecc_line(round + 8 * k, 24 + round), 1);
     end
     ras_settle();
-    for (int i = logged; i < u_l2.poison_log.size(); i++)
-    if (u_l2.poison_log[i].line == line_of(pa)) begin
-      if (u_l2.poison_log[i].beat != pa[5])
-        tb_error($sformatf("round %0d: poison on beat %0d, the lost half %0d is in beat %0d", round,
-                           u_l2.poison_log[i].beat, pa[5:2], pa[5]));
-      else beats++;
+    begin
+      int poisoned = 0;
+      int op = round % 2 == 0 ? `LVL_L2REQ_PROBE_ACK_DATA : `LVL_L2REQ_PUTM;
+      for (int i = logged; i < u_l2.poison_log.size(); i++)
+      if (u_l2.poison_log[i].line == line_of(pa)) begin
+        poisoned++;
+        if (u_l2.poison_log[i].beat != pa[5] || u_l2.poison_log[i].op != op)
+          tb_error($sformatf("round %0d: poison on beat %0d of op %0d, the lost half %0d is in beat %0d of op %0d",
+                             round, u_l2.poison_log[i].beat, u_l2.poison_log[i].op, pa[5:2], pa[5], op));
+      end
+      if (poisoned == 1) beats++;
+      else tb_error($sformatf("round %0d: %0d poisoned beats of the line, expected one", round, poisoned));
     end
     // a victim or probe read of a half already poisoned is no new event
     ras_check($sformatf("round %0d write-back", round));
@@ -1406,6 +1495,7 @@ task automatic ecc_dir_run(string name);
   case (name)
     "dir_ecc_load_ce": dir_ecc_load_ce();
     "dir_ecc_clean_refetch": dir_ecc_clean_refetch();
+    "dir_ecc_clean_snoop": dir_ecc_clean_snoop();
     "dir_ecc_poison": dir_ecc_poison();
     "dir_ecc_ec2": dir_ecc_ec2();
     "dir_ecc_ec3": dir_ecc_ec3();
