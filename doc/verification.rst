@@ -765,7 +765,8 @@ test                  checks
 ecc_code              the testbench's code against the specification's column table (see Data code)
 dir_ecc_load_ce       every one of the 39 bits flipped in a resident half, on each pipe: the load returns its value at t+4 with no replay, one CORRECTED event with the pipe, set, way, half and the bit's column, the counter reads 0 in t+5 and 1 in t+6, and the half reads clean after the scrub
 dir_ecc_clean_refetch double errors in shared and exclusive lines: a load of the half, or an 8-byte load that takes the half's bytes from an older store kept uncommitted behind a held miss, completes with its value, the event is REFETCHED and the line is fetched again exactly once
-dir_ecc_poison        double errors in dirty lines: the load faults at its VA, the half holds its data poisoned, later loads fault with no new event, the line leaves by a probe or an eviction with poison on the beat of the half and no event, and the L2 answers the next miss with an error
+dir_ecc_clean_snoop   double errors in clean lines: the clean recovery squashes a younger load that read the line while an older load of its thread waits at the L2, no later than the older load's result and from the younger load's ROB ID, and it clears an LR reservation on the line, so the next SC fails
+dir_ecc_poison        double errors in dirty lines: the load faults at its VA, the half holds its data poisoned, later loads fault with no new event, the line leaves by a probe or an eviction with poison on exactly one beat, the half's, of the PROBE_ACK_DATA or PUTM, and no event, and the L2 answers the next miss with an error
 dir_ecc_ec2           EC-2 over 16 offsets between thread 0's load of half 9 of an exclusive line with a double error and thread 1's store to half 0: the event is REFETCHED or POISONED, the store is in the trace and both threads read it, and at least one round is a dirty recovery
 dir_ecc_ec3           EC-3: eight byte stores of values of both parities into a poisoned half keep it poisoned with the merged data, every later load faults, amoadd.w faults with cause 7 and leaves the word unchanged, no event, and a whole-half store or an SC clears the poison
 dir_ecc_drain_merge   a partial store into a corrected half (CORRECTED by the drain, merged data written clean), into a dirty line's double error (POISONED, merged data poisoned) and into an exclusive line's double error (REFETCHED, the store lands after the refetch)
