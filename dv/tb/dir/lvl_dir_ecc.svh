@@ -1292,6 +1292,8 @@ task automatic dir_ecc_reset();
   for (int round = 0; round < 3; round++) begin
     bit [63:0] value;
     bit [63:0] stuck = ecc_line(8 * round, 5);
+    lvl_uop first_load;
+    longint first_cycle;
     int way;
     for (int k = 0; k < 6; k++) ecc_bring(k % 2, ecc_line(k + 8 * round, 5 + k), k % 3 == 0);
     ecc_way(stuck, way);
@@ -1322,7 +1324,13 @@ task automatic dir_ecc_reset();
     csr_addr = REG_RAS_STATUS;
     csr_go = 1;
     do @(negedge clk); while (!rst);
+
+    // a load that waits through the reset is dispatched in the first cycle after it
+    first_load = fixed(dir_uop(0, `LVL_OP_LOAD, 8, ecc_line(100 + 8 * round, 5)), 0, -1, -1);
+    push(0, first_load);
+    core_hold = 0;
     do @(negedge clk); while (rst);
+    first_cycle = cycle;
     if (m_ras_irq !== 2'b00) tb_error($sformatf("first cycle after reset: m_ras_irq %b", m_ras_irq));
     if (m_disp_ready != {T{1'b1}} || m_ld_ready != 2'b11 || !m_sta_ready || !m_std_ready || !m_csr_ready)
       tb_error($sformatf("first cycle after reset: readies disp %b ld %b sta %b std %b csr %b",
@@ -1345,6 +1353,10 @@ task automatic dir_ecc_reset();
     ras_read(REG_RAS_INJECT, value);
     if (value != 0) tb_error($sformatf("RAS_INJECT %h after reset", value));
     wait_idle(20000, "traffic after the reset");
+    if (first_load.disp_cycle != first_cycle)
+      tb_error($sformatf("round %0d: load dispatched in cycle %0d, the first cycle after reset is %0d", round,
+                         first_load.disp_cycle, first_cycle));
+    ecc_expect_value(first_load, "load dispatched in the first cycle after reset");
 
     // all eight ways of the set hold lines again, and nothing of before is reported
     for (int k = 0; k < 8; k++) ecc_bring(0, ecc_line(100 + k + 8 * round, 5), 0);
