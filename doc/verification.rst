@@ -778,7 +778,7 @@ dir_tag_ec5           EC-5: two copies flipped at different bits and three copie
 dir_ecc_ec4           EC-4: a stuck bit in the third copy retires its way after the second repair (TAG_REPAIRED, then WAY_RETIRED), the probe is answered, the dirty line leaves by PUTM, stores and misses of the set finish; then stuck double faults retire seven ways of one set one by one (REFETCHED, then WAY_RETIRED in the UE counter), the eighth is fatal with no retirement, and after reset all eight ways hold lines
 dir_ecc_inject        RAS_INJECT: a single, a double and a repeated data bit, a bit past the word, a disarmed flip, a flip lost to a Grant with error, and tag flips in each copy and in all three. The word in the RAM model is the encoded word XOR the mask, ARM clears, and the next reader reports the expected event (a lost tag of a clean line for all three copies, whose way is taken from the record)
 dir_ecc_queues        six corrected halves read two per cycle (six events), halves left unscrubbed by dropped requests found again until all are clean, two pipes reading one half in one cycle (two events, pipe 0 recorded), and three tag errors at once with a repair queue of two
-dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
+dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, a load waiting through the reset is dispatched in that cycle and returns its value, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
 rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
 tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
 tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
