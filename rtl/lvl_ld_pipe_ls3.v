@@ -181,14 +181,11 @@ module lvl_ld_pipe_ls3 #(
   localparam PCH_W = `LVL_PCH_W;
   localparam PGSZ_W = `LVL_PGSZ_W;
   localparam HISTORY = 3;  // wake events kept for the LS3 compare
-  localparam END_W = `LVL_END_W;
   localparam HALVES = `LVL_BANK_HALVES;
   localparam SYND_W = `LVL_SYND_W;
-  localparam HALF_LANES = MASK_W / HALVES;
   localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
   localparam [1:0] MR_ALLOC = 2'd1;
-  localparam [1:0] MR_FULL = 2'd2;
   localparam IS_PIPE1 = (PIPE == 1);
 
   // FLUSH MATCH
@@ -395,63 +392,6 @@ module lvl_ld_pipe_ls3 #(
   wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
   wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
 
-  // END EVENTS
-  // The end of a maintenance group or a tag repair is kept for the same
-  // cycles as the wake slots.
-  reg [END_W*HISTORY-1:0] end_hist_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      end_hist_reg <= {END_W * HISTORY{1'b0}};
-    end else begin
-      end_hist_reg <= {end_hist_reg[END_W*(HISTORY-1)-1:0], s_ras_end};
-    end
-  end
-
-  wire [END_W*(HISTORY+1)-1:0] end_all = {end_hist_reg, s_ras_end};
-
-  function automatic end_seen;
-    input [WAIT_W-1:0] wait_kind;
-    input [END_W*(HISTORY+1)-1:0] ev_end;
-    integer e;
-    begin
-      end_seen = 1'b0;
-      for (e = 0; e < HISTORY + 1; e = e + 1) begin
-        if (wait_kind == `LVL_WAIT_MAINT && ev_end[e*END_W+`LVL_END_MAINT]) end_seen = 1'b1;
-        if (wait_kind == `LVL_WAIT_REPAIR && ev_end[e*END_W+`LVL_END_REPAIR]) end_seen = 1'b1;
-      end
-    end
-  endfunction
-
-  function automatic wake_seen;
-    input [WAIT_W-1:0] wait_kind;
-    input [WID_W-1:0] wait_id;
-    input [4*(HISTORY+1)-1:0] ev_valid;
-    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
-    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
-    integer e;
-    reg [KIND_W-1:0] kind;
-    reg same_id;
-    begin
-      wake_seen = 1'b0;
-      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
-        kind = ev_kind[e*KIND_W+:KIND_W];
-        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
-        if (ev_valid[e]) begin
-          case (wait_kind)
-            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
-            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
-            default: ;
-          endcase
-        end
-      end
-    end
-  endfunction
-
   // FAILED FILL
   // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
   // that cycle can allocate the same ID again. So the event counts from LS1 on
@@ -484,132 +424,80 @@ module lvl_ld_pipe_ls3 #(
       wk_all_err
   );
 
-  // TAG AND DATA ERRORS
-  // A half counts as taken when a byte of the part comes from it and not
-  // from the selected store.
-  wire ls3_translated = ls3_tlb_hit_reg && !ls3_pf_reg && !ls3_af_reg;
-  wire ls3_tag_bad = |ls3_bad_reg;
-  reg [HALVES-1:0] half_read;
-  reg [HALVES-1:0] half_taken;
-  integer h;
-
-  always @(*) begin
-    for (h = 0; h < HALVES; h = h + 1) begin
-      half_read[h] = |ls3_mask_reg[h*HALF_LANES+:HALF_LANES];
-      half_taken[h] = |(ls3_mask_reg[h*HALF_LANES+:HALF_LANES] &
-                        ~s_fwdr_mask[h*HALF_LANES+:HALF_LANES]);
-    end
-  end
-
-  wire [HALVES-1:0] half_lost = ls3_poisoned_reg | (ls3_uncorrectable_reg & {HALVES{ls3_dirty_reg}});
-  wire data_lost = |(half_taken & half_lost);
-  wire data_refetch = |(half_taken & ls3_uncorrectable_reg);
-
   // OWN PART STATUS
-  reg own_exc;
-  reg [EXC_W-1:0] own_cause;
-  reg own_tlb;
-  reg own_ok;
-  reg own_fwd;
-  reg [WAIT_W-1:0] raw_wait;
-  reg [WID_W-1:0] own_wait_id;
+  wire own_exc;
+  wire [EXC_W-1:0] own_cause;
+  wire own_tlb;
+  wire own_ok;
+  wire own_fwd;
+  wire [WAIT_W-1:0] own_wait;
+  wire [WID_W-1:0] own_wait_id;
 
-  always @(*) begin
-    own_exc = 1'b0;
-    own_cause = `LVL_EXC_LD_ACCESS;
-    own_tlb = 1'b0;
-    own_ok = 1'b0;
-    own_fwd = 1'b0;
-    raw_wait = `LVL_WAIT_NONE;
-    own_wait_id = {WID_W{1'b0}};
-    if (ls3_lr_mis_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_MISALIGN;
-    end else if (ls3_err_reg) begin
-      own_exc = 1'b1;
-    end else if (ls3_first_split_reg) begin
-      raw_wait = `LVL_WAIT_PAIR;
-    end else if (ls3_tlb_hit_reg && ls3_pf_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_PAGE;
-    end else if (ls3_tlb_hit_reg && ls3_af_reg) begin
-      own_exc = 1'b1;
-    end else if (!ls3_tlb_hit_reg) begin
-      own_tlb = 1'b1;
-      if (ls3_tlb_miss_reg && ls3_mq_full_reg) begin
-        raw_wait = `LVL_WAIT_TLB_ANY;
-      end else if (ls3_tlb_miss_reg) begin
-        raw_wait = `LVL_WAIT_TLB;
-        own_wait_id = {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, ls3_walk_id_reg};
-      end
-    end else if (ls3_mmio_reg) begin
-      // An MMIO access is one uncached read of its size, so an access that
-      // needs two parts, and every LR, takes an access fault.
-      if (ls3_pair_reg || ls3_op_reg == `LVL_OP_LR) begin
-        own_exc = 1'b1;
-      end else begin
-        raw_wait = `LVL_WAIT_TURN;
-      end
-    end else if (ls3_tag_bad) begin
-      raw_wait = `LVL_WAIT_REPAIR;
-    end else if (ls3_event) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
-      raw_wait = `LVL_WAIT_ST_DATA;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_drain) begin
-      raw_wait = `LVL_WAIT_ST_DRAIN;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_pred_wait) begin
-      raw_wait = `LVL_WAIT_ST_ADDR;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_hit) begin
-      own_ok  = 1'b1;
-      own_fwd = 1'b1;
-    end else if (!ls3_gnt_reg) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_hit_reg) begin
-      if (data_lost) begin
-        own_exc = 1'b1;
-      end else if (data_refetch) begin
-        raw_wait = `LVL_WAIT_MAINT;
-      end else begin
-        own_ok = 1'b1;
-      end
-    end else if (ls3_mq_reg && ls3_mr_tag_bad_reg) begin
-      raw_wait = `LVL_WAIT_REPAIR;
-    end else if (ls3_mq_reg) begin
-      case (ls3_mr_status_reg)
-        MR_ATTACH, MR_ALLOC: begin
-          if (ls3_fill_failed) begin
-            own_exc = 1'b1;
-          end else begin
-            raw_wait = `LVL_WAIT_MISS;
-            own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-          end
-        end
-        // The LQ gives the miss pipe the line of the part named in bit 0
-        MR_FULL: begin
-          raw_wait = `LVL_WAIT_MSHR_FULL;
-          own_wait_id = {{(WID_W - 1) {1'b0}}, ls3_part1_reg};
-        end
-        default: begin
-          raw_wait = `LVL_WAIT_WB;
-          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-        end
-      endcase
-    end
-  end
-
-  // A wake that came while the load was in flight makes it replay at once.
-  // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
-  // the next free MSHR and a replay would only compete with it.
-  wire own_woken = wake_seen(
-      raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id
-  ) || end_seen(
-      raw_wait, end_all
+  lvl_ld_pipe_ls3_status #(
+      .HISTORY(HISTORY)
+  ) u_status (
+      .clk                (clk),
+      .rst                (rst),
+      .s_ls3_valid        (ls3_valid_reg),
+      .s_ls3_pair         (ls3_pair_reg),
+      .s_ls3_part1        (ls3_part1_reg),
+      .s_ls3_op           (ls3_op_reg),
+      .s_ls3_mask         (ls3_mask_reg),
+      .s_ls3_err          (ls3_err_reg),
+      .s_ls3_first_split  (ls3_first_split_reg),
+      .s_ls3_lr_mis       (ls3_lr_mis_reg),
+      .s_ls3_gnt          (ls3_gnt_reg),
+      .s_ls3_tlb_hit      (ls3_tlb_hit_reg),
+      .s_ls3_tlb_miss     (ls3_tlb_miss_reg),
+      .s_ls3_walk_id      (ls3_walk_id_reg),
+      .s_ls3_mq_full      (ls3_mq_full_reg),
+      .s_ls3_pf           (ls3_pf_reg),
+      .s_ls3_af           (ls3_af_reg),
+      .s_ls3_mmio         (ls3_mmio_reg),
+      .s_ls3_hit          (ls3_hit_reg),
+      .s_ls3_mq           (ls3_mq_reg),
+      .s_ls3_fwd_req      (ls3_fwd_req_reg),
+      .s_ls3_event        (ls3_event),
+      .s_ls3_mr_status    (ls3_mr_status_reg),
+      .s_ls3_mr_id        (ls3_mr_id_reg),
+      .s_ls3_mr_tag_bad   (ls3_mr_tag_bad_reg),
+      .s_ls3_fill_failed  (ls3_fill_failed),
+      .s_ls3_bad          (ls3_bad_reg),
+      .s_ls3_way          (ls3_way_reg),
+      .s_ls3_set          (ls3_va_reg[11:6]),
+      .s_ls3_bank         (ls3_va_reg[5:3]),
+      .s_ls3_dirty        (ls3_dirty_reg),
+      .s_ls3_corrected    (ls3_corrected_reg),
+      .s_ls3_uncorrectable(ls3_uncorrectable_reg),
+      .s_ls3_poisoned     (ls3_poisoned_reg),
+      .s_ls3_syndrome     (ls3_syndrome_reg),
+      .s_fwdr_hit         (s_fwdr_hit),
+      .s_fwdr_mask        (s_fwdr_mask),
+      .s_fwdr_wait_data   (s_fwdr_wait_data),
+      .s_fwdr_wait_drain  (s_fwdr_wait_drain),
+      .s_fwdr_pred_wait   (s_fwdr_pred_wait),
+      .s_fwdr_wait_pos    (s_fwdr_wait_pos),
+      .s_wk_valid         (wk_all_valid),
+      .s_wk_kind          (wk_all_kind),
+      .s_wk_id            (wk_all_id),
+      .s_ras_end          (s_ras_end),
+      .m_own_exc          (own_exc),
+      .m_own_cause        (own_cause),
+      .m_own_tlb          (own_tlb),
+      .m_own_ok           (own_ok),
+      .m_own_fwd          (own_fwd),
+      .m_own_wait         (own_wait),
+      .m_own_wait_id      (own_wait_id),
+      .m_lde_valid        (m_lde_valid),
+      .m_lde_uncorrectable(m_lde_uncorrectable),
+      .m_lde_syndrome     (m_lde_syndrome),
+      .m_lde_set          (m_lde_set),
+      .m_lde_way          (m_lde_way),
+      .m_lde_bank         (m_lde_bank),
+      .m_ltr_valid        (m_ltr_valid),
+      .m_ltr_set          (m_ltr_set),
+      .m_ltr_ways         (m_ltr_ways)
   );
-  wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
 
   // Store lanes replace cache lanes. The mask names the selected store's lanes whatever the
   // outcome, which is safe because a load that returns data with a store selected has taken a
@@ -776,21 +664,5 @@ module lvl_ld_pipe_ls3 #(
       m_rpl_rob   <= ls3_rob_reg;
     end
   end
-
-  // ERROR REPORTS
-  // A pass reports the halves it read from a hit way whose set had good
-  // parity. Poisoned halves were counted when they were poisoned.
-  wire ls3_read = ls3_valid_reg && ls3_hit_reg && ls3_translated && !ls3_mmio_reg && !ls3_tag_bad;
-
-  assign m_lde_valid = {HALVES{ls3_read}} & half_read & (ls3_corrected_reg | ls3_uncorrectable_reg);
-  assign m_lde_uncorrectable = ls3_uncorrectable_reg & m_lde_valid;
-  assign m_lde_syndrome = ls3_syndrome_reg;
-  assign m_lde_set = ls3_va_reg[11:6];
-  assign m_lde_way = ls3_way_reg;
-  assign m_lde_bank = ls3_va_reg[5:3];
-
-  assign m_ltr_valid = ls3_valid_reg && ls3_tag_bad;
-  assign m_ltr_set = ls3_va_reg[11:6];
-  assign m_ltr_ways = ls3_bad_reg;
 
 endmodule

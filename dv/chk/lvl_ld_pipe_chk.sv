@@ -280,10 +280,10 @@ bind lvl_ld_pipe lvl_ld_pipe_chk #(
     .m_res_cause    (m_res_cause),
     .m_res_tval     (m_res_tval),
     .m_pr_ok        (m_pr_ok),
-    .ls3_tag_bad    (u_ls3.ls3_tag_bad),
-    .ls3_translated (u_ls3.ls3_translated),
+    .ls3_tag_bad    (u_ls3.u_status.ls3_tag_bad),
+    .ls3_translated (u_ls3.u_status.ls3_translated),
     .ls3_hit_reg    (u_ls3.ls3_hit_reg),
-    .data_lost      (u_ls3.data_lost),
-    .data_refetch   (u_ls3.data_refetch),
+    .data_lost      (u_ls3.u_status.data_lost),
+    .data_refetch   (u_ls3.u_status.data_refetch),
     .ls3_va_reg     (u_ls3.ls3_va_reg)
 );

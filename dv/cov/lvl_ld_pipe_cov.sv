@@ -78,12 +78,12 @@ bind lvl_ld_pipe lvl_ld_pipe_cov #(
     .ls3_decides(u_ls3.ls3_decides),
     .ls3_op_reg(u_ls3.ls3_op_reg),
     .ls3_hit_reg(u_ls3.ls3_hit_reg),
-    .ls3_tag_bad(u_ls3.ls3_tag_bad),
+    .ls3_tag_bad(u_ls3.u_status.ls3_tag_bad),
     .ls3_dirty_reg(u_ls3.ls3_dirty_reg),
-    .data_lost(u_ls3.data_lost),
-    .data_refetch(u_ls3.data_refetch),
-    .half_taken(u_ls3.half_taken),
+    .data_lost(u_ls3.u_status.data_lost),
+    .data_refetch(u_ls3.u_status.data_refetch),
+    .half_taken(u_ls3.u_status.half_taken),
     .ls3_poisoned_reg(u_ls3.ls3_poisoned_reg),
-    .raw_wait(u_ls3.raw_wait),
-    .own_woken(u_ls3.own_woken)
+    .raw_wait(u_ls3.u_status.raw_wait),
+    .own_woken(u_ls3.u_status.own_woken)
 );
