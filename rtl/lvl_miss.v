@@ -339,10 +339,11 @@ module lvl_miss #(
   assign m_own_tag_bad = 1'b0;
 
   // WAYS KEPT FROM VICTIM CHOICE
-  // The error unit's slots, and the way of the last eviction, which is held
-  // until its writeback entry has read the line and for a few cycles more,
-  // so that the disable flop of a retired way is set before it could be
-  // chosen again.
+  // The error unit's slots, and the way of the last eviction that took a
+  // writeback entry, held until the entry has read the line and for a few
+  // cycles more. A silent eviction is not held, so the refetch of a clean
+  // recovery can take the emptied way at once, as the victim rule asks. The
+  // error unit keeps a retired way until its disable flop is set.
   localparam KEEP_SLOTS = `LVL_KEEP_SLOTS + 1;
   localparam HOLD_CYCLES = 4;
 
@@ -361,8 +362,8 @@ module lvl_miss #(
       hold_count_reg <= 3'd0;
       hold_wb_reg <= 1'b0;
     end else if (m_evq_ready) begin
-      hold_count_valid_reg <= 1'b1;
-      hold_count_reg <= HOLD_CYCLES[2:0];
+      hold_count_valid_reg <= evict_wba_valid;
+      hold_count_reg <= evict_wba_valid ? HOLD_CYCLES[2:0] : 3'd0;
       hold_wb_reg <= evict_wba_valid;
     end else begin
       hold_count_valid_reg <= (hold_count_reg > 3'd1);
