@@ -92,6 +92,16 @@ module lvl_ras_event (
     end
   endfunction
 
+  // One-hot kind, so no kind value indexes past the pending bits.
+  function [`LVL_KINDS-1:0] kind_bit;
+    input [KIND_W-1:0] kind;
+    integer k;
+    begin
+      kind_bit = {`LVL_KINDS{1'b0}};
+      for (k = 0; k < `LVL_KINDS; k = k + 1) kind_bit[k] = kind == k[KIND_W-1:0];
+    end
+  endfunction
+
   function [EVENTS_W-1:0] ones;
     input [DRAIN_N-1:0] bits;
     integer b;
@@ -143,11 +153,11 @@ module lvl_ras_event (
   reg [`LVL_KINDS-1:0] kinds;
 
   always @(*) begin
-    kinds = {`LVL_KINDS{1'b0}};
-    kinds[`LVL_KIND_CORRECTED] = |load_corrected || |drain_corrected || |beat_corrected;
-    kinds[`LVL_KIND_POISONED] = |drain_plain_poison || |beat_poisoned;
-    kinds[drain_promoted_kind] = kinds[drain_promoted_kind] | drain_promoted;
-    kinds[queue_kind] = kinds[queue_kind] | s_qerr_valid;
+    kinds = (kind_bit(drain_promoted_kind) & {`LVL_KINDS{drain_promoted}}) |
+        (kind_bit(queue_kind) & {`LVL_KINDS{s_qerr_valid}});
+    kinds[`LVL_KIND_CORRECTED] = kinds[`LVL_KIND_CORRECTED] | (|load_corrected) |
+        (|drain_corrected) | (|beat_corrected);
+    kinds[`LVL_KIND_POISONED] = kinds[`LVL_KIND_POISONED] | (|drain_plain_poison) | (|beat_poisoned);
   end
 
   // FIRST EVENT OF EACH SOURCE
