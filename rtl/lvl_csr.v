@@ -446,8 +446,8 @@ module lvl_csr #(
   always @(posedge clk) begin
     if (rst) begin
       ras_enable_reg <= CTRL_RESET[KINDS-2:0];
-    end else if (ctrl_write) begin
-      ras_enable_reg <= s_csr_wdata[KINDS-2:0];
+    end else begin
+      ras_enable_reg <= ctrl_write ? s_csr_wdata[KINDS-2:0] : ras_enable_reg;
     end
   end
 
@@ -512,17 +512,15 @@ module lvl_csr #(
       inj_bit1_reg  <= {BIT_W{1'b0}};
       inj_two_reg   <= 1'b0;
       inj_mask_reg  <= {TAG_WORD_W{1'b0}};
-    end else if (inject_write) begin
-      inj_armed_reg <= s_csr_wdata[`LVL_INJECT_ARM];
-      inj_tag_reg   <= inject_tag;
-      inj_half_reg  <= s_csr_wdata[`LVL_INJECT_HALF_LSB+:`LVL_HALF_IDX_W];
-      inj_copy_reg  <= s_csr_wdata[`LVL_INJECT_COPY_LSB+:`LVL_INJECT_COPY_W];
-      inj_bit0_reg  <= inject_bit0;
-      inj_bit1_reg  <= inject_bit1;
-      inj_two_reg   <= inject_two;
-      inj_mask_reg  <= inject_mask;
-    end else if (s_inj_taken) begin
-      inj_armed_reg <= 1'b0;
+    end else begin
+      inj_armed_reg <= inject_write ? s_csr_wdata[`LVL_INJECT_ARM] : inj_armed_reg && !s_inj_taken;
+      inj_tag_reg <= inject_write ? inject_tag : inj_tag_reg;
+      inj_half_reg <= inject_write ? s_csr_wdata[`LVL_INJECT_HALF_LSB+:`LVL_HALF_IDX_W] : inj_half_reg;
+      inj_copy_reg <= inject_write ? s_csr_wdata[`LVL_INJECT_COPY_LSB+:`LVL_INJECT_COPY_W] : inj_copy_reg;
+      inj_bit0_reg <= inject_write ? inject_bit0 : inj_bit0_reg;
+      inj_bit1_reg <= inject_write ? inject_bit1 : inj_bit1_reg;
+      inj_two_reg <= inject_write ? inject_two : inj_two_reg;
+      inj_mask_reg <= inject_write ? inject_mask : inj_mask_reg;
     end
   end
 

@@ -232,13 +232,8 @@ module lvl_ras_history (
       retire_valid_reg <= 1'b0;
       disable_reg <= {`LVL_WAY_SLOTS{1'b0}};
     end else begin
-      if (retire_done) begin
-        retire_valid_reg <= 1'b0;
-      end else if (m_qerr_retire && !s_qerr_evicted) begin
-        retire_valid_reg <= 1'b1;
-      end else if (m_derr_retire) begin
-        retire_valid_reg <= 1'b1;
-      end
+      retire_valid_reg <= !retire_done &&
+          (retire_valid_reg || (m_qerr_retire && !s_qerr_evicted) || m_derr_retire);
       if (disable_now) disable_reg[{disable_set, disable_way}] <= 1'b1;
     end
   end
