@@ -124,8 +124,9 @@ module lvl_ras_chk (
   ));
   a_rtw_ready_valid :
   assert property (s_rtw_ready |-> m_rtw_valid);
-  a_rtw_dropped_ready :
-  assert property (s_rtw_dropped |-> s_rtw_ready);
+  // rtw_dropped has a value only with rtw_ready.
+  a_rtw_dropped_known :
+  assert property (s_rtw_ready |-> !$isunknown(s_rtw_dropped));
   a_rtw_head :
   assert property (m_rtw_valid |-> rq_valid[0]);
   a_end_repair :
@@ -150,6 +151,12 @@ module lvl_ras_chk (
   assert property (m_keep_valid[2] == retire_valid);
   a_keep_not_disabled :
   assert property (m_keep_valid[2] |-> !m_way_disable[{m_keep_set[2*SET_W+:SET_W], m_keep_way[2*WAY_W+:WAY_W]}]);
+  // The miss unit holds no way after a silent eviction, so a retired way must
+  // go from kept to disabled with no cycle between.
+  a_retire_handoff :
+  assert property ($fell(m_keep_valid[2]) |-> m_way_disable[$past(
+      {m_keep_set[2*SET_W+:SET_W], m_keep_way[2*WAY_W+:WAY_W]}
+  )]);
 
   // HISTORY AND DISABLE FLOPS
   logic hist_unique;

@@ -35,6 +35,8 @@ module lvl_ras_cov (
     input logic                                      qerr_valid,
     input logic                                      qerr_retire,
     input logic                                      qerr_fatal,
+    input logic                                      qerr_clean,
+    input logic [              `LVL_KINDS-1:0] rev_kinds,
     input logic                                      derr_retire,
     input logic                                      derr_fatal,
     input logic [                            1:0] evq_owner,
@@ -97,6 +99,7 @@ module lvl_ras_cov (
   c_retire_queue: cover property (qerr_valid && qerr_retire);
   c_retire_drain: cover property (derr_retire);
   c_retire_limit: cover property (qerr_fatal || derr_fatal);
+  c_retire_clean_recovery: cover property (qerr_valid && qerr_retire && qerr_clean);
   c_way_disabled: cover property (disable_now);
   c_evict_lost: cover property (evq_owner == 2'd1 && s_evq_ready);
   c_evict_clean: cover property (evq_owner == 2'd2 && s_evq_ready);
@@ -106,6 +109,8 @@ module lvl_ras_cov (
   c_event_overflow: cover property (m_rev_valid && m_rev_overflow);
   c_event_fatal: cover property (m_rev_valid && m_rev_kind == `LVL_KIND_FATAL);
   c_event_retired: cover property (m_rev_valid && m_rev_kind == `LVL_KIND_WAY_RETIRED);
+  c_event_retired_and_poisoned: cover property (rev_kinds[`LVL_KIND_WAY_RETIRED] &&
+                                                rev_kinds[`LVL_KIND_POISONED]);
 
 endmodule
 
@@ -185,6 +190,8 @@ bind lvl_ras lvl_ras_cov u_lvl_ras_cov (
     .qerr_valid       (qerr_valid),
     .qerr_retire      (qerr_retire),
     .qerr_fatal       (qerr_fatal),
+    .qerr_clean       (qerr_clean),
+    .rev_kinds        (m_rev_kinds),
     .derr_retire      (derr_retire),
     .derr_fatal       (derr_fatal),
     .evq_owner        (u_history.owner_reg),
