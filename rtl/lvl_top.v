@@ -2003,6 +2003,8 @@ module lvl_top #(
       .s_evq_way(evq_way),
       .s_evq_line(evq_line),
       .m_evq_ready(evq_ready),
+      .s_mnd_valid(mnd_valid),
+      .s_mnd_line(mnd_line),
       .s_keep_valid(keep_valid),
       .s_keep_set(keep_set),
       .s_keep_way(keep_way),
