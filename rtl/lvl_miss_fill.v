@@ -362,7 +362,16 @@ module lvl_miss_fill #(
   end
 
   wire rep_take = rtw_valid && !rep_valid_reg && !(f1_valid_reg && f1_last_reg);
+
   wire rep_write = rep_valid_reg && !rep_drop_reg;
+
+  // An invalidation in the write cycle itself leaves the repaired tag in an
+  // invalid way, where nothing reads it, and the repair is reported as
+  // dropped. The tag write is not gated by it to keep the probe and victim
+  // paths off the tag write enable.
+  wire rep_gone = rep_drop_reg || written(
+      rep_set_reg, rep_way_reg, 1'b0, rep_set_reg, rep_way_reg, inv_valid, inv_set, inv_way
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -388,12 +397,8 @@ module lvl_miss_fill #(
     end
   end
 
-  // An invalidation in the write cycle itself leaves a repaired tag in an
-  // invalid way, which is harmless, but the repair is reported as dropped.
   assign rtw_ready = rep_valid_reg;
-  assign rtw_dropped = rep_drop_reg || written(
-      rep_set_reg, rep_way_reg, 1'b0, rep_set_reg, rep_way_reg, inv_valid, inv_set, inv_way
-  );
+  assign rtw_dropped = rep_valid_reg && rep_gone;
 
   assign fil_valid = install || rep_write;
   assign fil_repair = rep_write;
