@@ -198,6 +198,8 @@ module lvl_miss #(
     input  [ `LVL_WAY_W-1:0] s_evq_way,
     input  [`LVL_LINE_W-1:0] s_evq_line,
     output                   m_evq_ready,
+    input                    s_mnd_valid,  // maintenance group end, lock still held
+    input  [`LVL_LINE_W-1:0] s_mnd_line,
 
     // VICTIM CHOICE
     input [           `LVL_KEEP_SLOTS-1:0] s_keep_valid,
@@ -333,11 +335,6 @@ module lvl_miss #(
   wire [`LVL_WAYS-1:0] miss_mtr_ways;
   wire repair_end = s_ras_end[`LVL_END_REPAIR];
 
-  // The ownership reply is given before any tag lookup of the miss unit. An
-  // entry that it allocates waits for a repair in the miss pipe, like the
-  // entry of a load, and the drain waits for that entry's fill as before.
-  assign m_own_tag_bad = 1'b0;
-
   // WAYS KEPT FROM VICTIM CHOICE
   // The error unit's slots, and the way of the last eviction, which is held
   // until its writeback entry has read the line and for a few cycles more,
@@ -378,6 +375,33 @@ module lvl_miss #(
       hold_way_reg   <= s_evq_way;
     end
   end
+
+  // EVICTION QUALIFIERS
+  // The lock of a maintenance group that has decided is its own, so the
+  // eviction of its line does not wait for it. A clean recovery that is no
+  // retirement ends without action when its way is reserved for a fill or
+  // its line was installed again after the decision, because that fill
+  // rewrote the whole line.
+  localparam RETIRE_SLOT = `LVL_KEEP_SLOTS - 1;
+
+  wire evq_group_lock = s_mnd_valid && (s_mnd_line == s_evq_line);
+  wire evq_retiring = s_keep_valid[RETIRE_SLOT] &&
+      (s_keep_set[RETIRE_SLOT*`LVL_SET_W+:`LVL_SET_W] == s_evq_set) &&
+      (s_keep_way[RETIRE_SLOT*`LVL_WAY_W+:`LVL_WAY_W] == s_evq_way);
+  wire evq_recovery = !s_evq_drop && evq_group_lock && !evq_retiring;
+  wire refill_now = m_fil_valid && !m_fil_repair && s_mnd_valid &&
+      ({m_fil_tag, m_fil_set} == s_mnd_line);
+  reg refill_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst || !s_mnd_valid) begin
+      refill_seen_reg <= 1'b0;
+    end else if (refill_now) begin
+      refill_seen_reg <= 1'b1;
+    end
+  end
+
+  wire evq_refilled = refill_seen_reg || refill_now;
 
   wire [KEEP_SLOTS-1:0] keep_valid = {hold_valid, s_keep_valid};
   wire [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set = {hold_set_reg, s_keep_set};
@@ -447,6 +471,7 @@ module lvl_miss #(
       .own_line       (s_own_line),
       .own_status     (m_own_status),
       .own_id         (m_own_id),
+      .own_tag_bad    (m_own_tag_bad),
       .pf_valid       (s_pf_valid),
       .pf_line        (s_pf_line),
       .pfq_valid      (s_pfq_valid),
@@ -683,6 +708,9 @@ module lvl_miss #(
       .evq_way        (s_evq_way),
       .evq_line       (s_evq_line),
       .evq_held       (evq_held),
+      .evq_group_lock (evq_group_lock),
+      .evq_recovery   (evq_recovery),
+      .evq_refilled   (evq_refilled),
       .evq_ready      (m_evq_ready),
       .wb_free_valid  (wb_free_valid),
       .ewb_valid      (evict_wba_valid),

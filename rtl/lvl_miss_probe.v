@@ -34,6 +34,9 @@ module lvl_miss_probe #(
     input  [ `LVL_WAY_W-1:0] evq_way,
     input  [`LVL_LINE_W-1:0] evq_line,
     input                    evq_held,
+    input                    evq_group_lock,
+    input                    evq_recovery,
+    input                    evq_refilled,
     output                   evq_ready,
     input                    wb_free_valid,
     output                   ewb_valid,
@@ -141,16 +144,32 @@ module lvl_miss_probe #(
   // A probe that met bad tag parity waits for the end of a repair, and the
   // probes behind it wait in order. An eviction goes ahead of the probes,
   // because a clean recovery holds the line lock that a probe of its line
-  // waits for.
+  // waits for. An eviction whose line is locked by a drain lets the probes
+  // pass until the unlock, since that drain can wait for a Grant that
+  // follows a probe.
   reg wait_repair_reg;
   reg p1_evict_reg;
+  reg evict_locked;
 
-  wire evict_p0 = evq_valid && !p1_valid_reg;
+  always @* begin
+    evict_locked = 1'b0;
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == evq_line)) begin
+        evict_locked = 1'b1;
+      end
+    end
+  end
+
+  // A lost tag has no trusted address to match a lock with.
+  wire evict_wait_lock = !evq_drop && evict_locked && !evq_group_lock;
+  wire evict_go = evq_valid && !evict_wait_lock;
+
+  wire evict_p0 = evict_go && !p1_valid_reg;
   wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
-                  !head_wb_wait && !prd_busy && !wait_repair_reg && !evq_valid;
+                  !head_wb_wait && !prd_busy && !wait_repair_reg && !evict_go;
 
   assign t3p_valid = evict_p0 || probe_p0;
-  assign t3p_set   = evq_valid ? evq_set : head_line[SET_W-1:0];
+  assign t3p_set   = evict_go ? evq_set : head_line[SET_W-1:0];
 
   // P1 LOOKUP
   reg [`LVL_WAYS-1:0] match;
@@ -204,26 +223,17 @@ module lvl_miss_probe #(
   // EVICTION AT P1
   // The way is dropped to I whatever its tag says. A line in M leaves
   // through a writeback entry with the address it was given, unless its tag
-  // was lost. Only a line in M waits for a lock, because the line of a clean
-  // recovery is locked by the group that asked for its eviction.
+  // was lost. Every state waits for the lock of a drain, which could
+  // otherwise make an E line M after its invalidation.
   wire [`LVL_MESI_W-1:0] evict_state = t3r_state[evq_way*`LVL_MESI_W+:`LVL_MESI_W];
   wire evict_idle = (evict_state == `LVL_MESI_I);
   wire evict_wb = !evq_drop && (evict_state == `LVL_MESI_M);
-  reg evict_locked;
-
-  always @* begin
-    evict_locked = 1'b0;
-    for (i = 0; i < LOCKS; i = i + 1) begin
-      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == evq_line)) begin
-        evict_locked = 1'b1;
-      end
-    end
-  end
+  wire evict_void = evq_recovery && (evq_held || evq_refilled);
 
   wire evict_p1 = p1_valid_reg && p1_evict_reg;
-  wire evict_done = evict_p1 && (evict_idle ||
-      (!evq_held && snq_room && (!evict_wb || (wb_free_valid && !evict_locked))));
-  wire evict_change = evict_done && !evict_idle;
+  wire evict_done = evict_p1 && (evict_idle || evict_void ||
+      (!evq_held && !evict_wait_lock && snq_room && (!evict_wb || wb_free_valid)));
+  wire evict_change = evict_done && !evict_idle && !evict_void;
 
   assign evq_ready = evict_done;
   assign ewb_valid = evict_change && evict_wb;

@@ -541,6 +541,8 @@ module tb_miss;
       .s_evq_set      ('0),
       .s_evq_way      ('0),
       .s_evq_line     ('0),
+      .s_mnd_valid    ('0),
+      .s_mnd_line     ('0),
       .s_keep_valid   ('0),
       .s_keep_set     ('0),
       .s_keep_way     ('0),
