@@ -34,6 +34,7 @@ module lvl_miss_mshr #(
     input      [   `LVL_LINE_W-1:0] own_line,
     output reg [               1:0] own_status,
     output reg [`LVL_MSHR_ID_W-1:0] own_id,
+    output                          own_tag_bad,
     input                           pf_valid,
     input      [   `LVL_LINE_W-1:0] pf_line,
 
@@ -439,6 +440,9 @@ module lvl_miss_mshr #(
   wire [`LVL_TAG_W-1:0] v1_way_tag;
   wire [`LVL_LQ_ID_W-1:0] v1_lq_id;
 
+  wire blocked_valid;
+  wire [SET_W-1:0] blocked_set;
+
   lvl_miss_pipe #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .LOCKS       (LOCKS),
@@ -475,6 +479,8 @@ module lvl_miss_mshr #(
       .t3r_plru      (t3r_plru),
       .t3r_bad       (t3r_bad),
       .v1_bad        (v1_bad),
+      .blocked_valid (blocked_valid),
+      .blocked_set   (blocked_set),
       .mtr_set       (mtr_set),
       .mtr_ways      (mtr_ways),
       .repair_end    (repair_end),
@@ -729,6 +735,26 @@ module lvl_miss_mshr #(
     own_id           <= wbs ? {{(ID_W - `LVL_WB_ID_W) {1'b0}}, wbs_id} : ids;
     own_status       <= attachs ? MR_ATTACH : wbs ? MR_WB : allocs ? MR_ALLOC : MR_FULL;
   end
+
+  // OWNERSHIP IN A BLOCKED SET
+  // An ownership request that would allocate in the set whose miss-pipe
+  // lookup met bad parity is told to wait for the end of a repair. The entry
+  // is still allocated and waits for the repair like the entry of a load, so
+  // the retry attaches to it. The flag is withheld when a repair ends in the
+  // request or the answer cycle, because the drain would miss that end and
+  // then falls back on the fill of the entry.
+  reg own_tag_bad_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      own_tag_bad_reg <= 1'b0;
+    end else begin
+      own_tag_bad_reg <= own_valid && allocs && !attachs && !wbs && blocked_valid &&
+                         (own_line[SET_W-1:0] == blocked_set) && !repair_end;
+    end
+  end
+
+  assign own_tag_bad = own_tag_bad_reg && !repair_end;
 
   assign mr_status = {mr_status_reg[1], mr_status_reg[0]};
   assign mr_id = {mr_id_reg[1], mr_id_reg[0]};

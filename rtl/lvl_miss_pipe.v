@@ -47,6 +47,8 @@ module lvl_miss_pipe #(
 
     // TAG REPAIR REQUEST AND END
     output                  v1_bad,
+    output                  blocked_valid,
+    output [`LVL_SET_W-1:0] blocked_set,
     output [`LVL_SET_W-1:0] mtr_set,
     output [ `LVL_WAYS-1:0] mtr_ways,
     input                   repair_end,
@@ -155,6 +157,9 @@ module lvl_miss_pipe #(
   // second one only costs its requesters another lookup.
   reg                        blocked_valid_reg;
   reg     [       SET_W-1:0] blocked_set_reg;
+
+  assign blocked_valid = blocked_valid_reg;
+  assign blocked_set = blocked_set_reg;
 
   wire                       mw_valid = mw_request && !(blocked_valid_reg && (mw_line[SET_W-1:0] == blocked_set_reg));
 
