@@ -75,7 +75,27 @@ module lvl_miss_chk #(
     input logic [             `LVL_WAY_SLOTS-1:0] way_disable,
     input logic                                   v1_bad,
     input logic                                   v1_takes,
-    input logic                                   v1_done
+    input logic                                   v1_done,
+    input logic                                   m_rtw_dropped,
+    input logic                                   s_own_valid,
+    input logic [                            1:0] m_own_status,
+    input logic                                   m_own_tag_bad,
+    input logic [                            5:0] s_lk_valid,
+    input logic [              6*`LVL_LINE_W-1:0] s_lk_line,
+    input logic                                   s_mnd_valid,
+    input logic [                `LVL_LINE_W-1:0] s_mnd_line,
+    input logic [            `LVL_KEEP_SLOTS-1:0] s_keep_valid,
+    input logic [`LVL_KEEP_SLOTS*`LVL_SET_W-1:0] s_keep_set,
+    input logic [`LVL_KEEP_SLOTS*`LVL_WAY_W-1:0] s_keep_way,
+    input logic                                   m_fil_valid,
+    input logic                                   m_fil_repair,
+    input logic [                 `LVL_SET_W-1:0] m_fil_set,
+    input logic [                 `LVL_TAG_W-1:0] m_fil_tag,
+    input logic                                   m_psw_valid,
+    input logic [                 `LVL_SET_W-1:0] m_psw_set,
+    input logic [                 `LVL_WAY_W-1:0] m_psw_way,
+    input logic [                `LVL_MESI_W-1:0] m_psw_state,
+    input logic                                   evict_write
 );
 
   localparam int N = MSHR_ENTRIES;
@@ -300,7 +320,49 @@ module lvl_miss_chk #(
   a_repair_slot_free :
   assert property (repair_write |-> !fill_install);
 
+  a_rtw_dropped_with_ready :
+  assert property (m_rtw_dropped |-> m_rtw_ready);
+
   // EVICTION
+  // An eviction writes no state while a drain other than the deciding
+  // maintenance group holds its line, and a clean recovery that is no
+  // retirement never invalidates a line installed after its decision.
+  localparam int RETIRE_SLOT = `LVL_KEEP_SLOTS - 1;
+
+  function automatic logic locked_by_drain(logic [LINE_W-1:0] line);
+    locked_by_drain = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      if (s_lk_valid[i] && s_lk_line[i*LINE_W+:LINE_W] == line) locked_by_drain = 1'b1;
+    end
+    if (s_mnd_valid && s_mnd_line == line) locked_by_drain = 1'b0;
+  endfunction
+
+  logic line_refilled;
+  wire  evq_retire = s_keep_valid[RETIRE_SLOT] &&
+      s_keep_set[RETIRE_SLOT*`LVL_SET_W+:`LVL_SET_W] == s_evq_set &&
+      s_keep_way[RETIRE_SLOT*`LVL_WAY_W+:`LVL_WAY_W] == s_evq_way;
+  wire  evq_clean_recovery = s_evq_valid && !s_evq_drop && !evq_retire && s_mnd_valid &&
+      s_mnd_line == s_evq_line;
+
+  always_ff @(posedge clk) begin
+    if (rst || !s_mnd_valid) line_refilled <= 1'b0;
+    else if (m_fil_valid && !m_fil_repair && {m_fil_tag, m_fil_set} == s_mnd_line) line_refilled <= 1'b1;
+  end
+
+  a_evict_after_unlock :
+  assert property (evict_write && !s_evq_drop |-> !locked_by_drain(s_evq_line));
+  a_evict_state_write :
+  assert property (evict_write |-> m_psw_valid && m_psw_set == s_evq_set && m_psw_way == s_evq_way &&
+                   m_psw_state == `LVL_MESI_I);
+  a_recovery_not_on_refill :
+  assert property (evict_write && evq_clean_recovery |-> !line_refilled);
+
+  // OWNERSHIP IN A SET UNDER REPAIR
+  // The flag comes only with the answer of an allocation, so the retry of
+  // the drain attaches to that entry.
+  a_own_tag_bad_answer :
+  assert property (m_own_tag_bad |-> $past(s_own_valid) && m_own_status == 2'd1);
+
   a_evq_held :
   assert property (s_evq_valid && !m_evq_ready |=>
                    s_evq_valid && $stable({s_evq_drop, s_evq_set, s_evq_way, s_evq_line}));
@@ -411,5 +473,25 @@ bind lvl_miss lvl_miss_chk #(
     .way_disable    (s_way_disable),
     .v1_bad         (u_mshr.v1_bad),
     .v1_takes       (u_mshr.v1_takes),
-    .v1_done        (u_mshr.v1_done)
+    .v1_done        (u_mshr.v1_done),
+    .m_rtw_dropped  (m_rtw_dropped),
+    .s_own_valid    (s_own_valid),
+    .m_own_status   (m_own_status),
+    .m_own_tag_bad  (m_own_tag_bad),
+    .s_lk_valid     (s_lk_valid),
+    .s_lk_line      (s_lk_line),
+    .s_mnd_valid    (s_mnd_valid),
+    .s_mnd_line     (s_mnd_line),
+    .s_keep_valid   (s_keep_valid),
+    .s_keep_set     (s_keep_set),
+    .s_keep_way     (s_keep_way),
+    .m_fil_valid    (m_fil_valid),
+    .m_fil_repair   (m_fil_repair),
+    .m_fil_set      (m_fil_set),
+    .m_fil_tag      (m_fil_tag),
+    .m_psw_valid    (m_psw_valid),
+    .m_psw_set      (m_psw_set),
+    .m_psw_way      (m_psw_way),
+    .m_psw_state    (m_psw_state),
+    .evict_write    (u_probe.evict_change)
 );

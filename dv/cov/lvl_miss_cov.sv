@@ -50,7 +50,12 @@ module lvl_miss_cov #(
     input logic                                    probe_waits,
     input logic [                             3:0] v1_bad_kind,
     input logic [                             1:0] load_bad,
-    input logic                                    victim_kept
+    input logic                                    victim_kept,
+    input logic                                    evict_void,
+    input logic                                    evict_lock_wait,
+    input logic                                    evict_group_lock,
+    input logic                                    repair_gone_at_write,
+    input logic                                    own_tag_bad
 );
 
   localparam int LINE_W = `LVL_LINE_W;
@@ -131,6 +136,11 @@ module lvl_miss_cov #(
   c_evict_writeback: cover property (evict_done && evict_kind[2]);
   c_evict_lost_tag: cover property (evict_done && evict_kind[3]);
   c_evict_wait: cover property (evict_wait);
+  c_evict_recovery_refilled: cover property (evict_done && evict_void);
+  c_evict_waits_drain_lock: cover property (evict_lock_wait);
+  c_evict_past_group_lock: cover property (evict_done && evict_group_lock && !evict_void);
+  c_repair_invalidated_at_write: cover property (repair_ready && repair_gone_at_write);
+  c_own_tag_bad: cover property (own_tag_bad);
   c_repair_written: cover property (repair_ready && !repair_dropped);
   c_repair_dropped: cover property (repair_ready && repair_dropped);
   c_repair_fill_slot: cover property (repair_wait);
@@ -206,7 +216,7 @@ bind lvl_miss lvl_miss_cov #(
     .evict_done   (m_evq_ready),
     .evict_kind   ({s_evq_drop && !u_probe.evict_idle,
                     u_probe.evict_wb && !u_probe.evict_idle,
-                    !s_evq_drop && !u_probe.evict_wb && !u_probe.evict_idle,
+                    !s_evq_drop && !u_probe.evict_wb && !u_probe.evict_idle && !u_probe.evict_void,
                     u_probe.evict_idle}),
     .evict_wait   (u_probe.evict_p1 && !u_probe.evict_done),
     .repair_ready (m_rtw_ready),
@@ -224,5 +234,10 @@ bind lvl_miss lvl_miss_cov #(
                     u_mshr.v1_bad && u_mshr.u_pipe.v1_entry}),
     .load_bad     (u_mshr.mq_bad & s_mq_valid),
     .victim_kept  (u_mshr.u_pipe.v1_valid_reg && (|(u_mshr.u_pipe.u_victim.kept &
-                   ~u_mshr.u_pipe.u_victim.exclude)))
+                   ~u_mshr.u_pipe.u_victim.exclude))),
+    .evict_void   (u_probe.evict_void && !u_probe.evict_idle),
+    .evict_lock_wait(s_evq_valid && u_probe.evict_wait_lock),
+    .evict_group_lock(evq_group_lock && u_probe.evict_locked),
+    .repair_gone_at_write(m_rtw_ready && !u_fill.rep_drop_reg && m_rtw_dropped),
+    .own_tag_bad  (m_own_tag_bad)
 );
