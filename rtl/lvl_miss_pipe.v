@@ -158,10 +158,10 @@ module lvl_miss_pipe #(
   reg                        blocked_valid_reg;
   reg     [       SET_W-1:0] blocked_set_reg;
 
-  assign blocked_valid = blocked_valid_reg;
-  assign blocked_set = blocked_set_reg;
-
   wire                       mw_valid = mw_request && !(blocked_valid_reg && (mw_line[SET_W-1:0] == blocked_set_reg));
+
+  assign blocked_valid = blocked_valid_reg;
+  assign blocked_set   = blocked_set_reg;
 
   always @* begin
     for (p = 0; p < N; p = p + 1) begin
