@@ -352,6 +352,8 @@ module lvl_sq_write #(
   // ACCESS CYCLE
   // ---------------------------------------------------------------------------
   // Access cycle of the write: bank write, visibility and removal. Record 0 is the older one.
+  // A maintenance group has no visibility record, so a store beside it takes record 0 to
+  // keep the record in slot 0 of the visibility port.
   reg [2*HALVES-1:0] w1_use_reg;  // halves of each record
   reg [HALVES*32-1:0] w1_data_reg;
   reg [HALVES*`LVL_CHECK_W-1:0] w1_check_reg;
@@ -384,6 +386,9 @@ module lvl_sq_write #(
   reg [2:0] wrb_bank;
   reg wrb_last;
   reg b_first;  // B's unit is record 0 because A does not write
+  reg a_behind;  // A is a maintenance group beside B, so B takes record 0 and A record 1
+  reg b_rec0;
+  reg [1:0] rec1_u;  // A's unit in record 1
   always @(*) begin
     u0_data = a_data[wr_u0[1:0]*XLEN+:XLEN];
     u1_data = a_data[wr_u1[1:0]*XLEN+:XLEN];
@@ -391,6 +396,9 @@ module lvl_sq_write #(
     wrb_bank = b_bank[wrb_u[1:0]*3+:3];
     wrb_last = b_last[wrb_u[1:0]];
     b_first = wrb_go && !wr_go0;
+    a_behind = wrb_go && wr_go0 && a_kind == K_MAINT;
+    b_rec0 = b_first || a_behind;
+    rec1_u = a_behind ? wr_u0 : wr_u1;
     wr_data = {HALVES * 32{1'b0}};
     wr_data[a_bank[wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
     if (wr_go1) wr_data[a_bank[wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
@@ -405,8 +413,8 @@ module lvl_sq_write #(
     if (wrb_go)
       wr_check[wrb_bank*UNIT_CHECK_W+:UNIT_CHECK_W] = b_check[wrb_u[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
 
-    rec0_use = b_first ? wrb_h : (wr_go0 ? wr_h0 : {HALVES{1'b0}});
-    rec1_use = wr_go1 ? wr_h1 : ((wrb_go && wr_go0) ? wrb_h : {HALVES{1'b0}});
+    rec0_use = b_rec0 ? wrb_h : (wr_go0 ? wr_h0 : {HALVES{1'b0}});
+    rec1_use = wr_go1 ? wr_h1 : a_behind ? wr_h0 : ((wrb_go && wr_go0) ? wrb_h : {HALVES{1'b0}});
     a_young  = |(wr_pick & s_rd2_young);
     b_young  = |(wrb_pick & s_rd2_young);
   end
@@ -419,19 +427,22 @@ module lvl_sq_write #(
       w1_use_reg  <= {2 * HALVES{1'b0}};
     end else begin
       w1_vis_reg <= {wr_go1 || (wrb_go && wr_go0), wr_go0 || wrb_go};
-      w1_free_reg[0] <= b_first ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
-      w1_free_reg[1] <= (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
+      w1_free_reg[0] <= b_rec0 ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
+      w1_free_reg[1] <= a_behind ? a_last[wr_u0[1:0]] :
+                        (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
       w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) &&
                     (a_kind == K_AMO || a_kind == K_SC);
       w1_use_reg <= {rec1_use, rec0_use};
     end
-    w1_data_reg  <= wr_data;
+    w1_data_reg <= wr_data;
     w1_check_reg <= wr_check;
-    w1_young_reg <= {b_first ? 1'b0 : (wr_go1 ? a_young : b_young), b_first ? b_young : a_young};
-    w1_mnt_reg   <= {!b_first && wr_go1 && a_kind == K_MAINT, !b_first && a_kind == K_MAINT};
+    w1_young_reg <= {
+      b_first ? 1'b0 : ((wr_go1 || a_behind) ? a_young : b_young), b_rec0 ? b_young : a_young
+    };
+    w1_mnt_reg <= {(wr_go1 || a_behind) && a_kind == K_MAINT, !b_rec0 && a_kind == K_MAINT};
 
     // Record 0
-    if (b_first) begin
+    if (b_rec0) begin
       w1_tid_reg[0+:`LVL_TID_W] <= b_tid;
       w1_line_reg[0+:LINE_W] <= b_line;
       w1_way_reg[0+:`LVL_WAY_W] <= b_way;
@@ -450,14 +461,14 @@ module lvl_sq_write #(
     end
 
     // Record 1
-    if (wr_go1 || !wrb_go) begin
+    if (wr_go1 || !wrb_go || a_behind) begin
       w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= a_tid;
       w1_line_reg[LINE_W+:LINE_W] <= a_line;
       w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= a_way;
-      w1_bank_reg[3+:3] <= a_bank[wr_u1[1:0]*3+:3];
-      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= a_mask[wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
-      w1_vdata_reg[XLEN+:XLEN] <= u1_data;
-      w1_idx_reg[ID_W+:ID_W] <= a_idx[wr_u1[1:0]*ID_W+:ID_W];
+      w1_bank_reg[3+:3] <= a_bank[rec1_u*3+:3];
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= a_mask[rec1_u*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[XLEN+:XLEN] <= a_behind ? u0_data : u1_data;
+      w1_idx_reg[ID_W+:ID_W] <= a_idx[rec1_u*ID_W+:ID_W];
     end else begin
       w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= b_tid;
       w1_line_reg[LINE_W+:LINE_W] <= b_line;
