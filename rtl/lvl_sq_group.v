@@ -1,4 +1,4 @@
-// Store queue drain groups: tag lookup, merge reads, AMO compute, ordered writes and line locks.
+// Store queue drain groups: slots, their steps and ordered writes.
 `include "lvl_defs.vh"
 
 module lvl_sq_group #(
@@ -30,11 +30,11 @@ module lvl_sq_group #(
     // slot state seen by D0
     output reg m_slot_free,
     output reg [THREADS-1:0] m_busy,
-    output reg [THREADS-1:0] m_cancel,
+    output wire [THREADS-1:0] m_cancel,
     output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
     output wire m_cancel_start_part,
-    output reg m_cancel_repair,  // the lookup met bad parity
-    output reg [THREADS-1:0] m_kill,  // uncorrectable half of a clean line, wait for maintenance
+    output wire m_cancel_repair,  // the lookup met bad parity
+    output wire [THREADS-1:0] m_kill,  // uncorrectable half of a clean line, wait for maintenance
     output wire [`LVL_SQ_POS_W-1:0] m_kill_start,
     output wire m_kill_start_part,
     output reg m_mnt_busy,
@@ -45,15 +45,15 @@ module lvl_sq_group #(
     input wire [          (1<<`LVL_TID_W)*7-1:0] s_part_free,
 
     // third tag copy
-    output reg                              m_t3q_valid,
-    output reg  [           `LVL_SET_W-1:0] m_t3q_set,
+    output wire                             m_t3q_valid,
+    output wire [           `LVL_SET_W-1:0] m_t3q_set,
     input  wire                             s_t3_gnt,
     input  wire [ `LVL_WAYS*`LVL_TAG_W-1:0] s_t3r_tags,
     input  wire [`LVL_WAYS*`LVL_MESI_W-1:0] s_t3r_state,
     input  wire [            `LVL_WAYS-1:0] s_t3r_bad,
 
     // bank requests
-    output reg  [             `LVL_HALVES-1:0] m_drb_rd_halves,
+    output wire [             `LVL_HALVES-1:0] m_drb_rd_halves,
     output wire [             `LVL_HALVES-1:0] m_drb_wr_halves,
     output wire                                m_drb_urgent,
     input  wire [             `LVL_HALVES-1:0] s_drg_gnt,
@@ -73,17 +73,17 @@ module lvl_sq_group #(
     output wire [`LVL_WAY_W-1:0] m_dsw_way,
 
     // ownership request
-    output reg                   m_own_valid,
-    output reg [`LVL_LINE_W-1:0] m_own_line,
-    output reg [ `LVL_SET_W-1:0] m_own_set,
-    output reg [ `LVL_TID_W-1:0] m_own_tid,
-    output reg                   m_own_atomic,
+    output wire                   m_own_valid,
+    output wire [`LVL_LINE_W-1:0] m_own_line,
+    output wire [ `LVL_SET_W-1:0] m_own_set,
+    output wire [ `LVL_TID_W-1:0] m_own_tid,
+    output wire                   m_own_atomic,
 
     // lock list
-    output reg [            6-1:0] m_lk_valid,
-    output reg [6*`LVL_LINE_W-1:0] m_lk_line,
-    output reg [ 6*`LVL_SET_W-1:0] m_lk_set,
-    output reg [ 6*`LVL_WAY_W-1:0] m_lk_way,
+    output wire [            6-1:0] m_lk_valid,
+    output wire [6*`LVL_LINE_W-1:0] m_lk_line,
+    output wire [ 6*`LVL_SET_W-1:0] m_lk_set,
+    output wire [ 6*`LVL_WAY_W-1:0] m_lk_way,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -93,12 +93,12 @@ module lvl_sq_group #(
     output wire [  2*`LVL_XLEN-1:0] m_vis_data,
 
     // atomics unit
-    output reg  [ `LVL_AMO_W-1:0] m_alu_func,
-    output reg  [`LVL_SIZE_W-1:0] m_alu_size,
-    output reg  [  `LVL_XLEN-1:0] m_alu_old,
-    output reg  [  `LVL_XLEN-1:0] m_alu_opnd,
+    output wire [ `LVL_AMO_W-1:0] m_alu_func,
+    output wire [`LVL_SIZE_W-1:0] m_alu_size,
+    output wire [  `LVL_XLEN-1:0] m_alu_old,
+    output wire [  `LVL_XLEN-1:0] m_alu_opnd,
     input  wire [  `LVL_XLEN-1:0] s_alu_new,
-    output reg                    m_scq_valid,
+    output wire                   m_scq_valid,
     output wire [ `LVL_TID_W-1:0] m_scq_tid,
     output wire [`LVL_LINE_W-1:0] m_scq_line,
     output wire [ `LVL_ROB_W-1:0] m_scq_rob,
@@ -158,7 +158,6 @@ module lvl_sq_group #(
   localparam [3:0] S_MEND = 4'd10;  // maintenance group ends, lock held
 
   // Group kinds
-  localparam [1:0] K_STORE = 2'd0;
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
   localparam [1:0] K_MAINT = 2'd3;
@@ -166,23 +165,8 @@ module lvl_sq_group #(
   localparam CHECK_W = `LVL_CHECK_W;
   localparam UNIT_CHECK_W = 2 * CHECK_W;
 
-  // ---------------------------------------------------------------------------
-  // HELPERS
-  // ---------------------------------------------------------------------------
-  `include "lvl_sq_halves.vh"
-
-  function [XLEN-1:0] byte_mask;
-    input [`LVL_MASK_W-1:0] mask;
-    integer b;
-    begin
-      byte_mask = {XLEN{1'b0}};
-      for (b = 0; b < `LVL_MASK_W; b = b + 1) byte_mask[b*8+:8] = {8{mask[b]}};
-    end
-  endfunction
-
   integer s;
   integer j;
-  integer u;
 
   // ---------------------------------------------------------------------------
   // SLOT STATE
@@ -247,7 +231,7 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // A slot in its last access cycle takes the next group, because the write, the visibility
   // record and the frees of that cycle run from the write stage's own registers.
-  reg [SLOTS-1:0] cancel_slot;
+  wire [SLOTS-1:0] cancel_slot;
   reg [2:0] free_slot;
   always @(*) begin
     m_slot_free = 1'b0;
@@ -260,603 +244,67 @@ module lvl_sq_group #(
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // FRESH SLOT FILL
-  // ---------------------------------------------------------------------------
-  // The slot allocated last cycle reads its store data and works out the merge masks. Its fields
-  // are selected by an OR over the slots, because at most one slot is fresh: one group is
-  // allocated per cycle, and a fresh slot is busy the cycle after.
-  reg [UNITS*XLEN-1:0] fill_data;
-  reg [UNITS*`LVL_MASK_W-1:0] fill_cmask;
-  reg [HALVES-1:0] fill_rdneed;
-  reg [HALVES-1:0] fill_wrhalves;
-  reg [XLEN-1:0] unit_data;
-  reg [XLEN-1:0] cum;
-  reg [`LVL_MASK_W-1:0] cmask;
-  reg [1:0] fill_kind;
-  reg [2:0] fill_count;
-  reg [UNITS*3-1:0] fill_bank;
-  reg [UNITS*`LVL_MASK_W-1:0] fill_mask;
-  reg [UNITS*ID_W-1:0] fill_idx;
-  localparam FILL_REC_W = 2 + 3 + UNITS * 3 + UNITS * `LVL_MASK_W;
-  reg [SLOTS-1:0] fresh;
-  reg [SLOTS*FILL_REC_W-1:0] fresh_fields;
-  reg [SLOTS*UNITS*ID_W-1:0] fresh_idx;
-
-  generate
-    if (1) begin : g_fill_select
-      localparam SELECT_WAYS = SLOTS;
-      localparam SELECT_WIDTH = FILL_REC_W;
-      `include "lvl_select.vh"
-    end
-    if (1) begin : g_idx_select
-      localparam SELECT_WAYS = SLOTS;
-      localparam SELECT_WIDTH = UNITS * ID_W;
-      `include "lvl_select.vh"
-    end
-  endgenerate
-
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      fresh[s] = sl_fresh_reg[s];
-      fresh_fields[s*FILL_REC_W+:FILL_REC_W] = {
-        sl_kind_reg[s], sl_count_reg[s], sl_bank_reg[s], sl_mask_reg[s]
-      };
-      fresh_idx[s*UNITS*ID_W+:UNITS*ID_W] = sl_idx_reg[s];
-    end
-    {fill_kind, fill_count, fill_bank, fill_mask} =
-        g_fill_select.select_onehot(fresh, fresh_fields);
-    fill_idx = g_idx_select.select_onehot(fresh, fresh_idx);
-    fill_data = {UNITS * XLEN{1'b0}};
-    fill_cmask = {UNITS * `LVL_MASK_W{1'b0}};
-    fill_rdneed = {HALVES{1'b0}};
-    fill_wrhalves = {HALVES{1'b0}};
-    for (u = 0; u < UNITS; u = u + 1) begin
-      cum   = {XLEN{1'b0}};
-      cmask = {`LVL_MASK_W{1'b0}};
-      for (j = 0; j <= u; j = j + 1) begin
-        unit_data = s_ent_data[fill_idx[j*ID_W+:ID_W]*XLEN+:XLEN];
-        if (j < fill_count && fill_bank[j*3+:3] == fill_bank[u*3+:3]) begin
-          cum = (cum & ~byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W])) |
-              (unit_data & byte_mask(fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W]));
-          cmask = cmask | fill_mask[j*`LVL_MASK_W+:`LVL_MASK_W];
-        end
-      end
-      // A maintenance group keeps every old byte of its half.
-      if (fill_kind == K_MAINT) cmask = {`LVL_MASK_W{1'b0}};
-      fill_data[u*XLEN+:XLEN] = cum;
-      fill_cmask[u*`LVL_MASK_W+:`LVL_MASK_W] = cmask;
-      if (u < fill_count) begin
-        fill_wrhalves = fill_wrhalves |
-            unit_halves(fill_bank[u*3+:3], fill_mask[u*`LVL_MASK_W+:`LVL_MASK_W]);
-        if (fill_kind == K_AMO) fill_rdneed = fill_rdneed | unit_halves(fill_bank[u*3+:3], cmask);
-        else if (fill_kind == K_MAINT)
-          fill_rdneed = fill_rdneed | unit_halves(
-            fill_bank[u*3+:3], fill_mask[u*`LVL_MASK_W+:`LVL_MASK_W]
-          );
-        else if (fill_kind == K_STORE)
-          fill_rdneed = fill_rdneed | unit_halves(
-            fill_bank[u*3+:3],
-            {{4{cmask[7:4] != 4'hf && fill_mask[u*`LVL_MASK_W+4+:4] != 4'h0}},
-                                                    {4{cmask[3:0] != 4'hf && fill_mask[u*`LVL_MASK_W+:4] != 4'h0}}}
-          );
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
-  // D1 TAG LOOKUP
+  // STAGE SIGNALS
   // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] look_ok;
-  reg look_valid;
-  reg [2:0] look_slot;
-  reg [HALVES-1:0] look_rdneed;
-  reg [SLOTS-1:0] undecided;  // a merge read may still stop the group and keep its line clean
-  reg [SLOTS-1:0] same_set;
-  reg defer_next;
-  always @(*) begin
-    defer_next = 1'b0;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      undecided[s] = (sl_state_reg[s] == S_TAG && sl_rdneed_reg[s] != {HALVES{1'b0}}) ||
-          (sl_defer_reg[s] && (sl_state_reg[s] == S_RDREQ || sl_state_reg[s] == S_RD1 ||
-                               sl_state_reg[s] == S_RD2));
-      if (sl_state_reg[s] == S_RD1 && sl_defer_reg[s]) defer_next = 1'b1;
-    end
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      look_ok[s]  = sl_state_reg[s] == S_LOOK;
-      look_rdneed = sl_fresh_reg[s] ? fill_rdneed : sl_rdneed_reg[s];
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        // A maintenance group knows only its set until its own lookup, so it is matched by set.
-        same_set[j] = (sl_mnt[s] || (sl_mnt[j] && sl_state_reg[j] == S_TAG)) &&
-                      sl_line_reg[j][`LVL_SET_W-1:0] == sl_line_reg[s][`LVL_SET_W-1:0];
-        if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && same_set[j]) look_ok[s] = 1'b0;
-        // Lookups run in order per thread, so a thread's locked groups are always its oldest.
-        if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
-          look_ok[s] = 1'b0;
-        // A younger store group of the same thread may share the line when it reads no half
-        // that an older store group writes, because its writes follow the older group's in
-        // program order anyway. It waits while the older group's merge read can still stop it,
-        // or its own state write would make the line dirty with nothing written.
-        if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
-            !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE && !sl_mnt[j] &&
-              !undecided[j] &&
-              (look_rdneed == {HALVES{1'b0}} ||
-               (sl_kind_reg[j] == K_STORE && (look_rdneed & sl_wrhalves_reg[j]) == {HALVES{1'b0}}))))
-          look_ok[s] = 1'b0;
-      end
-      // A lookup now would give a state write in the cycle of a deferred one.
-      if (defer_next) look_ok[s] = 1'b0;
-    end
-    look_valid = |look_ok;
-    look_slot  = 3'd0;
-    m_t3q_set  = {`LVL_SET_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (look_ok[s]) begin
-        look_slot = s[2:0];
-        m_t3q_set = sl_line_reg[s][`LVL_SET_W-1:0];
-      end
-    end
-    m_t3q_valid = look_valid;
-  end
+  // D1 and D2
+  wire [UNITS*XLEN-1:0] fill_data;
+  wire [UNITS*`LVL_MASK_W-1:0] fill_cmask;
+  wire [HALVES-1:0] fill_rdneed;
+  wire [HALVES-1:0] fill_wrhalves;
+  wire look_valid;
+  wire [2:0] look_slot;
+  wire tag_valid;
+  wire [2:0] tag_slot;
+  wire tag_mnt;
+  wire tag_bad;
+  wire tag_drain;
+  wire tag_unique;
+  wire tag_sc_fail;
+  wire tag_dirty;
+  wire tag_defer;
+  wire tag_drop;
+  wire [`LVL_WAY_W-1:0] tag_way;
+  wire [`LVL_SET_W-1:0] tag_set;
+  wire [HALVES-1:0] tag_rdneed;
+  wire [POS_W-1:0] tag_start;
+  wire tag_start_part;
+  wire [`LVL_MESI_W-1:0] tag_mnt_state;
+  wire [`LVL_TAG_W-1:0] tag_mnt_tag;
+  wire [UNITS*UNIT_CHECK_W-1:0] store_check;
+  wire [SLOTS-1:0] kill_slot;
 
-  // ---------------------------------------------------------------------------
-  // D2 HIT CHECK
-  // ---------------------------------------------------------------------------
-  reg tag_valid;
-  reg [2:0] tag_slot;
-  reg tag_unique;
-  reg [`LVL_WAY_W-1:0] tag_way;
-  reg [`LVL_MESI_W-1:0] way_state;
-  reg tag_sc_fail;
-  reg tag_miss;
-  reg [`LVL_TID_W-1:0] tag_tid;
-  reg [1:0] tag_kind;
-  reg [LINE_W-1:0] tag_line;
-  reg tag_drop;
-  reg [HALVES-1:0] tag_rdneed;
-  reg [`LVL_ROB_W-1:0] tag_rob;
-  reg [POS_W-1:0] tag_start;
-  reg tag_start_part;
-  reg [SLOTS-1:0] tag_older;  // [s]: the group in D2 is older than slot s
-  reg [`LVL_WAY_W-1:0] tag_mnt_way;
-  reg [UNITS*XLEN-1:0] tag_data;
-  reg [UNITS*`LVL_MASK_W-1:0] tag_cmask;
-  always @(*) begin
-    tag_mnt_way = {`LVL_WAY_W{1'b0}};
-    tag_data = {UNITS * XLEN{1'b0}};
-    tag_cmask = {UNITS * `LVL_MASK_W{1'b0}};
-    tag_valid = 1'b0;
-    tag_slot = 3'd0;
-    tag_tid = {`LVL_TID_W{1'b0}};
-    tag_kind = K_STORE;
-    tag_line = {LINE_W{1'b0}};
-    tag_drop = 1'b0;
-    tag_rdneed = {HALVES{1'b0}};
-    tag_rob = {`LVL_ROB_W{1'b0}};
-    tag_start = {POS_W{1'b0}};
-    tag_start_part = 1'b0;
-    tag_older = {SLOTS{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (sl_state_reg[s] == S_TAG) begin
-        tag_valid = 1'b1;
-        tag_slot = s[2:0];
-        tag_tid = sl_tid_reg[s];
-        tag_kind = sl_kind_reg[s];
-        tag_line = sl_line_reg[s];
-        tag_drop = sl_drop_reg[s];
-        tag_rdneed = sl_rdneed_reg[s];
-        tag_rob = sl_rob_reg[s];
-        tag_start = sl_start_reg[s];
-        tag_start_part = sl_start_part_reg[s];
-        tag_older = older_reg[s*SLOTS+:SLOTS];
-        tag_mnt_way = sl_way_reg[s];
-        tag_data = sl_data_reg[s];
-        tag_cmask = sl_cmask_reg[s];
-      end
-    end
-  end
-
-  reg tag_mnt;
-  reg tag_bad;
-  reg tag_drain;
-  reg tag_dirty;
-  reg tag_defer;
-  reg [`LVL_MESI_W-1:0] tag_mnt_state;
-  reg [`LVL_TAG_W-1:0] tag_mnt_tag;
-  reg [SLOTS-1:0] kill_slot;
-  always @(*) begin
-    tag_unique = 1'b0;
-    tag_dirty = 1'b0;
-    tag_way = {`LVL_WAY_W{1'b0}};
-    tag_mnt_state = `LVL_MESI_I;
-    tag_mnt_tag = {`LVL_TAG_W{1'b0}};
-    for (j = 0; j < `LVL_WAYS; j = j + 1) begin
-      way_state = s_t3r_state[j*`LVL_MESI_W+:`LVL_MESI_W];
-      if (s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == tag_line[LINE_W-1:`LVL_SET_W] &&
-          (way_state == `LVL_MESI_E || way_state == `LVL_MESI_M)) begin
-        tag_unique = 1'b1;
-        tag_dirty = way_state == `LVL_MESI_M;
-        tag_way = j[`LVL_WAY_W-1:0];
-      end
-      if (tag_mnt_way == j[`LVL_WAY_W-1:0]) begin
-        tag_mnt_state = way_state;
-        tag_mnt_tag   = s_t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W];
-      end
-    end
-    tag_mnt = tag_valid && tag_kind == K_MAINT;
-    if (tag_mnt) begin
-      tag_way   = tag_mnt_way;
-      tag_dirty = tag_mnt_state == `LVL_MESI_M;
-    end
-
-    // A set with bad parity in a valid way is not acted on.
-    tag_bad = tag_valid && s_t3r_bad != {`LVL_WAYS{1'b0}};
-    tag_drain = tag_valid && !tag_mnt && !tag_bad;
-    tag_sc_fail = tag_drain && tag_kind == K_SC && !s_sc_ok;
-    tag_miss = tag_drain && !tag_sc_fail && !tag_unique;
-    tag_defer = tag_rdneed != {HALVES{1'b0}} && !tag_dirty;
-
-    m_scq_valid = tag_drain && tag_kind == K_SC && (tag_sc_fail || tag_unique);
-
-    m_own_valid = tag_miss;
-    m_own_line = tag_line;
-    m_own_set = tag_line[`LVL_SET_W-1:0];
-    m_own_tid = tag_tid;
-    m_own_atomic = tag_kind != K_STORE;
-
-    // A miss or bad parity cancels the group and every younger group of its thread, none of
-    // which has written. A maintenance group with bad parity only leaves its slot.
-    cancel_slot = {SLOTS{1'b0}};
-    m_cancel = {THREADS{1'b0}};
-    m_cancel_repair = tag_bad;
-    if (tag_miss || (tag_bad && !tag_mnt)) begin
-      for (s = 0; s < THREADS; s = s + 1) if (tag_tid == s[`LVL_TID_W-1:0]) m_cancel[s] = 1'b1;
-      for (s = 0; s < SLOTS; s = s + 1)
-      if (sl_busy[s] && !sl_mnt[s] && sl_tid_reg[s] == tag_tid &&
-          (s[2:0] == tag_slot || tag_older[s]))
-        cancel_slot[s] = 1'b1;
-    end
-    if (tag_bad && tag_mnt) cancel_slot[tag_slot] = 1'b1;
-
-    // A group stopped in D3 takes every group of its thread with it. None has written, because
-    // the write stage drops the thread's writes of this cycle.
-    m_kill = {THREADS{1'b0}};
-    kill_slot = {SLOTS{1'b0}};
-    if (kill_reg) begin
-      for (s = 0; s < THREADS; s = s + 1) if (kill_tid_reg == s[`LVL_TID_W-1:0]) m_kill[s] = 1'b1;
-      for (s = 0; s < SLOTS; s = s + 1)
-      for (j = 0; j < SLOTS; j = j + 1)
-      if (sl_busy[s] && kill_slot_reg == j[2:0] && (j == s || older_reg[j*SLOTS+s]))
-        kill_slot[s] = 1'b1;
-    end
-    cancel_slot = cancel_slot | kill_slot;
-  end
-
-  assign m_mnt_repair = tag_bad && tag_mnt;
-
-  // Tag repair request
-  assign m_dtr_valid = tag_bad;
-  assign m_dtr_set = tag_line[`LVL_SET_W-1:0];
-  assign m_dtr_ways = s_t3r_bad;
-  assign m_dtr_reader = tag_mnt ? `LVL_READER_MAINT :
-                        (tag_kind == K_AMO) ? `LVL_READER_AMO : `LVL_READER_DRAIN;
-
-  // The SC query leaves from the slot registers alone, to keep the answer out of a loop.
-  assign m_scq_tid = tag_tid;
-  assign m_scq_line = tag_line;
-  assign m_scq_rob = tag_rob;
-
-  // ---------------------------------------------------------------------------
-  // LOCK LIST
-  // ---------------------------------------------------------------------------
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      m_lk_valid[s] = sl_busy[s] && (sl_state_reg[s] != S_FAIL);
-      // A maintenance group locks its line from its lookup result, the first cycle it knows it.
-      if (sl_mnt[s] && sl_state_reg[s] == S_LOOK) m_lk_valid[s] = 1'b0;
-      m_lk_line[s*LINE_W+:LINE_W] = (sl_mnt[s] && sl_state_reg[s] == S_TAG) ?
-          {tag_mnt_tag, sl_line_reg[s][`LVL_SET_W-1:0]} : sl_line_reg[s];
-      m_lk_set[s*`LVL_SET_W+:`LVL_SET_W] = sl_line_reg[s][`LVL_SET_W-1:0];
-      // The lock takes the hit way in the lookup result cycle, to keep victim selection off it.
-      m_lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] = (sl_state_reg[s] == S_TAG) ? tag_way : sl_way_reg[s];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // MERGE READ
-  // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] rd_ok;
-  reg rd_valid;
-  reg [2:0] rd_slot;
-  reg rd_clear;
-  reg [HALVES-1:0] rd_need;
-  reg [`LVL_SET_W-1:0] rd1_set;
-  reg [`LVL_WAY_W-1:0] rd1_way;
-  reg [UNITS*3-1:0] rd2_bank;
-  reg [UNITS*`LVL_MASK_W-1:0] rd2_cmask;
-  reg [UNITS*XLEN-1:0] rd2_data;
-  reg rd2_valid;
-  reg [2:0] rd2_slot;
-  reg [1:0] rd2_kind;
-  reg rd2_dirty;
-  reg rd2_defer;
-  reg [HALVES-1:0] rd2_rdneed;
-  reg [UNITS*UNIT_CHECK_W-1:0] rd2_check;
-  reg [`LVL_TID_W-1:0] rd2_tid;
-  reg [POS_W-1:0] rd2_start;
-  reg rd2_start_part;
-  reg [LINE_W-1:0] rd2_line;
-  reg [`LVL_WAY_W-1:0] rd2_way;
-  always @(*) begin
-    rd2_valid = 1'b0;
-    rd2_slot = 3'd0;
-    rd2_kind = K_STORE;
-    rd2_dirty = 1'b0;
-    rd2_defer = 1'b0;
-    rd2_rdneed = {HALVES{1'b0}};
-    rd2_check = {UNITS * UNIT_CHECK_W{1'b0}};
-    rd2_tid = {`LVL_TID_W{1'b0}};
-    rd2_start = {POS_W{1'b0}};
-    rd2_start_part = 1'b0;
-    rd2_line = {LINE_W{1'b0}};
-    rd2_way = {`LVL_WAY_W{1'b0}};
-    rd_valid = 1'b0;
-    rd_slot = 3'd0;
-    rd_need = {HALVES{1'b0}};
-    rd1_set = {`LVL_SET_W{1'b0}};
-    rd1_way = {`LVL_WAY_W{1'b0}};
-    rd2_bank = {UNITS * 3{1'b0}};
-    rd2_cmask = {UNITS * `LVL_MASK_W{1'b0}};
-    rd2_data = {UNITS * XLEN{1'b0}};
-    // The oldest waiting read of a thread goes first, because the writes follow in its order.
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      rd_ok[s] = sl_state_reg[s] == S_RDREQ;
-      for (j = 0; j < SLOTS; j = j + 1)
-      if (j != s && sl_state_reg[j] == S_RDREQ && older_reg[j*SLOTS+s]) rd_ok[s] = 1'b0;
-    end
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (rd_ok[s]) begin
-        rd_valid = 1'b1;
-        rd_slot  = s[2:0];
-        rd_need  = sl_rdneed_reg[s];
-      end
-      if (sl_state_reg[s] == S_RD1) begin
-        rd1_set = sl_line_reg[s][`LVL_SET_W-1:0];
-        rd1_way = sl_way_reg[s];
-      end
-      if (sl_state_reg[s] == S_RD2) begin
-        rd2_bank = sl_bank_reg[s];
-        rd2_cmask = sl_cmask_reg[s];
-        rd2_data = sl_data_reg[s];
-        rd2_valid = 1'b1;
-        rd2_slot = s[2:0];
-        rd2_kind = sl_kind_reg[s];
-        rd2_dirty = sl_dirty_reg[s];
-        rd2_defer = sl_defer_reg[s];
-        rd2_rdneed = sl_rdneed_reg[s];
-        rd2_check = sl_check_reg[s];
-        rd2_tid = sl_tid_reg[s];
-        rd2_start = sl_start_reg[s];
-        rd2_start_part = sl_start_part_reg[s];
-        rd2_line = sl_line_reg[s];
-        rd2_way = sl_way_reg[s];
-      end
-    end
-
-    // The group in its hit check asks for its read at once and drops it if the line misses.
-    if (!rd_valid && tag_valid && tag_rdneed != {HALVES{1'b0}}) begin
-      rd_valid = 1'b1;
-      rd_slot  = tag_slot;
-      rd_need  = tag_rdneed;
-    end
-
-    // A merge read goes beside the writes of other groups in halves they do not use. No older
-    // group that holds its line writes the halves it reads, so none of their writes is pending.
-    rd_clear = (rd_need & m_drb_wr_halves) == {HALVES{1'b0}};
-    m_drb_rd_halves = (rd_valid && rd_clear) ? rd_need : {HALVES{1'b0}};
-  end
-
-  // The grant is read outside the request block, so that no simulator sees a loop through the
-  // bank arbiter.
-  wire rd_granted = rd_valid && rd_clear && ((rd_need & ~s_drg_gnt) == {HALVES{1'b0}});
-
-  // ---------------------------------------------------------------------------
-  // D3 DECODE, MERGE AND ENCODE
-  // ---------------------------------------------------------------------------
+  // Merge read and D3
+  wire rd_granted;
+  wire [2:0] rd_slot;
+  wire [`LVL_SET_W-1:0] rd1_set;
+  wire [`LVL_WAY_W-1:0] rd1_way;
+  wire [2:0] rd2_slot;
+  wire rd2_user;
+  wire rd2_defer;
+  wire [`LVL_TID_W-1:0] rd2_tid;
+  wire [POS_W-1:0] rd2_start;
+  wire rd2_start_part;
+  wire [`LVL_SET_W-1:0] rd2_set;
+  wire [`LVL_WAY_W-1:0] rd2_way;
+  wire [SLOTS-1:0] rd2_young;
+  wire rd2_cancelled;
   wire [UNITS*XLEN-1:0] merged;
   wire [UNITS*UNIT_CHECK_W-1:0] merged_check;
-  wire [UNITS*XLEN-1:0] fixed_word;
-  wire [UNITS*2-1:0] unit_single;
-  wire [UNITS*2-1:0] unit_unc;
-  wire [UNITS*2-1:0] unit_poisoned;
-  wire [UNITS*2*`LVL_SYND_W-1:0] unit_synd;
-
-  genvar g;
-  generate
-    for (g = 0; g < UNITS; g = g + 1) begin : g_merge
-      wire [2:0] bank = rd2_bank[g*3+:3];
-
-      lvl_sq_merge u_merge (
-          .s_old_data     (s_drr_data[bank*XLEN+:XLEN]),
-          .s_old_check    (s_drr_check[bank*UNIT_CHECK_W+:UNIT_CHECK_W]),
-          .s_dirty        (rd2_dirty),
-          .s_cmask        (rd2_cmask[g*`LVL_MASK_W+:`LVL_MASK_W]),
-          .s_data         (rd2_data[g*XLEN+:XLEN]),
-          .s_store_check  (rd2_check[g*UNIT_CHECK_W+:UNIT_CHECK_W]),
-          .m_data         (merged[g*XLEN+:XLEN]),
-          .m_check        (merged_check[g*UNIT_CHECK_W+:UNIT_CHECK_W]),
-          .m_old          (fixed_word[g*XLEN+:XLEN]),
-          .m_single       (unit_single[g*2+:2]),
-          .m_uncorrectable(unit_unc[g*2+:2]),
-          .m_poisoned     (unit_poisoned[g*2+:2]),
-          .m_syndrome     (unit_synd[g*2*`LVL_SYND_W+:2*`LVL_SYND_W])
-      );
-    end
-  endgenerate
-
-  // An AMO is always the first unit, so the other corrected words go unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_fixed = ^fixed_word[UNITS*XLEN-1:XLEN];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Classes per half of the line, from any unit in its bank
-  reg [HALVES-1:0] half_single;
-  reg [HALVES-1:0] half_unc;
-  reg [HALVES-1:0] half_poisoned;
-  reg [HALVES*`LVL_SYND_W-1:0] half_synd;
-  integer h;
-  always @(*) begin
-    half_single = {HALVES{1'b0}};
-    half_unc = {HALVES{1'b0}};
-    half_poisoned = {HALVES{1'b0}};
-    half_synd = {HALVES * `LVL_SYND_W{1'b0}};
-    for (h = 0; h < HALVES; h = h + 1) begin
-      for (u = 0; u < UNITS; u = u + 1) begin
-        if (rd2_bank[u*3+:3] == h[3:1]) begin
-          half_single[h] = unit_single[u*2+h%2];
-          half_unc[h] = unit_unc[u*2+h%2];
-          half_poisoned[h] = unit_poisoned[u*2+h%2];
-          half_synd[h*`LVL_SYND_W+:`LVL_SYND_W] = unit_synd[(u*2+h%2)*`LVL_SYND_W+:`LVL_SYND_W];
-        end
-      end
-    end
-  end
-
-  // Outcome of the read
-  wire [HALVES-1:0] read_single = half_single & rd2_rdneed;
-  wire [HALVES-1:0] read_unc = half_unc & rd2_rdneed;
-  wire [HALVES-1:0] read_lost = (half_poisoned | (rd2_dirty ? half_unc : {HALVES{1'b0}})) & rd2_rdneed;
-  wire rd2_mnt = rd2_valid && rd2_kind == K_MAINT;
-  reg [SLOTS-1:0] rd2_young;
-  reg rd2_cancelled;
-  always @(*) begin
-    rd2_cancelled = 1'b0;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (sl_state_reg[s] == S_RD2 && cancel_slot[s]) rd2_cancelled = 1'b1;
-    end
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      rd2_young[s] = 1'b0;
-      for (j = 0; j < SLOTS; j = j + 1)
-      if (rd2_valid && rd2_slot == j[2:0] && (j == s || older_reg[j*SLOTS+s])) rd2_young[s] = 1'b1;
-    end
-  end
-  wire rd2_user = rd2_valid && !rd2_mnt;
-  wire clean_unc = rd2_user && (rd2_kind == K_STORE || rd2_kind == K_AMO) && !rd2_dirty &&
-                   read_unc != {HALVES{1'b0}};
-  wire kill_next = clean_unc && !rd2_cancelled;
-  wire amo_fault = rd2_user && rd2_kind == K_AMO && !clean_unc && read_lost != {HALVES{1'b0}};
-
-  // Maintenance outcome, from the one half the group read
-  reg [`LVL_MAINT_W-1:0] mnt_action;
-  reg [`LVL_SYND_W-1:0] mnt_synd;
-  always @(*) begin
-    mnt_synd = {`LVL_SYND_W{1'b0}};
-    for (h = 0; h < HALVES; h = h + 1) begin
-      if (rd2_rdneed[h]) mnt_synd = half_synd[h*`LVL_SYND_W+:`LVL_SYND_W];
-    end
-    if (read_single != {HALVES{1'b0}}) mnt_action = `LVL_MAINT_SCRUB;
-    else if (read_unc != {HALVES{1'b0}})
-      mnt_action = rd2_dirty ? `LVL_MAINT_DIRTY : `LVL_MAINT_CLEAN;
-    else mnt_action = `LVL_MAINT_NONE;
-  end
-  wire mnt_write = mnt_action == `LVL_MAINT_SCRUB || mnt_action == `LVL_MAINT_DIRTY;
-
-  // Error reports of store groups and AMOs
-  assign m_dde_valid = rd2_user ? (read_single | read_unc) : {HALVES{1'b0}};
-  assign m_dde_uncorrectable = rd2_user ? read_unc : {HALVES{1'b0}};
-  assign m_dde_poison = (rd2_user && rd2_kind == K_STORE && rd2_dirty) ? read_unc : {HALVES{1'b0}};
-  assign m_dde_syndrome = half_synd;
-  assign m_dde_set = rd2_line[`LVL_SET_W-1:0];
-  assign m_dde_way = rd2_way;
-  assign m_dde_line = rd2_line;
-  assign m_dde_reader = (rd2_kind == K_AMO) ? `LVL_READER_AMO : `LVL_READER_DRAIN;
-
-  // Store bytes encoded in D2, from the slot's flops
-  wire [UNITS*UNIT_CHECK_W-1:0] store_check;
-  reg [UNITS*XLEN-1:0] tag_bytes;
-  always @(*) begin
-    for (u = 0; u < UNITS; u = u + 1)
-    tag_bytes[u*XLEN+:XLEN] = tag_data[u*XLEN+:XLEN] &
-        byte_mask(tag_cmask[u*`LVL_MASK_W+:`LVL_MASK_W]);
-  end
-  generate
-    for (g = 0; g < UNITS * 2; g = g + 1) begin : g_store_code
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      lvl_secded u_encode (
-          .s_data         (tag_bytes[g*32+:32]),
-          .s_check        ({CHECK_W{1'b0}}),
-          .s_poison       (1'b0),
-          .m_check        (store_check[g*CHECK_W+:CHECK_W]),
-          .m_data         (),
-          .m_single       (),
-          .m_uncorrectable(),
-          .m_poisoned     (),
-          .m_syndrome     ()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
-  // AMO COMPUTE
-  // ---------------------------------------------------------------------------
-  reg [XLEN-1:0] calc_word;
-  reg [XLEN-1:0] calc_opnd;
-  reg [2:0] calc_offset;
-  reg [`LVL_AMO_W-1:0] calc_func;
-  reg [`LVL_SIZE_W-1:0] calc_size;
-  reg [XLEN-1:0] calc_old;
-  reg [XLEN-1:0] calc_result;
-  always @(*) begin
-    calc_word   = {XLEN{1'b0}};
-    calc_opnd   = {XLEN{1'b0}};
-    calc_offset = 3'd0;
-    calc_func   = {`LVL_AMO_W{1'b0}};
-    calc_size   = {`LVL_SIZE_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_state_reg[s] == S_CALC) begin
-        calc_word   = sl_old_reg[s];
-        calc_opnd   = sl_data_reg[s][XLEN-1:0];
-        calc_offset = sl_offset_reg[s];
-        calc_func   = sl_func_reg[s];
-        calc_size   = sl_size_reg[s];
-      end
-    end
-    calc_old   = calc_word >> {calc_offset, 3'b000};
-    m_alu_func = calc_func;
-    m_alu_size = calc_size;
-    m_alu_old  = calc_old;
-    m_alu_opnd = calc_opnd >> {calc_offset, 3'b000};
-    if (calc_size == `LVL_SIZE_D) calc_result = calc_old;
-    else calc_result = {{32{calc_old[31]}}, calc_old[31:0]};
-  end
-
-  // Outside the operand block for the same reason, through the AMO ALU.
-  wire [XLEN-1:0] calc_new_lanes = s_alu_new << {calc_offset, 3'b000};
-
-  // AMO result encoded after the ALU. An AMO covers whole halves.
+  wire [XLEN-1:0] fixed_word;
+  wire clean_unc;
+  wire kill_next;
+  wire amo_fault;
+  wire [`LVL_MAINT_W-1:0] mnt_action;
+  wire [`LVL_SYND_W-1:0] mnt_synd;
+  wire mnt_write;
+  wire [XLEN-1:0] calc_new_lanes;
   wire [UNIT_CHECK_W-1:0] calc_check;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_amo_code
-      /* verilator lint_off PINCONNECTEMPTY */
-      lvl_secded u_encode (
-          .s_data         (calc_new_lanes[g*32+:32]),
-          .s_check        ({CHECK_W{1'b0}}),
-          .s_poison       (1'b0),
-          .m_check        (calc_check[g*CHECK_W+:CHECK_W]),
-          .m_data         (),
-          .m_single       (),
-          .m_uncorrectable(),
-          .m_poisoned     (),
-          .m_syndrome     ()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
-  endgenerate
+  wire [XLEN-1:0] calc_result;
 
   // ---------------------------------------------------------------------------
-  // WRITE STAGE
+  // SLOT BUSES
   // ---------------------------------------------------------------------------
   reg [SLOTS*4-1:0] fl_state;
   reg [SLOTS*`LVL_TID_W-1:0] fl_tid;
@@ -899,6 +347,208 @@ module lvl_sq_group #(
     end
   end
 
+  // Fields that only the lookup and the merge read use
+  reg [SLOTS-1:0] fl_fresh;
+  reg [SLOTS-1:0] fl_defer;
+  reg [SLOTS-1:0] fl_dirty;
+  reg [SLOTS*HALVES-1:0] fl_rdneed;
+  reg [SLOTS*HALVES-1:0] fl_wrhalves;
+  reg [SLOTS*POS_W-1:0] fl_start;
+  reg [SLOTS-1:0] fl_start_part;
+  reg [SLOTS*UNITS*`LVL_MASK_W-1:0] fl_cmask;
+  reg [SLOTS*UNITS*XLEN-1:0] fl_slot_data;
+  reg [SLOTS*UNITS*UNIT_CHECK_W-1:0] fl_slot_check;
+  reg [SLOTS*3-1:0] fl_offset;
+  reg [SLOTS*`LVL_AMO_W-1:0] fl_func;
+  reg [SLOTS*`LVL_SIZE_W-1:0] fl_size;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      fl_fresh[s] = sl_fresh_reg[s];
+      fl_defer[s] = sl_defer_reg[s];
+      fl_dirty[s] = sl_dirty_reg[s];
+      fl_rdneed[s*HALVES+:HALVES] = sl_rdneed_reg[s];
+      fl_wrhalves[s*HALVES+:HALVES] = sl_wrhalves_reg[s];
+      fl_start[s*POS_W+:POS_W] = sl_start_reg[s];
+      fl_start_part[s] = sl_start_part_reg[s];
+      fl_cmask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W] = sl_cmask_reg[s];
+      fl_slot_data[s*UNITS*XLEN+:UNITS*XLEN] = sl_data_reg[s];
+      fl_slot_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W] = sl_check_reg[s];
+      fl_offset[s*3+:3] = sl_offset_reg[s];
+      fl_func[s*`LVL_AMO_W+:`LVL_AMO_W] = sl_func_reg[s];
+      fl_size[s*`LVL_SIZE_W+:`LVL_SIZE_W] = sl_size_reg[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FRESH SLOT FILL, D1 TAG LOOKUP AND D2 HIT CHECK
+  // ---------------------------------------------------------------------------
+  lvl_sq_lookup #(
+      .THREADS(THREADS),
+      .SLOTS  (SLOTS),
+      .UNITS  (UNITS)
+  ) u_lookup (
+      .s_state         (fl_state),
+      .s_busy          (sl_busy),
+      .s_locked        (sl_locked),
+      .s_mnt           (sl_mnt),
+      .s_fresh         (fl_fresh),
+      .s_tid           (fl_tid),
+      .s_kind          (fl_kind),
+      .s_line          (fl_line),
+      .s_way           (fl_way),
+      .s_drop          (fl_drop),
+      .s_defer         (fl_defer),
+      .s_rdneed        (fl_rdneed),
+      .s_wrhalves      (fl_wrhalves),
+      .s_rob           (fl_rob),
+      .s_start         (fl_start),
+      .s_start_part    (fl_start_part),
+      .s_data          (fl_slot_data),
+      .s_cmask         (fl_cmask),
+      .s_older         (older_reg),
+      .s_count         (fl_count),
+      .s_bank          (fl_bank),
+      .s_mask          (fl_mask),
+      .s_idx           (fl_idx),
+      .s_ent_data      (s_ent_data),
+      .m_fill_data     (fill_data),
+      .m_fill_cmask    (fill_cmask),
+      .m_fill_rdneed   (fill_rdneed),
+      .m_fill_wrhalves (fill_wrhalves),
+      .s_kill          (kill_reg),
+      .s_kill_slot     (kill_slot_reg),
+      .s_kill_tid      (kill_tid_reg),
+      .m_t3q_valid     (m_t3q_valid),
+      .m_t3q_set       (m_t3q_set),
+      .s_t3r_tags      (s_t3r_tags),
+      .s_t3r_state     (s_t3r_state),
+      .s_t3r_bad       (s_t3r_bad),
+      .m_look_valid    (look_valid),
+      .m_look_slot     (look_slot),
+      .m_tag_valid     (tag_valid),
+      .m_tag_slot      (tag_slot),
+      .m_tag_mnt       (tag_mnt),
+      .m_tag_bad       (tag_bad),
+      .m_tag_drain     (tag_drain),
+      .m_tag_unique    (tag_unique),
+      .m_tag_sc_fail   (tag_sc_fail),
+      .m_tag_dirty     (tag_dirty),
+      .m_tag_defer     (tag_defer),
+      .m_tag_drop      (tag_drop),
+      .m_tag_way       (tag_way),
+      .m_tag_set       (tag_set),
+      .m_tag_rdneed    (tag_rdneed),
+      .m_tag_start     (tag_start),
+      .m_tag_start_part(tag_start_part),
+      .m_tag_mnt_state (tag_mnt_state),
+      .m_tag_mnt_tag   (tag_mnt_tag),
+      .m_store_check   (store_check),
+      .m_cancel_slot   (cancel_slot),
+      .m_kill_slot     (kill_slot),
+      .m_cancel        (m_cancel),
+      .m_cancel_repair (m_cancel_repair),
+      .m_kill          (m_kill),
+      .m_mnt_repair    (m_mnt_repair),
+      .m_own_valid     (m_own_valid),
+      .m_own_line      (m_own_line),
+      .m_own_set       (m_own_set),
+      .m_own_tid       (m_own_tid),
+      .m_own_atomic    (m_own_atomic),
+      .m_scq_valid     (m_scq_valid),
+      .m_scq_tid       (m_scq_tid),
+      .m_scq_line      (m_scq_line),
+      .m_scq_rob       (m_scq_rob),
+      .s_sc_ok         (s_sc_ok),
+      .m_lk_valid      (m_lk_valid),
+      .m_lk_line       (m_lk_line),
+      .m_lk_set        (m_lk_set),
+      .m_lk_way        (m_lk_way),
+      .m_dtr_valid     (m_dtr_valid),
+      .m_dtr_set       (m_dtr_set),
+      .m_dtr_ways      (m_dtr_ways),
+      .m_dtr_reader    (m_dtr_reader)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MERGE READ, D3 AND AMO COMPUTE
+  // ---------------------------------------------------------------------------
+  lvl_sq_read #(
+      .SLOTS(SLOTS),
+      .UNITS(UNITS)
+  ) u_read (
+      .s_state            (fl_state),
+      .s_tid              (fl_tid),
+      .s_kind             (fl_kind),
+      .s_line             (fl_line),
+      .s_way              (fl_way),
+      .s_dirty            (fl_dirty),
+      .s_defer            (fl_defer),
+      .s_rdneed           (fl_rdneed),
+      .s_start            (fl_start),
+      .s_start_part       (fl_start_part),
+      .s_bank             (fl_bank),
+      .s_cmask            (fl_cmask),
+      .s_data             (fl_slot_data),
+      .s_check            (fl_slot_check),
+      .s_old              (fl_old),
+      .s_offset           (fl_offset),
+      .s_func             (fl_func),
+      .s_size             (fl_size),
+      .s_older            (older_reg),
+      .s_cancel_slot      (cancel_slot),
+      .s_tag_valid        (tag_valid),
+      .s_tag_slot         (tag_slot),
+      .s_tag_rdneed       (tag_rdneed),
+      .m_drb_rd_halves    (m_drb_rd_halves),
+      .s_drb_wr_halves    (m_drb_wr_halves),
+      .s_drg_gnt          (s_drg_gnt),
+      .s_drr_data         (s_drr_data),
+      .s_drr_check        (s_drr_check),
+      .m_rd_granted       (rd_granted),
+      .m_rd_slot          (rd_slot),
+      .m_rd1_set          (rd1_set),
+      .m_rd1_way          (rd1_way),
+      .m_rd2_slot         (rd2_slot),
+      .m_rd2_user         (rd2_user),
+      .m_rd2_defer        (rd2_defer),
+      .m_rd2_tid          (rd2_tid),
+      .m_rd2_start        (rd2_start),
+      .m_rd2_start_part   (rd2_start_part),
+      .m_rd2_set          (rd2_set),
+      .m_rd2_way          (rd2_way),
+      .m_rd2_young        (rd2_young),
+      .m_rd2_cancelled    (rd2_cancelled),
+      .m_merged           (merged),
+      .m_merged_check     (merged_check),
+      .m_fixed_word       (fixed_word),
+      .m_clean_unc        (clean_unc),
+      .m_kill_next        (kill_next),
+      .m_amo_fault        (amo_fault),
+      .m_mnt_action       (mnt_action),
+      .m_mnt_synd         (mnt_synd),
+      .m_mnt_write        (mnt_write),
+      .m_dde_valid        (m_dde_valid),
+      .m_dde_uncorrectable(m_dde_uncorrectable),
+      .m_dde_poison       (m_dde_poison),
+      .m_dde_syndrome     (m_dde_syndrome),
+      .m_dde_set          (m_dde_set),
+      .m_dde_way          (m_dde_way),
+      .m_dde_line         (m_dde_line),
+      .m_dde_reader       (m_dde_reader),
+      .m_alu_func         (m_alu_func),
+      .m_alu_size         (m_alu_size),
+      .m_alu_old          (m_alu_old),
+      .m_alu_opnd         (m_alu_opnd),
+      .s_alu_new          (s_alu_new),
+      .m_calc_new_lanes   (calc_new_lanes),
+      .m_calc_check       (calc_check),
+      .m_calc_result      (calc_result)
+  );
+
+
+  // ---------------------------------------------------------------------------
+  // WRITE STAGE
+  // ---------------------------------------------------------------------------
   wire [2:0] wa_slot;
   wire wa_go;
   wire wa_two;
@@ -987,7 +637,7 @@ module lvl_sq_group #(
   always @(posedge clk) begin
     if (rst) dsw_valid_reg <= 1'b0;
     else dsw_valid_reg <= tag_dsw || rd2_dsw;
-    dsw_set_reg <= rd2_dsw ? rd2_line[`LVL_SET_W-1:0] : tag_line[`LVL_SET_W-1:0];
+    dsw_set_reg <= rd2_dsw ? rd2_set : tag_set;
     dsw_way_reg <= rd2_dsw ? rd2_way : tag_way;
   end
   assign m_dsw_valid         = dsw_valid_reg;

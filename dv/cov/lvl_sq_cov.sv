@@ -62,7 +62,8 @@ module lvl_sq_group_cov (
     input logic [ `LVL_SYND_W-1:0] m_mnd_syndrome,
     input logic [             5:0] sl_mnt,
     input logic [             5:0] look_ok,
-    input logic                    m_t3q_valid
+    input logic                    m_t3q_valid,
+    input logic                    store_beside_maint  // a store write takes record 0 beside a scrub
 );
 
   default clocking cb @(posedge clk);
@@ -99,10 +100,18 @@ module lvl_sq_group_cov (
   c_mnt_dirty_recovery: cover property (mnd_end && m_mnd_action == `LVL_MAINT_DIRTY);
   c_mnt_end_held: cover property (m_mnd_valid && !s_mnd_ready);
   c_mnt_waits_for_lock: cover property ((sl_mnt & ~look_ok) != '0 && m_t3q_valid);
+  c_store_beside_maint: cover property (store_beside_maint);
 
 endmodule
 
-bind lvl_sq_group lvl_sq_group_cov u_lvl_sq_group_cov (.*);
+bind lvl_sq_group lvl_sq_group_cov u_lvl_sq_group_cov (
+    .read_lost(u_read.read_lost),
+    .rd2_kind (u_read.rd2_kind),
+    .rd2_dirty(u_read.rd2_dirty),
+    .look_ok  (u_lookup.look_ok),
+    .store_beside_maint(u_write.a_behind),
+    .*
+);
 
 // Maintenance picks and the drain's error waits are told apart in the thread state.
 module lvl_sq_drain_cov #(

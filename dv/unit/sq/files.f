@@ -3,6 +3,8 @@
 rtl/lvl_sq.v
 rtl/lvl_sq_fwd.v
 rtl/lvl_sq_group.v
+rtl/lvl_sq_lookup.v
+rtl/lvl_sq_read.v
 rtl/lvl_sq_merge.v
 rtl/lvl_secded.v
 rtl/lvl_sq_drain.v
