@@ -20,7 +20,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v lvl_sq_merge.v lvl_secded.v
+read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_lookup.v lvl_sq_read.v lvl_sq_write.v lvl_sq_merge.v lvl_secded.v
 chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
 hierarchy -top lvl_sq_drain
 g1: read_slang -I. -DGROUP=1 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
@@ -98,6 +98,8 @@ setundef -anyseq
 ../rtl/lvl_sq_drain.v
 ../rtl/lvl_sq_pick.v
 ../rtl/lvl_sq_group.v
+../rtl/lvl_sq_lookup.v
+../rtl/lvl_sq_read.v
 ../rtl/lvl_sq_write.v
 ../rtl/lvl_sq_merge.v
 ../rtl/lvl_secded.v
