@@ -734,9 +734,14 @@ and their request arbitration), ``lvl_ras_history`` (history, retirement and
 disable flops) and ``lvl_ras_event`` (event selection and counts), so that
 each stays under 600 lines. The load pipe, the LS3 stage and the drain's
 group unit are already near or past that size, so their new logic goes into
-two new modules (``lvl_ld_decode`` for the two decoders of a pass and
+new modules (``lvl_ld_decode`` for the two decoders of a pass,
+``lvl_ld_pipe_ls3_status`` for the fault, error and wait decision of LS3, and
 ``lvl_sq_merge`` for the decode, merge and encode of one drain unit) and
-into ``lvl_sq_pick`` for the maintenance group's D0.
+into ``lvl_sq_pick`` for the maintenance group's D0. The combinational parts
+of the group unit are split out as ``lvl_sq_lookup`` (slot fill, D1 lookup,
+D2 hit check, cancels and the lock list) and ``lvl_sq_read`` (merge read, D3
+decode, merge and encode, error outcome and the AMO compute), while every
+flop of a slot stays in ``lvl_sq_group``.
 
 =================================================== ============================================
 job                                                 module
@@ -747,11 +752,11 @@ tag parity of the third copy                        lvl_dcache
 three-copy read of a repair                         lvl_dcache (port), lvl_ras (majority)
 fill encode and RAS_INJECT flip                     lvl_miss_fill
 decode of a load pass (LS2)                         lvl_ld_decode (new, in lvl_ld_pipe)
-replay, fault and wait of a load, LR reservation    lvl_ld_pipe_ls3
-decode, merge and encode of the drain (D3)          lvl_sq_merge (new, in lvl_sq_group), lvl_sq_write
-maintenance group in the drain pipe                 lvl_sq_pick (D0), lvl_sq_group (D1 to D3)
-AMO encode and access fault                         lvl_sq_group
-scrub, clean and dirty recovery decision            lvl_sq_group
+replay, fault and wait of a load, LR reservation    lvl_ld_pipe_ls3, lvl_ld_pipe_ls3_status
+decode, merge and encode of the drain (D3)          lvl_sq_merge (in lvl_sq_read), lvl_sq_write
+maintenance group in the drain pipe                 lvl_sq_pick (D0), lvl_sq_group, lvl_sq_lookup (D1 to D3)
+AMO encode and access fault                         lvl_sq_read
+scrub, clean and dirty recovery decision            lvl_sq_read
 state write and snoop of a recovery or retirement   lvl_miss (probe pipe, snoop slot 0)
 victim and probe read decode, beat poison           lvl_miss_wb, lvl_miss_probe, lvl_miss_chan
 third-copy check of the probe and miss pipes        lvl_miss_probe, lvl_miss_pipe
@@ -843,7 +848,7 @@ mnd_ready           1          lvl_ras        sq               any        group 
 evq_valid           1          lvl_ras        miss             any        evict the way (PUTM if M, else silent)
 evq_drop            1          lvl_ras        miss             evq_valid  lost tag, drop without a message even if M
 evq_set, way, line  6, 3, 50   lvl_ras        miss             evq_valid  way and the address it holds
-evq_ready           1          miss           lvl_ras          any        the way is I, snoop sent, writeback entry taken
+evq_ready           1          miss           lvl_ras          any        the way is I, snoop sent, writeback entry taken, or a refilled way left alone
 keep_valid          3          lvl_ras        miss             any        repair entries and the retirement
 keep_set, keep_way  3 x 6, 3x3 lvl_ras        miss             any        ways never chosen as a victim
 way_disable         512        lvl_ras        miss             any        disabled ways, index ``{set, way}``
@@ -856,7 +861,11 @@ ras_end             2          lvl_ras        lq, ld pipes,    any        bit 0 
 A clean recovery holds ``mnd_valid`` and its line lock until ``mnd_ready``,
 which ``lvl_ras`` gives only after ``evq_ready`` for that way. No other
 thread can therefore write the line between the decision and the
-invalidation. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
+invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``: a
+clean recovery whose way is held by an MSHR or fill, or whose line was
+installed again after the decision, gets ``evq_ready`` with no state write
+and no snoop, and every other eviction waits while another group holds the
+lock of its line. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
 mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
 
 A lost tag has no trusted address. The ``evq_line`` of a drop carries the

@@ -250,7 +250,8 @@ Ordering where requests meet), returns its result on port ``p`` in cycle
 ``t+4``. Every load that enters a pipe, from the core or from the
 LSU's own replay, gives a wakeup in cycle ``t+2`` on its pipe's port, and
 either a result or a replay in cycle ``t+4``. A load that replays stays in
-the LQ and is issued again by the LSU when its wait ends. Every load returns
+the LQ and is issued again by the LSU when its wait ends, on either pipe.
+Every load returns
 exactly one result or exception.
 
 AMO, SC and MMIO-load results, which have no wakeup, appear on either port in
@@ -1045,6 +1046,12 @@ that finds bad parity in a valid way of its set does not act on that set:
   end of a tag repair, and a prefetch or a store-address ownership prefetch
   is dropped.
 
+A load miss that finds a free MSHR in its own pass allocates it there, with
+the victim chosen from its own load copy, and does not pass through the miss
+pipe. The third copy is therefore read by the miss pipe only for loads that
+wait for an MSHR, for ownership requests and for prefetches, and a flipped
+third copy stays until one of these readers, a probe or a drain finds it.
+
 The repair queue has two entries of ``{set, way, reader}``. It takes at most
 one request a cycle, from load pipe 0, load pipe 1, the probe pipe, the drain
 pipe and the miss pipe in that order, and of several ways of one reader the
@@ -1105,7 +1112,10 @@ copy, after a data error. A stuck bit in the third copy therefore never
 gives the eviction its address. A line in M takes
 a writeback entry and leaves with a PUTM, whose beats carry the poison of
 its halves. A line in S or E is invalidated silently, and a line already in
-I needs nothing. The eviction is a snoop event and clears every LR
+I needs nothing. The eviction waits while a drain, an SC or an AMO holds
+the lock of its line, as a probe does. The eviction of a clean recovery
+runs under its own group's lock and does not wait, and neither does the drop
+of a lost tag. The eviction is a snoop event and clears every LR
 reservation on the line, as every eviction does. The way's disable flop is
 then set. A disabled way stays invalid, is never chosen as a victim and is
 never checked for parity. One retirement is in progress at a time, from
@@ -1309,7 +1319,8 @@ m_vis_data          2*XLEN           out   data in memory lanes
 =================== ================ ===== ===========================================
 
 Every write of the L1D by a store, an AMO or a successful SC appears once, in
-the cycle in which it becomes visible. Slot 0 is older than slot 1. A store
+the cycle in which it becomes visible. Slot 0 is older than slot 1, and slot 1
+carries a record only in a cycle in which slot 0 carries one. A store
 of up to 8 aligned bytes is one record. A misaligned store is two records,
 part 0 first. Several stores coalesced into one group still give one record
 each, in program order. MMIO stores do not appear.
@@ -1378,7 +1389,8 @@ Ordering where requests meet
   SC's result. An SC therefore succeeds when an older LR of its thread, with
   no SC between them, set the reservation on the SC's line and, from that LR's
   dispatch to the SC's result, the line saw no probe, no write by another
-  thread or agent, no PUTM and no failed GRANT, no flush killed an issued LR
+  thread or agent, no PUTM, no failed GRANT, no clean recovery, no lost tag
+  and no retirement of its way (see Error protection), no flush killed an issued LR
   of the thread, and no miss of another line of the set was outstanding then
   or later. An SC whose ownership request gets a GRANT error neither succeeds
   nor fails. It raises the access fault given under Errors.
