@@ -9,7 +9,7 @@ foreach group {SEQ INVBUF SIMPLE AO OA} {
     read_liberty $file
   }
 }
-set macros {fakeram7_256x32 fakeram_64x22 fakeregfile_64x64}
+set macros {fakeram7_256x32 fakeram_512x8 fakeram7_64x21 fakeram7_64x25 fakeregfile_64x64}
 foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
 }
@@ -23,7 +23,7 @@ read_rtl -top lvl_top -include rtl -ignore_assertions \
 # Units keep their modules, so that cells and paths can be told apart by
 # unit.
 set_keep_hierarchy {lvl_core_if lvl_alloc lvl_share_ctrl lvl_ld_pipe lvl_st_pipe lvl_dtlb lvl_lq
-  lvl_sq lvl_mdp lvl_dcache lvl_miss lvl_amo lvl_pf lvl_csr}
+  lvl_sq lvl_mdp lvl_dcache lvl_miss lvl_amo lvl_pf lvl_csr lvl_ras}
 read_sdc syn/lvl_top.sdc
 
 set_thread_count 4
@@ -32,7 +32,7 @@ write_netlist $build/lvl_top_synth.v
 
 # CELLS AND MACROS
 set units {u_core_if u_alloc u_share_ctrl u_ld_pipe0 u_ld_pipe1 u_st_pipe u_dtlb u_lq u_sq u_mdp
-  u_dcache u_miss u_amo u_pf u_csr}
+  u_dcache u_miss u_amo u_pf u_csr u_ras}
 set out [open $build/cells.rpt w]
 puts $out "cells [llength [get_cells *]]"
 set macro_count [llength [get_cells -filter "is_macro == true" *]]
