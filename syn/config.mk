@@ -20,6 +20,7 @@ MODULE_miss := lvl_miss
 MODULE_amo := lvl_amo
 MODULE_pf := lvl_pf
 MODULE_csr := lvl_csr
+MODULE_ras := lvl_ras
 
 PARAMS_core_if := THREADS
 PARAMS_alloc := THREADS LQ_ENTRIES SQ_ENTRIES
@@ -67,7 +68,7 @@ export SDC_FILE = $(SYN_DIR)/lvl_block.sdc
 export SYNTH_HIERARCHICAL = 0
 
 # MACROS
-MACROS := fakeram7_256x32 fakeram_64x22 fakeregfile_64x64
+MACROS := fakeram7_256x32 fakeram_512x8 fakeram7_64x21 fakeram7_64x25 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
