@@ -7,7 +7,7 @@ include $(ROOT_DIR)/tools/tools.mk
 include $(ROOT_DIR)/tools/pnr.mk
 
 # Small blocks come first, so that a broken flow shows early.
-BLOCKS ?= core_if share_ctrl csr ras ld_pipe1 ld_pipe0 alloc st_pipe amo pf dcache miss mdp dtlb sq lq
+BLOCKS ?= core_if share_ctrl csr ld_pipe1 ld_pipe0 alloc st_pipe ras amo pf dcache miss mdp dtlb sq lq
 
 # Blocks laid out side by side, each on the config's NUM_CORES threads.
 PNR_JOBS ?= 1
