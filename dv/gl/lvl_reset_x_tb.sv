@@ -130,10 +130,12 @@ module lvl_reset_x_tb #(
   logic [`LVL_BEAT_W-1:0] m_l2req_data;
   logic m_l2req_beat;
   logic m_l2req_last;
+  logic m_l2req_poison;
   logic m_l2prb_credit;
   logic m_csr_ready;
   logic m_csr_rvalid;
   logic [63:0] m_csr_rdata;
+  logic [1:0] m_ras_irq;
   logic [1:0] m_vis_valid;
   logic [2*`LVL_TID_W-1:0] m_vis_tid;
   logic [2*`LVL_PA_W-1:0] m_vis_addr;
@@ -178,6 +180,7 @@ module lvl_reset_x_tb #(
     check("m_csr_ready", 64'(m_csr_ready), 1);
     check("m_csr_rvalid", 64'(m_csr_rvalid), 1);
     check("m_vis_valid", 64'(m_vis_valid), 2);
+    check("m_ras_irq", 64'(m_ras_irq), 2);
   endtask
 
   initial begin
