@@ -306,7 +306,11 @@ module tb
 `ifdef LVL_RAS
   localparam bit RAS_BUILT = 1;
 
+  // The fault module names the RAM instances of the RTL, which a netlist
+  // does not have, so the netlist run leaves it out.
+`ifndef LVL_NETLIST
   lvl_ram_faults u_ram_faults (.clk(clk));
+`endif
 `else
   localparam bit RAS_BUILT = 0;
 
