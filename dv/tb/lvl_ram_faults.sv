@@ -101,7 +101,9 @@ module lvl_ram_faults
       // MACRO ACCESS
       // The third copy is an instance outside the load copies' generate loop,
       // so its macros have paths of their own. Both branches carry one label,
-      // and the code below names the same block for every copy.
+      // and the code below names the same block for every copy. Its functions
+      // are called by their path from the module, because Verilator 5.052
+      // crashes while verilating a call by the relative name g_macros.read_word.
       if (c < 2) begin : g_macros
         wire written = `LVL_RAM_TAG_LOW(c, w).ce_in && `LVL_RAM_TAG_LOW(c, w).we_in;
         wire [5:0] written_row = `LVL_RAM_TAG_LOW(c, w).addr_in;
@@ -137,9 +139,9 @@ module lvl_ram_faults
       end
 
       function automatic void hold(stuck_t entry);
-        bit [44:0] value = g_macros.read_word(entry.set);
+        bit [44:0] value = g_copy[c].g_way[w].g_macros.read_word(entry.set);
         value[entry.index] = entry.value;
-        g_macros.write_word(entry.set, value);
+        g_copy[c].g_way[w].g_macros.write_word(entry.set, value);
       endfunction
 
       // both macros of a way are written together
@@ -157,11 +159,11 @@ module lvl_ram_faults
 
         while (ram_tag_reqs[c][w].size() > 0) begin
           ram_req_t req = ram_tag_reqs[c][w].pop_front();
-          bit [44:0] value = g_macros.read_word(req.set);
+          bit [44:0] value = g_copy[c].g_way[w].g_macros.read_word(req.set);
           case (req.op)
             RAM_FLIP: begin
               value[req.index] = ~value[req.index];
-              g_macros.write_word(req.set, value);
+              g_copy[c].g_way[w].g_macros.write_word(req.set, value);
             end
             RAM_STUCK: begin
               stuck.push_back('{way: w, set: req.set, index: req.index, value: req.value});
@@ -173,10 +175,10 @@ module lvl_ram_faults
               stuck.delete(i);
               break;
             end
-            RAM_POKE: g_macros.write_word(req.set, req.word);
+            RAM_POKE: g_copy[c].g_way[w].g_macros.write_word(req.set, req.word);
             default: ;
           endcase
-          ram_peeked[ram_tag_key(c, w, req.set)] = g_macros.read_word(req.set);
+          ram_peeked[ram_tag_key(c, w, req.set)] = g_copy[c].g_way[w].g_macros.read_word(req.set);
           ram_served++;
         end
       end
