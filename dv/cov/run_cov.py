@@ -24,6 +24,8 @@ COVER_FILES = {
     "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
     "tb_ram_sp": [],
     "tb_ras": ["dv/cov/lvl_ras_cov.sv"],
+    "tb_sq_ecc": ["dv/cov/lvl_sq_cov.sv"],
+    "tb_dcache": [],
 }
 
 # One compile of the top-level testbench takes minutes, so only the builds
@@ -38,6 +40,8 @@ COVER_PARAMS = {
     "tb_miss": [()],
     "tb_ram_sp": [()],
     "tb_ras": [()],
+    "tb_sq_ecc": [()],
+    "tb_dcache": [()],
 }
 
 VERILATOR_OPTIONS = [
@@ -315,8 +319,10 @@ def main():
         return 1
 
     started = time.time()
-    # builds in the order of the list, which starts with its longest tests
+    # top-level builds first, because they are the longest compiles, then the
+    # order of the list, which starts with its longest tests
     keys = list(dict.fromkeys(build_key(t) for t in tests))
+    keys.sort(key=lambda key: key[0] != "tb")
     make, binaries = start_builds(keys, build, args.jobs)
     waiting = {key: [t for t in tests if build_key(t) == key] for key in keys}
     results = run_tests.Results(known)
