@@ -141,8 +141,11 @@ def run_one(test, binary, build, timeout):
     name = test["name"]
     log_path = os.path.join(build, "run", name + ".log")
     data_path = os.path.join(build, "run", name + ".dat")
+    # Verilator stops at the first failed assertion and then writes no coverage, so a
+    # known failure would count nothing. The run goes on past 100 errors, and the
+    # first error still fails the test.
     cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data_path}",
-           f"+seed={test['seed']}"]
+           "+verilator+error+limit+100", f"+seed={test['seed']}"]
     for word in test["extra"]:
         if word.startswith("--random-init"):
             cmd.append("+verilator+rand+reset+2")
