@@ -2163,6 +2163,10 @@ are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator by the rules of ``make test`` and write its coverage data, and a
 failure fails the run unless the test is a known issue. A test is stopped
 after 600 processor seconds, a limit that a loaded machine does not stretch.
+Verilator stops at the first failed assertion and then writes no coverage
+data, so each run is given ``+verilator+error+limit+100``. A known failure
+then counts the coverage of its whole run, and its first error still fails
+it.
 The testbench, checkers and unit testbenches are not instrumented
 (``dv/cov/coverage.vlt``).
 
@@ -2176,7 +2180,8 @@ Only some builds run under coverage, because each compile of the top-level
 testbench is long. The builds are:
 
 - the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
-- each unit testbench at its default sizes.
+- each unit testbench at its default sizes, the store queue code testbench
+  (``tb_sq_ecc``) and the L1D arrays testbench (``tb_dcache``) among them.
 
 The reduced builds, the other unit sizes and the parameter sweep run only in
 the simulator. ``tso_model`` and the litmus enumeration contain no RTL. A row
@@ -2193,6 +2198,21 @@ top-level testbench into the coroutine of its initial block, which lands in
 one C++ file of about 15 MB, and that file alone is compiled at -O0, because
 GCC takes many minutes to optimize the one function and the tests spend
 little time in it. The compiles go through ccache when it is installed.
+
+With the error ports on (``LVL_RAS``) the testbench holds the RAM fault
+module and the error tests, and that one function has grown to 85 MB in the
+THREADS=1 build. Verilation of one top-level build takes 129 processor
+seconds, where it took 55 before the error protection. Verilator 5.052
+refuses ``no_inline`` for tasks and functions, so the test tasks cannot be
+kept out of line from ``dv/cov/coverage.vlt``. The file shrinks only if the
+tests call fewer task instances, for example through a loop over a table of
+steps in place of a long series of calls.
+
+Verilator 5.052 crashes (signal 11, a few seconds into verilation) on a call
+of a function in a named generate block by a relative name such as
+``g_macros.read_word``. The same call by its path from the module
+(``g_copy[c].g_way[w].g_macros.read_word``) verilates, so the RAM fault
+module calls its tag macro functions that way.
 
 A profile of tgt_fair in the THREADS=4 model (``perf``, 150 s) finds the
 time spread over the generated code of the design, its checkers and the
@@ -2230,6 +2250,41 @@ In the previous run the lines and branches left were corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, and the LQ entry's second-part write.
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+The error unit and the two SECDED users were measured by the unit rows
+alone (``run_cov.py --filter`` on the error and unit rows, ``--builds`` on
+the THREADS=1 and unit builds, 3 jobs). The top-level error rows had not run
+when these figures were taken, because the THREADS=1 model was still
+compiling.
+
+=========================== ============== ============== ==========================
+file                        lines          branches       rows
+=========================== ============== ============== ==========================
+``lvl_ras.v``               32 of 32       8 of 8         unit_ras_1, unit_ras_rinit
+``lvl_ras_event.v``         120 of 120     22 of 22       unit_ras_1, unit_ras_rinit
+``lvl_ras_history.v``       101 of 101     28 of 28       unit_ras_1, unit_ras_rinit
+``lvl_ras_queue.v``         168 of 170     84 of 86       unit_ras_1, unit_ras_rinit
+``lvl_secded.v``            none           none           unit_sq_ecc
+``lvl_sq_merge.v``          none           none           unit_sq_ecc
+=========================== ============== ============== ==========================
+
+The two branches left in ``lvl_ras_queue.v`` are a recovery report that is
+not taken in its first cycle (M_REPORT held) and a clean recovery that waits
+in M_EVICT for ``s_clean_done``. The unit testbench takes the report and
+answers the eviction in the first cycle.
+``lvl_secded.v`` and ``lvl_sq_merge.v`` hold only continuous assignments,
+which carry no line or branch point in Verilator. Their cases are counted by
+the drain's cover points in ``lvl_sq_cov.sv``, and the codec has formal
+tasks of its own.
+
+Every cover point of ``lvl_ras_cov.sv`` is hit by both unit_ras rows. Both
+rows fail in Verilator at ``a_keep_not_disabled`` of the error unit's
+checker, right after the random phase (cycle 20,392 of unit_ras_1), and
+pass in the simulator, whose random stream differs. The counts include the
+directed phase, which runs after that failure.
 
 An earlier run on a loaded machine was made in pieces at 2 to 3 jobs, and
 its step times are kept below. The processor time is the measure that
@@ -2292,6 +2347,22 @@ page crossing               a load and a store issued across a 4 KiB boundary   
 DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
 SQ partition layouts        one, two and four partitions                             allocation unit
 MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
+data errors by reader       a corrected and an uncorrectable half for each load      error unit inputs
+                            pipe, the drain (store group or SC), the AMO, the
+                            victim read and the probe read, and a poisoned drain
+                            half
+maintenance outcomes        none, scrub, clean recovery, dirty recovery (poison)     maintenance queue
+tag repair                  repair from the majority and from each good copy, a      repair queue
+                            lost tag of a clean and of a dirty line, nothing to
+                            repair, a repair not granted or dropped
+queue drops                 maintenance and repair requests dropped because the      error unit queues
+                            queue is full or holds the same entry, an urgent group
+retirement                  a way retired from the queue and from the drain, the     error history
+                            retirement limit, a way disabled, each eviction owner
+injection                   RAS_INJECT armed for one and two data bits, for tag      register block
+                            copy 0, 1 and 2 and all copies, taken and disarmed
+error reporting             both interrupts, a saturated and a cleared counter,      register block and
+                            an event overflow, FATAL and WAY_RETIRED events          error unit
 =========================== ======================================================== ===========================
 
 Not yet verified
