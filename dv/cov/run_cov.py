@@ -24,6 +24,8 @@ COVER_FILES = {
     "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
     "tb_ram_sp": [],
     "tb_ras": ["dv/cov/lvl_ras_cov.sv"],
+    "tb_sq_ecc": ["dv/cov/lvl_sq_cov.sv"],
+    "tb_dcache": [],
 }
 
 # One compile of the top-level testbench takes minutes, so only the builds
@@ -38,6 +40,8 @@ COVER_PARAMS = {
     "tb_miss": [()],
     "tb_ram_sp": [()],
     "tb_ras": [()],
+    "tb_sq_ecc": [()],
+    "tb_dcache": [()],
 }
 
 VERILATOR_OPTIONS = [
@@ -137,8 +141,11 @@ def run_one(test, binary, build, timeout):
     name = test["name"]
     log_path = os.path.join(build, "run", name + ".log")
     data_path = os.path.join(build, "run", name + ".dat")
+    # Verilator stops at the first failed assertion and then writes no coverage, so a
+    # known failure would count nothing. The run goes on past 100 errors, and the
+    # first error still fails the test.
     cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data_path}",
-           f"+seed={test['seed']}"]
+           "+verilator+error+limit+100", f"+seed={test['seed']}"]
     for word in test["extra"]:
         if word.startswith("--random-init"):
             cmd.append("+verilator+rand+reset+2")
@@ -315,8 +322,10 @@ def main():
         return 1
 
     started = time.time()
-    # builds in the order of the list, which starts with its longest tests
+    # top-level builds first, because they are the longest compiles, then the
+    # order of the list, which starts with its longest tests
     keys = list(dict.fromkeys(build_key(t) for t in tests))
+    keys.sort(key=lambda key: key[0] != "tb")
     make, binaries = start_builds(keys, build, args.jobs)
     waiting = {key: [t for t in tests if build_key(t) == key] for key in keys}
     results = run_tests.Results(known)
