@@ -20,6 +20,7 @@ rtl/lvl_dtlb_match.v
 rtl/lvl_dtlb_mq.v
 rtl/lvl_ld_decode.v
 rtl/lvl_ld_pipe.v
+rtl/lvl_ld_pipe_access.v
 rtl/lvl_ld_pipe_ls3.v
 rtl/lvl_ld_pipe_ls3_status.v
 rtl/lvl_lq.v

@@ -17,8 +17,8 @@ import tempfile
 # unit: (files, share of the 30 rows)
 UNITS = {
     "alloc": (["rtl/lvl_alloc.v", "rtl/lvl_share_ctrl.v"], 2),
-    "pipes": (["rtl/lvl_ld_pipe.v", "rtl/lvl_ld_pipe_ls3.v", "rtl/lvl_ld_pipe_ls3_status.v", "rtl/lvl_st_pipe.v",
-               "rtl/lvl_misalign.v"], 4),
+    "pipes": (["rtl/lvl_ld_pipe.v", "rtl/lvl_ld_pipe_access.v", "rtl/lvl_ld_pipe_ls3.v",
+               "rtl/lvl_ld_pipe_ls3_status.v", "rtl/lvl_st_pipe.v", "rtl/lvl_misalign.v"], 4),
     "core_if": (["rtl/lvl_core_if.v"], 1),
     "dtlb": (["rtl/lvl_dtlb.v", "rtl/lvl_dtlb_match.v", "rtl/lvl_dtlb_mq.v"], 3),
     "lq": (["rtl/lvl_lq.v", "rtl/lvl_lq_entry.v", "rtl/lvl_lq_age.v", "rtl/lvl_lq_pick.v",
