@@ -18,8 +18,9 @@ Units
 unit                             modules                                job
 ================================ ====================================== ===============================================
 allocation and partition control lvl_alloc, lvl_share_ctrl              LQ free list, per-thread caps and guarantees, SQ split, interval controller
-address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_ls3,     AGU, stage registers, resource replay, misaligned pairs
-                                 lvl_st_pipe, lvl_misalign
+address generation, pipes        lvl_ld_pipe (x2), lvl_ld_pipe_access,  AGU, stage registers, resource replay, misaligned pairs
+                                 lvl_ld_pipe_ls3, lvl_st_pipe,
+                                 lvl_misalign
 bank scheduling                  lvl_bank_arb                           bank-half schedule two cycles ahead
 DTLB                             lvl_dtlb, lvl_dtlb_match, lvl_dtlb_mq  48-entry CAM, payload macros, three lookup ports, miss queue, walker port
 load queue                       lvl_lq, lvl_lq_entry, lvl_lq_age,      entries, age matrix, replay picker, ordering checks, squash requests
