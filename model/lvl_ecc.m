@@ -35,7 +35,8 @@ const
   MAINT_OWN_WAY: 1;        -- a maintenance group waits only on its own way's parity
   REPAIR_ALL_COPIES: 1;    -- a repair reads all three copies
   LOAD_PARITY_REPLAY: 1;   -- a load replays on bad parity in any valid way of its copy
-  VICTIM_SKIPS_REPAIR: 1;
+  VICTIM_SKIPS_REPAIR: 1;  -- and a way being retired
+  RETIRE_WAITS_RESERVED: 1; -- a retirement waits while an MSHR reserves its way
 
 type
   Thread: 0..THREADS-1;
@@ -322,6 +323,18 @@ begin
          | (s.repair_write.valid & s.repair_write.way = w);
 end;
 
+-- from the repair write that queues it to the disable flop
+function retiring(w: Way): boolean;
+begin
+  return (exists i: MaintIndex do
+            s.maint[i].valid & s.maint[i].kind = MK_RETIRE & s.maint[i].way = w
+          end)
+         | (exists i: DrainStage do
+              s.dp[i].valid & s.dp[i].kind = GK_MAINT
+              & s.dp[i].maint.kind = MK_RETIRE & s.dp[i].maint.way = w
+            end);
+end;
+
 function free_mshr(): 0..MSHRS;
 begin
   for m: MshrId do
@@ -332,8 +345,8 @@ begin
   return MSHRS;
 end;
 
--- PLRU skips disabled, reserved, young and locked ways, ways under repair and
--- a dirty way while the writeback buffer is busy; an invalid way goes first
+-- PLRU skips disabled, reserved, young and locked ways, ways under repair or
+-- being retired and a dirty way while the writeback buffer is busy; an invalid way goes first
 function victim(locked_now: array [Line] of boolean): 0..WAYS;
 var
   found: 0..WAYS;
@@ -342,7 +355,7 @@ begin
   for w: Way do
     if found = WAYS & !s.way[w].disabled & !s.way[w].reserved
        & s.way[w].young = 0
-       & !(VICTIM_SKIPS_REPAIR = 1 & under_repair(w)) then
+       & !(VICTIM_SKIPS_REPAIR = 1 & (under_repair(w) | retiring(w))) then
       if s.way[w].st = L1_I then
         found := w;
       endif;
@@ -351,7 +364,7 @@ begin
   for w: Way do
     if found = WAYS & !s.way[w].disabled & !s.way[w].reserved
        & s.way[w].young = 0 & s.way[w].st != L1_I
-       & !(VICTIM_SKIPS_REPAIR = 1 & under_repair(w))
+       & !(VICTIM_SKIPS_REPAIR = 1 & (under_repair(w) | retiring(w)))
        & !s.lock[s.way[w].copy[2].tag] & !locked_now[s.way[w].copy[2].tag]
        & !mshr_holds(s.way[w].copy[2].tag)
        & (s.way[w].st != L1_M | s.wb.st = WB_NONE) then
@@ -1082,8 +1095,12 @@ begin
       else
         port_taken := true;
         l := e.kind = MK_RETIRE ? e.tag : s.way[w].copy[2].tag;
+        -- a retirement of a way that an upgrade keeps reserved waits for
+        -- the fill, or the fill would land in a disabled way
         if s.lock[l] | locked_now[l]
            | (s.way[w].st = L1_M & s.wb.st != WB_NONE
+              & (e.kind = MK_RETIRE | s.way[w].history))
+           | (RETIRE_WAITS_RESERVED = 1 & s.way[w].reserved
               & (e.kind = MK_RETIRE | s.way[w].history)) then
           queue_maint(n, e.kind, w, e.half, e.tag);
         else
