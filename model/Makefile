@@ -15,7 +15,12 @@ PIPE_PF_WIDE := LINES=3 WAYS=2 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PRO
 PIPE_PF_CREDIT := LINES=3 WAYS=3 MSHRS=3 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE=0 USE_PROBES=0 USE_PREFETCH=1 REQ_CREDITS=2 PROBE_CREDITS=1
 
 # error protection configurations, each a cut of the error model
-ECC_DATA := WAYS=1 TAG_FLIPS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 STUCK_BITS=0 LOAD_COPIES=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
+ECC_CUT := THREADS=1 MSHRS=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
+ECC_STORE := $(ECC_CUT) WAYS=1 HALVES=1 TAG_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 LOAD_COPIES=1
+ECC_STORE_HALVES := $(ECC_CUT) WAYS=1 TAG_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 LOAD_COPIES=1 USE_PROBES=0
+ECC_TAG := $(ECC_CUT) HALVES=1 DATA_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0
+ECC_STUCK_TAG := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=0 USE_STUCK_DATA=0
+ECC_STUCK_DATA := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=1 USE_STUCK_TAG=0 LOAD_COPIES=1
 ECC_DATA_WIDE := TAG_FLIPS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 STUCK_BITS=0 LOAD_COPIES=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
 
 PROTO_CHECKS := proto proto_wb_until_putm proto_miss_on_writeback \
@@ -32,7 +37,8 @@ PIPE_CHECKS := pipe_miss pipe_wide pipe_lock pipe_lrsc pipe_fair \
   pipe_miss_pipe_probe_unlocked pipe_pf_credit_unsent pipe_pf_on_present_line \
   pipe_pf_takes_waiting_mshr
 
-ECC_CHECKS := ecc_data ecc_drain_merges_poison ecc_recovery_by_state
+ECC_CHECKS := ecc_store ecc_store_halves ecc_tag ecc_stuck_tag ecc_stuck_data \
+  ecc_drain_merges_poison ecc_recovery_by_state ecc_retire_reserved_way
 
 .PHONY: all message pipeline errors $(PROTO_CHECKS) $(PIPE_CHECKS) $(ECC_CHECKS)
 
@@ -150,11 +156,26 @@ pipe_pf_takes_waiting_mshr:
 	$(RUN) $@ lvl_pipe 'a prefetch takes the MSHR of a waiting op' $(PIPE_PF_WIDE) PF_DROP_WAITING=0
 
 # ERROR PROTECTION
-ecc_data:
-	$(RUN) $@ lvl_ecc pass $(ECC_DATA)
+ecc_store:
+	$(RUN) $@ lvl_ecc pass $(ECC_STORE)
+
+ecc_store_halves:
+	$(RUN) $@ lvl_ecc pass $(ECC_STORE_HALVES)
+
+ecc_tag:
+	$(RUN) $@ lvl_ecc pass $(ECC_TAG)
+
+ecc_stuck_tag:
+	$(RUN) $@ lvl_ecc pass $(ECC_STUCK_TAG)
+
+ecc_stuck_data:
+	$(RUN) $@ lvl_ecc pass $(ECC_STUCK_DATA)
 
 ecc_drain_merges_poison:
 	$(RUN) $@ lvl_ecc 'a store is merged into poison while the L2 holds the half' $(ECC_DATA_WIDE) DRAIN_RECOVERS_CLEAN=0
 
 ecc_recovery_by_state:
 	$(RUN) $@ lvl_ecc 'a half with good data is poisoned' $(ECC_DATA_WIDE) RECOVERY_READS_HALF=0
+
+ecc_retire_reserved_way:
+	$(RUN) $@ lvl_ecc 'invariant "retired way holds nothing" failed' $(ECC_TAG) RETIRE_WAITS_RESERVED=0
