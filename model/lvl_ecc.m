@@ -335,6 +335,21 @@ begin
             end);
 end;
 
+function retirement_busy(): boolean;
+begin
+  return exists x: Way do retiring(x) end;
+end;
+
+-- a retirement of a dirty line past D1 holds the writeback entry for its
+-- write stage
+function wb_claimed(): boolean;
+begin
+  return exists i: DrainStage do
+           i > 1 & s.dp[i].valid & s.dp[i].kind = GK_MAINT & s.dp[i].st = L1_M
+           & (s.dp[i].maint.kind = MK_RETIRE | s.way[s.dp[i].way].history)
+         end;
+end;
+
 function free_mshr(): 0..MSHRS;
 begin
   for m: MshrId do
@@ -367,7 +382,7 @@ begin
        & !(VICTIM_SKIPS_REPAIR = 1 & (under_repair(w) | retiring(w)))
        & !s.lock[s.way[w].copy[2].tag] & !locked_now[s.way[w].copy[2].tag]
        & !mshr_holds(s.way[w].copy[2].tag)
-       & (s.way[w].st != L1_M | s.wb.st = WB_NONE) then
+       & (s.way[w].st != L1_M | (s.wb.st = WB_NONE & !wb_claimed())) then
       found := w;
     endif;
   endfor;
@@ -798,7 +813,8 @@ begin
     w := s.repair_write.way;
     if valid_way(w) then
       write_tag(n.way[w], s.repair_write.tag);
-      if s.way[w].history then
+      -- one retirement at a time; the next error on the pair retires it
+      if s.way[w].history & !retirement_busy() then
         queue_maint(n, MK_RETIRE, w, 0, s.repair_write.tag);
       endif;
       n.way[w].history := true;
@@ -972,7 +988,7 @@ begin
         act := true;
       endif;
       if act then
-        if e.kind = MK_RETIRE | s.way[w].history then
+        if e.kind = MK_RETIRE | (s.way[w].history & !retirement_busy()) then
           if s.way[w].st = L1_M then
             assert s.wb.st = WB_NONE "writeback buffer overrun";
             if l != s.way[w].line then
@@ -1098,7 +1114,7 @@ begin
         -- a retirement of a way that an upgrade keeps reserved waits for
         -- the fill, or the fill would land in a disabled way
         if s.lock[l] | locked_now[l]
-           | (s.way[w].st = L1_M & s.wb.st != WB_NONE
+           | (s.way[w].st = L1_M & (s.wb.st != WB_NONE | wb_claimed())
               & (e.kind = MK_RETIRE | s.way[w].history))
            | (RETIRE_WAITS_RESERVED = 1 & s.way[w].reserved
               & (e.kind = MK_RETIRE | s.way[w].history)) then
