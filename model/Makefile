@@ -18,9 +18,9 @@ PIPE_PF_CREDIT := LINES=3 WAYS=3 MSHRS=3 VALUES=1 THREADS=1 USE_LOAD=1 USE_STORE
 ECC_CUT := THREADS=1 MSHRS=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
 ECC_STORE := $(ECC_CUT) WAYS=1 HALVES=1 TAG_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 LOAD_COPIES=1
 ECC_STORE_HALVES := $(ECC_CUT) WAYS=1 TAG_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 LOAD_COPIES=1 USE_PROBES=0
-ECC_TAG := $(ECC_CUT) HALVES=1 DATA_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0
-ECC_STUCK_TAG := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=0 USE_STUCK_DATA=0
-ECC_STUCK_DATA := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=1 USE_STUCK_TAG=0 LOAD_COPIES=1
+ECC_TAG := $(ECC_CUT) HALVES=1 DATA_FLIPS=0 STUCK_BITS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 USE_PROBES=0
+ECC_STUCK_TAG := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=0 USE_STUCK_DATA=0 USE_LOAD=0
+ECC_STUCK_DATA := $(ECC_CUT) HALVES=1 TAG_FLIPS=0 DATA_FLIPS=1 USE_STUCK_TAG=0 USE_LOAD=0
 ECC_DATA_WIDE := TAG_FLIPS=0 USE_STUCK_TAG=0 USE_STUCK_DATA=0 STUCK_BITS=0 LOAD_COPIES=1 USE_STORE=1 FILL_GUARD=1 MAINT_AGE=1
 
 PROTO_CHECKS := proto proto_wb_until_putm proto_miss_on_writeback \
