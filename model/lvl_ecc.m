@@ -37,6 +37,7 @@ const
   LOAD_PARITY_REPLAY: 1;   -- a load replays on bad parity in any valid way of its copy
   VICTIM_SKIPS_REPAIR: 1;  -- and a way being retired
   RETIRE_WAITS_RESERVED: 1; -- a retirement waits while an MSHR reserves its way
+  REPAIR_SKIPS_RETIRING: 1; -- no repair is queued for a way being retired
 
 type
   Thread: 0..THREADS-1;
@@ -561,6 +562,11 @@ var
   slot: 0..REPAIR_ENTRIES;
 begin
   slot := REPAIR_ENTRIES;
+  -- a repair of a way being retired would take the third copy's port from
+  -- the retirement, and a stuck bit would repeat it for ever
+  if REPAIR_SKIPS_RETIRING = 1 & retiring(w) then
+    return;
+  endif;
   if (exists i: RepairIndex do n.repair[i] & n.repair_way[i] = w end)
      | (n.repair_write.valid & n.repair_write.way = w) then
     return;
