@@ -1,5 +1,7 @@
 BUILD ?= ../build/model
 RUN := ./run.sh $(abspath $(BUILD))
+# the error model stops at a fatal error, which would read as a stutter
+RUN_ECC := MODEL_DEADLOCK=stuck $(RUN)
 
 # pipeline configurations, each small enough for five minutes on two cores
 PIPE_MISS := USE_LOAD=1 USE_STORE=2 REQ_CREDITS=1 PROBE_CREDITS=1
@@ -157,25 +159,25 @@ pipe_pf_takes_waiting_mshr:
 
 # ERROR PROTECTION
 ecc_store:
-	$(RUN) $@ lvl_ecc pass $(ECC_STORE)
+	$(RUN_ECC) $@ lvl_ecc pass $(ECC_STORE)
 
 ecc_store_halves:
-	$(RUN) $@ lvl_ecc pass $(ECC_STORE_HALVES)
+	$(RUN_ECC) $@ lvl_ecc pass $(ECC_STORE_HALVES)
 
 ecc_tag:
-	$(RUN) $@ lvl_ecc pass $(ECC_TAG)
+	$(RUN_ECC) $@ lvl_ecc pass $(ECC_TAG)
 
 ecc_stuck_tag:
-	$(RUN) $@ lvl_ecc pass $(ECC_STUCK_TAG)
+	$(RUN_ECC) $@ lvl_ecc pass $(ECC_STUCK_TAG)
 
 ecc_stuck_data:
-	$(RUN) $@ lvl_ecc pass $(ECC_STUCK_DATA)
+	$(RUN_ECC) $@ lvl_ecc pass $(ECC_STUCK_DATA)
 
 ecc_drain_merges_poison:
-	$(RUN) $@ lvl_ecc 'a store is merged into poison while the L2 holds the half' $(ECC_DATA_WIDE) DRAIN_RECOVERS_CLEAN=0
+	$(RUN_ECC) $@ lvl_ecc 'a store is merged into poison while the L2 holds the half' $(ECC_DATA_WIDE) DRAIN_RECOVERS_CLEAN=0
 
 ecc_recovery_by_state:
-	$(RUN) $@ lvl_ecc 'a half with good data is poisoned' $(ECC_DATA_WIDE) RECOVERY_READS_HALF=0
+	$(RUN_ECC) $@ lvl_ecc 'a half with good data is poisoned' $(ECC_DATA_WIDE) RECOVERY_READS_HALF=0
 
 ecc_retire_reserved_way:
-	$(RUN) $@ lvl_ecc 'invariant "retired way holds nothing" failed' $(ECC_TAG) RETIRE_WAITS_RESERVED=0
+	$(RUN_ECC) $@ lvl_ecc 'invariant "retired way holds nothing" failed' $(ECC_TAG) RETIRE_WAITS_RESERVED=0

@@ -1312,6 +1312,14 @@ begin
 end;
 
 -- RULES
+-- A fatal error stops the set until software resets the block. The model
+-- runs with deadlock detection for stuck states only, so this rule keeps
+-- the stop from counting as a deadlock.
+rule "stopped by a fatal error"
+  s.fatal
+==>
+end;
+
 rule "idle"
   !s.fatal
 ==>

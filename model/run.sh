@@ -25,7 +25,9 @@ command -v rumur > /dev/null || {
   echo "FAIL $name: rumur is not installed (Debian package rumur)"
   exit 1
 }
-rumur --quiet --threads 2 --pack-state off --output "$build/$name.c" "$src" || {
+deadlock=${MODEL_DEADLOCK:-stuttering}
+rumur --quiet --threads 2 --pack-state off --deadlock-detection "$deadlock" \
+  --output "$build/$name.c" "$src" || {
   echo "FAIL $name: rumur rejected the model"
   exit 1
 }
