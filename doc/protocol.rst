@@ -409,15 +409,26 @@ Error protection
 
 The error protection of the L1D (architecture, section "Error protection of
 the L1D") adds no message, no line state and no credit, so the message model
-is unchanged. A line dropped by a clean recovery or by a lost tag leaves as
-the silent clean eviction that the protocol already has, and the L2 serves
-its own copy on the next miss. A retired way leaves as an ordinary eviction,
-with a PUTM through the writeback buffer when the line is dirty and silently
-when it is clean. Poison is a flag on the data beats of PUTM and
-PROBE_ACK_DATA, and the L2 returns it as the error flag of a GRANT, which
-is the GRANT error row of the table above. No state meets a message that it
-did not meet before, and the directory stays imprecise in the same direction
-only.
+needs no change. Every way in which the error path moves a line or marks a
+beat is one the model already has:
+
+- A line dropped by a clean recovery or by a lost tag leaves as the silent
+  clean eviction. The L2's copy of a clean line is current, so the next miss
+  is served from it, and the directory is left recording a copy that the L1D
+  no longer holds, as after any silent eviction.
+- A retired way leaves as an ordinary eviction, with a PUTM through the
+  writeback buffer when the line is dirty and silently when it is clean.
+  Retirement only takes the way out of victim choice, which the message
+  model does not see.
+- Poison is a flag on the data beats of PUTM and PROBE_ACK_DATA, and the L2
+  returns it as the error flag of a GRANT, which is the GRANT error row of
+  the table above. The flag changes the data of a message, never which
+  message is sent or the state in which it arrives.
+
+No state therefore meets a message that it did not meet before, and the
+directory stays imprecise in the same direction only. What is new is how
+the pipelines order the error path against the traffic, which the error
+model checks.
 
 The error path is a pipeline question: the maintenance groups run through
 the drain pipe under the line lock, the repair shares the tag ports and the
@@ -439,6 +450,16 @@ the list above.
     off the half, so that value is still the last write even when a further
     flip has made the array word uncorrectable after D2, and the write
     restores it.
+32. A retirement waits while an MSHR keeps its way reserved. A store to a
+    line in S upgrades in the way that holds the line, without victim
+    choice, so the rule that victim choice skips a way being retired does
+    not cover it. Without the wait the retirement disables the reserved way
+    and the GRANT of the upgrade is installed in it.
+33. No tag repair is queued for a way that is being retired. With a stuck
+    bit in the third copy, a probe that waits on the bad parity queues a
+    repair again after every repair write, and the repair reads take the
+    third copy's port in the cycles in which the retirement reaches D1, so
+    the retirement never runs and the probe never finishes.
 
 We decided these points:
 
@@ -452,6 +473,14 @@ We decided these points:
   keeps the error visible.
 - The history of four {set, way} pairs is modelled as one bit per way,
   which is exact for a set of two ways.
+- A retirement is queued only while no other retirement is in progress,
+  as the specification has it (section "Way retirement"). The first model
+  queued a second one, and two dirty retirements in a row then met in the
+  one writeback entry.
+- A dirty retirement holds the writeback entry from D1 to its write stage,
+  so a drain's victim eviction cannot take it in between. The RTL evicts a
+  retired line through the miss unit's victim path, which waits for a free
+  entry, and the hold stands for that wait.
 
 Models
 ------
@@ -544,16 +573,63 @@ checks:
 - every probe, drain, load and writeback can still complete, with a stuck
   bit present, or the set has reached the fatal error.
 
-The ecc_data run has not yet reached a verdict within the CPU limit (it
-had explored 4.8 million states, with no error, when a limit of 400 s of
-CPU time stopped it),
-so the model must be cut further before its passing runs count. The two
-counterexamples below were found by runs of the first draft, with the
-rules of this note that came later still switched off. make model repeats
-them with those rules in place, which has not yet been run.
+The whole error model does not finish within the CPU limit (4.8 million
+states without a verdict at 400 s), so make model runs five cuts of it, one
+for each group of properties, and the counterexamples of rules 29, 30 and
+32 with the other rules in place. Every cut has one storing thread with one
+MSHR, because the load stands for the second thread of the EC-2 case. The
+64-cycle aging of a maintenance group is scaled to one cycle and the fill
+guard to one cycle, which keeps both orders of a maintenance group and a
+drain, and of a fill and the next victim choice, reachable. Lines and ways
+are not symmetric in the model (a tag flip turns one line into the other,
+and victim choice takes the lowest free way), so no symmetry reduction is
+used.
 
-Liveness is rumur's (completion stays reachable), as for the other models.
-The 64-cycle aging of a maintenance group is scaled to MAINT_AGE cycles.
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - faults and inputs
+     - properties it decides
+     - what the cut gives up
+   * - ecc_store
+     - one way, one half a line
+     - two data flips, stores, loads of one copy, probes
+     - no store lost (EC-2), poison never dropped, clean copy current,
+       progress
+     - victim choice between ways, and a store that turns a line dirty
+       over its other, unread half
+   * - ecc_store_halves
+     - one way, two halves
+     - two data flips, stores, loads of one copy
+     - the same, with the other half
+     - probes
+   * - ecc_tag
+     - two ways, one half
+     - two tag or parity flips, stores, loads of both copies
+     - line held once, writeback address, repair tag and sources (EC-1,
+       EC-5), retirement of a dirty line, progress
+     - data faults and probes (ecc_stuck_tag has probes that meet bad
+       parity)
+   * - ecc_stuck_tag
+     - two ways, one half
+     - one stuck tag or parity bit in any copy, stores, probes
+     - every probe, drain, miss and writeback finishes with a stuck bit
+       (EC-4), retirement and its limit
+     - transient faults, and loads, whose replay on bad parity in their
+       own copy is in ecc_tag
+   * - ecc_stuck_data
+     - two ways, one half
+     - one stuck data bit and one data flip, stores, probes
+     - EC-4 for a stuck double fault met by a drain merge, retirement
+       after a clean recovery
+     - tag faults, the second half, and loads, so a recovery is started
+       only by a partial store's merge read
+
+A run that the CPU limit stops fails make model. No run stands for the
+whole model, so an error that needs data and tag faults together, or a
+probe, two halves and two data flips together, is not covered.
 
 Liveness is checked in rumur's sense, which is that completion stays
 reachable from every state. That does not prove that it happens under every
@@ -602,15 +678,10 @@ What the models leave out
   in place did not finish in five minutes. The runs with rule 26 in place
   therefore have at most two ways, where it is not exercised.
 
-- The error model has one set, two lines, two ways and two halves a line.
-  The limit of seven retired ways of eight is scaled to one of two, so the
-  second retirement in the set is the fatal one. The configuration that
-  make model runs, ecc_data, is a cut with data faults only, one way (so
-  its first retirement is fatal), one storing thread and the load reading
-  one load tag copy. The counterexample runs have two ways. No
-  configuration with tag faults or stuck bits has been run yet, so EC-4
-  (progress with a stuck bit), EC-5 (the repair's sources) and the
-  retirement limit are written into the model but not yet checked.
+- The error model has one set, two lines, at most two ways and two halves a
+  line. The limit of seven retired ways of eight is scaled to one of two, so
+  the second retirement in the set is the fatal one, and in the one-way cuts
+  the first is.
 - The error model has no load queue, no load misses, no MSHR waits or miss
   pipe (each thread has an MSHR, and a drain whose set has no victim starts
   again at D0), no LR, SC or AMO, one probe at a time handled in one stage,
@@ -756,7 +827,7 @@ that set first so that the named line is the PLRU victim.
   miss at most one may be sent, and a later demand miss must still find a
   credit.
 
-``lvl_dir_ecc_drain_clean_merge`` (rule 29, run ecc_drain_merges_poison)
+``dir_ecc_drain_merge`` (rule 29, run ecc_drain_merges_poison)
   Thread 0's byte store to A misses, and GETM A brings A in E. The testbench
   flips two bits of the half that the store merges into before the drain's
   D2. The test checks that nothing is written into the half, that a
@@ -765,7 +836,7 @@ that set first so that the named line is the PLRU victim.
   fault. In the first draft the drain wrote the merged value poisoned into
   the E line, and the store was lost although the L2 held the half.
 
-``lvl_dir_ecc_store_before_recovery`` (rule 30, run ecc_recovery_by_state)
+Store before recovery (rule 30, run ecc_recovery_by_state)
   Thread 0's word store to half 1 of A misses, and A comes in E. The
   testbench flips two bits of half 1, and a load of half 1 queues its
   recovery and waits. The drain then writes the whole half, so A is M and
@@ -773,14 +844,34 @@ that set first so that the named line is the PLRU victim.
   recovery one to four cycles behind the write stage). The test checks that
   the recovery writes nothing, that no poison is reported, and that the
   load and a PUTM of A carry the stored word. In the first draft the
-  recovery poisoned the half because A was M.
+  recovery poisoned the half because A was M. dir_ecc_ec2 is close but
+  stores to another half than the one with the error, so this case still
+  needs a row of its own.
 
-``lvl_dir_ecc_scrub_then_flip``
+Scrub then flip (rule 31)
   A is M with a single-bit error in half 1, and a load queues its scrub.
   The testbench flips a second bit of half 1 in the cycle after the scrub's
   D2. The test checks that the scrub writes the corrected value, that no
   uncorrectable error or poison is reported, and that the next load
-  returns the value with no error.
+  returns the value with no error. No switch turns this rule off, and the
+  test list has no row for it yet.
+
+Retirement of a reserved way (rule 32, run ecc_retire_reserved_way)
+  Thread 0 loads A so that A is S in way 1, and two tag flips in way 1
+  (one per repair) make the second repair queue its retirement. Thread 1's
+  store to A reaches D1 while the retirement waits in the maintenance
+  queue, so GETM A is sent with way 1 reserved. The test checks that way 1
+  is retired only after the GRANT of A is installed, that A then leaves by
+  PUTM with the store's data, and that the next miss of the set never
+  takes way 1. The test list has no row for it yet.
+
+Probe behind a stuck tag bit (rule 33, run ecc_stuck_tag of the first draft)
+  A is M in a way whose third-copy tag has a stuck bit, so every repair
+  write leaves bad parity. Another core reads A while thread 0's store to A
+  waits in D1. The test checks that the way is retired after its second
+  repair, that A leaves by PUTM with the store's data, and that the probe
+  and the store finish. This is the first step of dir_ecc_ec4, which
+  meets the rule only if its probe arrives while the retirement is queued.
 
 Two more runs switch a drop rule off, pipe_pf_on_present_line (rule 27) and
 pipe_pf_takes_waiting_mshr (rule 28). The specification had both drops from

@@ -1366,10 +1366,23 @@ the properties of the SECDED proof, checking the codec's outputs against a
 second encoder of the same code. It also checks that a word flagged as a
 single error differs in exactly one bit from the codeword of its corrected
 data. The codec has no clock, so the checker samples on every change of the
-codec's inputs and skips words with unknown bits. No unit instantiates the
-codec yet, and ``rtl/lvl_top.f`` does not list it, so the checker is
-compiled into every top-level test with a bind that has no target, which
-the simulator reports as a warning.
+codec's inputs and skips words with unknown bits. The bind names the module,
+so it reaches every instance, and ``dv/chk/chk.f`` is in the file list of
+every top-level test. The release tree has 46 instances:
+
+======================================= ========= ======================================
+instances                               count     use
+======================================= ========= ======================================
+``lvl_ld_decode``, two per load pipe    4         load hit halves
+``lvl_miss_fill``                       8         fill beat encode
+``lvl_miss_wb``                         8         victim and probe data decode
+``lvl_sq_group`` store code             8         store data encode
+``lvl_sq_group`` AMO code               2         AMO result encode
+``lvl_sq_merge``, four per group        16        merge read decode and kept-byte code
+======================================= ========= ======================================
+
+The store queue and miss unit testbenches compile the codec without the
+checker.
 
 Protocol models
 ---------------
@@ -1530,18 +1543,75 @@ slightly different number of states each time, because two threads search.
      - a prefetch takes the MSHR of a waiting op
      - 28,247
    * - ecc_drain_merges_poison
-     - 29 (error model, two ways, data faults, first draft)
+     - 29 (error model, two ways, two halves, data faults)
      - a store is merged into poison while the L2 holds the half
-     - 71,752
+     - 124,421
    * - ecc_recovery_by_state
-     - 30 (error model, two ways, data faults, first draft)
+     - 30 (error model, two ways, two halves, data faults, first draft)
      - a half with good data is poisoned
      - 1,329,293
+   * - ecc_retire_reserved_way
+     - 32 (ecc_tag, first draft)
+     - retired way holds nothing
+     - 278,870
 
-The error model's passing run, ecc_data, was stopped by a limit of 400 s of
-CPU time after 4.8 million states, with no error and no verdict, so it fails ``make model``
-until the model is cut further. The two error-model figures above come from
-the first-draft runs that found them, not from a ``make model`` run.
+The error model runs are cuts of the model (protocol note, section Models),
+each with one storing thread, one MSHR, one request credit and a
+maintenance age and fill guard of one cycle. They run with rumur's deadlock
+detection for stuck states only, because a fatal error stops the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size and faults
+     - Result
+     - States
+     - CPU time
+   * - ecc_store
+     - 1 way, 1 half, 2 data flips, stores, loads, probes
+     - no error
+     - 2,340,740
+     - 284 s
+   * - ecc_store_halves
+     - 1 way, 2 halves, 2 data flips, stores, loads, no probes
+     - not run yet
+     -
+     -
+   * - ecc_tag
+     - 2 ways, 1 half, 2 tag flips, stores, loads of both copies, no probes
+     - RESULT_TAG
+     -
+     -
+   * - ecc_stuck_tag
+     - 2 ways, 1 half, 1 stuck tag bit, stores, probes, no loads
+     - RESULT_STUCK_TAG
+     -
+     -
+   * - ecc_stuck_data
+     - 2 ways, 1 half, 1 stuck data bit and 1 data flip, stores, probes, no loads
+     - no error
+     - 495,796
+     - 45 s
+
+The ecc_store figure was taken before rules 32 and 33 and the fatal stop
+were added, and the ecc_stuck_data figure before rule 33 and the fatal
+stop. Neither cut can reach a second retirement or a tag repair, so the
+changes do not reach their states. About half of the CPU time of ecc_store
+goes to the liveness pass after the search. Generating and compiling each
+error model verifier takes about four minutes of CPU time for rumur and
+over one for the compiler, more than most searches, because rumur copies
+the state type for every reference to it.
+
+The first drafts of ecc_tag and ecc_stuck_tag found the counterexamples of
+rules 32 and 33 and two faults of the model itself (two retirements at once
+in the one writeback entry, and the fatal stop read as a deadlock). ecc_tag
+with probes had explored 5.6 million states with no error when it was
+stopped, and ecc_stuck_tag and ecc_stuck_data with loads had explored 7.3
+and 12.1 million, with no safety error, at 216 s and 449 s of CPU time.
+The ecc_drain_merges_poison figure is from a ``make model`` run with every
+other rule in place. The ecc_recovery_by_state and ecc_retire_reserved_way
+figures come from the first-draft runs that found them.
 
 Formal proofs
 -------------
@@ -1624,8 +1694,7 @@ of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
 on the shared machine at a load average of about 20.
 The two SECDED rows come from a run of the two codec tasks alone
 (``run_formal.py --filter secded``), side by side on the shared machine at
-a load average of about 17. The codec is not yet part of the release tree's
-units.
+a load average of about 17.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
