@@ -1580,12 +1580,12 @@ detection for stuck states only, because a fatal error stops the set.
      -
    * - ecc_tag
      - 2 ways, 1 half, 2 tag flips, stores, loads of both copies, no probes
-     - RESULT_TAG
+     - not decided yet on the current model
      -
      -
    * - ecc_stuck_tag
      - 2 ways, 1 half, 1 stuck tag bit, stores, probes, no loads
-     - RESULT_STUCK_TAG
+     - not decided yet on the current model
      -
      -
    * - ecc_stuck_data
