@@ -1580,9 +1580,9 @@ detection for stuck states only, because a fatal error stops the set.
      -
    * - ecc_tag
      - 2 ways, 1 half, 2 tag flips, stores, loads of both copies, no probes
-     - not decided yet on the current model
-     -
-     -
+     - no error
+     - 778,889
+     - 74 s
    * - ecc_stuck_tag
      - 2 ways, 1 half, 1 stuck tag bit, stores, probes, no loads
      - not decided yet on the current model
