@@ -35,7 +35,9 @@ const
   MAINT_OWN_WAY: 1;        -- a maintenance group waits only on its own way's parity
   REPAIR_ALL_COPIES: 1;    -- a repair reads all three copies
   LOAD_PARITY_REPLAY: 1;   -- a load replays on bad parity in any valid way of its copy
-  VICTIM_SKIPS_REPAIR: 1;
+  VICTIM_SKIPS_REPAIR: 1;  -- and a way being retired
+  RETIRE_WAITS_RESERVED: 1; -- a retirement waits while an MSHR reserves its way
+  REPAIR_SKIPS_RETIRING: 1; -- no repair is queued for a way being retired
 
 type
   Thread: 0..THREADS-1;
@@ -322,6 +324,33 @@ begin
          | (s.repair_write.valid & s.repair_write.way = w);
 end;
 
+-- from the repair write that queues it to the disable flop
+function retiring(w: Way): boolean;
+begin
+  return (exists i: MaintIndex do
+            s.maint[i].valid & s.maint[i].kind = MK_RETIRE & s.maint[i].way = w
+          end)
+         | (exists i: DrainStage do
+              s.dp[i].valid & s.dp[i].kind = GK_MAINT
+              & s.dp[i].maint.kind = MK_RETIRE & s.dp[i].maint.way = w
+            end);
+end;
+
+function retirement_busy(): boolean;
+begin
+  return exists x: Way do retiring(x) end;
+end;
+
+-- a retirement of a dirty line past D1 holds the writeback entry for its
+-- write stage
+function wb_claimed(): boolean;
+begin
+  return exists i: DrainStage do
+           i > 1 & s.dp[i].valid & s.dp[i].kind = GK_MAINT & s.dp[i].st = L1_M
+           & (s.dp[i].maint.kind = MK_RETIRE | s.way[s.dp[i].way].history)
+         end;
+end;
+
 function free_mshr(): 0..MSHRS;
 begin
   for m: MshrId do
@@ -332,8 +361,8 @@ begin
   return MSHRS;
 end;
 
--- PLRU skips disabled, reserved, young and locked ways, ways under repair and
--- a dirty way while the writeback buffer is busy; an invalid way goes first
+-- PLRU skips disabled, reserved, young and locked ways, ways under repair or
+-- being retired and a dirty way while the writeback buffer is busy; an invalid way goes first
 function victim(locked_now: array [Line] of boolean): 0..WAYS;
 var
   found: 0..WAYS;
@@ -342,7 +371,7 @@ begin
   for w: Way do
     if found = WAYS & !s.way[w].disabled & !s.way[w].reserved
        & s.way[w].young = 0
-       & !(VICTIM_SKIPS_REPAIR = 1 & under_repair(w)) then
+       & !(VICTIM_SKIPS_REPAIR = 1 & (under_repair(w) | retiring(w))) then
       if s.way[w].st = L1_I then
         found := w;
       endif;
@@ -351,10 +380,10 @@ begin
   for w: Way do
     if found = WAYS & !s.way[w].disabled & !s.way[w].reserved
        & s.way[w].young = 0 & s.way[w].st != L1_I
-       & !(VICTIM_SKIPS_REPAIR = 1 & under_repair(w))
+       & !(VICTIM_SKIPS_REPAIR = 1 & (under_repair(w) | retiring(w)))
        & !s.lock[s.way[w].copy[2].tag] & !locked_now[s.way[w].copy[2].tag]
        & !mshr_holds(s.way[w].copy[2].tag)
-       & (s.way[w].st != L1_M | s.wb.st = WB_NONE) then
+       & (s.way[w].st != L1_M | (s.wb.st = WB_NONE & !wb_claimed())) then
       found := w;
     endif;
   endfor;
@@ -533,6 +562,11 @@ var
   slot: 0..REPAIR_ENTRIES;
 begin
   slot := REPAIR_ENTRIES;
+  -- a repair of a way being retired would take the third copy's port from
+  -- the retirement, and a stuck bit would repeat it for ever
+  if REPAIR_SKIPS_RETIRING = 1 & retiring(w) then
+    return;
+  endif;
   if (exists i: RepairIndex do n.repair[i] & n.repair_way[i] = w end)
      | (n.repair_write.valid & n.repair_write.way = w) then
     return;
@@ -785,7 +819,8 @@ begin
     w := s.repair_write.way;
     if valid_way(w) then
       write_tag(n.way[w], s.repair_write.tag);
-      if s.way[w].history then
+      -- one retirement at a time; the next error on the pair retires it
+      if s.way[w].history & !retirement_busy() then
         queue_maint(n, MK_RETIRE, w, 0, s.repair_write.tag);
       endif;
       n.way[w].history := true;
@@ -959,7 +994,7 @@ begin
         act := true;
       endif;
       if act then
-        if e.kind = MK_RETIRE | s.way[w].history then
+        if e.kind = MK_RETIRE | (s.way[w].history & !retirement_busy()) then
           if s.way[w].st = L1_M then
             assert s.wb.st = WB_NONE "writeback buffer overrun";
             if l != s.way[w].line then
@@ -1082,8 +1117,12 @@ begin
       else
         port_taken := true;
         l := e.kind = MK_RETIRE ? e.tag : s.way[w].copy[2].tag;
+        -- a retirement of a way that an upgrade keeps reserved waits for
+        -- the fill, or the fill would land in a disabled way
         if s.lock[l] | locked_now[l]
-           | (s.way[w].st = L1_M & s.wb.st != WB_NONE
+           | (s.way[w].st = L1_M & (s.wb.st != WB_NONE | wb_claimed())
+              & (e.kind = MK_RETIRE | s.way[w].history))
+           | (RETIRE_WAITS_RESERVED = 1 & s.way[w].reserved
               & (e.kind = MK_RETIRE | s.way[w].history)) then
           queue_maint(n, e.kind, w, e.half, e.tag);
         else
@@ -1273,6 +1312,14 @@ begin
 end;
 
 -- RULES
+-- A fatal error stops the set until software resets the block. The model
+-- runs with deadlock detection for stuck states only, so this rule keeps
+-- the stop from counting as a deadlock.
+rule "stopped by a fatal error"
+  s.fatal
+==>
+end;
+
 rule "idle"
   !s.fatal
 ==>
