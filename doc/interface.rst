@@ -1115,7 +1115,9 @@ its halves. A line in S or E is invalidated silently, and a line already in
 I needs nothing. The eviction waits while a drain, an SC or an AMO holds
 the lock of its line, as a probe does. The eviction of a clean recovery
 runs under its own group's lock and does not wait, and neither does the drop
-of a lost tag. The eviction is a snoop event and clears every LR
+of a lost tag. Every eviction of a retirement also waits while an MSHR or a
+fill holds the way, as the upgrade of a line in S does without choosing a
+victim, so a GRANT is never installed in a disabled way. The eviction is a snoop event and clears every LR
 reservation on the line, as every eviction does. The way's disable flop is
 then set. A disabled way stays invalid, is never chosen as a victim and is
 never checked for parity. One retirement is in progress at a time, from
