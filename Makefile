@@ -49,7 +49,7 @@ formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # units whose own tests pass; their rows of the mutation table run in CI
-MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,mdp,miss,pf,pipes,sq
+MUTANT_UNITS := alloc,amo,core_if,csr,dcache,dtlb,lq,mdp,miss,pf,pipes,ras,sq
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 

@@ -18,7 +18,7 @@ import tempfile
 UNITS = {
     "alloc": (["rtl/lvl_alloc.v", "rtl/lvl_share_ctrl.v"], 2),
     "pipes": (["rtl/lvl_ld_pipe.v", "rtl/lvl_ld_pipe_access.v", "rtl/lvl_ld_pipe_ls3.v",
-               "rtl/lvl_ld_pipe_ls3_status.v", "rtl/lvl_st_pipe.v", "rtl/lvl_misalign.v"], 4),
+               "rtl/lvl_ld_pipe_ls3_status.v", "rtl/lvl_ld_decode.v", "rtl/lvl_st_pipe.v", "rtl/lvl_misalign.v"], 4),
     "core_if": (["rtl/lvl_core_if.v"], 1),
     "dtlb": (["rtl/lvl_dtlb.v", "rtl/lvl_dtlb_match.v", "rtl/lvl_dtlb_mq.v"], 3),
     "lq": (["rtl/lvl_lq.v", "rtl/lvl_lq_entry.v", "rtl/lvl_lq_age.v", "rtl/lvl_lq_pick.v",
@@ -26,13 +26,15 @@ UNITS = {
     "sq": (["rtl/lvl_sq.v", "rtl/lvl_sq_ptr.v", "rtl/lvl_sq_report.v", "rtl/lvl_sq_fwd.v",
             "rtl/lvl_sq_pick.v", "rtl/lvl_sq_drain.v", "rtl/lvl_sq_group.v"], 4),
     "mdp": (["rtl/lvl_mdp.v"], 1),
-    "dcache": (["rtl/lvl_dcache.v", "rtl/lvl_dcache_state.v", "rtl/lvl_bank_arb.v"], 3),
+    "dcache": (["rtl/lvl_dcache.v", "rtl/lvl_dcache_state.v", "rtl/lvl_bank_arb.v", "rtl/lvl_dcache_data.v",
+                "rtl/lvl_dcache_tags.v", "rtl/lvl_secded.v"], 3),
     "miss": (["rtl/lvl_miss.v", "rtl/lvl_miss_mshr.v", "rtl/lvl_miss_cam.v", "rtl/lvl_miss_pipe.v",
               "rtl/lvl_miss_victim.v", "rtl/lvl_miss_fill.v", "rtl/lvl_miss_wb.v", "rtl/lvl_miss_probe.v",
               "rtl/lvl_miss_chan.v", "rtl/lvl_miss_event.v"], 5),
     "amo": (["rtl/lvl_amo.v", "rtl/lvl_amo_alu.v"], 2),
     "csr": (["rtl/lvl_csr.v"], 1),
     "pf": (["rtl/lvl_pf.v", "rtl/lvl_pf_queue.v"], 2),
+    "ras": (["rtl/lvl_ras.v", "rtl/lvl_ras_queue.v", "rtl/lvl_ras_history.v", "rtl/lvl_ras_event.v"], 2),
 }
 
 # (name, pattern, replacement), tried in order
