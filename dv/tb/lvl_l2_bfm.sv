@@ -158,7 +158,7 @@ module lvl_l2_bfm
       tb_error($sformatf("L2: %s for %s before its PutAck", kind, line_name(line)));
     if (is_mmio_reg_prev(msg.addr))
       tb_error($sformatf("L2: %s for %s, which is MMIO space under the registers", kind, line_name(line)));
-    if (l2_get_logging) l2_get_log.push_back('{cycle: cycle, op: msg.op, id: msg.id, line: line});
+    if (l2_get_logging) l2_get_log.push_back('{cycle: cycle, op: msg.op, id: msg.id, line: line, granted: -1});
     model.miss_sent(line);
     if (get_id_line.exists(msg.id))
       tb_error($sformatf(
@@ -517,6 +517,11 @@ module lvl_l2_bfm
     l2_last_grant = rsp.line;
     // beats are taken in this cycle and the next, and the tag is written two cycles later
     if (l2_get_logging && !rsp.err) l2_fill_at[rsp.line] = cycle + 3;
+    for (int i = l2_get_log.size() - 1; i >= 0; i--)
+    if (l2_get_log[i].id == rsp.id && l2_get_log[i].line == rsp.line && l2_get_log[i].granted < 0) begin
+      l2_get_log[i].granted = unique_grant;
+      break;
+    end
     if (rsp.err) begin
       model.grant_error(rsp.line);
       data = 0;

@@ -513,6 +513,7 @@ package lvl_tb_pkg;
     int op;  // GETS or GETM
     int id;
     bit [`LVL_LINE_W-1:0] line;
+    int granted;  // -1 until the Grant, then 1 for unique and 0 for shared
   } l2_get_t;
   l2_get_t l2_get_log[$];
   bit l2_get_logging = 0;

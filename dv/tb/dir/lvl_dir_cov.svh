@@ -37,8 +37,9 @@ endtask
 
 // REGISTER MAP
 // Every register and unused offset after reset, the read-write registers written
-// and read back, the read-only ones left unchanged by a write, and the event
-// counters compared with the events seen on the ports during random traffic.
+// and read back, the read-only ones left unchanged by a write, the error registers
+// with nothing recorded, and the event counters compared with the events seen on
+// the ports during random traffic.
 task automatic cov_csr();
   bit [`LVL_CSR_ADDR_W-1:0] read_write[6] = '{8'h10, 8'h18, 8'h20, 8'h28, 8'h30, 8'h38};
   bit [`LVL_CSR_ADDR_W-1:0] counters[6] = '{8'h80, 8'h88, 8'h90, 8'h98, 8'hA0, 8'hA8};
@@ -61,6 +62,11 @@ task automatic cov_csr();
   cov_expect_reg(8'h58, pf_ctrl_reset(), "PF_CTRL after reset");
   cov_expect_reg(8'hB0, 64'd0, "PERF_PF_GETS after reset");
   cov_expect_reg(8'hB8, 64'd0, "PERF_PF_USEFUL after reset");
+  cov_expect_reg(REG_RAS_STATUS, 64'd0, "RAS_STATUS after reset");
+  cov_expect_reg(REG_RAS_CTRL, 64'(RAS_CTRL_RESET), "RAS_CTRL after reset");
+  cov_expect_reg(REG_RAS_INJECT, 64'd0, "RAS_INJECT after reset");
+  cov_expect_reg(REG_RAS_CE_COUNT, 64'd0, "RAS_CE_COUNT after reset");
+  cov_expect_reg(REG_RAS_UE_COUNT, 64'd0, "RAS_UE_COUNT after reset");
 
   // read-write registers, within the PA for the MMIO regions
   foreach (read_write[i]) begin
@@ -82,14 +88,39 @@ task automatic cov_csr();
   cov_expect_reg(8'h00, id, "ID after a write");
   csr_write_reg(8'h40, 64'hffff_ffff_ffff_ffff);
   cov_expect_reg(8'h40, 64'd0, "ST_ERROR after writing ones");
-  for (int addr = 8'h60; addr < 8'h80; addr += 8) begin
+  csr_write_reg(8'h78, rnd64());
+  cov_expect_reg(8'h78, 64'd0, "unused offset");
+  for (int addr = 8'hD0; addr <= 8'hF8; addr += 8) begin
     csr_write_reg(addr[7:0], rnd64());
     cov_expect_reg(addr[7:0], 64'd0, "unused offset");
   end
-  for (int addr = 8'hC0; addr <= 8'hF8; addr += 8) begin
-    csr_write_reg(addr[7:0], rnd64());
-    cov_expect_reg(addr[7:0], 64'd0, "unused offset");
+
+  // error registers with no error recorded
+  csr_write_reg(REG_RAS_STATUS, rnd64());
+  cov_expect_reg(REG_RAS_STATUS, 64'd0, "RAS_STATUS after a write with nothing recorded");
+  for (int k = 0; k < 4; k++) begin
+    bit [63:0] enable = rnd64();
+    csr_write_reg(REG_RAS_CTRL, enable);
+    cov_expect_reg(REG_RAS_CTRL, (enable & 64'h1F) | 64'h20, "RAS_CTRL after a write");
   end
+  csr_write_reg(REG_RAS_CTRL, 64'd0);
+  cov_expect_reg(REG_RAS_CTRL, 64'h20, "RAS_CTRL with every enable written 0");
+  csr_write_reg(REG_RAS_CTRL, 64'(RAS_CTRL_RESET));
+  for (int k = 0; k < 2; k++) begin
+    csr_write_reg(k ? REG_RAS_UE_COUNT : REG_RAS_CE_COUNT, rnd64());
+    cov_expect_reg(REG_RAS_CE_COUNT, 64'd0, "RAS_CE_COUNT after a write");
+    cov_expect_reg(REG_RAS_UE_COUNT, 64'd0, "RAS_UE_COUNT after a write");
+  end
+
+  // No fill runs here, so an armed flip stays armed until the disarming write.
+  for (int k = 0; k < 4; k++) begin
+    bit [63:0] inject = rnd64();
+    inject[0] = k % 2;
+    csr_write_reg(REG_RAS_INJECT, inject);
+    cov_expect_reg(REG_RAS_INJECT, inject & 64'h013F_3FFF, "RAS_INJECT after a write");
+  end
+  csr_write_reg(REG_RAS_INJECT, 64'd0);
+  cov_expect_reg(REG_RAS_INJECT, 64'd0, "RAS_INJECT disarmed");
 
   // plain loads and stores, so that every load result is a load's
   default_regions();
@@ -125,6 +156,12 @@ task automatic cov_csr();
     tb_error($sformatf("cov: PERF_FILLS %0d with %0d grants", value, stat_grants));
   tb_info($sformatf("cov: %0d load results, %0d replays, %0d probes, %0d writes of %0d stores checked",
                     cov_ldres, cov_replays, cov_probes, cov_vis, stores));
+
+  // random traffic without flips records no error
+  cov_expect_reg(REG_RAS_STATUS, 64'd0, "RAS_STATUS after traffic");
+  cov_expect_reg(REG_RAS_CE_COUNT, 64'd0, "RAS_CE_COUNT after traffic");
+  cov_expect_reg(REG_RAS_UE_COUNT, 64'd0, "RAS_UE_COUNT after traffic");
+  if (RAS_BUILT && m_ras_irq !== 2'b00) tb_error($sformatf("cov: m_ras_irq %b after traffic", m_ras_irq));
 
   csr_read_reg(8'h80, old_loads);
   csr_write_reg(8'h80, 64'd0);

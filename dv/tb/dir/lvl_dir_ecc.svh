@@ -337,9 +337,19 @@ task automatic ecc_expect_word(bit [63:0] pa, int way, bit poisoned, string what
                        pa & ~64'h3f, way, word, poisoned ? ecc_poison(value) : ecc_encode(value)));
 endtask
 
-function automatic int gets_after(bit [63:0] pa, longint after);
+// Fetches of the line after the given cycle. With a store to the line, one GETM that follows a
+// GETS answered shared is the store's own upgrade and is not counted.
+function automatic int fetches_after(bit [63:0] pa, longint after, bit store);
   int count = 0;
-  foreach (l2_get_log[i]) if (l2_get_log[i].line == line_of(pa) && l2_get_log[i].cycle > after) count++;
+  bit shared = 0;
+  bit upgraded = 0;
+  foreach (l2_get_log[i]) begin
+    l2_get_t get = l2_get_log[i];
+    if (get.line != line_of(pa) || get.cycle <= after) continue;
+    if (get.op == `LVL_L2REQ_GETM && store && shared && !upgraded) upgraded = 1;
+    else count++;
+    if (get.op == `LVL_L2REQ_GETS) shared = get.granted == 0;
+  end
   return count;
 endfunction
 
@@ -442,9 +452,9 @@ task automatic dir_ecc_clean_refetch();
     // the line is fetched from the L2 once
     ecc_load(0, pa, 4, -1, u);
     ecc_expect_value(u, "load after the recovery");
-    if (gets_after(pa, start) != 1)
-      tb_error($sformatf("round %0d: %0d misses of the line after the recovery, expected 1", round,
-                         gets_after(pa, start)));
+    if (fetches_after(pa, start, forwarded) != 1)
+      tb_error($sformatf("round %0d: %0d fetches of the line after the recovery, expected 1", round,
+                         fetches_after(pa, start, forwarded)));
     else refetched++;
     ras_check_clear($sformatf("round %0d reload", round));
   end
