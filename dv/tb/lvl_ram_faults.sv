@@ -147,8 +147,10 @@ module lvl_ram_faults
         written_set = -1;
         if (g_macros.written) begin
           written_set = int'(g_macros.written_row);
-          if (ram_watch.exists(ram_tag_key(c, w, written_set)))
+          if (ram_watch.exists(ram_tag_key(c, w, written_set))) begin
             ram_writes[ram_tag_key(c, w, written_set)]++;
+            ram_write_at[ram_tag_key(c, w, written_set)].push_back(cycle);
+          end
         end
       end
 

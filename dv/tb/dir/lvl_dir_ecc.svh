@@ -891,6 +891,67 @@ task automatic dir_ecc_probe();
   end
 endtask
 
+// SET WATCH
+// Tag writes of the third copy of every way of the set are timed from here on.
+function automatic void ecc_watch_set(int set);
+  for (int w = 0; w < 8; w++) begin
+    ram_watch[ram_tag_key(COPY_THIRD, w, set)] = 1;
+    ram_write_at.delete(ram_tag_key(COPY_THIRD, w, set));
+  end
+endfunction
+
+function automatic longint tag_written_after(int way, int set, longint after);
+  int key = ram_tag_key(COPY_THIRD, way, set);
+  if (ram_write_at.exists(key))
+    foreach (ram_write_at[key][i]) if (ram_write_at[key][i] > after) return ram_write_at[key][i];
+  return -1;
+endfunction
+
+function automatic int tag_writes_after(int way, int set, longint after);
+  int key = ram_tag_key(COPY_THIRD, way, set);
+  int count = 0;
+  if (ram_write_at.exists(key)) foreach (ram_write_at[key][i]) if (ram_write_at[key][i] > after) count++;
+  return count;
+endfunction
+
+// No miss of the set leaves and no other way of it is filled before the repair writes the way.
+task automatic ecc_expect_set_held(int set, int way, longint start, string what);
+  longint repaired = tag_written_after(way, set, start);
+  if (repaired < 0) begin
+    tb_error($sformatf("%s: no repair write of way %0d of set %0d", what, way, set));
+    return;
+  end
+  foreach (l2_get_log[i])
+  if (l2_get_log[i].cycle > start && l2_get_log[i].cycle < repaired && l2_get_log[i].line[5:0] == set)
+    tb_error($sformatf("%s: miss of line %h sent in cycle %0d, before the repair in cycle %0d", what,
+                       {l2_get_log[i].line, 6'b0}, l2_get_log[i].cycle, repaired));
+  for (int w = 0; w < 8; w++) begin
+    longint filled = tag_written_after(w, set, start);
+    if (w != way && filled >= 0 && filled < repaired)
+      tb_error($sformatf("%s: way %0d of set %0d written in cycle %0d, before the repair in cycle %0d",
+                         what, w, set, filled, repaired));
+  end
+endtask
+
+// Loads of lines in other sets, held at the L2, until every MSHR is busy.
+task automatic ecc_fill_mshrs(int tid, int set, int first, output bit [63:0] held[$]);
+  int waited = 0;
+  held.delete();
+  for (int k = 0; k < MSHR_ENTRIES; k++) begin
+    bit [63:0] pa = ecc_line(first + k, (set + 1 + k % 8) % 64);
+    held.push_back(pa);
+    l2_line_hold[line_of(pa)] = 1;
+    push(tid, dir_uop(tid, `LVL_OP_LOAD, 8, pa));
+  end
+  while (l2_gets_open < MSHR_ENTRIES && waited++ < 2000) @(posedge clk);
+  if (l2_gets_open < MSHR_ENTRIES)
+    tb_error($sformatf("only %0d of %0d MSHRs busy with held misses", l2_gets_open, MSHR_ENTRIES));
+endtask
+
+task automatic ecc_release(bit [63:0] held[$]);
+  foreach (held[i]) l2_line_hold.delete(line_of(held[i]));
+endtask
+
 // TAG TESTS
 // EC-1: a flipped tag equal to another way's line. Neither pipe may return the other way's
 // bytes, and the repair restores the tag in every copy.
@@ -924,20 +985,27 @@ task automatic dir_tag_ec1();
   end
 endtask
 
-// Single flips in each copy, found by each kind of reader of that copy.
+// Single flips in each copy, found by each kind of reader of that copy. The miss pipe reads
+// the third copy for a load that waits for an MSHR (round 4) and for a store's ownership
+// prefetch (round 9), and neither takes an MSHR or a victim in the set before the repair.
 task automatic dir_tag_repair();
   ecc_setup(1);
   for (int round = 0; round < 10; round++) begin
     bit [63:0] pa = ecc_line(round, 20 + round % 8) + 8 * rnd(8);
+    bit [63:0] other = pa + 64'h10_0000;  // another line of the set
     int reader = round % 5;  // load 0, load 1, drain, probe, miss
     int copy = reader < 2 ? reader : COPY_THIRD;
     int index = rnd(45);
     int way;
     int expected_reader[5] = '{READER_LOAD0, READER_LOAD1, READER_DRAIN, READER_PROBE, READER_MISS};
+    bit [63:0] held[$];
+    longint start;
     lvl_uop u;
     ecc_bring(0, pa, round >= 5 || reader == 2);
     ecc_way(pa, way);
     ras_clear();
+    ecc_watch_set(pa[11:6]);
+    start = cycle;
     ram_flip_tag(copy, way, pa[11:6], index);
     case (reader)
       0, 1: ecc_load(0, pa, 8, reader, u);
@@ -949,9 +1017,31 @@ task automatic dir_tag_repair();
         dir_ext_write(pa, 8, rnd64());
         dir_ext_wait();
       end
-      default: ecc_load(0, pa + 64'h10_0000, 8, -1, u);
+      default:
+      if (round < 5) begin
+        ecc_fill_mshrs(0, pa[11:6], 224, held);
+        u = dir_uop(0, `LVL_OP_LOAD, 8, other & ~64'h7);
+        push(0, u);
+        wait_cycles(30);
+        if (u.res_valid) tb_error($sformatf("round %0d: a miss completed with every MSHR busy", round));
+        l2_line_hold.delete(line_of(held[0]));
+        dir_wait_result(u, "load that waits for an MSHR");
+        ecc_release(held);
+        dir_quiet(0);
+      end else begin
+        // an older held miss keeps the store from draining until the repair is done
+        held.push_back(ecc_line(240 + round, (pa[11:6] + 1) % 64));
+        l2_line_hold[line_of(held[0])] = 1;
+        push(0, dir_uop(0, `LVL_OP_LOAD, 8, held[0]));
+        push(0, dir_uop(0, `LVL_OP_STORE, 8, other & ~64'h7, rnd64()));
+        wait_cycles(40);
+        ecc_release(held);
+        dir_quiet(0);
+        ecc_load(0, other & ~64'h7, 8, -1, u);
+      end
     endcase
     ras_settle();
+    if (reader == 4) ecc_expect_set_held(pa[11:6], way, start, $sformatf("round %0d", round));
     // a store's ownership prefetch looks up the third copy in the miss pipe before it drains
     if (reader == 2) ras_expect_seen(RAS_TAG_REPAIRED, '{READER_DRAIN, READER_MISS}, pa[11:6], way, 0, 0, 3'b100);
     else ras_expect(RAS_TAG_REPAIRED, expected_reader[reader], pa[11:6], way, 0, 0, 3'(1 << copy));
