@@ -25,26 +25,27 @@ The testbench is module-based SystemVerilog with tasks and classes for the
 model data. It contains no UVM. It also compiles in Verilator, which measures
 coverage (see Coverage below).
 
-=============================== ==================================================================
-file                            contents
-=============================== ==================================================================
-``dv/tb/tb.sv``                 clock (2.5 ns), reset, ``lvl_top``, monitors, register and SFENCE.VMA drivers
-``dv/tb/lvl_core_bfm.sv``       one core BFM per thread
-``dv/tb/lvl_core_arb.sv``       merges the offers of the core BFMs onto the shared core ports
-``dv/tb/lvl_l2_bfm.sv``         the L2, the other cores and the store-visibility monitor
-``dv/tb/lvl_walker_bfm.sv``     the page walker
-``dv/tb/lvl_tso_model.sv``      the TSO reference model
-``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
-``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
-``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
-``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
-``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
-``dv/tb/dir/lvl_dir_ecc.svh``   error protection: RAM fault and register tasks, the event checker and its tests
-``dv/tb/lvl_ram_faults.sv``     bit flips and stuck bits in the L1D RAM models
-``dv/tb/lvl_ram_paths.svh``     paths of the L1D RAM macro instances and the ``LVL_RAS`` switch
-``dv/tb/lvl_ecc_code_test.sv``  self-test of the testbench's data code and tag parity
-``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
-=============================== ==================================================================
+=================================== ==================================================================
+file                                contents
+=================================== ==================================================================
+``dv/tb/tb.sv``                     clock (2.5 ns), reset, ``lvl_top``, monitors, register and SFENCE.VMA drivers
+``dv/tb/lvl_core_bfm.sv``           one core BFM per thread
+``dv/tb/lvl_core_arb.sv``           merges the offers of the core BFMs onto the shared core ports
+``dv/tb/lvl_l2_bfm.sv``             the L2, the other cores and the store-visibility monitor
+``dv/tb/lvl_walker_bfm.sv``         the page walker
+``dv/tb/lvl_tso_model.sv``          the TSO reference model
+``dv/tb/lvl_tb_pkg.sv``             micro-op class, random generator, knobs, memory, page tables, translation
+``dv/tb/lvl_tb_tests.svh``          random tests, design-review tests, rate measurements, trace replay
+``dv/tb/dir/lvl_dir_tests.svh``     directed tests of the ordering corner cases
+``dv/tb/dir/lvl_dir_mdp.svh``       directed test of the predictor clear
+``dv/tb/lvl_stress_tests.svh``      shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
+``dv/tb/dir/lvl_dir_ecc.svh``       error protection: RAM fault and register tasks, the event checker and its tests
+``dv/tb/dir/lvl_dir_ecc_meet.svh``  error protection: errors that meet other requests of their set or line
+``dv/tb/lvl_ram_faults.sv``         bit flips and stuck bits in the L1D RAM models
+``dv/tb/lvl_ram_paths.svh``         paths of the L1D RAM macro instances and the ``LVL_RAS`` switch
+``dv/tb/lvl_ecc_code_test.sv``      self-test of the testbench's data code and tag parity
+``dv/tb/litmus/``                   litmus parser, outcome enumerator and litmus runs
+=================================== ==================================================================
 
 Core BFMs
 ~~~~~~~~~
@@ -756,15 +757,15 @@ tgt_fair_miss    four threads streaming independent load misses for 20,000 cycle
 Error protection
 ~~~~~~~~~~~~~~~~
 
-These rows fail until the RTL has the protection, and each is listed in the
-known issues until then. ``ecc_code`` needs no RTL and passes.
+Rows that fail against the current RTL are listed with their causes in the
+known issues. ``ecc_code`` needs no RTL.
 
 ===================== ====================================================================
 test                  checks
 ===================== ====================================================================
 ecc_code              the testbench's code against the specification's column table (see Data code)
 dir_ecc_load_ce       every one of the 39 bits flipped in a resident half, on each pipe: the load returns its value at t+4 with no replay, one CORRECTED event with the pipe, set, way, half and the bit's column, the counter reads 0 in t+5 and 1 in t+6, and the half reads clean after the scrub
-dir_ecc_clean_refetch double errors in shared and exclusive lines: a load of the half, or an 8-byte load that takes the half's bytes from an older store kept uncommitted behind a held miss, completes with its value, the event is REFETCHED and the line is fetched again exactly once
+dir_ecc_clean_refetch double errors in shared and exclusive lines: a load of the half, or an 8-byte load that takes the half's bytes from an older store kept uncommitted behind a held miss, completes with its value, the event is REFETCHED and the line is fetched again exactly once. A store's own GETM after a GETS answered shared is its upgrade and is not counted
 dir_ecc_clean_snoop   double errors in clean lines: the clean recovery squashes a younger load that read the line while an older load of its thread waits at the L2, no later than the older load's result and from the younger load's ROB ID, and it clears an LR reservation on the line, so the next SC fails
 dir_ecc_poison        double errors in dirty lines: the load faults at its VA, the half holds its data poisoned, later loads fault with no new event, the line leaves by a probe or an eviction with poison on exactly one beat, the half's, of the PROBE_ACK_DATA or PUTM, and no event, and the L2 answers the next miss with an error
 dir_ecc_ec2           EC-2 over 16 offsets between thread 0's load of half 9 of an exclusive line with a double error and thread 1's store to half 0: the event is REFETCHED or POISONED, the store is in the trace and both threads read it, and at least one round is a dirty recovery
@@ -773,11 +774,15 @@ dir_ecc_drain_merge   a partial store into a corrected half (CORRECTED by the dr
 dir_ecc_amo           amoadd.w on a corrected half, on an exclusive line's double error (refetched, then performed) and on a dirty line's double error (cause 7, nothing written, POISONED), an LR of the poisoned half faults and the SC after it fails, an LR of an exclusive line's double error completes after the refetch
 dir_ecc_probe         probes to I and to S and evictions of dirty lines with a corrected or a double error: corrected data leaves, a double error leaves with poison (POISONED by the probe or victim read), a probe to S scrubs a corrected half and recovers an uncorrectable one
 dir_tag_ec1           EC-1: a tag flip that equals another way's tag, on each pipe: the load of the other line replays and returns its own value, TAG_REPAIRED with the copy's bit, and all three copies hold the tag again
-dir_tag_repair        single flips in each copy, found by each pipe, a store, a probe and a miss of the set, with the reader in the record
+dir_tag_repair        single flips in each copy, found by each pipe, a store, a probe, a load that waits while every MSHR is busy and a store's ownership prefetch, with the reader in the record. For the last two no miss of the set leaves and no other way of it is filled before the repair writes the way
 dir_tag_ec5           EC-5: two copies flipped at different bits and three copies at different bits are repaired by majority (COPIES 101 and 111), the dirty line then answers a probe, and one bit in all three copies of a dirty line is fatal, after which the block is reset
 dir_ecc_ec4           EC-4: a stuck bit in the third copy retires its way after the second repair (TAG_REPAIRED, then WAY_RETIRED), the probe is answered, the dirty line leaves by PUTM, stores and misses of the set finish; then stuck double faults retire seven ways of one set one by one (REFETCHED, then WAY_RETIRED in the UE counter), the eighth is fatal with no retirement, and after reset all eight ways hold lines
 dir_ecc_inject        RAS_INJECT: a single, a double and a repeated data bit, a bit past the word, a disarmed flip, a flip lost to a Grant with error, and tag flips in each copy and in all three. The word in the RAM model is the encoded word XOR the mask, ARM clears, and the next reader reports the expected event (a lost tag of a clean line for all three copies, whose way is taken from the record)
 dir_ecc_queues        six corrected halves read two per cycle (six events), halves left unscrubbed by dropped requests found again until all are clean, two pipes reading one half in one cycle (two events, pipe 0 recorded), and three tag errors at once with a repair queue of two
+dir_tag_own           a store waits for an MSHR with its ownership request while thread 1 holds all of them, and the third copy of a valid way of its set is flipped meanwhile (another line of the set, or an upgrade of the flipped line): TAG_REPAIRED by the miss pipe (COPIES 100), no miss of the set and no fill before the repair, the store visible after it and read by both threads
+dir_ecc_retire_lock   the second tag repair of an exclusive line's way retires it while thread 1's store drains into the line, at eight offsets: WAY_RETIRED in the CE counter, a PUTM of the line never leaves before the store's write and at least one round has one, both threads read the store, eight misses of the set finish with the retired way never written again, and a probe of the line is answered
+dir_ecc_victim        a load of a corrected half of line C, made the PLRU victim of its full set, and a miss of line D of the set issued in one cycle on the two pipes, clean and dirty C, with D's fill 1 to 22 cycles after its request: one CORRECTED event (two with a victim read), D's copy of the half encoded with D's data and every half of D read right, C fetched again once when D took its way and clean afterwards, and at least one round where D takes C's way
+dir_ecc_maint_stream  thread 1 drains 400 stores to six other lines of the set while a load of thread 0 finds a single or a double error: the scrub's write or the recovery's event comes by t+90 (request by t+6, 64 cycles at the head of the queue, 16 for the group and 4 for the event) while the stream still drains, REFETCHED or CORRECTED as expected, and every store visible
 dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, a load waiting through the reset is dispatched in that cycle and returns its value, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
 rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
 tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
@@ -951,7 +956,7 @@ ports, never from the design.
 ===================== ======= ====================================================================
 test                  threads checks
 ===================== ======= ====================================================================
-cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants
+cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write, RAS_STATUS, RAS_INJECT and both error counters zero and RAS_CTRL 0x3C after reset, RAS_STATUS still zero after a write with nothing recorded, RAS_CTRL written back as its five enables with FATAL reading 1, RAS_INJECT written back as its fields, armed and disarmed, with no fill between, and both counters zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants. No error is recorded or counted by the traffic and ``m_ras_irq`` stays 0
 ===================== ======= ====================================================================
 
 Unit tests

@@ -1686,7 +1686,8 @@ initial begin
     "dir_ecc_load_ce", "dir_ecc_clean_refetch", "dir_ecc_clean_snoop",
         "dir_ecc_poison", "dir_ecc_ec2", "dir_ecc_ec3",
         "dir_ecc_drain_merge", "dir_ecc_amo", "dir_ecc_probe", "dir_tag_ec1", "dir_tag_repair",
-        "dir_tag_ec5", "dir_ecc_ec4", "dir_ecc_inject", "dir_ecc_queues", "dir_ecc_reset": begin
+        "dir_tag_ec5", "dir_ecc_ec4", "dir_ecc_inject", "dir_ecc_queues", "dir_ecc_reset",
+        "dir_tag_own", "dir_ecc_retire_lock", "dir_ecc_victim", "dir_ecc_maint_stream": begin
       wait_reset_done();
       ecc_dir_run(test_name);
       finish_test();

@@ -714,5 +714,6 @@ module tb
   `include "lvl_dir_pf.svh"
   `include "lvl_dir_prefetch.svh"
   `include "lvl_dir_ecc.svh"
+  `include "lvl_dir_ecc_meet.svh"
 
 endmodule

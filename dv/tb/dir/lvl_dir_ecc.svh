@@ -1621,6 +1621,10 @@ task automatic ecc_dir_run(string name);
     "dir_ecc_inject": dir_ecc_inject();
     "dir_ecc_queues": dir_ecc_queues();
     "dir_ecc_reset": dir_ecc_reset();
+    "dir_tag_own": dir_tag_own();
+    "dir_ecc_retire_lock": dir_ecc_retire_lock();
+    "dir_ecc_victim": dir_ecc_victim();
+    "dir_ecc_maint_stream": dir_ecc_maint_stream();
     default: $fatal(1, "unknown error protection test %s", name);
   endcase
   cfg_keep_retired = 0;
