@@ -1046,6 +1046,11 @@ that finds bad parity in a valid way of its set does not act on that set:
   end of a tag repair, and a prefetch or a store-address ownership prefetch
   is dropped.
 
+An ownership request of a store group or SC that finds every MSHR busy is
+not queued in the miss pipe: the group waits for a freed MSHR and starts
+again at D0, so its own D1 lookup reads the third copy first, and a tag
+error found there is recorded with READER 2.
+
 A load miss that finds a free MSHR in its own pass allocates it there, with
 the victim chosen from its own load copy, and does not pass through the miss
 pipe. The third copy is therefore read by the miss pipe only for loads that

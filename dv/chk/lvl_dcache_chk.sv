@@ -111,8 +111,9 @@ module lvl_dcache_chk (
   assert property (s_fil_valid && s_vic_valid |-> {s_fil_set, s_fil_way} != {s_vic_set, s_vic_way});
   a_fill_probe :
   assert property (s_fil_valid && s_psw_valid |-> {s_fil_set, s_fil_way} != {s_psw_set, s_psw_way});
+  // A repair writes only the tag, so a drain may make the same way M beside it.
   a_fill_drain :
-  assert property (s_fil_valid && s_dsw_valid |-> {s_fil_set, s_fil_way} != {s_dsw_set, s_dsw_way});
+  assert property (s_fil_valid && !s_fil_repair && s_dsw_valid |-> {s_fil_set, s_fil_way} != {s_dsw_set, s_dsw_way});
   a_victim_probe :
   assert property (s_vic_valid && s_psw_valid |-> {s_vic_set, s_vic_way} != {s_psw_set, s_psw_way});
   a_victim_drain :
@@ -213,7 +214,11 @@ module lvl_dcache_chk (
 
   logic [`LVL_MESI_W-1:0] repair_state;
   always_ff @(posedge clk) begin
-    repair_state <= line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W];
+    if (s_dsw_valid && ({s_dsw_set, s_dsw_way} == {s_fil_set, s_fil_way})) begin
+      repair_state <= `LVL_MESI_M;
+    end else begin
+      repair_state <= line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W];
+    end
   end
 
   a_repair_keeps_state :

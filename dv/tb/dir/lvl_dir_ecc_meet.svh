@@ -15,8 +15,8 @@ endtask
 // OWNERSHIP REQUEST IN A SET WITH A FLIPPED THIRD COPY
 // Thread 1 holds every MSHR with misses at the L2, so a committed store of thread 0 waits
 // for one with its ownership request. While it waits, the third copy of a valid way of its
-// set is flipped. When an MSHR frees, the request finds the flip and waits for the repair,
-// and only then does its GETM leave. Odd rounds upgrade the shared line of the flipped way
+// set is flipped. When an MSHR frees, the group starts again at D0, its D1 lookup finds the
+// flip and waits for the repair, and only then does its GETM leave. Odd rounds upgrade the shared line of the flipped way
 // itself, even rounds fetch another line of the set.
 task automatic dir_tag_own();
   ecc_setup(2);
@@ -55,7 +55,7 @@ task automatic dir_tag_own();
     ecc_release(held);
     dir_quiet(1);
     ras_settle();
-    ras_expect(RAS_TAG_REPAIRED, READER_MISS, set, way, 0, 0, 3'b100);
+    ras_expect(RAS_TAG_REPAIRED, READER_DRAIN, set, way, 0, 0, 3'b100);
     ras_check_clear($sformatf("round %0d", round));
     ecc_expect_set_held(set, way, start, $sformatf("round %0d", round));
 
