@@ -1692,6 +1692,11 @@ initial begin
       ecc_dir_run(test_name);
       finish_test();
     end
+    "dir_ecc_store_first", "dir_ecc_scrub_flip", "dir_ecc_reserved_way", "dir_ecc_stuck_probe": begin
+      wait_reset_done();
+      ecc_rules_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);

@@ -719,5 +719,6 @@ module tb
   `include "lvl_dir_prefetch.svh"
   `include "lvl_dir_ecc.svh"
   `include "lvl_dir_ecc_meet.svh"
+  `include "lvl_dir_ecc_rules.svh"
 
 endmodule
