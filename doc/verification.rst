@@ -786,7 +786,7 @@ dir_ecc_maint_stream  thread 1 drains 400 stores to six other lines of the set w
 dir_ecc_store_first   rule 30 over eight places of thread 1's whole-half store in a stream of stores to other lines of the set, after thread 0's load reports a double error in that half of an exclusive line: when the store lands first (no refetch, store visible after the load's report) there is no event, the half holds the store's value clean, no beat carries poison, and both threads read the store before and after a probe of the line. At least one round must land the store first
 dir_ecc_scrub_flip    rule 31: a dirty line's half with a single error is scrubbed after a load, and a second bit of the half is flipped 7 cycles before to 2 cycles after the scrub's write, timed from a first round without the flip. A flip before the scrub's read gives POISONED with the data as read, a flip between read and write leaves the half clean with the last written value, a flip after the write is CORRECTED by the next load, and no poisoning round may follow a clean one
 dir_ecc_reserved_way  rule 32: the way of a shared line is retired by its second load-copy repair while thread 1's upgrade is held at the L2 for 80 cycles, the flip before or after the GETM: WAY_RETIRED only, and whenever the line leaves by PUTM (always when the flip follows the GETM) the Grant is installed first, the store is visible between the Grant and the PUTM, both threads read the store, and eight misses of the set never write the retired way
-dir_ecc_stuck_probe   rule 33: a stuck bit in the third copy of a dirty line's way while thread 0's store to the line waits in the drain and another core reads the line 0 to 3 cycles after the store commits: TAG_REPAIRED by the drain or the probe and WAY_RETIRED (CE count 2), exactly two repair writes, a PUTM of the line with the store visible before it, the read and the store finish, the store is read back, and misses of the set never write the way
+dir_ecc_stuck_probe   rule 33: a stuck bit in the third copy of a dirty line's way while thread 0's store to the line waits in the drain and another core reads the line 0 to 3 cycles after the store commits: TAG_REPAIRED by the drain or the probe and WAY_RETIRED (CE count 2), exactly two repair writes, a PUTM of the line, then the store's own GETM and its visibility (its lookup meets the stuck bit until the way is disabled), the read and the store finish, the store is read back, and misses of the set never write the way
 dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, a load waiting through the reset is dispatched in that cycle and returns its value, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
 rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
 tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits

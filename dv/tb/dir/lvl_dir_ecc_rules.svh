@@ -294,8 +294,9 @@ endtask
 // PROBE BEHIND A STUCK TAG BIT
 // Line A is dirty in a way whose third-copy tag has a stuck bit. Thread 0's store to word 2 of A
 // finds the bad parity in D1 and waits, and another core reads A 0 to 3 cycles after the store
-// commits. The way retires after its second repair, A leaves by PutM with the store, and the
-// probe and the store finish.
+// commits. The way retires after its second repair, A leaves by PutM, and the probe and the
+// store finish. The store cannot land in the way, because its lookup meets the stuck bit until
+// the way is disabled, so it fetches A again with its own GETM after the PutM.
 task automatic dir_ecc_stuck_probe();
   ecc_setup(1);
   for (int round = 0; round < 4; round++) begin
@@ -307,7 +308,7 @@ task automatic dir_ecc_stuck_probe();
     int committed;
     int answered;
     ext_req_t read_req;
-    longint start, visible, putm;
+    longint start, visible, putm, getm;
     bit [63:0] status, ce, ue;
     ras_record_t record;
     ecc_bring(0, pa, 1);
@@ -347,14 +348,16 @@ task automatic dir_ecc_stuck_probe();
     ras_last_record = record;
     ras_clear();
 
-    // A left by PutM after the store
+    // A leaves by PutM, then the store fetches it again
     putm = proto_seen(`LVL_L2REQ_PUTM, pa);
     visible = ecc_visible_at(0, pa);
-    tb_info($sformatf("round %0d: stuck bit from cycle %0d, probe in %0d, PutM in %0d, GETM in %0d, store visible in %0d",
-                      round, start, proto_probed(pa), putm, proto_seen(`LVL_L2REQ_GETM, pa), visible));
+    getm = proto_seen(`LVL_L2REQ_GETM, pa);
+    tb_info($sformatf("round %0d: stuck bit from cycle %0d, probe in %0d, repairs in %0d and %0d, PutM in %0d, GETM in %0d, store visible in %0d",
+                      round, start, proto_probed(pa), tag_written_after(way, set, start),
+                      tag_written_after(way, set, tag_written_after(way, set, start)), putm, getm, visible));
     if (putm <= start) tb_error($sformatf("round %0d: no PutM of line %h", round, pa & ~64'h3f));
-    else if (visible < start || visible > putm)
-      tb_error($sformatf("round %0d: store visible in cycle %0d, PutM in %0d", round, visible, putm));
+    else if (getm <= putm || visible <= getm)
+      tb_error($sformatf("round %0d: PutM in cycle %0d, GETM in %0d, store visible in %0d", round, putm, getm, visible));
     if (tag_writes_after(way, set, start) != 2)
       tb_error($sformatf("round %0d: way %0d of set %0d written %0d times, expected two repairs", round, way, set,
                          tag_writes_after(way, set, start)));
