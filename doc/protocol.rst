@@ -844,17 +844,19 @@ Store before recovery (rule 30, run ecc_recovery_by_state)
   recovery one to four cycles behind the write stage). The test checks that
   the recovery writes nothing, that no poison is reported, and that the
   load and a PUTM of A carry the stored word. In the first draft the
-  recovery poisoned the half because A was M. dir_ecc_ec2 is close but
-  stores to another half than the one with the error, so this case still
-  needs a row of its own.
+  recovery poisoned the half because A was M. The row is
+  ``dir_ecc_store_first``. Its store lands somewhere between the load's
+  report and the recovery, because the ports do not show the recovery's
+  stage, and three of its eight rounds reach the case.
 
 Scrub then flip (rule 31)
   A is M with a single-bit error in half 1, and a load queues its scrub.
   The testbench flips a second bit of half 1 in the cycle after the scrub's
   D2. The test checks that the scrub writes the corrected value, that no
   uncorrectable error or poison is reported, and that the next load
-  returns the value with no error. No switch turns this rule off, and the
-  test list has no row for it yet.
+  returns the value with no error. No switch turns this rule off. The row
+  is ``dir_ecc_scrub_flip``, which times the second flip from the scrub's
+  write measured on a first clean round.
 
 Retirement of a reserved way (rule 32, run ecc_retire_reserved_way)
   Thread 0 loads A so that A is S in way 1, and two tag flips in way 1
@@ -863,15 +865,16 @@ Retirement of a reserved way (rule 32, run ecc_retire_reserved_way)
   queue, so GETM A is sent with way 1 reserved. The test checks that way 1
   is retired only after the GRANT of A is installed, that A then leaves by
   PUTM with the store's data, and that the next miss of the set never
-  takes way 1. The test list has no row for it yet.
+  takes way 1. The row is ``dir_ecc_reserved_way``.
 
 Probe behind a stuck tag bit (rule 33, run ecc_stuck_tag of the first draft)
   A is M in a way whose third-copy tag has a stuck bit, so every repair
   write leaves bad parity. Another core reads A while thread 0's store to A
   waits in D1. The test checks that the way is retired after its second
-  repair, that A leaves by PUTM with the store's data, and that the probe
-  and the store finish. This is the first step of dir_ecc_ec4, which
-  meets the rule only if its probe arrives while the retirement is queued.
+  repair, that A leaves by PUTM, that the probe and the store finish, and
+  that the store lands afterwards through a new GETM of A, because a drain
+  lookup does not act on a set with bad parity and only a disabled way is
+  no longer checked. The row is ``dir_ecc_stuck_probe``.
 
 Two more runs switch a drop rule off, pipe_pf_on_present_line (rule 27) and
 pipe_pf_takes_waiting_mshr (rule 28). The specification had both drops from
