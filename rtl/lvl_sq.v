@@ -194,6 +194,7 @@ module lvl_sq #(
     input wire [     `LVL_WAY_W-1:0] s_mnt_way,
     input wire [`LVL_HALF_IDX_W-1:0] s_mnt_half,
     input wire                       s_mnt_urgent,
+    input wire                       s_mnt_reserved, // an MSHR or fill holds the head's way
 
     // MAINTENANCE GROUP END
     output wire                    m_mnd_valid,
@@ -750,6 +751,7 @@ module lvl_sq #(
       .s_mnt_way          (s_mnt_way),
       .s_mnt_half         (s_mnt_half),
       .s_mnt_urgent       (s_mnt_urgent),
+      .s_mnt_reserved     (s_mnt_reserved),
       .m_mnd_valid        (m_mnd_valid),
       .m_mnd_action       (m_mnd_action),
       .m_mnd_syndrome     (m_mnd_syndrome),

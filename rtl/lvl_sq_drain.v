@@ -143,6 +143,7 @@ module lvl_sq_drain #(
     input wire [     `LVL_WAY_W-1:0] s_mnt_way,
     input wire [`LVL_HALF_IDX_W-1:0] s_mnt_half,
     input wire                       s_mnt_urgent,
+    input wire                       s_mnt_reserved, // an MSHR or fill holds the head's way
 
     // MAINTENANCE GROUP END
     output wire                    m_mnd_valid,
@@ -502,6 +503,7 @@ module lvl_sq_drain #(
       .m_mnd_syndrome     (m_mnd_syndrome),
       .m_mnd_line         (m_mnd_line),
       .s_mnd_ready        (s_mnd_ready),
+      .s_mnt_reserved     (s_mnt_reserved),
       .m_dde_valid        (m_dde_valid),
       .m_dde_uncorrectable(m_dde_uncorrectable),
       .m_dde_poison       (m_dde_poison),

@@ -120,6 +120,7 @@ module lvl_sq_group #(
     output wire [ `LVL_SYND_W-1:0] m_mnd_syndrome,
     output wire [ `LVL_LINE_W-1:0] m_mnd_line,
     input  wire                    s_mnd_ready,
+    input  wire                    s_mnt_reserved,
 
     // ERROR REPORTS, D3 AND D1
     output wire [            `LVL_HALVES-1:0] m_dde_valid,
@@ -660,6 +661,31 @@ module lvl_sq_group #(
   end
 
   // ---------------------------------------------------------------------------
+  // RESERVED WAY
+  // ---------------------------------------------------------------------------
+  // A maintenance group whose way an MSHR or fill holds in any cycle from D2 to D3 ends without
+  // action. The reservation is a flop of the miss unit and shows the cycle before. From D2 the
+  // group's lock keeps every new victim choice off the way, so a fill that writes it between
+  // the D3 read and the group's write comes from an MSHR that took it before D2. That MSHR holds
+  // the way until the fill's last write, which covers some cycle from D2 - 1 to D3 - 1.
+  reg mnt_reserved_reg;
+  reg mnt_checking;
+  always @(*) begin
+    mnt_checking = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (sl_mnt[s] && (sl_state_reg[s] == S_RDREQ || sl_state_reg[s] == S_RD1))
+        mnt_checking = 1'b1;
+    end
+  end
+  wire mnt_reserved = mnt_reserved_reg || s_mnt_reserved;
+
+  always @(posedge clk) begin
+    if (rst) mnt_reserved_reg <= 1'b0;
+    else if (tag_mnt) mnt_reserved_reg <= s_mnt_reserved;
+    else if (mnt_checking) mnt_reserved_reg <= mnt_reserved;
+  end
+
+  // ---------------------------------------------------------------------------
   // SLOT STEPS
   // ---------------------------------------------------------------------------
   // The next state and write pointer of each slot start from the current ones. Written in the
@@ -687,7 +713,8 @@ module lvl_sq_group #(
         S_RDREQ: if (rd_granted && rd_slot == s[2:0]) state_next[s*4+:4] = S_RD1;
         S_RD1:   state_next[s*4+:4] = S_RD2;
         S_RD2: begin
-          if (sl_kind_reg[s] == K_MAINT) state_next[s*4+:4] = mnt_write ? S_WRITE : S_MEND;
+          if (sl_kind_reg[s] == K_MAINT)
+            state_next[s*4+:4] = (mnt_write && !mnt_reserved) ? S_WRITE : S_MEND;
           else if (sl_kind_reg[s] == K_AMO) state_next[s*4+:4] = amo_fault ? S_FAIL : S_CALC;
           else if (wa_slot == s[2:0] && wa_go) begin
             wptr_next[s*3+:3]  = sl_wptr_reg[s] + (wa_two ? 3'd2 : 3'd1);
@@ -745,8 +772,8 @@ module lvl_sq_group #(
         if (sl_state_reg[s] == S_RD2) begin
           sl_check_reg[s] <= merged_check;
           if (sl_kind_reg[s] == K_MAINT) begin
-            sl_action_reg[s] <= mnt_action;
-            sl_synd_reg[s]   <= mnt_synd;
+            sl_action_reg[s] <= mnt_reserved ? `LVL_MAINT_NONE : mnt_action;
+            sl_synd_reg[s]   <= mnt_reserved ? {`LVL_SYND_W{1'b0}} : mnt_synd;
           end
           if (amo_fault) sl_drop_reg[s] <= 1'b1;
         end

@@ -290,6 +290,24 @@ module lvl_sq_lookup #(
   reg [SLOTS-1:0] undecided;  // a merge read may still stop the group and keep its line clean
   reg [SLOTS-1:0] same_set;
   reg defer_next;
+  reg look_mnt;
+
+  // Way locks of maintenance groups
+  // A group that has passed D2 holds the line in its registered way, so a maintenance group
+  // compares ways instead of lines and waits only for a lock of the line it will check. A group
+  // in D2 has no registered way yet, which the maintenance group's own D2 check covers.
+  reg [SLOTS*SLOTS-1:0] way_locked;  // [j*SLOTS+s]: slot j holds the line in the way of slot s
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        way_locked[j*SLOTS+s] = sl_locked[j] && sl_state_reg[j] != S_FAIL &&
+                                sl_state_reg[j] != S_TAG &&
+                                sl_line_reg[j][`LVL_SET_W-1:0] == sl_line_reg[s][`LVL_SET_W-1:0] &&
+                                sl_way_reg[j] == sl_way_reg[s];
+      end
+    end
+  end
+
   always @(*) begin
     defer_next = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -302,10 +320,12 @@ module lvl_sq_lookup #(
       look_ok[s]  = sl_state_reg[s] == S_LOOK;
       look_rdneed = sl_fresh_reg[s] ? fill_rdneed : sl_rdneed_reg[s];
       for (j = 0; j < SLOTS; j = j + 1) begin
-        // A maintenance group knows only its set until its own lookup, so it is matched by set.
-        same_set[j] = (sl_mnt[s] || (sl_mnt[j] && sl_state_reg[j] == S_TAG)) &&
+        // A maintenance group learns its line only from its own lookup, so a group in D1 waits by
+        // set while one is in D2.
+        same_set[j] = sl_mnt[j] && sl_state_reg[j] == S_TAG &&
                       sl_line_reg[j][`LVL_SET_W-1:0] == sl_line_reg[s][`LVL_SET_W-1:0];
         if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && same_set[j]) look_ok[s] = 1'b0;
+        if (sl_mnt[s] && j != s && way_locked[j*SLOTS+s]) look_ok[s] = 1'b0;
         // Lookups run in order per thread, so a thread's locked groups are always its oldest.
         if (j != s && sl_state_reg[j] == S_LOOK && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
           look_ok[s] = 1'b0;
@@ -314,7 +334,7 @@ module lvl_sq_lookup #(
         // program order anyway. It waits while the older group's merge read can still stop it,
         // or its own state write would make the line dirty with nothing written.
         if (j != s && sl_locked[j] && sl_state_reg[j] != S_FAIL && sl_line_reg[j] == sl_line_reg[s] &&
-            !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE && !sl_mnt[j] &&
+            !sl_mnt[s] && !(sl_tid_reg[j] == sl_tid_reg[s] && sl_kind_reg[s] == K_STORE && !sl_mnt[j] &&
               !undecided[j] &&
               (look_rdneed == {HALVES{1'b0}} ||
                (sl_kind_reg[j] == K_STORE && (look_rdneed & sl_wrhalves_reg[j]) == {HALVES{1'b0}}))))
@@ -326,8 +346,10 @@ module lvl_sq_lookup #(
     look_valid = |look_ok;
     look_slot  = 3'd0;
     m_t3q_set  = {`LVL_SET_W{1'b0}};
+    look_mnt   = |(look_ok & sl_mnt);
+    // A maintenance group goes first, so drains of other slots cannot hold it in D1.
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (look_ok[s]) begin
+      if (look_ok[s] && (sl_mnt[s] || !look_mnt)) begin
         look_slot = s[2:0];
         m_t3q_set = sl_line_reg[s][`LVL_SET_W-1:0];
       end
@@ -393,6 +415,7 @@ module lvl_sq_lookup #(
   end
 
   reg tag_mnt;
+  reg tag_mnt_locked;
   reg tag_bad;
   reg tag_drain;
   reg tag_dirty;
@@ -428,6 +451,14 @@ module lvl_sq_lookup #(
 
     // A set with bad parity in a valid way is not acted on.
     tag_bad = tag_valid && s_t3r_bad != {`LVL_WAYS{1'b0}};
+
+    // The group that was in D2 beside this one in D1 may have locked its way.
+    tag_mnt_locked = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (tag_mnt && tag_slot == s[2:0] && j != s && way_locked[j*SLOTS+s]) tag_mnt_locked = 1'b1;
+      end
+    end
     tag_drain = tag_valid && !tag_mnt && !tag_bad;
     tag_sc_fail = tag_drain && tag_kind == K_SC && !s_sc_ok;
     tag_miss = tag_drain && !tag_sc_fail && !tag_unique;
@@ -453,7 +484,8 @@ module lvl_sq_lookup #(
           (s[2:0] == tag_slot || tag_older[s]))
         cancel_slot[s] = 1'b1;
     end
-    if (tag_bad && tag_mnt) cancel_slot[tag_slot] = 1'b1;
+    // It leaves its slot and is picked again from the queue head.
+    if (tag_mnt && (tag_bad || tag_mnt_locked)) cancel_slot[tag_slot] = 1'b1;
 
     // A group stopped in D3 takes every group of its thread with it. None has written, because
     // the write stage drops the thread's writes of this cycle.

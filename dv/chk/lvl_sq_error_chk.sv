@@ -26,7 +26,13 @@ module lvl_sq_error_chk #(
     input logic rd2_dsw,
     input logic kill_reg,
     input logic kill_next,
-    input logic amo_fault
+    input logic amo_fault,
+
+    input logic [      SLOTS*4-1:0] fl_state,
+    input logic                     s_t3_gnt,
+    input logic [SLOTS*SLOTS-1:0] way_locked,
+    input logic                     look_valid,
+    input logic [              2:0] look_slot
 );
 
   default clocking cb @(posedge clk);
@@ -56,6 +62,34 @@ module lvl_sq_error_chk #(
   a_mnd_locked :
   assert property (m_mnd_valid |-> mnd_locked);
 
+  // A maintenance group in D1 waits only for a lock of the line in its own way. Every other
+  // wait is for a deferred state write or for another group's lookup, which end within the
+  // slots in flight.
+  localparam int D1_BOUND = 2 * SLOTS;
+  localparam logic [3:0] S_LOOK = 4'd1;
+  logic mnt_look;
+  logic mnt_looked;
+  logic own_locked;
+  int   d1_wait;
+  always_comb begin
+    mnt_look   = 1'b0;
+    mnt_looked = 1'b0;
+    own_locked = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (sl_mnt[s] && fl_state[s*4+:4] == S_LOOK) begin
+        mnt_look = 1'b1;
+        if (look_valid && look_slot == 3'(s) && s_t3_gnt) mnt_looked = 1'b1;
+        for (int j = 0; j < SLOTS; j++) if (j != s && way_locked[j*SLOTS+s]) own_locked = 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (rst || !mnt_look || mnt_looked || own_locked) d1_wait <= 0;
+    else if (s_t3_gnt) d1_wait <= d1_wait + 1;
+  end
+  a_mnt_d1_bound :
+  assert property (d1_wait <= D1_BOUND);
+
   // REPORTS
   a_dde_nested :
   assert property ((m_dde_poison & ~m_dde_uncorrectable) == '0 &&
@@ -74,4 +108,7 @@ module lvl_sq_error_chk #(
 
 endmodule
 
-bind lvl_sq_group lvl_sq_error_chk u_lvl_sq_error_chk (.*);
+bind lvl_sq_group lvl_sq_error_chk u_lvl_sq_error_chk (
+    .way_locked(u_lookup.way_locked),
+    .*
+);

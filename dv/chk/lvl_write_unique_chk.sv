@@ -1,4 +1,4 @@
-// The drain writes a store into a line only while it is held E or M, and a scrub only corrects.
+// Drain writes go only into lines held E or M, scrubs only correct, and no fill lands under a maintenance write.
 `include "lvl_defs.vh"
 
 module lvl_write_unique_chk (
@@ -206,4 +206,104 @@ bind lvl_top lvl_write_unique_chk u_write_unique_chk (
     .m_vis_valid   (m_vis_valid),
     .m_vis_addr    (m_vis_addr),
     .m_vis_mask    (m_vis_mask)
+);
+
+// No fill writes the way of a maintenance group between its read and its write.
+module lvl_sq_fill_chk #(
+    parameter SLOTS = 6
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [          SLOTS*4-1:0] fl_state,
+    input logic [SLOTS*`LVL_LINE_W-1:0] fl_line,
+    input logic [ SLOTS*`LVL_WAY_W-1:0] fl_way,
+    input logic [            SLOTS-1:0] sl_mnt,
+    input logic [                  2:0] wa_slot,
+    input logic                         wa_go,
+
+    input logic                  fbw_valid,
+    input logic [`LVL_SET_W-1:0] fbw_set,
+    input logic [`LVL_WAY_W-1:0] fbw_way,
+    input logic                  fil_valid,
+    input logic                  fil_tag_we,
+    input logic                  fil_repair,
+    input logic [`LVL_SET_W-1:0] fil_set,
+    input logic [`LVL_WAY_W-1:0] fil_way
+);
+
+  localparam logic [3:0] S_RD1 = 4'd4;
+  localparam logic [3:0] S_RD2 = 4'd5;
+  localparam logic [3:0] S_WRITE = 4'd7;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // The tag arrays take a fill's tag in the cycle after it, so it counts in both.
+  logic fil_last;
+  logic [`LVL_SET_W-1:0] fil_last_set;
+  logic [`LVL_WAY_W-1:0] fil_last_way;
+  always_ff @(posedge clk) begin
+    fil_last <= !rst && fil_valid && fil_tag_we && !fil_repair;
+    fil_last_set <= fil_set;
+    fil_last_way <= fil_way;
+  end
+
+  logic in_window;
+  logic writing;
+  logic fill_hit;
+  always_comb begin
+    in_window = 1'b0;
+    writing   = 1'b0;
+    fill_hit  = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (sl_mnt[s] && (fl_state[s*4+:4] == S_RD1 || fl_state[s*4+:4] == S_RD2 ||
+                        fl_state[s*4+:4] == S_WRITE)) begin
+        in_window = 1'b1;
+        if (fl_state[s*4+:4] == S_WRITE && wa_go && wa_slot == 3'(s)) writing = 1'b1;
+        if (fbw_valid && fbw_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
+            fbw_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
+          fill_hit = 1'b1;
+        if (fil_valid && !fil_repair && fil_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
+            fil_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
+          fill_hit = 1'b1;
+        if (fil_last && fil_last_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
+            fil_last_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
+          fill_hit = 1'b1;
+      end
+    end
+  end
+
+  logic fill_seen;
+  always_ff @(posedge clk) begin
+    if (rst || !in_window) fill_seen <= 1'b0;
+    else if (fill_hit) fill_seen <= 1'b1;
+  end
+
+  a_mnt_no_fill_write :
+  assert property (writing |-> !fill_seen && !fill_hit);
+
+  c_mnt_fill_in_window :
+  cover property (in_window && fill_hit);
+
+endmodule
+
+bind lvl_top lvl_sq_fill_chk u_sq_fill_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .fl_state  (u_sq.u_drain.u_group.fl_state),
+    .fl_line   (u_sq.u_drain.u_group.fl_line),
+    .fl_way    (u_sq.u_drain.u_group.fl_way),
+    .sl_mnt    (u_sq.u_drain.u_group.sl_mnt),
+    .wa_slot   (u_sq.u_drain.u_group.wa_slot),
+    .wa_go     (u_sq.u_drain.u_group.wa_go),
+    .fbw_valid (u_dcache.s_fbw_valid),
+    .fbw_set   (u_dcache.s_fbw_set),
+    .fbw_way   (u_dcache.s_fbw_way),
+    .fil_valid (u_dcache.s_fil_valid),
+    .fil_tag_we(u_dcache.s_fil_tag_we),
+    .fil_repair(u_dcache.s_fil_repair),
+    .fil_set   (u_dcache.s_fil_set),
+    .fil_way   (u_dcache.s_fil_way)
 );

@@ -63,7 +63,17 @@ module lvl_sq_group_cov (
     input logic [             5:0] sl_mnt,
     input logic [             5:0] look_ok,
     input logic                    m_t3q_valid,
-    input logic                    store_beside_maint  // a store write takes record 0 beside a scrub
+    input logic                    store_beside_maint,  // a store write takes record 0 beside a scrub
+    input logic [            6*4-1:0] fl_state,
+    input logic [6*`LVL_LINE_W-1:0] fl_line,
+    input logic [ 6*`LVL_WAY_W-1:0] fl_way,
+    input logic [             5:0] sl_locked,
+    input logic                    look_valid,
+    input logic [             2:0] look_slot,
+    input logic                    s_t3_gnt,
+    input logic                    tag_mnt_locked,
+    input logic                    rd2_mnt,
+    input logic                    mnt_reserved
 );
 
   default clocking cb @(posedge clk);
@@ -102,6 +112,29 @@ module lvl_sq_group_cov (
   c_mnt_waits_for_lock: cover property ((sl_mnt & ~look_ok) != '0 && m_t3q_valid);
   c_store_beside_maint: cover property (store_beside_maint);
 
+  // A maintenance group in D1 beside a lock of another line in its set, and its lookup taken
+  logic mnt_other_line;
+  logic mnt_looked;
+  always_comb begin
+    mnt_other_line = 1'b0;
+    mnt_looked = 1'b0;
+    for (int s = 0; s < 6; s++) begin
+      if (sl_mnt[s] && fl_state[s*4+:4] == 4'd1) begin
+        if (look_valid && look_slot == 3'(s) && s_t3_gnt) mnt_looked = 1'b1;
+        for (int j = 0; j < 6; j++) begin
+          if (j != s && sl_locked[j] && fl_state[j*4+:4] != 4'd9 &&
+              fl_line[j*`LVL_LINE_W+:`LVL_SET_W] == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
+              fl_way[j*`LVL_WAY_W+:`LVL_WAY_W] != fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
+            mnt_other_line = 1'b1;
+        end
+      end
+    end
+  end
+  c_mnt_beside_set_lock: cover property (mnt_other_line);
+  c_mnt_passes_set_lock: cover property (mnt_other_line && mnt_looked);
+  c_mnt_way_locked_in_d2: cover property (tag_mnt_locked);
+  c_mnt_reserved_end: cover property (rd2_mnt && mnt_reserved);
+
 endmodule
 
 bind lvl_sq_group lvl_sq_group_cov u_lvl_sq_group_cov (
@@ -109,6 +142,8 @@ bind lvl_sq_group lvl_sq_group_cov u_lvl_sq_group_cov (
     .rd2_kind (u_read.rd2_kind),
     .rd2_dirty(u_read.rd2_dirty),
     .look_ok  (u_lookup.look_ok),
+    .tag_mnt_locked(u_lookup.tag_mnt_locked),
+    .rd2_mnt  (u_read.rd2_mnt),
     .store_beside_maint(u_write.a_behind),
     .*
 );

@@ -693,6 +693,7 @@ module tb_sq;
     mnt_way = '0;
     mnt_half = '0;
     mnt_urgent = 0;
+    mnt_reserved = 0;
     mnd_ready = 0;
     if ($test$plusargs("noflush")) p_flush = 0;
     // Store bandwidth: one thread, aligned words to random resident lines, 1.7 loads a cycle holding 21% of the banks

@@ -85,6 +85,7 @@
   reg [2:0] mnt_way;
   reg [3:0] mnt_half;
   reg mnt_urgent;
+  reg mnt_reserved;
   reg mnd_ready;
   wire mnd_valid;
   wire [1:0] mnd_action;
@@ -295,6 +296,7 @@
       .s_mnt_way           (mnt_way),
       .s_mnt_half          (mnt_half),
       .s_mnt_urgent        (mnt_urgent),
+      .s_mnt_reserved      (mnt_reserved),
       .s_mnd_ready         (mnd_ready),
       .m_drb_check         (drb_check),
       .m_mnd_valid         (mnd_valid),

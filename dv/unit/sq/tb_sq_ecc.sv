@@ -15,6 +15,9 @@ module tb_sq_ecc;
   localparam POS_W = `LVL_SQ_POS_W;
   localparam LINES = 4;  // line i sits in set i + 1, way i
   localparam [43:0] TAG = 44'h0_0000_0123;
+  localparam int RESERVE_NONE = 0;
+  localparam int RESERVE_ALL = 1;
+  localparam int RESERVE_PULSE = 2;
 
   // DUT
   `include "tb_sq_dut.svh"
@@ -426,8 +429,10 @@ module tb_sq_ecc;
   endtask
 
   // One maintenance group: the outcome, its syndrome and the half written
+  // A reservation is either held for the whole group or raised for the cycle of its hit check.
   task automatic maintenance(input string name, input int li, input int h, input logic [1:0] action,
-                             input logic [6:0] synd, input int writes, input int hold);
+                             input logic [6:0] synd, input int writes, input int hold,
+                             input int reserve = RESERVE_NONE);
     int n;
     clear_seen();
     mnt_valid = 1;
@@ -435,11 +440,14 @@ module tb_sq_ecc;
     mnt_way = 3'(li);
     mnt_half = 4'(h);
     mnt_urgent = 0;
+    mnt_reserved = reserve == RESERVE_ALL;
     n = 0;
     while (!mnd_valid && n < WATCHDOG) begin
+      if (reserve == RESERVE_PULSE) mnt_reserved = dut.u_drain.u_group.tag_mnt;
       step();
       n++;
     end
+    mnt_reserved = 0;
     if (!mnd_valid) fail($sformatf("%s: the group never ended", name));
     // The head stays offered until the end is taken.
     for (int k = 0; k < hold; k++) begin
@@ -498,6 +506,18 @@ module tb_sq_ecc;
     // an invalid way ends without action
     load_line(3, `LVL_MESI_I);
     maintenance("invalid way", 3, 1, `LVL_MAINT_NONE, 7'h00, 0, 0);
+    // so does a way reserved for a fill, whatever the half holds
+    load_line(0, `LVL_MESI_S);
+    l1_data[0][5][3] ^= 1'b1;
+    maintenance("reserved scrub", 0, 5, `LVL_MAINT_NONE, 7'h00, 0, 0, RESERVE_ALL);
+    load_line(2, `LVL_MESI_M);
+    l1_data[2][9][1] ^= 1'b1;
+    l1_data[2][9][2] ^= 1'b1;
+    maintenance("reserved dirty recovery", 2, 9, `LVL_MAINT_NONE, 7'h00, 0, 0, RESERVE_PULSE);
+    load_line(1, `LVL_MESI_E);
+    l1_data[1][2][8] ^= 1'b1;
+    l1_data[1][2][9] ^= 1'b1;
+    maintenance("reserved clean recovery", 1, 2, `LVL_MAINT_NONE, 7'h00, 0, 0, RESERVE_PULSE);
     n_cases++;
   endtask
 
@@ -623,6 +643,7 @@ module tb_sq_ecc;
     mnt_way = '0;
     mnt_half = '0;
     mnt_urgent = 0;
+    mnt_reserved = 0;
     mnd_ready = 0;
     disp_valid = '0;
     saw_valid = 0;

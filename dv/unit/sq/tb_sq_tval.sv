@@ -316,6 +316,7 @@ module tb_sq_tval;
     mnt_way = '0;
     mnt_half = '0;
     mnt_urgent = 0;
+    mnt_reserved = 0;
     mnd_ready = 0;
     own_status = 0;
     own_id = 0;
