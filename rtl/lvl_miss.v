@@ -198,8 +198,11 @@ module lvl_miss #(
     input  [ `LVL_WAY_W-1:0] s_evq_way,
     input  [`LVL_LINE_W-1:0] s_evq_line,
     output                   m_evq_ready,
-    input                    s_mnd_valid,  // maintenance group end, lock still held
+    input                    s_mnd_valid,    // maintenance group end, lock still held
     input  [`LVL_LINE_W-1:0] s_mnd_line,
+    input  [ `LVL_SET_W-1:0] s_mnt_set,      // maintenance queue head
+    input  [ `LVL_WAY_W-1:0] s_mnt_way,
+    output                   m_mnt_reserved,
 
     // VICTIM CHOICE
     input [           `LVL_KEEP_SLOTS-1:0] s_keep_valid,
@@ -326,6 +329,7 @@ module lvl_miss #(
   wire [`LVL_WAY_W-1:0] mshr_wba_way;
   wire evict_wba_valid;
   wire evq_held;
+  wire mnt_held;
   wire prd_request;
   wire probe_mtr_valid;
   wire [`LVL_SET_W-1:0] probe_mtr_set;
@@ -403,6 +407,19 @@ module lvl_miss #(
   end
 
   wire evq_refilled = refill_seen_reg || refill_now;
+
+  // RESERVED WAY OF THE MAINTENANCE GROUP
+  reg  mnt_reserved_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mnt_reserved_reg <= 1'b0;
+    end else begin
+      mnt_reserved_reg <= mnt_held;
+    end
+  end
+
+  assign m_mnt_reserved = mnt_reserved_reg;
 
   wire [KEEP_SLOTS-1:0] keep_valid = {hold_valid, s_keep_valid};
   wire [KEEP_SLOTS*`LVL_SET_W-1:0] keep_set = {hold_set_reg, s_keep_set};
@@ -508,6 +525,9 @@ module lvl_miss #(
       .evq_set        (s_evq_set),
       .evq_way        (s_evq_way),
       .evq_held       (evq_held),
+      .mnt_set        (s_mnt_set),
+      .mnt_way        (s_mnt_way),
+      .mnt_held       (mnt_held),
       .fill_free_valid(fill_free_valid),
       .fill_free_id   (fill_free_id),
       .err_free_valid (err_free_valid),

@@ -78,10 +78,13 @@ module lvl_miss_mshr #(
     input [KEEP_SLOTS*`LVL_WAY_W-1:0] keep_way,
     input [       `LVL_WAY_SLOTS-1:0] way_disable,
 
-    // WAY OF AN EVICTION HELD BY AN MSHR OR A FILL
+    // WAYS OF AN EVICTION AND OF A MAINTENANCE GROUP HELD BY AN MSHR OR A FILL
     input  [`LVL_SET_W-1:0] evq_set,
     input  [`LVL_WAY_W-1:0] evq_way,
     output                  evq_held,
+    input  [`LVL_SET_W-1:0] mnt_set,
+    input  [`LVL_WAY_W-1:0] mnt_way,
+    output                  mnt_held,
 
     // FILL PIPELINE
     input                        fill_free_valid,
@@ -689,26 +692,30 @@ module lvl_miss_mshr #(
   end
 
   // An eviction waits while an MSHR or a fill holds its way, because the
-  // fill of an upgrade writes that way again.
-  reg evict_held;
-  integer x;
-
-  always @* begin
-    evict_held = 1'b0;
-    for (x = 0; x < N; x = x + 1) begin
-      if (valid_reg[x] && (phase_reg[x*2+:2] != PHASE_VICTIM) && (line_reg[x*LINE_W+:SET_W] == evq_set) &&
-          (way_reg[x*WAY_W+:WAY_W] == evq_way)) begin
-        evict_held = 1'b1;
+  // fill of an upgrade writes that way again. A maintenance group ends
+  // without action on such a way.
+  function way_held;
+    input [SET_W-1:0] set;
+    input [WAY_W-1:0] way;
+    integer x;
+    begin
+      way_held = 1'b0;
+      for (x = 0; x < N; x = x + 1) begin
+        if (valid_reg[x] && (phase_reg[x*2+:2] != PHASE_VICTIM) && (line_reg[x*LINE_W+:SET_W] == set) &&
+            (way_reg[x*WAY_W+:WAY_W] == way)) begin
+          way_held = 1'b1;
+        end
+      end
+      for (x = 0; x < 2; x = x + 1) begin
+        if (fcam_valid[x] && (fcam_line[x*LINE_W+:SET_W] == set) && (fcam_way[x*WAY_W+:WAY_W] == way)) begin
+          way_held = 1'b1;
+        end
       end
     end
-    for (x = 0; x < 2; x = x + 1) begin
-      if (fcam_valid[x] && (fcam_line[x*LINE_W+:SET_W] == evq_set) && (fcam_way[x*WAY_W+:WAY_W] == evq_way)) begin
-        evict_held = 1'b1;
-      end
-    end
-  end
+  endfunction
 
-  assign evq_held = evict_held;
+  assign evq_held = way_held(evq_set, evq_way);
+  assign mnt_held = way_held(mnt_set, mnt_way);
 
   // RESPONSES
   reg [1:0] mr_status_reg[0:1];

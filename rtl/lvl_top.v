@@ -609,6 +609,7 @@ module lvl_top #(
   wire [`LVL_WAY_W-1:0] mnt_way;
   wire [`LVL_HALF_IDX_W-1:0] mnt_half;
   wire mnt_urgent;
+  wire mnt_reserved;
   wire mnd_valid;
   wire [`LVL_MAINT_W-1:0] mnd_action;
   wire [`LVL_SYND_W-1:0] mnd_syndrome;
@@ -1630,6 +1631,7 @@ module lvl_top #(
       .s_mnt_way(mnt_way),
       .s_mnt_half(mnt_half),
       .s_mnt_urgent(mnt_urgent),
+      .s_mnt_reserved(mnt_reserved),
       .m_mnd_valid(mnd_valid),
       .m_mnd_action(mnd_action),
       .m_mnd_syndrome(mnd_syndrome),
@@ -2005,6 +2007,9 @@ module lvl_top #(
       .m_evq_ready(evq_ready),
       .s_mnd_valid(mnd_valid),
       .s_mnd_line(mnd_line),
+      .s_mnt_set(mnt_set),
+      .s_mnt_way(mnt_way),
+      .m_mnt_reserved(mnt_reserved),
       .s_keep_valid(keep_valid),
       .s_keep_set(keep_set),
       .s_keep_way(keep_way),
