@@ -256,6 +256,7 @@ module lvl_miss #(
   wire [2*`LVL_LINE_W-1:0] fcam_line;
   wire [2*`LVL_MSHR_ID_W-1:0] fcam_id;
   wire [2*`LVL_WAY_W-1:0] fcam_way;
+  wire [1:0] fcam_upgrade;
   wire [N-1:0] wake_block;
   wire [7:0] prot_valid;
   wire [8*`LVL_SET_W-1:0] prot_set;
@@ -536,6 +537,7 @@ module lvl_miss #(
       .fcam_line      (fcam_line),
       .fcam_id        (fcam_id),
       .fcam_way       (fcam_way),
+      .fcam_upgrade   (fcam_upgrade),
       .wake_block     (wake_block),
       .prot_valid     (prot_valid),
       .prot_set       (prot_set),
@@ -605,6 +607,7 @@ module lvl_miss #(
       .fcam_line      (fcam_line),
       .fcam_id        (fcam_id),
       .fcam_way       (fcam_way),
+      .fcam_upgrade   (fcam_upgrade),
       .prot_valid     (prot_valid),
       .prot_set       (prot_set),
       .prot_way       (prot_way),

@@ -30,6 +30,7 @@ module lvl_miss_fill #(
     output [   2*`LVL_LINE_W-1:0] fcam_line,
     output [2*`LVL_MSHR_ID_W-1:0] fcam_id,
     output [    2*`LVL_WAY_W-1:0] fcam_way,
+    output [                 1:0] fcam_upgrade,
 
     // RECENT INSTALLS
     output [           PROTECT-1:0] prot_valid,
@@ -282,6 +283,7 @@ module lvl_miss_fill #(
   assign fcam_line = {f2_line_reg, f1_line_reg};
   assign fcam_id = {f2_id_reg, f1_id_reg};
   assign fcam_way = {f2_way_reg, f1_way_reg};
+  assign fcam_upgrade = {f2_upgrade_reg, f1_upgrade_reg};
 
   // BANK WRITES
   // A beat that carries an error is not written, because an upgraded line

@@ -95,6 +95,7 @@ module lvl_miss_mshr #(
     input [   2*`LVL_LINE_W-1:0] fcam_line,
     input [2*`LVL_MSHR_ID_W-1:0] fcam_id,
     input [    2*`LVL_WAY_W-1:0] fcam_way,
+    input [                 1:0] fcam_upgrade,
     input [    MSHR_ENTRIES-1:0] wake_block,
     input [                 7:0] prot_valid,
     input [    8*`LVL_SET_W-1:0] prot_set,
@@ -693,29 +694,32 @@ module lvl_miss_mshr #(
 
   // An eviction waits while an MSHR or a fill holds its way, because the
   // fill of an upgrade writes that way again. A maintenance group ends
-  // without action on such a way.
+  // without action on a way taken as a victim. An upgrade keeps the line
+  // the group holds locked, so it does not count there.
   function way_held;
     input [SET_W-1:0] set;
     input [WAY_W-1:0] way;
+    input victims_only;
     integer x;
     begin
       way_held = 1'b0;
       for (x = 0; x < N; x = x + 1) begin
         if (valid_reg[x] && (phase_reg[x*2+:2] != PHASE_VICTIM) && (line_reg[x*LINE_W+:SET_W] == set) &&
-            (way_reg[x*WAY_W+:WAY_W] == way)) begin
+            (way_reg[x*WAY_W+:WAY_W] == way) && !(victims_only && upgrade_reg[x])) begin
           way_held = 1'b1;
         end
       end
       for (x = 0; x < 2; x = x + 1) begin
-        if (fcam_valid[x] && (fcam_line[x*LINE_W+:SET_W] == set) && (fcam_way[x*WAY_W+:WAY_W] == way)) begin
+        if (fcam_valid[x] && (fcam_line[x*LINE_W+:SET_W] == set) && (fcam_way[x*WAY_W+:WAY_W] == way) &&
+            !(victims_only && fcam_upgrade[x])) begin
           way_held = 1'b1;
         end
       end
     end
   endfunction
 
-  assign evq_held = way_held(evq_set, evq_way);
-  assign mnt_held = way_held(mnt_set, mnt_way);
+  assign evq_held = way_held(evq_set, evq_way, 1'b0);
+  assign mnt_held = way_held(mnt_set, mnt_way, 1'b1);
 
   // RESPONSES
   reg [1:0] mr_status_reg[0:1];
