@@ -840,7 +840,7 @@ signal              width      from           to               valid      meanin
 mnt_valid           1          lvl_ras        sq               any        head of the maintenance queue
 mnt_set, way, half  6, 3, 4    lvl_ras        sq, miss         any        half to check (set and way to both)
 mnt_urgent          1          lvl_ras        sq               any        the head has waited 64 cycles, goes ahead of the drains
-mnt_reserved        1          miss           sq               any        a flop, an MSHR or fill held the head's way
+mnt_reserved        1          miss           sq               any        an MSHR or fill took the head's way as a victim
 mnd_valid           1          sq             lvl_ras          group end  the group has decided and written
 mnd_action          2          sq             lvl_ras          mnd_valid  ``LVL_MAINT_*``
 mnd_syndrome        7          sq             lvl_ras          mnd_valid  syndrome read under the lock
@@ -866,11 +866,12 @@ invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``: a
 clean recovery whose way is held by an MSHR or fill, or whose line was
 installed again after the decision, gets ``evq_ready`` with no state write
 and no snoop, and every other eviction waits while another group holds the
-lock of its line. A group that sees ``mnt_reserved`` in any cycle from D2 to
-D3 ends without action, because the fill of that MSHR may land between its
-read and its write. In D1 a group waits only for a group of its set that
-holds its way past D2. A group that was in D2 beside it is compared in its
-own D2, and a match sends it back to the queue head. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
+lock of its line. A group that sees ``mnt_reserved``, a flop of the miss
+unit, in any cycle from D2 to D3 ends without action, because the fill of
+that MSHR may land between its read and its write. In D1 a group waits only
+for a group of its set that holds its way past D2. A group that was in D2
+beside it is compared in its own D2, and a match sends it back to the queue
+head. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
 mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
 
 A lost tag has no trusted address. The ``evq_line`` of a drop carries the

@@ -663,8 +663,8 @@ module lvl_sq_group #(
   // ---------------------------------------------------------------------------
   // RESERVED WAY
   // ---------------------------------------------------------------------------
-  // A maintenance group whose way an MSHR or fill holds in any cycle from D2 to D3 ends without
-  // action. The reservation is a flop of the miss unit and shows the cycle before. From D2 the
+  // A maintenance group whose way an MSHR or fill has taken as a victim in any cycle from D2 to
+  // D3 ends without action. The reservation is a flop of the miss unit and shows the cycle before. From D2 the
   // group's lock keeps every new victim choice off the way, so a fill that writes it between
   // the D3 read and the group's write comes from an MSHR that took it before D2. That MSHR holds
   // the way until the fill's last write, which covers some cycle from D2 - 1 to D3 - 1.
