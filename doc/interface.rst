@@ -1016,7 +1016,10 @@ poisoned                  nothing                        nothing
   stays M. This is not a snoop event.
 
 An entry whose way is in state I, or reserved for a fill, ends without
-action. The entry holds no tag, so a group whose way has been refilled acts
+action. A way is reserved for a fill from the cycle in which an MSHR
+chooses it as its victim until that fill's last write. The upgrade of a
+line in S keeps the line in its way and reserves nothing. A group waits in
+D1 only while a lock on its own line is held. The entry holds no tag, so a group whose way has been refilled acts
 on the new line, which is correct because it decides from its own read. An
 entry that meets a locked line or a tag parity error in D1 stays at the head
 and tries again, after the unlock or after the end of a tag repair. An entry
