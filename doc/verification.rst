@@ -2474,21 +2474,15 @@ Not yet verified
   total, and by the cap floor and total assertions. No model follows the occupancy, miss-wait and refusal
   counts of random traffic, and the classes kept over a change of the active
   set are not checked.
-- Of the registers, only ``ID``, the four MMIO region registers (read back in
-  rnd_mmio2), ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are
-  used. ``STATUS``, ``MDP_INTERVAL``, the performance counters and
-  unused addresses are not checked.
+- The registers are checked after reset, written and read back by
+  cov_csr, and its traffic bounds the performance counters, but no model
+  predicts ``STATUS`` or the counters in random traffic.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
-- Error protection: the RAM paths in ``lvl_ram_paths.svh`` are placeholders
-  until the RTL exists, and the macros for the check array and the wider
-  tag macros are assumed to have the ports and array of the models in
-  ``rtl/ram``. The fault module was run against a stand-in hierarchy only.
-- Error protection: the specification does not say which way a fill
-  chooses. dir_ecc_ec4 assumes that the refetch after a clean recovery in a
-  full set takes the way that the recovery emptied, and would fail without a
-  retirement if it did not.
+- Error protection: the fault module flips bits in the RTL's RAM models
+  named in ``lvl_ram_paths.svh``, so the netlist checks of ``make pnr``
+  leave it out and run no error test.
 - Error protection: after the error that would retire an eighth way, the
   specification leaves open whether the pair stays in the history, so
   dir_ecc_ec4 checks only the first event of that step, that FATAL is
