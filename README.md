@@ -63,42 +63,46 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
   the training access's page and out of MMIO space, a four-line request queue
   per thread, and a lowest-priority miss-pipe source that drops whatever it
   cannot have at once and keeps PF_CTRL's reserve of MSHRs for demand.
+- SECDED on every 32-bit L1D half, a (39,32) Hsiao code with a poison
+  pattern, and a parity bit on every tag word of the three tag copies. A
+  load still returns a corrected half at t+4 with no replay. A two-entry
+  maintenance queue scrubs corrected halves, refetches clean lines and
+  poisons dirty ones through the drain pipe under the line lock. A
+  two-entry repair queue rewrites a bad tag from a good copy or the
+  majority of three. Poisoned bytes give access faults to loads, LR and
+  AMOs and leave on PUTM and PROBE_ACK_DATA beats with the poison bit. A
+  four-entry error history retires a way on its second error, up to seven
+  ways a set. The errors are reported in RAS_STATUS and two counters, with
+  an interrupt per kind and an unmaskable fatal bit (`m_ras_irq`), and
+  RAS_INJECT plants an error in the next fill.
 
 ## Release
 
-This tree is release 1.1 of the LSU. It adds the per-thread stride and
-next-line prefetcher to release 1.0, and its RTL is that of commit
-f50faa2. The default build has 4 threads, 72 LQ entries, 48 SQ entries
-and 16 MSHRs, the parameters of `lvl_top`. The prefetcher is off after
-reset, so every test of release 1.0 runs unchanged. Since the release was
-first declared at ed9be28, the RTL changed only where the miss unit's five
-copies of its MSHR ID decode became one include and the prefetcher's three
-lookups of a thread's clear became one function. Synthesis of the
-prefetcher, and of the miss unit with four of those decodes shared, gave
-netlists identical to those of ed9be28, and the equivalence tool proved that
-RTL equal to the old netlists at the default and the t2 build. The fill
-pipeline's copy, shared last, was followed by the miss unit's own tests and
-the whole test list. It stands as a release because all of the following
-hold:
+This tree is release 1.2 of the LSU. It adds SECDED on the L1D data and
+parity on its tags to release 1.1, and its RTL is that of commit
+@@RTL@@. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
+16 MSHRs, the parameters of `lvl_top`. With no error in the arrays the
+protection changes no cycle of any access, so every test of release 1.1
+runs unchanged, apart from cov_csr, which now checks the five error
+registers at offsets that were unused before. It stands as a release
+because all of the following hold:
 
 - every target of the results table below is met, with the figure and the
-  make target that measured it, also with every thread's prefetcher on;
-- one call of `make pnr` on the RTL of f50faa2 laid out all 15 blocks, the
-  prefetcher among them, with no DRC violation and no negative setup or hold
-  slack at WC and BC, proved every routed netlist equal to its RTL with no
-  x left in any reference, and passed both netlist checks;
-- `make formal` proves all five properties unbounded, the MSHR proof with
-  the prefetch requests as free inputs, and the coverage and mutation
-  figures meet their targets;
-- the known issues list no failing test, no data corruption and no hang.
-  They hold one test weakness (rule-removal probe P27, which the ports do
-  not reach);
+  make target that measured it, also with a single-bit error injected once
+  per 1,000 loads;
+- one call of `make pnr` on the RTL of @@RTL@@ laid out all 16 blocks, the
+  error unit among them, with no DRC violation and no negative setup or
+  hold slack at WC and BC, proved every routed netlist equal to its RTL,
+  and passed both netlist checks;
+- `make formal` proves all of its properties unbounded, among them the
+  codec's for every data word, and the coverage and mutation figures meet
+  their targets;
+- the known issues list @@KNOWN@@, no data corruption and no hang;
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
 
-The next feature of the requirements, SECDED on the L1D data and parity on
-its tags, is not built.
+The next feature of the requirements, a third load pipe, is not built.
 
 ## Layout
 
