@@ -256,6 +256,7 @@ task automatic wait_cycles(int count);
 endtask
 
 task automatic wait_reset_done();
+  /*verilator no_inline_task*/
   do @(posedge clk); while (rst);
   if (pf_startup) begin
     pf_set(pf_byte, pf_rsv);
@@ -270,6 +271,7 @@ function automatic int total_inflight();
 endfunction
 
 task automatic wait_idle(int timeout, string what);
+  /*verilator no_inline_task*/
   int waited = 0;
   while (total_inflight() > 0) begin
     @(posedge clk);
@@ -312,6 +314,7 @@ task automatic feed_random(int count);
 endtask
 
 task automatic finish_test();
+  /*verilator no_inline_task*/
   bit [63:0] value;
   wait_idle(cfg_watchdog * 4, "end of test");
   wait_stores(20000);
@@ -376,6 +379,7 @@ task automatic finish_test();
 endtask
 
 task automatic report();
+  /*verilator no_inline_task*/
   for (int t = 0; t < threads_used; t++)
     tb_info($sformatf(
             "thread %0d: %0d committed (%0d loads, %0d stores), %0d flushes, %0d squashes, %0d exceptions",
@@ -602,6 +606,7 @@ endfunction
 
 // Bring lines into the L1D unique and dirty with a store to each, then wait until all is quiet.
 task automatic warm_lines(bit [63:0] va, int lines);
+  /*verilator no_inline_task*/
   for (int k = 0; k < lines; k++) push(0, make_uop(0, `LVL_OP_STORE, 8, va + 64 * k));
   for (int k = 0; k < lines; k++) push(0, make_uop(0, `LVL_OP_LOAD, 8, va + 64 * k));
   wait_idle(20000, "warm-up");
@@ -616,6 +621,7 @@ endtask
 
 // DR-1: a store and a younger load to the same bytes issued in the same cycle or close to it.
 task automatic test_dr1();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 16);
   for (int i = 0; i < 200; i++) begin
@@ -640,6 +646,7 @@ endtask
 // store moves through every SQ position, index 0 included, where part 1's
 // empty forwarding result carries the position of that store.
 task automatic test_pair_sta();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 16);
   for (int i = 0; i < 160; i++) begin
@@ -675,6 +682,7 @@ endtask
 // DR-7: a load that crosses into page Q, checked against an older store to Q and against
 // writes by another core to Q while an older load is still missing.
 task automatic test_dr7();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   bit [63:0] page_p = va_of(WARM_BASE + 4096);
   bit [63:0] page_q = page_p + 4096;
@@ -713,6 +721,7 @@ endtask
 
 // DR-8: load-to-use of a hit and of a load that takes all its bytes from an older store.
 task automatic test_dr8();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 8);
   for (int i = 0; i < 100; i++) begin
@@ -984,6 +993,7 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
 endtask
 
 task automatic test_fair(int cycles);
+  /*verilator no_inline_task*/
   real idle_rate [`LVL_MAX_THREADS];
   real chase_rate[`LVL_MAX_THREADS];
   longint idle_wait, chase_wait;
@@ -1009,6 +1019,7 @@ task automatic test_fair(int cycles);
 endtask
 
 task automatic test_fair_miss(int cycles);
+  /*verilator no_inline_task*/
   real rate[`LVL_MAX_THREADS];
   longint wait_max;
   longint fills;
@@ -1205,6 +1216,7 @@ task automatic sfence(int tid, bit [63:0] vaddr, bit all_addr, bit all_asid);
 endtask
 
 task automatic test_sfence();
+  /*verilator no_inline_task*/
   bit [63:0] page;
   bit [63:0] new_pa;
   for (int round = 0; round < 40; round++) begin
@@ -1265,6 +1277,7 @@ function automatic void ovl_access(bit [63:0] page, int count, int tid = 0);
 endfunction
 
 task automatic test_tlb_overlap();
+  /*verilator no_inline_task*/
   bit [63:0] page_a = OVL_2M + 5 * 4096;
   bit [63:0] page_b = OVL_2M + 9 * 4096;
   bit [63:0] page_d = OVL_2M + 17 * 4096;
@@ -1429,6 +1442,7 @@ function automatic int amo_code(string name);
 endfunction
 
 task automatic run_trace(string path);
+  /*verilator no_inline_task*/
   int fd = $fopen(path, "r");
   string line, kind, func;
   int nbytes, uns, count = 0;

@@ -568,6 +568,7 @@ module tb
   // Register access: one transfer, then the read data a cycle later.
   task automatic csr_access(bit write, bit [`LVL_CSR_ADDR_W-1:0] addr, bit [63:0] wdata,
                             output bit [63:0] rdata);
+    /*verilator no_inline_task*/
     @(negedge clk);
     csr_write = write;
     csr_addr = addr;
@@ -586,11 +587,13 @@ module tb
   endtask
 
   task automatic csr_write_reg(bit [`LVL_CSR_ADDR_W-1:0] addr, bit [63:0] value);
+    /*verilator no_inline_task*/
     bit [63:0] unused;
     csr_access(1, addr, value, unused);
   endtask
 
   task automatic csr_read_reg(bit [`LVL_CSR_ADDR_W-1:0] addr, output bit [63:0] value);
+    /*verilator no_inline_task*/
     csr_access(0, addr, 0, value);
   endtask
 

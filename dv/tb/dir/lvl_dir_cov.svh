@@ -132,6 +132,7 @@ task automatic cov_csr();
 endtask
 
 task automatic cov_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "cov_csr": cov_csr();
     default: $fatal(1, "unknown test %s", name);

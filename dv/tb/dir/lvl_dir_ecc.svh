@@ -76,6 +76,7 @@ endtask
 // only while the line has been in the set once since reset.
 task automatic ecc_way(bit [63:0] pa, output int way, input int copy = COPY_THIRD,
                        input bit [44:0] flips = 0);
+  /*verilator no_inline_task*/
   bit [44:0] word;
   int found = 0;
   way = -1;
@@ -92,10 +93,12 @@ endtask
 
 // REGISTERS
 task automatic ras_read(bit [7:0] addr, output bit [63:0] value);
+  /*verilator no_inline_task*/
   csr_read_reg(addr, value);
 endtask
 
 task automatic ras_write(bit [7:0] addr, bit [63:0] value);
+  /*verilator no_inline_task*/
   csr_write_reg(addr, value);
 endtask
 
@@ -187,11 +190,13 @@ endfunction
 
 // Events of loads arrive at t+6 and the others within 20 cycles of a quiet L1D.
 task automatic ras_settle();
+  /*verilator no_inline_task*/
   for (int t = 0; t < T; t++) if (thread_on[t]) dir_quiet(t);
   wait_cycles(24);
 endtask
 
 task automatic ras_check(string what);
+  /*verilator no_inline_task*/
   bit [63:0] status, ce, ue, ctrl;
   bit [5:0] pending = 0;
   ras_record_t expected = ras_last_record;
@@ -228,6 +233,7 @@ endtask
 
 // Clear the record, the pending kinds and both counters.
 task automatic ras_clear();
+  /*verilator no_inline_task*/
   ras_write(REG_RAS_STATUS, 64'h3F03);
   ras_write(REG_RAS_CE_COUNT, 0);
   ras_write(REG_RAS_UE_COUNT, 0);
@@ -239,6 +245,7 @@ task automatic ras_clear();
 endtask
 
 task automatic ras_check_clear(string what);
+  /*verilator no_inline_task*/
   ras_settle();
   ras_check(what);
   ras_clear();
@@ -298,6 +305,7 @@ endfunction
 
 task automatic ecc_load(int tid, bit [63:0] va, int nbytes, int pipe, output lvl_uop u,
                         input bit hit = 0);
+  /*verilator no_inline_task*/
   u = dir_uop(tid, `LVL_OP_LOAD, nbytes, va);
   u.ld_pipe_only = pipe;
   u.expect_hit = hit;
@@ -307,6 +315,7 @@ endtask
 
 // Bring a line in clean (shared or exclusive) or dirty, and wait until all is quiet.
 task automatic ecc_bring(int tid, bit [63:0] pa, bit dirty, bit exclusive = 0);
+  /*verilator no_inline_task*/
   lvl_uop u;
   int saved = cfg_exclusive_pct;
   cfg_exclusive_pct = exclusive ? 100 : 0;
@@ -1470,6 +1479,7 @@ function automatic int ecc_certain_reads();
 endfunction
 
 task automatic ecc_random_end();
+  /*verilator no_inline_task*/
   bit [63:0] ce, ue;
   int certain = ecc_certain_reads();
   ras_read(REG_RAS_CE_COUNT, ce);
@@ -1503,6 +1513,7 @@ endtask
 
 // SELECTOR
 task automatic ecc_dir_run(string name);
+  /*verilator no_inline_task*/
   if (!ras_ready(name)) return;
   case (name)
     "dir_ecc_load_ce": dir_ecc_load_ce();

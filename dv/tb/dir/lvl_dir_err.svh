@@ -123,6 +123,7 @@ endtask
 
 // SELECTOR
 task automatic err_dir_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "dir_err_atomic_grant", "dir_err_atomic_grant_sv39": dir_err_atomic_grant(T);
     default: $fatal(1, "unknown error test %s", name);

@@ -78,6 +78,7 @@ task automatic proto_ext_write(bit [63:0] pa, bit [63:0] value, int timeout = 50
 endtask
 
 task automatic proto_load(int tid, bit [63:0] va, output lvl_uop u);
+  /*verilator no_inline_task*/
   u = dir_uop(tid, `LVL_OP_LOAD, 8, va);
   push(tid, u);
 endtask
@@ -937,6 +938,7 @@ endtask
 
 // SELECTOR
 task automatic miss_dir_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "dir_err_grant_load": dir_err_grant_load();
     "dir_err_store_own": dir_err_store_own();

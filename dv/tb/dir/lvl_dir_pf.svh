@@ -45,6 +45,7 @@ function automatic bit [63:0] pf_ctrl_reset();
 endfunction
 
 task automatic pf_write_ctrl(bit [63:0] value);
+  /*verilator no_inline_task*/
   bit [63:0] back;
   csr_write_reg(PF_CTRL, value);
   csr_read_reg(PF_CTRL, back);
@@ -54,6 +55,7 @@ task automatic pf_write_ctrl(bit [63:0] value);
 endtask
 
 task automatic pf_set(bit [7:0] thread_byte, int rsv = MSHR_ENTRIES / 4);
+  /*verilator no_inline_task*/
   pf_write_ctrl(pf_ctrl_value(thread_byte, rsv));
 endtask
 
@@ -65,6 +67,7 @@ task automatic pf_set_threads(bit [7:0] bytes[`LVL_MAX_THREADS], int rsv = MSHR_
 endtask
 
 task automatic pf_read(bit [`LVL_CSR_ADDR_W-1:0] addr, output longint value);
+  /*verilator no_inline_task*/
   bit [63:0] raw;
   csr_read_reg(addr, raw);
   value = longint'(raw);
@@ -75,6 +78,7 @@ endtask
 // other tests can have none: the fill test keeps nearly every MSHR busy, and
 // the litmus and atomic tests use a few lines.
 task automatic pf_report();
+  /*verilator no_inline_task*/
   longint gets, useful;
   pf_read(PF_GETS, gets);
   pf_read(PF_USEFUL, useful);
@@ -1643,6 +1647,7 @@ endtask
 
 // SELECTOR
 task automatic pf_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "dir_pf_dirty_victim": dir_pf_dirty_victim();
     "dir_pf_reserve": dir_pf_reserve();

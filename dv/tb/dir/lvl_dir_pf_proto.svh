@@ -631,6 +631,7 @@ endtask
 
 // SELECTOR
 task automatic pfp_dir_run(string name);
+  /*verilator no_inline_task*/
   cfg_commit_hold_pct = 0;
   case (name)
     "lvl_dir_pf_demand_first": lvl_dir_pf_demand_first();

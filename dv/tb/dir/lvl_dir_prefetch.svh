@@ -277,6 +277,7 @@ endtask
 
 // One load alone: its result, then no miss for a while.
 task automatic prefetch_load(int tid, bit [63:0] va, bit [7:0] pch);
+  /*verilator no_inline_task*/
   lvl_uop u = dir_uop(tid, `LVL_OP_LOAD, 8, va);
   u.pch = pch;
   push(tid, u);
@@ -286,12 +287,14 @@ task automatic prefetch_load(int tid, bit [63:0] va, bit [7:0] pch);
 endtask
 
 task automatic prefetch_stream(int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch);
+  /*verilator no_inline_task*/
   for (int i = 0; i < loads; i++) prefetch_load(tid, va + 64'(longint'(i) * stride), pch);
 endtask
 
 // A stream of loads alone, then the prefetch GETS against the model's targets.
 task automatic prefetch_case(string what, int tid, bit [63:0] va, longint stride, int loads, bit [7:0] pch,
                        bit need_targets = 1);
+  /*verilator no_inline_task*/
   int expected_from;
   int get_from;
   prefetch_feed();
@@ -1144,6 +1147,7 @@ endtask
 
 // SELECTOR
 task automatic prefetch_run(string name);
+  /*verilator no_inline_task*/
   prefetch_begin();
   case (name)
     "dir_pf_stride", "dir_pf_large_stride": begin

@@ -1124,6 +1124,7 @@ endtask
 
 // SELECTOR
 task automatic race_dir_run(string name);
+  /*verilator no_inline_task*/
   cfg_commit_hold_pct = 0;
   case (name)
     "lvl_dir_putm_behind_busy_line": lvl_dir_putm_behind_busy_line();

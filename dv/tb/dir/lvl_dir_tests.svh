@@ -21,6 +21,7 @@ endfunction
 
 // The thread has committed everything it was given and its stores are visible.
 task automatic dir_quiet(int tid, int timeout = 20000);
+  /*verilator no_inline_task*/
   int waited = 0;
   repeat (2) @(posedge clk);
   while (stream[tid].size() != 0 || inflight[tid] != 0 || !model.fifo_empty(
@@ -40,6 +41,7 @@ endtask
 
 // Wait on the negative edge until the micro-op has a result or completion.
 task automatic dir_wait_result(lvl_uop u, string what, int timeout = 20000);
+  /*verilator no_inline_task*/
   int waited = 0;
   do begin
     @(negedge clk);
@@ -69,6 +71,7 @@ endfunction
 
 // Store of a start value from the given thread, visible before it returns.
 task automatic dir_init(int tid, bit [63:0] va, bit [63:0] value, int nbytes = 8);
+  /*verilator no_inline_task*/
   push(tid, dir_uop(tid, `LVL_OP_STORE, nbytes, va, value));
   dir_quiet(tid);
 endtask
@@ -748,6 +751,7 @@ endtask
 
 // SELECTOR
 task automatic dir_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "dir_sibling_drain": dir_sibling_drain();
     "dir_half_cover": dir_half_cover();

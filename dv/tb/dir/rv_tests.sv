@@ -289,6 +289,7 @@ endtask
 
 // SELECTOR
 task automatic rv_run(string name);
+  /*verilator no_inline_task*/
   case (name)
     "rv_amo_grant_err": rv_amo_grant_err();
     "rv_fwd_split_parts": rv_fwd_split_parts();
