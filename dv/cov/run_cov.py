@@ -49,12 +49,18 @@ VERILATOR_OPTIONS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
+    "-Wno-IMPURE",
 ]
 
-# Verilator inlines every task of the top-level testbench into the one coroutine of its
-# initial block, which lands in a single C++ file of over 10 MB. GCC's optimizer takes
-# many minutes on that function and the tests spend little time in it, so a generated
-# file past HUGE_FILE bytes is compiled at -O0 and the rest at -O1. The precompiled header
+# Verilator inlines a task of the top-level testbench at every call, and all of them end
+# up in the one coroutine of its initial block. The test selectors and the helpers that
+# many tests call are marked no_inline_task to keep that function small. Verilator then
+# warns (IMPURE) that it cannot order the testbench variables these tasks write. They are
+# written between clock edges, as by the inlined tasks, and the tests check the results,
+# so the warning is turned off.
+#
+# GCC's optimizer takes many minutes on a function of that size and the tests spend little
+# time in it, so a generated file past HUGE_FILE bytes is compiled at -O0 and the rest at -O1. The precompiled header
 # is built at -O1, which GCC refuses at -O0, so those files include the header itself. Both
 # settings are private, or make would also build the precompiled header at -O0.
 OPT = "-O1"
@@ -112,20 +118,21 @@ def start_builds(keys, build, jobs):
         if os.path.exists(binary + ".done") and os.path.getmtime(binary + ".done") > newest:
             continue
         log = os.path.join(build, "obj", name + ".log")
+        times = os.path.join(build, "obj", name + ".time")
         verilate = " ".join(shlex.quote(w) for w in verilate_command(key, folder))
         prefix = "V" + key[0]
         cache = "OBJCACHE = ccache\\n" if shutil.which("ccache") else ""
         # a rule per build: verilate, set the optimization of each file, compile the binary
         # with the huge files first, because they are the longest compiles
         rules.append(f"""{name}:
-\t@rm -rf {folder}; ( cd {ROOT} && {verilate} ) > {log} 2>&1
+\t@rm -rf {folder} {times}; ( cd {ROOT} && /usr/bin/time -f 'verilate %e %U %S' -a -o {times} {verilate} ) > {log} 2>&1
 \t@cd {folder} && {{ printf 'OPT_FAST = {OPT}\\nOPT_SLOW = -O0\\nOPT_GLOBAL = {OPT}\\n{cache}'; \\
 \t  for f in $$(find . -maxdepth 1 -name '*.cpp' -size +{HUGE_FILE // 1024}k); do \\
 \t  o=$$(basename $$f .cpp).o; echo "$$o: private OPT_FAST = -O0"; \\
 \t  echo "$$o: private VK_PCH_I_FAST = -include {prefix}__pch.h"; \\
 \t  echo "huge: $$o"; done; \\
 \t  echo ".PHONY: huge"; echo "huge:"; }} > opt.mk
-\t+@$(MAKE) -C {folder} -f {prefix}.mk -f opt.mk huge {prefix} >> {log} 2>&1
+\t+@/usr/bin/time -f 'compile %e %U %S' -a -o {times} $(MAKE) -C {folder} -f {prefix}.mk -f opt.mk huge {prefix} >> {log} 2>&1
 \t@touch {binary}.done
 """)
         goals.append(name)
