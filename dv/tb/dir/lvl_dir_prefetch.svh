@@ -22,6 +22,7 @@ int prefetch_mismatches = 0;
 
 // FEEDING THE MODEL
 function automatic int prefetch_page_bits(int tid, bit [63:0] va);
+  /*verilator no_inline_task*/
   bit fault;
   bit [63:0] leaf;
   int level;
@@ -34,6 +35,7 @@ endfunction
 // records, one cycle at a time. In these tests a load trains on its first
 // pass, or, with one load in flight, on a later pass in the same order.
 function automatic void prefetch_feed();
+  /*verilator no_inline_task*/
   pf_record_t recs[$];
   longint at = -1;
   if (prefetch_by_pass) begin
@@ -85,6 +87,7 @@ lvl_uop prefetch_uop_of[int];  // latest load issued by the core, by thread and 
 bit prefetch_trained[longint];  // loads that have trained, by thread and sequence number
 
 function automatic void prefetch_feed_passes();
+  /*verilator no_inline_task*/
   pf_record_t recs[$];
   longint at = -1;
   while (prefetch_pass_next < ld_pass_log.size() && ld_pass_log[prefetch_pass_next].cycle + 4 < cycle) begin
@@ -248,6 +251,7 @@ endtask
 
 function automatic bit [63:0] prefetch_byte(int tid, bit stride, bit next_line, int ahead,
                                       bit [63:0] value = 64'h0000_0004_8080_8080);
+  /*verilator no_inline_task*/
   value[8*tid+:8] = {4'(ahead), 2'b00, next_line, stride};
   return value;
 endfunction
@@ -827,6 +831,7 @@ endfunction
 // End of the training pass of a waiting target: 1 with the cycle, 0 while
 // unknown, -1 when the load raised an exception and trains nowhere.
 function automatic int pfq_pass_end(pfq_wait_t waiting, output longint end_at);
+  /*verilator no_inline_task*/
   int key = waiting.target.tid * 256 + int'(waiting.rob);
   while (pfq_pass_next < ld_pass_log.size()) begin
     ld_pass_t pass = ld_pass_log[pfq_pass_next];
@@ -856,6 +861,7 @@ endfunction
 
 // Targets whose training pass ended by at-3 enter their queues.
 function automatic void pfq_enter(longint at);
+  /*verilator no_inline_task*/
   pfq_wait_t still[$];
   foreach (pfq_waiting[i]) begin
     longint end_at;
@@ -896,6 +902,7 @@ endfunction
 
 // The records of one cycle, with the pair and one-target rules of the prefetch model.
 function automatic void pfq_cycle(pf_record_t recs[$]);
+  /*verilator no_inline_task*/
   pf_record_t by_pipe[`LVL_MAX_THREADS][2];
   bit has[`LVL_MAX_THREADS][2];
   for (int t = 0; t < `LVL_MAX_THREADS; t++) has[t] = '{0, 0};
@@ -918,6 +925,7 @@ endfunction
 
 // Every load taken since the last call, each hitting or missing on its first pass.
 function automatic void pfq_feed();
+  /*verilator no_inline_task*/
   pf_record_t recs[$];
   longint at = -1;
   while (prefetch_issue_next < ld_issue_log.size()) begin
