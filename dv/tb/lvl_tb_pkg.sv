@@ -354,6 +354,7 @@ package lvl_tb_pkg;
   longint unsigned rng_state = 64'h243f6a8885a308d3;
 
   function automatic longint unsigned mix64(longint unsigned value);
+    /*verilator no_inline_task*/
     longint unsigned z = value;
     z = (z ^ (z >> 30)) * 64'hbf58476d1ce4e5b9;
     z = (z ^ (z >> 27)) * 64'h94d049bb133111eb;
@@ -593,6 +594,7 @@ package lvl_tb_pkg;
   bit [511:0] l2_mem[bit [`LVL_LINE_W-1:0]];
 
   function automatic bit [511:0] init_line(bit [`LVL_LINE_W-1:0] line);
+    /*verilator no_inline_task*/
     bit [511:0] value;
     for (int word = 0; word < 8; word++)
     value[64*word+:64] = mix64({line, word[2:0]} ^ 64'h5bd1e995);
@@ -600,16 +602,19 @@ package lvl_tb_pkg;
   endfunction
 
   function automatic bit [511:0] mem_line(bit [`LVL_LINE_W-1:0] line);
+    /*verilator no_inline_task*/
     if (l2_mem.exists(line)) return l2_mem[line];
     return init_line(line);
   endfunction
 
   function automatic bit [7:0] mem_byte(bit [`LVL_PA_W-1:0] pa);
+    /*verilator no_inline_task*/
     bit [511:0] line_data = mem_line(pa[`LVL_PA_W-1:6]);
     return line_data[8*pa[5:0]+:8];
   endfunction
 
   function automatic void mem_write_byte(bit [`LVL_PA_W-1:0] pa, bit [7:0] value);
+    /*verilator no_inline_task*/
     bit [511:0] line_data = mem_line(pa[`LVL_PA_W-1:6]);
     line_data[8*pa[5:0]+:8]   = value;
     l2_mem[pa[`LVL_PA_W-1:6]] = line_data;
@@ -632,10 +637,12 @@ package lvl_tb_pkg;
   bit [63:0] mmio_reg_prev_mask[2] = '{default: 0};
 
   function automatic bit in_region(bit [`LVL_PA_W-1:0] pa, bit [63:0] base, bit [63:0] mask);
+    /*verilator no_inline_task*/
     return mask != 0 && ((64'(pa) & mask) == (base & mask));
   endfunction
 
   function automatic bit is_mmio_reg(bit [`LVL_PA_W-1:0] pa);
+    /*verilator no_inline_task*/
     for (int region = 0; region < 2; region++)
     if (in_region(pa, mmio_reg_base[region], mmio_reg_mask[region])) return 1;
     return 0;
@@ -682,6 +689,7 @@ package lvl_tb_pkg;
   localparam int PTE_D = 7;
 
   function automatic bit [63:0] pt_read(bit [`LVL_PA_W-1:0] addr);
+    /*verilator no_inline_task*/
     bit [63:0] pte;
     for (int b = 0; b < 8; b++)
     pte[8*b+:8] = mem_view != null ? mem_view.read_byte(addr + b) : mem_byte(addr + b);
@@ -753,6 +761,7 @@ package lvl_tb_pkg;
   function automatic void pt_walk(bit [`LVL_PPN_W-1:0] root, bit [`LVL_SATP_MODE_W-1:0] mode,
                                   bit [`LVL_VPN_W-1:0] vpn, output bit fault,
                                   output bit [63:0] leaf, output int level);
+    /*verilator no_inline_task*/
     bit [`LVL_PPN_W-1:0] table_ppn = root;
     bit [63:0] pte;
     fault = 1;
@@ -776,6 +785,7 @@ package lvl_tb_pkg;
   function automatic void translate(int tid, bit [63:0] va, bit store, output bit exc,
                                     output bit [`LVL_EXC_W-1:0] cause,
                                     output bit [`LVL_PA_W-1:0] pa);
+    /*verilator no_inline_task*/
     bit fault;
     bit [63:0] leaf;
     int level;
