@@ -64,7 +64,7 @@ VERILATOR_OPTIONS = [
 # is built at -O1, which GCC refuses at -O0, so those files include the header itself. Both
 # settings are private, or make would also build the precompiled header at -O0.
 OPT = "-O1"
-HUGE_FILE = 8 << 20
+HUGE_FILE = 4 << 20
 
 WALL_LIMIT = 10  # times the processor limit
 LINE_TARGET = 90.0
