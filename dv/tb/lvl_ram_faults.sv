@@ -65,9 +65,9 @@ module lvl_ram_faults
         foreach (stuck[i]) if ({stuck[i].way[2:0], stuck[i].set[5:0]} == written_word) hold(stuck[i]);
 
       while (ram_data_reqs[h].size() > 0) begin
-        ram_req_t req = ram_data_reqs[h].pop_front();
-        int word = {req.way[2:0], req.set[5:0]};
-        bit [38:0] value = read_word(word);
+        automatic ram_req_t req = ram_data_reqs[h].pop_front();
+        automatic int word = {req.way[2:0], req.set[5:0]};
+        automatic bit [38:0] value = read_word(word);
         case (req.op)
           RAM_FLIP: begin
             value[req.index] = ~value[req.index];
@@ -158,8 +158,8 @@ module lvl_ram_faults
         if (written_set >= 0) foreach (stuck[i]) if (stuck[i].set == written_set) hold(stuck[i]);
 
         while (ram_tag_reqs[c][w].size() > 0) begin
-          ram_req_t req = ram_tag_reqs[c][w].pop_front();
-          bit [44:0] value = g_copy[c].g_way[w].g_macros.read_word(req.set);
+          automatic ram_req_t req = ram_tag_reqs[c][w].pop_front();
+          automatic bit [44:0] value = g_copy[c].g_way[w].g_macros.read_word(req.set);
           case (req.op)
             RAM_FLIP: begin
               value[req.index] = ~value[req.index];
