@@ -1443,8 +1443,8 @@ module tb_ras;
     repair_case(26, 1, 3'b111, 0, `LVL_MESI_S, 1'b0, 3);  // all three
     check_all_registers();
     for (int i = 0; i < 60; i++) begin
-      int set = 21 + (i % 4);
-      int way = free_way(set);
+      automatic int set = 21 + (i % 4);
+      automatic int way = free_way(set);
       if (way >= 0)
         repair_case(set, way, $urandom_range(1, 7), $urandom_range(1, 3), $urandom_range(1, 3),
                     $urandom_range(9) == 0, $urandom_range(4));
