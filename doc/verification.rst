@@ -2194,20 +2194,49 @@ A random-start test randomizes every register of the build in Verilator
 
 Every build is verilated and compiled by one make, so all compiles share one
 pool of jobs, and the tests of a build start as soon as its model is linked.
-The generated C++ is compiled at -O1. Verilator inlines every task of the
-top-level testbench into the coroutine of its initial block, which lands in
-one C++ file of about 15 MB, and that file alone is compiled at -O0, because
-GCC takes many minutes to optimize the one function and the tests spend
-little time in it. The compiles go through ccache when it is installed.
+The generated C++ is compiled at -O1. A file past 4 MB is compiled at -O0,
+because GCC takes many minutes to optimize the long coroutines of the test
+tasks and the tests spend little time in them. The compiles go through ccache
+when it is installed. Each build writes the wall and processor seconds of its
+verilation and of its compile to ``<build>.time`` beside its log.
 
-With the error ports on (``LVL_RAS``) the testbench holds the RAM fault
-module and the error tests, and that one function has grown to 85 MB in the
-THREADS=1 build. Verilation of one top-level build takes 129 processor
-seconds, where it took 55 before the error protection. Verilator 5.052
-refuses ``no_inline`` for tasks and functions, so the test tasks cannot be
-kept out of line from ``dv/cov/coverage.vlt``. The file shrinks only if the
-tests call fewer task instances, for example through a loop over a table of
-steps in place of a long series of calls.
+Verilator inlines a task or function at every call. With the error tests the
+initial block of the top-level testbench had grown to one coroutine of 85 MB
+in the THREADS=1 build, and its compile at -O0 alone took over 1,670
+processor seconds. We therefore mark the following
+``/*verilator no_inline_task*/``:
+
+- the test selectors (``ecc_dir_run``, ``pf_run``, ``prefetch_run`` and the
+  others called from the initial block) and most ``test_*`` tasks that the
+  initial block calls,
+- the helpers that many tests call, such as the register access tasks,
+  ``finish_test``, ``wait_idle`` and the error unit's register checks,
+- the feed functions of the prefetch model and the memory and translation
+  functions of ``lvl_tb_pkg``.
+
+Verilator 5.052 refuses ``no_inline`` for tasks in a configuration file, so
+the marks sit in the sources, where the simulator reads them as comments.
+Verilator then reports IMPURE for each marked task, because it cannot order
+the testbench variables the task writes. These variables are written between
+clock edges exactly as by an inlined task, and the tests check the results,
+so the coverage builds turn the warning off. A task that forks (``run_random``,
+``measure_ld_st``, ``measure_fills``, ``test_share``, ``test_reset_mid`` and
+``ecc_target_flips``) stays inline.
+
+With the marks, the THREADS=1 build generates 99 MB of C++ in 199 files. Its
+largest function is the initial block at 4.2 MB, followed by ``pf_run`` at
+3.5 MB and ``ecc_dir_run`` at 2.5 MB. Verilation takes 83 processor seconds,
+against 129 before.
+
+Verilator gives a variable that is declared with an initial value inside a
+loop of an initial or always block a static lifetime (IEEE 1800-2023, section
+6.21), so the initial value is computed once and not on every pass. The
+simulator computes it on every pass. Such declarations in the testbenches are
+therefore written ``automatic``. The RAM fault module's request loops would
+otherwise never empty their queues in Verilator, and the repair loop of the
+error unit testbench would repair the same way of set 21 after it was
+retired. ``verilator --lint-only -Wwarn-IMPLICITSTATIC`` finds these
+declarations.
 
 Verilator 5.052 crashes (signal 11, a few seconds into verilation) on a call
 of a function in a named generate block by a relative name such as
@@ -2255,18 +2284,16 @@ decode, and the LQ entry's second-part write.
 Error protection
 ~~~~~~~~~~~~~~~~
 
-The error unit and the two SECDED users were measured by the unit rows
-alone (``run_cov.py --filter`` on the error and unit rows, ``--builds`` on
-the THREADS=1 and unit builds, 3 jobs). The top-level error rows had not run
-when these figures were taken, because the THREADS=1 model was still
-compiling.
+The error unit and the two SECDED users were measured by their unit rows
+alone (``run_cov.py --filter`` and ``--builds`` on the unit rows and
+builds). The top-level error rows are not included.
 
 =========================== ============== ============== ==========================
 file                        lines          branches       rows
 =========================== ============== ============== ==========================
 ``lvl_ras.v``               32 of 32       8 of 8         unit_ras_1, unit_ras_rinit
-``lvl_ras_event.v``         120 of 120     22 of 22       unit_ras_1, unit_ras_rinit
-``lvl_ras_history.v``       101 of 101     28 of 28       unit_ras_1, unit_ras_rinit
+``lvl_ras_event.v``         124 of 124     22 of 22       unit_ras_1, unit_ras_rinit
+``lvl_ras_history.v``       92 of 96       25 of 26       unit_ras_1, unit_ras_rinit
 ``lvl_ras_queue.v``         168 of 170     84 of 86       unit_ras_1, unit_ras_rinit
 ``lvl_secded.v``            none           none           unit_sq_ecc
 ``lvl_sq_merge.v``          none           none           unit_sq_ecc
@@ -2281,11 +2308,15 @@ which carry no line or branch point in Verilator. Their cases are counted by
 the drain's cover points in ``lvl_sq_cov.sv``, and the codec has formal
 tasks of its own.
 
-Every cover point of ``lvl_ras_cov.sv`` is hit by both unit_ras rows. Both
-rows fail in Verilator at ``a_keep_not_disabled`` of the error unit's
-checker, right after the random phase (cycle 20,392 of unit_ras_1), and
-pass in the simulator, whose random stream differs. The counts include the
-directed phase, which runs after that failure.
+The four lines and the branch left in ``lvl_ras_history.v`` disable a way at
+once when a queue error retires it and its line has already left (a second
+error on a pair whose tag was lost). The lost-tag case of the unit testbench
+(set 50) has no earlier error on its pair, so it never retires.
+
+The unit rows leave seven cover points of ``lvl_ras_cov.sv`` at zero:
+``c_repair_dropped``, ``c_inject_tag_all``, ``c_amo_corrected``, and the
+corrected and uncorrectable points of the victim and probe readers. The
+top-level error rows are meant to reach all seven.
 
 An earlier run on a loaded machine was made in pieces at 2 to 3 jobs, and
 its step times are kept below. The processor time is the measure that
