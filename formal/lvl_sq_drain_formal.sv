@@ -36,6 +36,16 @@ module lvl_sq_drain_formal (
     input logic [                      2:0] watch_line_in,
     input logic [           `LVL_WAY_W-1:0] watch_way_in,
 
+    // maintenance queue head and the error unit's group end
+    input logic                                   mnt_new,
+    input logic [                 `LVL_SET_W-1:0] mnt_set_in,
+    input logic [                 `LVL_WAY_W-1:0] mnt_way_in,
+    input logic [            `LVL_HALF_IDX_W-1:0] mnt_half_in,
+    input logic                                   mnt_urgent_in,
+    input logic                                   mnd_go,
+    input logic                                   mnt_reserved,
+    input logic [`LVL_HALVES*`LVL_CHECK_W-1:0] drr_check_in,
+
     // drain registers, tied to their nets by the proof script
     input logic [           6*4-1:0] probe_state,
     input logic [  6*`LVL_TID_W-1:0] probe_tid,
@@ -61,6 +71,8 @@ module lvl_sq_drain_formal (
     input logic [               2-1:0] probe_uc_state,
     input logic [               2-1:0] probe_w1_free,
     input logic [               2-1:0] probe_w1_mnt,
+    input logic [   2*`LVL_HALVES-1:0] probe_w1_use,
+    input logic                        probe_mnt_wait,
     input logic                        probe_kill
 );
 
@@ -183,6 +195,64 @@ module lvl_sq_drain_formal (
   logic [6*LINE_W-1:0] lk_line;
   logic own_valid;
   logic [`LVL_SET_W-1:0] t3q_set;
+  logic [6*`LVL_WAY_W-1:0] lk_way;
+  logic mnd_valid;
+  logic [`LVL_HALVES*`LVL_CHECK_W-1:0] drr_check;
+
+  // Check bits are free in a maintenance group's read and clean in merge reads
+  // of store groups, whose data the model leaves at zero.
+  localparam [1:0] K_MAINT = 2'd3;
+  logic maint_read;
+  always_comb begin
+    maint_read = 1'b0;
+    for (int s = 0; s < 6; s++)
+      if (probe_state[s*4+:4] == 4'd5 && probe_kind[s*2+:2] == K_MAINT) maint_read = 1'b1;
+  end
+  assign drr_check = maint_read ? drr_check_in : '0;
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE QUEUE HEAD
+  // ---------------------------------------------------------------------------
+  // The head stays put until the group end pops it. The end phase waits a free
+  // number of cycles for the line's eviction before it answers with ready, and
+  // the end pulse follows the pop by one cycle.
+  localparam [1:0] M_RUN = 2'd0;
+  localparam [1:0] M_WAIT = 2'd1;
+  localparam [1:0] M_READY = 2'd2;
+  logic head_valid_reg;
+  logic [`LVL_SET_W-1:0] head_set_reg;
+  logic [`LVL_WAY_W-1:0] head_way_reg;
+  logic [`LVL_HALF_IDX_W-1:0] head_half_reg;
+  logic head_urgent_reg;
+  logic [1:0] mphase_reg;
+  logic mnt_end_reg;
+  logic mnt_pop;
+  assign mnt_pop = mnd_valid && mphase_reg == M_READY;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      head_valid_reg <= 1'b0;
+      head_urgent_reg <= 1'b0;
+      mphase_reg <= M_RUN;
+      mnt_end_reg <= 1'b0;
+    end else begin
+      mnt_end_reg <= mnt_pop;
+      if (!head_valid_reg || mnt_pop) begin
+        head_valid_reg <= mnt_new;
+        head_set_reg <= mnt_set_in;
+        head_way_reg <= mnt_way_in;
+        head_half_reg <= mnt_half_in;
+        head_urgent_reg <= 1'b0;
+      end else if (mnt_urgent_in) begin
+        head_urgent_reg <= 1'b1;
+      end
+      case (mphase_reg)
+        M_RUN: if (mnd_valid) mphase_reg <= mnd_go ? M_READY : M_WAIT;
+        M_WAIT: if (mnd_go) mphase_reg <= M_READY;
+        default: if (mnt_pop) mphase_reg <= M_RUN;
+      endcase
+    end
+  end
 
   lvl_sq_drain u_drain (
       .clk             (clk),
@@ -257,7 +327,7 @@ module lvl_sq_drain_formal (
       .m_lk_valid      (lk_valid),
       .m_lk_line       (lk_line),
       .m_lk_set        (),
-      .m_lk_way        (),
+      .m_lk_way        (lk_way),
       .m_vis_valid     (vis_valid),
       .m_vis_tid       (vis_tid),
       .m_vis_addr      (vis_addr),
@@ -286,17 +356,18 @@ module lvl_sq_drain_formal (
       .m_sqst_rob      (),
       .m_st_err_set    (),
       .s_t3r_bad       ('0),
-      .s_drr_check     ('0),
+      .s_drr_check     (drr_check),
       .s_own_tag_bad   ('0),
-      .s_ras_end       ('0),
-      .s_mnt_valid     ('0),
-      .s_mnt_set       ('0),
-      .s_mnt_way       ('0),
-      .s_mnt_half      ('0),
-      .s_mnt_urgent    ('0),
-      .s_mnd_ready     ('0),
+      .s_ras_end       ({1'b0, mnt_end_reg}),
+      .s_mnt_valid     (head_valid_reg),
+      .s_mnt_set       (head_set_reg),
+      .s_mnt_way       (head_way_reg),
+      .s_mnt_half      (head_half_reg),
+      .s_mnt_urgent    (head_urgent_reg),
+      .s_mnt_reserved  (mnt_reserved),
+      .s_mnd_ready     (mphase_reg == M_READY),
       .m_drb_check     (),
-      .m_mnd_valid     (),
+      .m_mnd_valid     (mnd_valid),
       .m_mnd_action    (),
       .m_mnd_syndrome  (),
       .m_mnd_line      (),
@@ -337,6 +408,8 @@ module lvl_sq_drain_formal (
   logic [`LVL_SET_W-1:0] t3q_set_reg;
   always_ff @(posedge clk) t3q_set_reg <= t3q_set;
 
+  // A clean recovery evicts its line under the maintenance group's own lock,
+  // so only store groups keep the watched line unique.
   logic unique_reg;
   logic [LINE_W-1:0] watch_full;
   logic watch_locked;
@@ -344,7 +417,7 @@ module lvl_sq_drain_formal (
   always_comb begin
     watch_locked = 1'b0;
     for (int s = 0; s < 6; s++)
-      if (lk_valid[s] && lk_line[s*LINE_W+:LINE_W] == watch_full) watch_locked = 1'b1;
+      if (lk_valid[s] && probe_kind[s*2+:2] != K_MAINT && lk_line[s*LINE_W+:LINE_W] == watch_full) watch_locked = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -392,6 +465,15 @@ module lvl_sq_drain_formal (
           assume (j == int'(watch_way));
           assume ((t3r_state[j*2+:2] == `LVL_MESI_E || t3r_state[j*2+:2] == `LVL_MESI_M) == unique_reg);
         end
+      end
+
+      // A locked line stays in the way its group found, because victim
+      // choice keeps off locked ways.
+      for (int s = 0; s < 6; s++) begin
+        if (lk_valid[s] && probe_state[s*4+:4] != 4'd2 && probe_state[s*4+:4] != 4'd10 && t3q_set_reg == lk_line[s*LINE_W+:`LVL_SET_W])
+          for (int j = 0; j < `LVL_WAYS; j++)
+            if (t3r_tags[j*`LVL_TAG_W+:`LVL_TAG_W] == lk_line[s*LINE_W+`LVL_SET_W+:`LVL_TAG_W])
+              assume (j == int'(lk_way[s*`LVL_WAY_W+:`LVL_WAY_W]));
       end
     end
   end
@@ -500,6 +582,7 @@ module lvl_sq_drain_formal (
   localparam [3:0] S_RD2 = 4'd5;
   localparam [3:0] S_WRITE = 4'd7;
   localparam [3:0] S_LAST = 4'd8;
+  localparam [3:0] S_MEND = 4'd10;
 
   // Records of each thread in this cycle and drain pointer distances
   logic [2:0] rec_count[T];
@@ -521,9 +604,13 @@ module lvl_sq_drain_formal (
   logic [2:0] sl_end[SLOTS];  // distance of the slot's end from the next record
   logic [LINE_W-1:0] sl_line[SLOTS];
   logic [POS_W-1:0] sl_start[SLOTS];
+  logic [SLOTS-1:0] sl_store;
+  logic [SLOTS-1:0] sl_maint;
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       sl_state[s] = probe_state[s*4+:4];
+      sl_store[s] = sl_state[s] != S_IDLE && probe_kind[s*2+:2] != K_MAINT;
+      sl_maint[s] = sl_state[s] != S_IDLE && probe_kind[s*2+:2] == K_MAINT;
       sl_thread[s] = probe_tid[s*`LVL_TID_W];
       sl_count[s] = probe_count[s*3+:3];
       sl_wptr[s] = probe_wptr[s*3+:3];
@@ -545,13 +632,13 @@ module lvl_sq_drain_formal (
     for (int s = 0; s < SLOTS; s++) begin
       follows[s] = sl_first[s] == rec_count[sl_thread[s]];
       for (int i = 0; i < SLOTS; i++)
-        if (i != s && sl_state[i] != S_IDLE && sl_thread[i] == sl_thread[s] && sl_end[i] == sl_first[s])
+        if (i != s && sl_store[i] && sl_thread[i] == sl_thread[s] && sl_end[i] == sl_first[s])
           follows[s] = 1'b1;
     end
     for (int t = 0; t < T; t++) begin
       pointer_ok[t] = dptr_dist[t] == rec_count[t];
       for (int i = 0; i < SLOTS; i++)
-        if (sl_state[i] != S_IDLE && sl_state[i] != S_LAST && sl_thread[i] == 1'(t) && sl_end[i] == dptr_dist[t])
+        if (sl_store[i] && sl_state[i] != S_LAST && sl_thread[i] == 1'(t) && sl_end[i] == dptr_dist[t])
           pointer_ok[t] = 1'b1;
     end
   end
@@ -580,6 +667,8 @@ module lvl_sq_drain_formal (
       `CHECK(1, !unique_reg);
       `CHECK(1, probe_uc_state == '0);
       for (int t = 0; t < T; t++) `CHECK(1, vis_reg[t] == '0 && commit_reg[t] == '0 && tail_reg[t] == '0);
+      `CHECK(8, !head_valid_reg && mphase_reg == M_RUN && !mnt_end_reg && !probe_mnt_wait);
+      `CHECK(8, probe_w1_use == '0);
     end else if (!init) begin
       automatic int in_tag = 0;
       automatic int in_rd1 = 0;
@@ -592,8 +681,8 @@ module lvl_sq_drain_formal (
       `CHECK(1, probe_tdrop == '0);
       `CHECK(1, free == recorded);
       `CHECK(1, probe_w1_free == vis_valid);
-      // merge reads are clean and no maintenance group runs
-      `CHECK(1, probe_w1_mnt == '0 && !probe_kill);
+      // merge reads of store groups are clean
+      `CHECK(1, !probe_kill && !probe_mnt_wait);
       for (int t = 0; t < T; t++) begin
         `CHECK(1, head[t*POS_W+2+:4] == 4'(t));
         `CHECK(1, head_ring[t] == vis_reg[t]);
@@ -622,13 +711,13 @@ module lvl_sq_drain_formal (
       for (int s = 0; s < SLOTS; s++) begin
         automatic int t = sl_thread[s];
         automatic logic [3:0] st = sl_state[s];
-        `CHECK(4, st <= S_RD2 || st == S_WRITE || st == S_LAST);
+        if (!sl_maint[s]) `CHECK(4, st <= S_RD2 || st == S_WRITE || st == S_LAST);
         if (probe_fresh[s]) `CHECK(4, st == S_LOOK);
         if (st == S_TAG) in_tag++;
         if (st == S_RD1) in_rd1++;
         if (st == S_RD2) in_rd2++;
         if (probe_fresh[s]) in_fresh++;
-        if (st != S_IDLE) begin
+        if (sl_store[s]) begin
           `CHECK(4, probe_tid[s*`LVL_TID_W+1] == 1'b0);
           `CHECK(4, probe_kind[s*2+:2] == 2'd0 && !probe_pair[s] && !probe_drop[s] && !probe_start_part[s]);
           `CHECK(4, sl_count[s] >= 3'd1 && sl_count[s] <= 3'(UNITS));
@@ -647,7 +736,7 @@ module lvl_sq_drain_formal (
             end
           end
           for (int j = 0; j < SLOTS; j++) begin
-            if (j != s && sl_state[j] != S_IDLE && sl_thread[j] == sl_thread[s]) begin
+            if (j != s && sl_store[j] && sl_thread[j] == sl_thread[s]) begin
               `CHECK(5, sl_end[s] != sl_end[j]);
               `CHECK(5, probe_older[s*SLOTS+j] == (sl_end[s] < sl_end[j]));
               if (probe_older[s*SLOTS+j]) `CHECK(5, sl_end[s] <= sl_first[j]);
@@ -657,6 +746,41 @@ module lvl_sq_drain_formal (
         end
       end
       `CHECK(4, in_tag <= 1 && in_rd1 <= 1 && in_rd2 <= 1 && in_fresh <= 1);
+
+      // maintenance group against the queue head
+      begin
+        automatic int in_maint = 0;
+        automatic int in_mend = 0;
+        for (int s = 0; s < SLOTS; s++) begin
+          automatic logic [3:0] st = sl_state[s];
+          if (sl_maint[s]) begin
+            in_maint++;
+            if (st == S_MEND) in_mend++;
+            `CHECK(8, st <= S_RD2 || st == S_WRITE || st == S_MEND);
+            `CHECK(8, head_valid_reg && !mnt_end_reg);
+            `CHECK(8, sl_line[s][`LVL_SET_W-1:0] == head_set_reg);
+            `CHECK(8, lk_way[s*`LVL_WAY_W+:`LVL_WAY_W] == head_way_reg);
+            `CHECK(8, sl_count[s] == 3'd1 && !probe_pair[s] && !probe_drop[s] && probe_last[s*UNITS+:UNITS] == '0);
+            `CHECK(8, sl_wptr[s] == ((st == S_MEND) ? sl_wptr[s] & 3'd1 : 3'd0));
+            `CHECK(8, probe_bank[s*UNITS*3+:3] == head_half_reg[3:1]);
+            `CHECK(8, probe_mask[s*UNITS*8+:8] == (head_half_reg[0] ? 8'hf0 : 8'h0f));
+            if (st == S_TAG) `CHECK(8, t3q_set_reg == head_set_reg);
+            if (st != S_MEND) `CHECK(8, mphase_reg == M_RUN);
+            for (int j = 0; j < SLOTS; j++) `CHECK(8, !probe_older[s*SLOTS+j] && !probe_older[j*SLOTS+s]);
+
+            // no store group holds the line under the maintenance lock
+            for (int j = 0; j < SLOTS; j++)
+              if (st != S_LOOK && st != S_TAG && sl_store[j] && sl_state[j] != S_LOOK)
+                `CHECK(8, lk_line[j*LINE_W+:LINE_W] != lk_line[s*LINE_W+:LINE_W]);
+          end
+        end
+        `CHECK(8, in_maint <= 1);
+        `CHECK(8, mphase_reg <= M_READY);
+        if (mphase_reg != M_RUN) `CHECK(8, in_mend == 1);
+        for (int r = 0; r < 2; r++)
+          if (probe_w1_mnt[r] && probe_w1_use[r*`LVL_HALVES+:`LVL_HALVES] != '0) `CHECK(8, in_mend == 1 && probe_w1_use[r*`LVL_HALVES+:`LVL_HALVES] == `LVL_HALVES'(1) << head_half_reg);
+        `CHECK(8, probe_w1_mnt != 2'b11);
+      end
     end
     control_ok = ok;
   end
@@ -672,7 +796,7 @@ module lvl_sq_drain_formal (
 
       for (int s = 0; s < SLOTS; s++) begin
         automatic logic [3:0] st = sl_state[s];
-        if (st != S_IDLE) begin
+        if (sl_store[s]) begin
           if (st >= S_RDREQ && sl_line[s] == watch_full) `CHECK(6, unique_reg);
           for (int u = 0; u < UNITS; u++) begin
             automatic int e = probe_idx[(s*UNITS+u)*ID_W+:ID_W];
@@ -693,6 +817,48 @@ module lvl_sq_drain_formal (
       end
     end
     data_ok = ok;
+  end
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE WRITE AGAINST STORE WRITES
+  // ---------------------------------------------------------------------------
+  // A store write of the maintenance group's half after the group passed D2
+  // would be lost under the group's write of the data it read. A group in D2
+  // beside a store group of its way is sent back to the queue head.
+  logic maint_locked;
+  logic [LINE_W-1:0] maint_line;
+  logic store_locked;
+  logic store_hit;
+  logic maint_write;
+  always_comb begin
+    maint_locked = 1'b0;
+    maint_line = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (sl_maint[s] && sl_state[s] != S_LOOK && sl_state[s] != S_TAG) begin
+        maint_locked = 1'b1;
+        maint_line = lk_line[s*LINE_W+:LINE_W];
+      end
+    end
+    store_locked = 1'b0;
+    for (int s = 0; s < SLOTS; s++)
+      if (sl_store[s] && sl_state[s] != S_LOOK && lk_line[s*LINE_W+:LINE_W] == maint_line) store_locked = 1'b1;
+    store_hit = 1'b0;
+    for (int r = 0; r < 2; r++) begin
+      automatic logic [2:0] bank = vis_addr[r*`LVL_PA_W+3+:3];
+      automatic logic [7:0] mask = vis_mask[r*8+:8];
+      automatic logic [`LVL_HALVES-1:0] halves = (`LVL_HALVES'(mask[3:0] != 4'd0) << {bank, 1'b0})
+          | (`LVL_HALVES'(mask[7:4] != 4'd0) << {bank, 1'b1});
+      if (vis_valid[r] && vis_addr[r*`LVL_PA_W+6+:LINE_W] == maint_line && halves[head_half_reg]) store_hit = 1'b1;
+    end
+    maint_write = 1'b0;
+    for (int r = 0; r < 2; r++)
+      if (probe_w1_mnt[r] && probe_w1_use[r*`LVL_HALVES+:`LVL_HALVES] != '0) maint_write = 1'b1;
+  end
+
+  logic overwritten_reg;
+  always_ff @(posedge clk) begin
+    if (init || !maint_locked) overwritten_reg <= 1'b0;
+    else if (store_hit) overwritten_reg <= 1'b1;
   end
 
 `ifdef COVER
@@ -743,6 +909,9 @@ module lvl_sq_drain_formal (
       cover (rec_watch != 2'b00 && regained_reg);
       cover (any_merge);
       cover (any_long);
+      cover (maint_write);
+      cover (maint_write && vis_valid != 2'b00);
+      cover (mnt_pop && !maint_write);
     end
   end
 `endif
@@ -753,6 +922,8 @@ module lvl_sq_drain_formal (
   always_comb begin
     automatic logic ok = 1'b1;
     if (!init) begin
+      `CHECK(7, !(maint_locked && (store_hit || overwritten_reg)));
+      if (maint_write) `CHECK(7, maint_locked && !store_locked);
       `CHECK(7, vis_ok == 2'b11);
       `CHECK(7, vis_unique == 2'b11);
       for (int e = 0; e < N; e++) begin

@@ -22,6 +22,7 @@ PROOFS = [
     ("sq_drain", "g5", False),
     ("sq_drain", "g6", False),
     ("sq_drain", "g7", False),
+    ("sq_drain", "g8", False),
     ("sq_drain", "cover", False),
     ("lq_alloc", "noloss", False),
     ("lq_alloc", "bound", False),

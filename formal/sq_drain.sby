@@ -6,6 +6,7 @@ g4
 g5
 g6
 g7
+g8
 cover
 
 [options]
@@ -30,6 +31,7 @@ g4: read_slang -I. -DGROUP=4 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g5: read_slang -I. -DGROUP=5 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g6: read_slang -I. -DGROUP=6 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g7: read_slang -I. -DGROUP=7 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+g8: read_slang -I. -DGROUP=8 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 cover: read_slang -I. -DCOVER --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 prep -top lvl_sq_drain_formal
 delete t:$dlatch t:$adlatch
@@ -81,6 +83,8 @@ connect -set probe_tdrop u_drain.drop_reg
 connect -set probe_uc_state u_drain.uc_state_reg
 connect -set probe_w1_free u_drain.u_group.u_write.w1_free_reg
 connect -set probe_w1_mnt u_drain.u_group.u_write.w1_mnt_reg
+connect -set probe_w1_use u_drain.u_group.u_write.w1_use_reg
+connect -set probe_mnt_wait u_drain.mnt_wait_reg
 connect -set probe_kill u_drain.u_group.kill_reg
 cd ..
 peepopt
