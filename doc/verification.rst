@@ -1648,6 +1648,16 @@ That frontend turns loop indices that are left unassigned on some paths of
 nothing reads, and the script deletes them. read_slang ignores the anyconst
 attribute and gives an undriven net a free value at every use, so the drain
 harness samples its free choice of line and way in the reset cycle. The
+drain harness also plays the error unit's maintenance queue. A head (set,
+way, half) can appear in any cycle and stays until the group end pops it.
+``mnd_ready`` answers ``mnd_valid`` after a free number of cycles,
+``mnt_urgent`` can rise while the head waits, ``ras_end[0]`` follows the pop
+by one cycle, and ``mnt_reserved`` is free in every cycle. The check bits of
+a maintenance group's read are free, so a group can scrub, poison or end
+clean, while the merge reads of store groups stay clean. A line locked by a
+group past its hit check is found in no other way of its set, because victim
+choice keeps off locked ways. A maintenance group that has ended is exempt,
+because a clean recovery may see its line installed again. The
 drain harness also takes the registers of the drain's slots, pointers and
 write stage as inputs, and its script ties them to the flattened nets,
 because a harness read by read_slang cannot name nets inside a module read by
@@ -1826,27 +1836,40 @@ harness's model of the queue, the L1D line and the stores in flight:
 - every owed unit holds the model's line, bank and mask, its data holds the
   store's bytes (under the merge mask as well until the merge), every ready
   entry holds the data of its current store, and a group past its hit check
-  for the watched line finds it unique.
+  for the watched line finds it unique,
+- at most one maintenance group is in flight. It holds the head's set, way
+  and half as one unit with no last flag and no age bits, its write pointer
+  stays at zero until its write, and a write of its record covers exactly
+  the head's half. It is in its end state whenever the error unit has seen
+  the end, and past its hit check no store group past its own hit check
+  holds its line.
 
-The checks fall into seven groups: queue pointers, the gapless owed units,
-model entries, slot contents, slot ages, data, and the properties.
-``sq_drain.sby`` has one task per group (``g1`` to ``g7``). Each task
-asserts its own group and assumes that every check of every group held in
-the cycle before, so the seven proofs together show that the conjunction is
+The checks fall into eight groups: queue pointers, the gapless owed units,
+model entries, slot contents, slot ages, data, the properties and the
+maintenance group. ``sq_drain.sby`` has one task per group (``g1`` to
+``g8``). Each task asserts its own group and assumes that every check of
+every group held in the cycle before, so the eight proofs together show that the conjunction is
 1-inductive. Each of them fits the limit. A single proof of all the checks,
 in an earlier form that counted the owners of each position, ran past the
 limit with bitwuzla and past ten minutes with yices. The cover task of
 the same file reaches, within 12 steps, two records of one thread in
 one cycle, records of both threads in one cycle, the record of the first
 store of a group that missed and was cancelled, a record of the watched line
-after its unique state was taken away, a merge read, and a group of three
-stores in its last access cycle. The proof was also run on copies of the RTL
+after its unique state was taken away, a merge read, a group of three
+stores in its last access cycle, a maintenance write, a maintenance write
+beside a store record, and a group end with no write. The proof was also run on copies of the RTL
 with one fault each, as bounded model checking of all seven groups at once.
 With the hit check taking a line in any state as unique, it stops at step 7
 on a group in its write stage for the watched line while the line is not
 unique. With the second writer of a thread going while the first one waits
 for its bank, it stops at step 9, where a group's store is recorded ahead of
-the store of the older group of its thread.
+the store of the older group of its thread. Two faults were added for the
+maintenance group. With store groups no longer waiting for a maintenance
+group's lock of their line, bounded model checking stops at step 6, where a
+store group takes the line locked by a maintenance group (the lock check of
+group 8). With a maintenance group neither waiting in D1 for a lock of its
+way nor sent back from D2, it stops at step 8 on a store record of the
+group's half while the group is past its hit check.
 
 The SECDED codec has no state, so a proof at depth 1 covers every input and
 is unbounded. Its harness encodes a free data word, clean or poisoned, flips
@@ -1880,7 +1903,11 @@ Properties
   line lives only in that way, and the model's L1D may take its unique state
   away whenever no drain group holds the line, counting the lock from D1 in
   the cycle it is taken. The drain never writes the line while it is not held
-  E or M.
+  E or M. A maintenance group that has passed its hit check sees no record
+  of a store to its half of its line until it ends, and when it writes, no
+  store group past its hit check holds the line. Lines are compared, not
+  ways. A fill that lands in the group's way is handled by the reserved-way
+  flag, which the harness leaves free, so that case is not covered here.
 - LQ entries (``lq_alloc_noloss``, over ``lvl_alloc`` and ``lvl_lq``). The
   allocator never hands out an entry that is in use or twice in one group,
   the load queue frees exactly the entries that the core retires or

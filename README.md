@@ -188,6 +188,9 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle of lines that loads read, prefetchers on | 0.35 | 0.362 | `make test` (tgt_fill_bw_pf) |
 | hit threads' share beside a pointer chase, longest LQ wait, prefetchers on (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.961, 0.955, 207 cycles | `make test` (tgt_fair_pf) |
 | longest wait for an LQ entry, four miss streams, prefetchers on | 2,048 cycles | 71 cycles | `make test` (tgt_fair_miss_pf) |
+| loads and stores per cycle, 8-byte, 4-byte and mixed stores, a single-bit error injected once per 1,000 loads | 1.7 and 0.8 | 1.881 and 0.940, 1.875 and 0.937, 1.732 and 0.866 | `make test` (tgt_ld_st_bw_ecc) |
+| line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
+| hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
 | mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
