@@ -1697,6 +1697,11 @@ initial begin
       ecc_rules_run(test_name);
       finish_test();
     end
+    "dir_ecc_install_tag": begin
+      wait_reset_done();
+      ecc_mut_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);

@@ -720,5 +720,6 @@ module tb
   `include "lvl_dir_ecc.svh"
   `include "lvl_dir_ecc_meet.svh"
   `include "lvl_dir_ecc_rules.svh"
+  `include "lvl_dir_ecc_mut.svh"
 
 endmodule
