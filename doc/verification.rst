@@ -1976,7 +1976,7 @@ What the harnesses leave out
 Mutation table
 --------------
 
-``dv/mutants/mutants.tsv`` holds 40 one-line RTL faults. Each is applied to a
+``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. Each is applied to a
 copy of the RTL in the build folder and run against the test named in its
 row. The columns are the row ID, unit, file, line, kind (control or data),
 operator, old text, new text, the test that must catch the fault, and status.
@@ -2036,15 +2036,60 @@ the training record's valid bit in reset, and the load pipe checker's
 assertions on the record's operation and outcome (a_pft_load_only,
 a_pft_outcome) fire in rnd_basic_1.
 
+The error protection added twelve rows, M48 to M59, drawn once with
+``draw_mutants.py --since`` over the lines that it added or changed, and
+committed before their first run: three in the RAS unit, two each in the
+store queue, miss handling, the pipes and the L1D, and one in the registers
+(seven control and five data rows). Each row names a short error test that
+kills it:
+
+- unit_ras_1 kills M48 (a second pop of the repair queue after a tag write),
+  M49 (no event ever reported) and M50 (copy bits in a data event's record).
+- unit_sq_ecc kills M51, which sends every group that is not a maintenance
+  group to S_MEND when its line is invalid.
+- dir_ecc_victim kills M53, which picks entries outside the victim phase, so
+  a second GetS goes out for a line with one outstanding. unit_miss_1 also
+  finds it, but its testbench then repeats the error in a loop that never
+  advances time, so the run ends at the time-out and does not count.
+- unit_miss_1 kills M54, on which a_own_tag_bad_answer fires.
+- dir_ecc_reset kills M55, which holds the LS2 valid bit set through reset.
+  The load pipe checker's a_reset_clears fires in the first cycle of reset.
+- rnd_err_mmio_1 kills M56, which lets an MMIO LR or a two-part MMIO access
+  wait for its turn instead of taking an access fault. The thread then never
+  commits, and the watchdog ends the test.
+- unit_dcache_1 kills M57, which flags every way of every load as a tag
+  parity error. a_ld_bad_issued and a_protection_known fire.
+- dir_ecc_load_ce kills M59, which sets the overflow bit whenever a record
+  is held. dir_ecc_queues does not, because every check in it expects
+  overflow.
+
+M58 compares an install with the loads of every other set that ask for its
+tag, and no longer with those of its own set. unit_dcache_1 survives it, so
+we added dir_ecc_install_tag. Thread 0 streams 240 loads of one line of a
+full set while thread 1 misses on the line of the same tag in another set.
+The fill's set holds 0 to 7 other lines in the eight rounds, so the install
+lands above the way of the hit line in at least one round, which the test
+checks. Every load must return the value the test stored. The mutant reads
+the data of the install's way in the home set, and the model and the test
+both flag it in round 1.
+
+M52 sets a store group's defer flag at allocation. The flag is written again
+in S_TAG and read only in S_RDREQ, S_RD1 and S_RD2, which only S_TAG enters,
+so the value written at allocation is never read. The proof equiv_M52
+asserts that the two copies' flags differ only in slots outside those three
+states, with every other register pair equal. The lookup and the read take
+the flags through ports, and their copies of them are left free as well. The
+proof takes about six minutes.
+
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
-Makefile, which lists all twelve units. The status column records the
+Makefile, which lists all thirteen units. The status column records the
 last run:
 
 =================== ======
 result              rows
 =================== ======
-killed              36
-proved equivalent   2 (M04, M37)
+killed              47
+proved equivalent   3 (M04, M37, M52)
 waived              2 (M06, M13)
 survived            0
 =================== ======

@@ -40,6 +40,19 @@ PROOFS = {
         "premise": ("rtl/lvl_sq_pick.v", "lvl_sq_pick",
                     " && ".join(f"(m_count > {u} || m_mask[{u * 8 + 7}:{u * 8}] == 8'd0)" for u in range(4))),
     },
+    # A slot's defer flag is written again in S_TAG and read only in S_RDREQ, S_RD1 and S_RD2,
+    # which are entered from S_TAG alone, so the value written at allocation is never read.
+    "M52": {
+        # the flags also appear under the names of their copies in the lookup and the read
+        "free": ["fl_defer", "u_lookup.s_defer", "u_read.s_defer"] +
+                [f"{scope}sl_defer_reg[{s}]" for scope in ("", "u_lookup.", "u_read.") for s in range(6)],
+        "invariant": " && ".join(f"({{gold.sl_defer_reg[{s}]}} == {{gate.sl_defer_reg[{s}]}} || "
+                                 f"({{gold.sl_state_reg[{s}]}} != 4'd3 && {{gold.sl_state_reg[{s}]}} != 4'd4 && "
+                                 f"{{gold.sl_state_reg[{s}]}} != 4'd5))"
+                                 for s in range(6)),
+        "map_memories": True,
+        "depth": 1,
+    },
 }
 
 
