@@ -2044,7 +2044,7 @@ store queue, miss handling, the pipes and the L1D, and one in the registers
 kills it:
 
 - unit_ras_1 kills M48 (a second pop of the repair queue after a tag write),
-  M49 (no event ever reported) and M50 (copy bits in a data event's record).
+  M49 (no event ever reported) and M50 (every copy bit set in a data event's record).
 - unit_sq_ecc kills M51, which sends every group that is not a maintenance
   group to S_MEND when its line is invalid.
 - dir_ecc_victim kills M53, which picks entries outside the victim phase, so
@@ -2054,14 +2054,14 @@ kills it:
 - unit_miss_1 kills M54, on which a_own_tag_bad_answer fires.
 - dir_ecc_reset kills M55, which holds the LS2 valid bit set through reset.
   The load pipe checker's a_reset_clears fires in the first cycle of reset.
-- rnd_err_mmio_1 kills M56, which lets an MMIO LR or a two-part MMIO access
-  wait for its turn instead of taking an access fault. The thread then never
-  commits, and the watchdog ends the test.
+- rnd_err_mmio_1 kills M56, which takes the access fault away from an MMIO
+  LR or two-part MMIO access. The thread then never commits, and the
+  watchdog ends the test.
 - unit_dcache_1 kills M57, which flags every way of every load as a tag
   parity error. a_ld_bad_issued and a_protection_known fire.
 - dir_ecc_load_ce kills M59, which sets the overflow bit whenever a record
-  is held. dir_ecc_queues does not, because every check in it expects
-  overflow.
+  is held. dir_ecc_queues does not, because it checks the record only after
+  several events, when overflow is expected.
 
 M58 compares an install with the loads of every other set that ask for its
 tag, and no longer with those of its own set. unit_dcache_1 survives it, so
