@@ -2094,6 +2094,14 @@ waived              2 (M06, M13)
 survived            0
 =================== ======
 
+The proof equiv_M37 no longer holds as written. Its fill loop moved from
+lvl_sq_group into lvl_sq_lookup, so the miter is now built of lvl_sq_lookup,
+whose inputs do not carry the new group's count and mask that the proof
+assumes, and the base case fails. A miter one level up, of lvl_sq_group with
+the mutated lookup inside its copy, passes the base case but reaches the
+15-minute limit in the induction step. Until the proof is rebuilt, the run
+reports M37 as not proved.
+
 M13 is waived, because it changes the reset value of the replay record,
 which no consumer reads while its valid bit is 0. M06 is waived for the same
 reason, because it changes the reset value of the replay ROB output. M03 is
