@@ -331,14 +331,15 @@ the same seed, and the reset check finds every control output known in the
 
 `make lint` runs Verilator with `-Wall` and slang with its default warnings
 and, as errors, its incomplete-return and misleading-indentation warnings,
-which find none. slang with every warning on reports 159 warnings on the
+which find none. slang with every warning on reports 203 warnings on the
 default build, each read and none of them a wrong truncation or sign
-extension: 121 arithmetic operands of different widths (index products in
-part-selects, computed at 32 bits), 12 sign conversions and 12 sign
+extension: 141 arithmetic operands of different widths (index products in
+part-selects, computed at 32 bits), 16 codec outputs left open where an
+instance only encodes or only decodes, 12 sign conversions and 12 sign
 compares (loop integers against non-negative values), 7 function locals
 that shadow module names, 2 unused ports, 2 logical shifts of non-negative
 integers, 1 bitwise operation of a 32-bit value with a signed constant, and
-one unused and one set-but-unused lint sink.
+two unused and eight set-but-unused lint sinks.
 
 ## Verification
 
