@@ -13,6 +13,20 @@ RTL = os.path.join(ROOT, "rtl")
 sys.path.insert(0, HERE)
 from run_mutants import read_rows  # noqa: E402
 
+SLOTS = 6  # drain slots and units per group at the default sizes
+UNITS = 4
+
+
+def new_group_rule(count, mask):
+    return " && ".join(f"({count} > {u} || {mask}[{u * 8 + 7}:{u * 8}] == 8'd0)" for u in range(UNITS))
+
+
+def fill_rule(port):
+    return " && ".join(f"(!{port('s_fresh')}[{s}] || {port('s_count')}[{s * 3 + 2}:{s * 3}] > {u} || "
+                       f"{port('s_mask')}[{(s * UNITS + u) * 8 + 7}:{(s * UNITS + u) * 8}] == 8'd0)"
+                       for s in range(SLOTS) for u in range(UNITS))
+
+
 # Registers that may differ between the original and the mutant, and the invariant that
 # ties them to the rest of the state. Every other register pair is asserted equal, so the
 # induction needs only a few steps.
@@ -22,23 +36,24 @@ PROOFS = {
         "invariant": "((gold.rb_ready_reg ^ gate.rb_ready_reg) & gold.rb_valid_reg) == 0",
         "depth": 1,
     },
-    # The drain's pick leaves the mask of every unit at or past the group's count zero
-    # (g_mask in lvl_sq_pick.v), which the proof takes as an assumption on the inputs. The
-    # mutant then adds no write or read-need half for the unit after the last, and in a
-    # state where each fresh slot keeps that rule both copies stay equal.
+    # The mutant reaches one unit past a fresh group's count. That unit adds nothing as long as
+    # every fresh slot keeps the pick's rule that a unit at or past the count has a zero mask,
+    # so the lookup alone is proved under that rule on its slot inputs. The rule is proved of
+    # the pick's outputs, and of the group's slot registers and its lookup instance from reset.
     "M37": {
         "free": [],
-        "assume": " && ".join(f"(in_s_new_count > {u} || in_s_new_mask[{u * 8 + 7}:{u * 8}] == 8'd0)"
-                              for u in range(4)),
-        "invariant": " && ".join(f"(!{{gold.sl_fresh_reg[{s}]}} || {{gold.sl_count_reg[{s}]}} > {u} || "
-                                 f"{{gold.sl_mask_reg[{s}]}}[{u * 8 + 7}:{u * 8}] == 8'd0)"
-                                 for s in range(6) for u in range(4)),
-        "start_in_invariant": True,
-        "map_memories": True,
+        "assume": fill_rule(lambda name: "in_" + name),
         "depth": 1,
-        # the assumption, proved of the pick itself at its default sizes
-        "premise": ("rtl/lvl_sq_pick.v", "lvl_sq_pick",
-                    " && ".join(f"(m_count > {u} || m_mask[{u * 8 + 7}:{u * 8}] == 8'd0)" for u in range(4))),
+        "premises": [
+            {"module": "lvl_sq_pick",
+             "assert": new_group_rule("m_count", "m_mask")},
+            {"module": "lvl_sq_group", "clock": "clk", "reset": "rst",
+             "assume": new_group_rule("s_new_count", "s_new_mask"),
+             "assert": fill_rule(lambda name: "{u_lookup." + name + "}") + " && " + " && ".join(
+                 f"(!{{sl_fresh_reg[{s}]}} || {{sl_count_reg[{s}]}} > {u} || "
+                 f"{{sl_mask_reg[{s}]}}[{u * 8 + 7}:{u * 8}] == 8'd0)"
+                 for s in range(SLOTS) for u in range(UNITS))},
+        ],
     },
     # A slot's defer flag is written again in S_TAG and read only in S_RDREQ, S_RD1 and S_RD2,
     # which are entered from S_TAG alone, so the value written at allocation is never read.
@@ -92,11 +107,15 @@ def flat(name):
     return re.sub(r"\W", "_", name)
 
 
+def braced(expression):
+    # {name} stands for a register or an inner wire whose name holds brackets or dots
+    return re.sub(r"\{([^}]+)\}", lambda m: flat(m.group(1)), expression)
+
+
 def wrapper(ports, pairs, proof):
     free = proof["free"]
-    # {gold.name} stands for a register whose name holds brackets
     invariant = re.sub(r"\{(gold|gate)\.([^}]+)\}", lambda m: m.group(1) + "_" + flat(m.group(2)),
-                       proof["invariant"])
+                       proof.get("invariant", "1'b1"))
     invariant = re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant)
     lines = ["module lvl_equiv_top ("]
     inputs = [(n, w) for n, w in ports if n != "trigger"]
@@ -115,15 +134,14 @@ def wrapper(ports, pairs, proof):
     lines.append(",\n".join(conns))
     lines.append("  );")
     lines.append("")
-    lines.append("  // Both copies power up in one state, then see the same inputs.")
-    lines.append("  reg first = 1'b1;")
-    lines.append("  always @(posedge in_clk) first <= 1'b0;")
-    lines.append("")
+    if pairs:
+        lines.append("  // Both copies power up in one state, then see the same inputs.")
+        lines.append("  reg first = 1'b1;")
+        lines.append("  always @(posedge in_clk) first <= 1'b0;")
+        lines.append("")
     lines.append("  always @(*) begin")
     for name, _ in pairs:
         lines.append(f"    if (first) assume (gold_{flat(name)} == gate_{flat(name)});")
-    if proof.get("start_in_invariant"):
-        lines.append(f"    if (first) assume ({invariant});")
     if "assume" in proof:
         lines.append(f"    assume ({proof['assume']});")
     for name, _ in pairs:
@@ -141,26 +159,46 @@ def sby_status(folder):
 
 
 def prove_premise(folder, premise):
-    """Prove an input assumption of a proof as an assertion on the outputs of the module
-    that drives those inputs, with every input of that module free."""
-    path, module, expression = premise
+    """Prove a property of one module at its default sizes, with every input free but for an
+    optional assumption. Without a reset the property must hold in every state. With one, the
+    first cycle is a reset and the property is proved from the next cycle on by 1-induction."""
+    module = premise["module"]
     os.makedirs(folder)
-    source = os.path.join(ROOT, path)
-    if run(["yosys", "-q", "-p", f"read_verilog -I{RTL} {source}; hierarchy -top {module}; proc; "
-            "write_json ports.json"], folder, "ports.log") != 0:
+    source = os.path.join(RTL, module + ".v")
+    files = " ".join(sorted(submodule_files(source)) + [source])
+    inner = re.findall(r"\{([^}]+)\}", premise["assert"] + premise.get("assume", ""))
+    exposed = " ".join(sorted({"w:" + n.replace("[", "?").replace("]", "?") for n in inner}))
+    script = [f"read_verilog -I{RTL} {files}", f"prep -top {module}", "memory_map", "flatten",
+              f"expose {exposed}" if exposed else "", "write_json ports.json", "write_rtlil dut.il"]
+    if run(["yosys", "-q", "-p", "; ".join(s for s in script if s)], folder, "dut.log") != 0:
         return "ERROR"
     with open(os.path.join(folder, "ports.json")) as handle:
         ports = json.load(handle)["modules"][module]["ports"]
+    missing = [n for n in inner if n not in ports]
+    if missing:
+        print(f"{module}: no signal {' '.join(missing)}")
+        return "ERROR"
     inputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "input"]
     outputs = [(n, len(p["bits"])) for n, p in ports.items() if p["direction"] == "output"]
     lines = ["module lvl_premise_top ("]
     lines.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
     lines.append(");")
-    lines += [f"  wire [{w - 1}:0] {n};" for n, w in outputs]
+    lines += [f"  wire [{w - 1}:0] {flat(n)};" for n, w in outputs]
     lines.append(f"  {module} u_dut (")
-    lines.append(",\n".join(f"      .{n}({n})" for n, _ in inputs + outputs))
+    lines.append(",\n".join(f"      .\\{n} ({flat(n)})" for n, _ in inputs + outputs))
     lines.append("  );")
-    lines.append(f"  always @(*) assert ({expression});")
+    check = "1'b1"
+    if "reset" in premise:
+        lines.append("  reg first = 1'b1;")
+        lines.append(f"  always @(posedge {premise['clock']}) first <= 1'b0;")
+        check = "!first"
+    lines.append("  always @(*) begin")
+    if "reset" in premise:
+        lines.append(f"    if (first) assume ({premise['reset']});")
+    if "assume" in premise:
+        lines.append(f"    assume ({braced(premise['assume'])});")
+    lines.append(f"    if ({check}) assert ({braced(premise['assert'])});")
+    lines.append("  end")
     lines.append("endmodule")
     with open(os.path.join(folder, "premise.sv"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -168,9 +206,9 @@ def prove_premise(folder, premise):
         handle.write("\n".join([
             "[options]", "mode prove", "depth 1", "",
             "[engines]", "smtbmc bitwuzla", "",
-            "[script]", f"read_verilog -I{RTL} {source}", "read_verilog -sv -formal premise.sv",
-            "prep -top lvl_premise_top", "",
-            "[files]", "premise.sv", ""]))
+            "[script]", "read_rtlil dut.il", "read_verilog -sv -formal premise.sv",
+            "prep -top lvl_premise_top", "flatten", "",
+            "[files]", "dut.il", "premise.sv", ""]))
     run(["sby", "-f", "-d", "sby", "premise.sby"], folder, "sby.log")
     return sby_status(folder)
 
@@ -195,11 +233,11 @@ def main():
         shutil.rmtree(folder)
     os.makedirs(folder)
 
-    if "premise" in proof:
-        status = prove_premise(os.path.join(folder, "premise"), proof["premise"])
+    for number, premise in enumerate(proof.get("premises", []), 1):
+        status = prove_premise(os.path.join(folder, f"premise{number}"), premise)
         if status != "PASS":
-            print(f"equiv_{args.row}: the input assumption is not proved of {proof['premise'][1]}: "
-                  f"{status} (log {folder}/premise/sby.log)")
+            print(f"equiv_{args.row}: premise {number} is not proved of {premise['module']}: "
+                  f"{status} (log {folder}/premise{number}/sby.log)")
             return 1
 
     # Mutated copy under its own module name
