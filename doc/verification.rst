@@ -2121,14 +2121,6 @@ waived              2 (M06, M13)
 survived            0
 =================== ======
 
-The proof equiv_M37 no longer holds as written. Its fill loop moved from
-lvl_sq_group into lvl_sq_lookup, so the miter is now built of lvl_sq_lookup,
-whose inputs do not carry the new group's count and mask that the proof
-assumes, and the base case fails. A miter one level up, of lvl_sq_group with
-the mutated lookup inside its copy, passes the base case but reaches the
-15-minute limit in the induction step. Until the proof is rebuilt, the run
-reports M37 as not proved.
-
 M13 is waived, because it changes the reset value of the replay record,
 which no consumer reads while its valid bit is 0. M06 is waived for the same
 reason, because it changes the reset value of the replay ROB output. M03 is
@@ -2145,18 +2137,34 @@ slot's valid bit, so the mutant cannot be seen at any port. The proof
 equiv_M04 asserts that the two copies' flags differ only in empty slots. It
 passes at the default SQ_ENTRIES of 48 in about 20 seconds.
 
-M37 lets the store queue's fill loop take one unit past the group
-(``u <= fill_count``). The drain's pick gives every unit at or past a group's
-count a zero mask, so that unit adds no write half and no read-need half, and
-on the AMO path its term repeats the term of the last unit in its bank. The
-proof equiv_M37 first proves that rule as an assertion on the outputs of
-lvl_sq_pick at its default sizes, with every input free. It then proves the
-miter of lvl_sq_group by k-induction, assuming the rule on the new-group
-inputs and asserting that every fresh slot keeps it. Both copies start from
-one state that keeps the rule, as every state after reset does, because reset
-clears the fresh flags. lvl_sq_drain connects the pick's count and mask to
-those inputs directly, which was read, not proved. The two proofs take about
-three minutes.
+M37 lets the store queue's fill loop in lvl_sq_lookup take one unit past the
+fresh group (``u <= fill_count``). The drain's pick gives every unit at or
+past a group's count a zero mask. While every fresh slot keeps that rule, the
+extra unit adds no write half and no read-need half, and on the AMO path its
+term repeats the term of the last unit in its bank. The fill fields are an OR
+over the fresh slots, and an OR of counts is at least each count, so the rule
+also holds for the selected fields when more than one slot is fresh. The
+lookup holds no registers, and the proof equiv_M37 is made of three parts,
+each at the default sizes (6 slots, 4 units per group):
+
+============= ==========================================================
+module        proved
+============= ==========================================================
+lvl_sq_pick   every unit at or past ``m_count`` has a zero ``m_mask``,
+              with every input free
+lvl_sq_group  with the same rule assumed on ``s_new_count`` and
+              ``s_new_mask``, every fresh slot register keeps it, and so
+              do the ``s_fresh``, ``s_count`` and ``s_mask`` inputs of
+              its lookup instance, by 1-induction from reset
+lvl_sq_lookup the miter of the lookup and the mutant is equivalent with
+              the rule assumed on those three inputs
+============= ==========================================================
+
+The second part checks the connection of the lookup instance, because it
+asserts the rule on the lookup's own inputs. lvl_sq_drain connects the pick's
+``m_count`` and ``m_mask`` to the group's new-group inputs directly, which was
+read, not proved. Any part that fails fails the row. The three parts take
+about one minute.
 
 M19 sets every entry of the predictor's last-fetched-store table valid at a
 periodic clear, where the design clears them. A flush of the thread clears
