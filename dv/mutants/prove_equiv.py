@@ -115,7 +115,7 @@ def braced(expression):
 def wrapper(ports, pairs, proof):
     free = proof["free"]
     invariant = re.sub(r"\{(gold|gate)\.([^}]+)\}", lambda m: m.group(1) + "_" + flat(m.group(2)),
-                       proof.get("invariant", "1'b1"))
+                       proof.get("invariant", ""))
     invariant = re.sub(r"\b(gold|gate)\.(\w+)", r"\1_\2", invariant)
     lines = ["module lvl_equiv_top ("]
     inputs = [(n, w) for n, w in ports if n != "trigger"]
@@ -147,7 +147,8 @@ def wrapper(ports, pairs, proof):
     for name, _ in pairs:
         if name not in free:
             lines.append(f"    assert (gold_{flat(name)} == gate_{flat(name)});")
-    lines.append(f"    assert ({invariant});")
+    if "invariant" in proof:
+        lines.append(f"    assert ({invariant});")
     lines.append("  end")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
