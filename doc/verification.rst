@@ -2106,7 +2106,7 @@ so the value written at allocation is never read. The proof equiv_M52
 asserts that the two copies' flags differ only in slots outside those three
 states, with every other register pair equal. The lookup and the read take
 the flags through ports, and their copies of them are left free as well. The
-proof took 229 s alone and about six minutes beside other runs.
+proof took 229 s in its last run and about six minutes in an earlier one.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
 Makefile, which lists all thirteen units. The status column records the
