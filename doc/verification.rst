@@ -1677,44 +1677,45 @@ a time-out. No proof is bounded at present.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             34
-store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          148
+own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             93
+store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          222
                                             ``lvl_sq_pick``,       bitwuzla     1-induction
                                             ``lvl_sq_group``,
                                             ``lvl_sq_write``
-drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        85
+drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        255
                                                                    bitwuzla
-LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          25
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          24
                                             ``lvl_lq``             bitwuzla     2-induction
-LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          12
                                                                    bitwuzla     2-induction
-one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          43
+one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          141
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        39
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        252
                                                                    bitwuzla
-SECDED correction, detection and poison     ``lvl_secded``         smtbmc       proved, no state   11
+SECDED correction, detection and poison     ``lvl_secded``         smtbmc       proved, no state   115
                                                                    bitwuzla
-SECDED cover points                         ``lvl_secded``         smtbmc       all reached        3
+SECDED cover points                         ``lvl_secded``         smtbmc       all reached        20
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds. ``make formal`` runs half as many
 proofs at once as there are cores, because each proof runs its base case and
-its induction step side by side. The table gives the wall-clock seconds of
-the CI run of ``make formal`` on the release commit, four proofs at a time
-on eight cores with only lint and elaboration beside them at the lowest
-priority. All 13 proofs and cover runs ended in 243 seconds. The drain
-property is proved in seven tasks, and the table gives the slowest (group 2).
-The others took 58 to 126 seconds. About a minute of each goes to reading and
-flattening the design. An earlier CI run that started eight proofs at once
-beside the compiles of the test and coverage builds stopped all seven drain
-tasks at the limit and took 343 seconds for own-thread forwarding, so the
-proofs now run before those builds. The two MSHR rows come from a later run
-of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
-on the shared machine at a load average of about 20.
-The two SECDED rows come from a run of the two codec tasks alone
-(``run_formal.py --filter secded``), side by side on the shared machine at
-a load average of about 17.
+its induction step side by side. The table gives the wall-clock seconds of a
+run of ``make formal FORMAL_JOBS=2`` on the release RTL, in a clean clone
+with an empty HOME, two proofs at a time beside a layout run of
+``make pnr`` (load average 7 to 20), and for its last proofs beside the
+compiles of ``make test`` and ``make coverage`` as well (load average up to
+60). The drain property is proved in eight tasks, and the table gives the
+slowest (group 2). The others took 94 to 199 seconds. The MSHR cover task
+ran last in that run, beside the compiles, and stopped at the limit with
+three of its points not yet reached, so its row comes from the earlier run
+of the whole target on a tree with the same RTL and proofs except the drain
+harness's maintenance model, four proofs at a time beside other simulations
+at a load average near 40, where it reached every point in 252 seconds. The
+forwarding proof and every drain task of that earlier run stopped at the
+limit, with the machine loaded past its cores by other work. About a minute
+of each proof goes to reading and flattening the design, and on an idle
+machine each takes a fraction of these times.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
