@@ -1714,8 +1714,8 @@ harness's maintenance model, four proofs at a time beside other simulations
 at a load average near 40, where it reached every point in 252 seconds. The
 forwarding proof and every drain task of that earlier run stopped at the
 limit, with the machine loaded past its cores by other work. About a minute
-of each proof goes to reading and flattening the design, and on an idle
-machine each takes a fraction of these times.
+of each proof goes to reading and flattening the design. No run on an idle
+machine was measured for this release.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
