@@ -191,7 +191,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | loads and stores per cycle, 8-byte, 4-byte and mixed stores, a single-bit error injected once per 1,000 loads | 1.7 and 0.8 | 1.881 and 0.940, 1.875 and 0.937, 1.732 and 0.866 | `make test` (tgt_ld_st_bw_ecc) |
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
-| formal proofs decided within 480 s each | all 5 | 5 proved (own-thread forwarding, store order with drain frees and unique writes, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free) | `make formal` |
+| formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
 | mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
@@ -351,11 +351,15 @@ in `doc/verification.rst`. Spike traces are regenerated outside CI with
 
 `make formal` runs the SymbiYosys proofs at THREADS=2, SQ_ENTRIES=8 and
 LQ_ENTRIES=8 over the store queue, LQ allocation and miss handling units,
-each with a limit of 480 s. Every proof is unbounded: own-thread forwarding,
-store order with drain frees and unique writes (1-induction, in seven tasks
-of one group of checks each), the LQ frees and counts, the LQ allocation
-bound and MSHR uniqueness. The drain and MSHR proofs have cover tasks that
-show their assumptions leave the checked behaviour reachable. A proof that
+and over the SECDED codec, each with a limit of 480 s. Every proof is
+unbounded: own-thread forwarding, store order with drain frees and unique
+writes (1-induction, in eight tasks of one group of checks each, with the
+maintenance queue's head free and the check that no store write of a
+maintenance group's half lands between its hit check and its write), the LQ
+frees and counts, the LQ allocation bound, MSHR uniqueness, and the codec's
+correction of every single flip, detection of every double flip and its
+poison for every data word. The drain, MSHR and codec proofs have cover
+tasks that show their assumptions leave the checked behaviour reachable. A proof that
 cannot be decided would stand in the known issues as a `formal_*` entry,
 which excuses a time-out but never a counterexample.
 `doc/verification.rst` gives the table.
