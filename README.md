@@ -80,24 +80,32 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 This tree is release 1.2 of the LSU. It adds SECDED on the L1D data and
 parity on its tags to release 1.1, and its RTL is that of commit
-@@RTL@@. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
-16 MSHRs, the parameters of `lvl_top`. With no error in the arrays the
-protection changes no cycle of any access, so every test of release 1.1
-runs unchanged, apart from cov_csr, which now checks the five error
-registers at offsets that were unused before. It stands as a release
-because all of the following hold:
+2166320. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
+16 MSHRs, the parameters of `lvl_top`. With no error in the arrays every
+target figure of release 1.1 is unchanged, but random traffic with probes
+runs on other cycles (with release 1.1's testbench, swp_t4_lq48_sq32_m6 ends
+on cycle 13,901 instead of 13,641), and the change that moves them is not
+yet traced. Every test of release 1.1 runs unchanged apart from cov_csr,
+which now checks the five error registers at offsets that were unused
+before. One of them, swp_t4_lq48_sq32_m6_pf, now fails and is a known
+issue: at six MSHRs its run sends no prefetch where release 1.1's sent
+five. It stands as a release because all of the following hold:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
   per 1,000 loads;
-- one call of `make pnr` on the RTL of @@RTL@@ laid out all 16 blocks, the
+- one call of `make pnr` on the RTL of 2166320 laid out all 16 blocks, the
   error unit among them, with no DRC violation and no negative setup or
   hold slack at WC and BC, proved every routed netlist equal to its RTL,
   and passed both netlist checks;
 - `make formal` proves all of its properties unbounded, among them the
   codec's for every data word, and the coverage and mutation figures meet
   their targets;
-- the known issues list @@KNOWN@@, no data corruption and no hang;
+- the known issues list one failing test, the prefetch sweep row above, no
+  data corruption and no hang. They hold test weaknesses and limits as
+  comment lines, among them
+  rule-removal probe P27, which the ports do not reach, and the error
+  model's cut for a stuck tag bit, which has no verdict;
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
