@@ -202,10 +202,11 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
 | mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 23.1 ps | `make synth` |
-| cells, flip-flops, area | | 616,066 cells, 77,080 flip-flops, 83,472 um2 | `make synth` |
-| macros | | 32 fakeram7_256x32 (data), 48 fakeram_64x22 (tags), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call on the RTL of f50faa2 | all 15 | 15 of 15 | `make pnr` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 30.8 ps | `make synth` |
+| cells, flip-flops, area | | 642,252 cells, 79,579 flip-flops, 89,431 um2 | `make synth` |
+| macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
+| area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call on the RTL of 2166320 | all 16 | 16 of 16 | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -216,38 +217,20 @@ sends 63. With a
 cycle, pipe 1's record is then dropped, and the eight loads in flight keep
 the stream ahead of most targets, so those streams gain little.
 
-A fill's two data beats take their banks from the loads of one issue cycle
-each, and its tag write hides one way of every other set from the loads of
-one cycle, as the interface specification states under Ordering where
-requests meet. Release 1.1 listed these replays as a failing test because
-the specification then lowered `m_ld_ready` in tag-write cycles instead. The
-RTL already followed the architecture, so the specification now states the
-rules, `m_ld_ready` stays up, and dir_fill_hit_result and dir_pf_upgrade
-predict every pass of thread 1 in their rounds from those rules and a PLRU
-model of their own: 3,520 and 3,728 passes, 94 and 100 replays, none
-mispredicted (`make test`). The figures below are the same before that
-change (52da02c) and after it (f50faa2).
-
-| figure | 52da02c | f50faa2 | make target (test) |
-|---|---|---|---|
-| line fills per cycle, misses mixed with hits | 0.362 | 0.362 | `make test` (dir_dr10) |
-| line fills per cycle, independent load misses | 0.362 | 0.362 | `make test` (tgt_fill_bw) |
-| hit threads' shares beside a pointer chase, longest LQ wait (THREADS=4) | 0.963, 0.960, 0.955, 207 cycles | 0.963, 0.960, 0.955, 207 cycles | `make test` (tgt_fair) |
-
-The design meets 2.5 ns by the synthesis estimate of layout, with 23.1 ps
-to spare, and its worst path runs from a drain slot's state in the store
-queue's group unit into the drain pointer. The figure moves by tens of ps
-between near-identical trees: in release 1.1's work, the tree before one
-flag of the miss unit was rewritten gave +11.6 ps, and the tree before the
-LQ's predictor-training and MMIO-offer registers lost their wide enables
-gave -12.2 ps on the second of those paths. The synthesis figures come from
-the run inside `make pnr` on the RTL of f50faa2, and they equal those of
-ed9be28 to the cell. The verification note lists what
-is run and what is not, and known failures are in `dv/tests/known_issues.txt`.
+The design meets 2.5 ns by the synthesis estimate of layout, with 30.8 ps
+to spare, and its worst path runs from the store pipe's first-stage valid
+into the DTLB's hit register. The figure moves by tens of ps between
+near-identical trees (+11.6, -12.2 and +23.1 ps were seen in release 1.1's
+work, and +31.9 ps on an earlier tree of this release). The synthesis
+figures come from the run inside `make pnr` on the RTL of 2166320. The
+error protection adds 26,186 cells, 2,499 flip-flops and 5,959 um2 to
+release 1.1, of which 2,751.9 um2 are the check-bit macros. The
+verification note lists what is run and what is not, and known failures are
+in `dv/tests/known_issues.txt`.
 
 ## Physical design
 
-We lay the LSU out unit by unit. The default build has about 616,000 cells
+We lay the LSU out unit by unit. The default build has about 642,000 cells
 (`make synth`), far more than one layout run takes, so every unit of the
 synthesis report is synthesized with that unit as its top and is placed and
 routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
@@ -291,43 +274,47 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=2` on the RTL of f50faa2, as
+Figures from one call of `make pnr PNR_JOBS=3` on the RTL of 2166320, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps. The column "laid out at" names the
-commit at each block's synthesis. The call ran at 8077d48, whose RTL,
+commit at each block's synthesis. The call ran at 191032e, whose RTL,
 config, constraints and layout scripts are those of the tree, so every
-block's RTL record matches the current tree. Since then only the simulation
-wrapper that the netlist checks call has gained a build-folder option. Each block now reads only the files of
-its own modules, because the synthesis run record that the RTL record is
-taken from lists at most 64 inputs, which the whole file list had passed.
-Every figure equals that of release 1.1 at ed9be28, because the netlists
-are the same.
+block's RTL record matches the current tree. The error unit is a block of
+its own, and the L1D block holds the check-bit macros and the wider tag
+macros.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 2,000 | 220.1 | 1292.3 | 24.8 | 1530.6 | 31.1 | 0 | 0 | equivalent | 8077d48 |
-| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 8077d48 |
-| csr | default | 4,798 | 598.9 | 233.5 | 30.0 | 1382.5 | 28.5 | 0 | 0 | equivalent | 8077d48 |
-| ld_pipe1 | default | 7,292 | 862.8 | 334.6 | 23.4 | 1079.2 | 13.8 | 0 | 0 | equivalent | 8077d48 |
-| ld_pipe0 | default | 7,696 | 903.6 | 371.4 | 25.4 | 1096.4 | 15.3 | 0 | 0 | equivalent | 8077d48 |
-| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 8077d48 |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 8077d48 |
-| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 8077d48 |
-| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 8077d48 |
-| dcache | default | 57,541 | 20890.0 | 114.9 | 54.0 | 975.2 | 22.3 | 0 | 0 | equivalent | 8077d48 |
-| miss | default | 56,862 | 7010.3 | 222.4 | 41.6 | 1012.8 | 18.8 | 0 | 0 | equivalent | 8077d48 |
-| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 8077d48 |
-| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 8077d48 |
-| sq | t2 | 85,349 | 10784.9 | 311.5 | 40.4 | 1173.1 | 14.8 | 0 | 0 | equivalent | 8077d48 |
-| lq | t2 | 96,098 | 12165.5 | 395.5 | 77.2 | 1113.2 | 36.0 | 0 | 0 | equivalent | 8077d48 |
+| core_if | default | 1,988 | 216.1 | 1246.1 | 23.4 | 1507.8 | 29.1 | 0 | 0 | equivalent | 191032e |
+| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 191032e |
+| csr | default | 5,592 | 699.8 | 263.6 | 24.7 | 1398.8 | 22.3 | 0 | 0 | equivalent | 191032e |
+| ld_pipe1 | default | 7,684 | 934.3 | 346.9 | 28.5 | 1076.5 | 17.2 | 0 | 0 | equivalent | 191032e |
+| ld_pipe0 | default | 8,072 | 974.6 | 359.6 | 27.7 | 1089.5 | 18.1 | 0 | 0 | equivalent | 191032e |
+| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 191032e |
+| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 191032e |
+| ras | default | 8,393 | 1017.0 | 654.7 | 25.0 | 1608.9 | 19.7 | 0 | 0 | equivalent | 191032e |
+| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 191032e |
+| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 191032e |
+| dcache | default | 57,856 | 24048.5 | 153.0 | 30.6 | 961.6 | 17.1 | 0 | 0 | equivalent | 191032e |
+| miss | default | 66,062 | 8044.6 | 174.3 | 39.4 | 990.6 | 19.4 | 0 | 0 | equivalent | 191032e |
+| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 191032e |
+| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 191032e |
+| sq | t2 | 88,690 | 11422.7 | 253.2 | 43.1 | 1133.2 | 15.5 | 0 | 0 | equivalent-x | 191032e |
+| lq | t2 | 96,408 | 12151.9 | 453.4 | 67.3 | 1148.9 | 35.4 | 0 | 0 | equivalent | 191032e |
 
-Every reference is free of x, so each block proves plain "equivalent". The
-L1D and the store queue proved only "equivalent-x" in release 1.0, because
-their RTL gave x defaults to masked selections and one store-queue index
-could pass an array's end. Those selections are now written out. The load
-and store queues have been laid out at the reduced build only. The
-predictor, the DTLB, the L1D and the miss unit, at 47,000 to 58,000 cells,
-are laid out whole at the default build, and so is the prefetcher.
+Every block but the store queue proves plain "equivalent". The store
+queue's reference at the t2 build now holds an x again, so it proves
+"equivalent-x", in which an x of the reference may take any value. Its
+source in the new drain files was not traced, and it is listed as a known
+weakness. The L1D and the store queue proved only "equivalent-x" in release
+1.0 too, when their RTL gave x defaults to masked selections and one
+store-queue index could pass an array's end. The L1D block passes with
+thin margins: its clock tree has a skew of about 230 ps around the 96
+macros, and hold repair inserted about 12,500 buffers (seen in the layout
+run of an earlier tree of this release). The load and store queues have
+been laid out at the reduced build only. The predictor, the DTLB, the L1D
+and the miss unit, at 47,000 to 66,000 cells, are laid out whole at the
+default build, and so are the prefetcher and the error unit.
 
 Both netlist checks pass on the netlist of that synthesis (`make pnr` runs
 them after the blocks). rnd_basic ends on the same cycle (4,546) with the
