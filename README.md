@@ -201,7 +201,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
-| mutation table of 40 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 36, 2, 2, 0 | `make mutants` |
+| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 (the runner's rows M01 to M39 in one run, M40 to M47 in a second, M48 to M59 and the three proofs one at a time, all on the RTL of 2166320) | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 30.8 ps | `make synth` |
 | cells, flip-flops, area | | 642,252 cells, 79,579 flip-flops, 89,431 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
@@ -317,7 +317,7 @@ and the miss unit, at 47,000 to 66,000 cells, are laid out whole at the
 default build, and so are the prefetcher and the error unit.
 
 Both netlist checks pass on the netlist of that synthesis (`make pnr` runs
-them after the blocks). rnd_basic ends on the same cycle (4,546) with the
+them after the blocks). rnd_basic ends on the same cycle (4,654) with the
 same counts of grants, stores, probes, PutMs and replays as the RTL run of
 the same seed, and the reset check finds every control output known in the
 32 cycles after reset.
