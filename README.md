@@ -150,24 +150,20 @@ half as many proofs at once as there are cores, because each proof runs its
 base case and its induction step side by side. A target that exits non-zero or ends without writing its
 status fails the run, and so does `make test` or `make coverage` unless its
 last line reads `N passed, 0 failed`.
-The test runner compiles each build of the test list once per run (35
-builds for 227 rows), and `make coverage` leaves out the 19 rows that repeat
-an earlier row with another seed alone: rnd_shared_t4_2, rnd_probe_t4_2 to
-_4, rnd_t4_2 to _4, rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4,
-rnd_basic_2 and _3, rnd_bp_2, rnd_err_2, rnd_probe_2 and rnd_flush_2. The
-simulator still runs all of them. A clean run of `.ci/run` on the release
-1.1 tree before these changes, alone on an idle eight-core machine with an
-empty HOME, took 4,021 s. A clean run of this tree with an empty HOME on the
-same kind of eight-core machine, beside a layout run of `make pnr` for its
-first hour and other simulations throughout (load average 10 to 78), took
-4,757 s: lint, elaboration and the proofs 456 s, `make test` 2,022 s
-(12,644 processor seconds), `make coverage` until 4,244 s (5,608 processor
-seconds compiling and 3,071 running), and the mutants 513 s. The CI misses
-its half-hour aim. Nearly all of the time is simulation in `make test` and
-the compile of the three top-level coverage builds, which shared builds and
-fewer coverage rows shorten only a little. We expect about 55 minutes on an
-idle eight-core machine, which was not measured, and over three hours on
-two cores.
+The test runner compiles each build of the test list once per run, and
+`make coverage` leaves out the rows that repeat an earlier row with another
+seed alone: rnd_shared_t4_2, rnd_probe_t4_2 to _4, rnd_t4_2 to _4,
+rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
+rnd_err_2, rnd_probe_2, rnd_flush_2 and rnd_ecc_t4_2 to _4. The simulator
+still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
+on its own machine) took 3,716 s. For this tree no whole `.ci/run` was
+timed: its targets were run one by one in a clean clone with an empty
+HOME, on the shared eight-core machine beside a layout run and other
+simulations (load average up to 90), where `make test` took 3,282 s and
+ended with 267 passed and 1 failed (the prefetch sweep row, listed since
+as a known issue). The error protection adds 28 rows to `make test` and
+its tests to the three top-level coverage builds, so the CI run is longer
+than release 1.1's and misses its half-hour aim by more.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
