@@ -154,14 +154,15 @@ The test runner compiles each build of the test list once per run, and
 `make coverage` leaves out the rows that repeat an earlier row with another
 seed alone: rnd_shared_t4_2, rnd_probe_t4_2 to _4, rnd_t4_2 to _4,
 rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
-rnd_err_2, rnd_probe_2, rnd_flush_2 and rnd_ecc_t4_2 to _4. The simulator
+rnd_err_2, rnd_probe_2, rnd_flush_2, unit_ras_2, unit_dcache_2 and
+rnd_ecc_t4_2 to _4. The simulator
 still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
 on its own machine) took 3,716 s. For this tree no whole `.ci/run` was
 timed: its targets were run one by one in a clean clone with an empty
 HOME, on the shared eight-core machine beside a layout run and other
 simulations (load average up to 90), where `make test` took 3,282 s and
 ended with 267 passed and 1 failed (the prefetch sweep row, listed since
-as a known issue). The error protection adds 28 rows to `make test` and
+as a known issue). The error protection adds 41 rows to `make test` and
 its tests to the three top-level coverage builds, so the CI run is longer
 than release 1.1's and misses its half-hour aim by more.
 The tools that run each step are named in `tools/README.rst`.
