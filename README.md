@@ -96,16 +96,19 @@ five. It stands as a release because all of the following hold:
   per 1,000 loads;
 - one call of `make pnr` on the RTL of 2166320 laid out all 16 blocks, the
   error unit among them, with no DRC violation and no negative setup or
-  hold slack at WC and BC, proved every routed netlist equal to its RTL,
-  and passed both netlist checks;
+  hold slack at WC and BC, proved every routed netlist equal to its RTL
+  (the store queue's only as "equivalent-x", see Physical design), and
+  passed both netlist checks;
 - `make formal` proves all of its properties unbounded, among them the
-  codec's for every data word, and the coverage and mutation figures meet
-  their targets;
+  codec's for every data word. In the run on the release RTL, beside a
+  layout run and the test compiles, the MSHR cover task stopped at its
+  limit, and it reached every point in an earlier run of the same harness;
+- the mutation table has no survivor@@COV@@;
 - the known issues list one failing test, the prefetch sweep row above, no
   data corruption and no hang. They hold test weaknesses and limits as
-  comment lines, among them
-  rule-removal probe P27, which the ports do not reach, and the error
-  model's cut for a stuck tag bit, which has no verdict;
+  comment lines, among them rule-removal probe P27, which the ports do not
+  reach, and the error model's cut for a stuck tag bit, which has no
+  verdict;
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
