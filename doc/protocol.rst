@@ -404,10 +404,88 @@ We decided these points:
 - A prefetch that loses the third tag copy to the fill, the probe pipe, D1
   or a waiting operation is dropped and not retried.
 
+Error protection
+----------------
+
+The error protection of the L1D (architecture, section "Error protection of
+the L1D") adds no message, no line state and no credit, so the message model
+needs no change. Every way in which the error path moves a line or marks a
+beat is one the model already has:
+
+- A line dropped by a clean recovery or by a lost tag leaves as the silent
+  clean eviction. The L2's copy of a clean line is current, so the next miss
+  is served from it, and the directory is left recording a copy that the L1D
+  no longer holds, as after any silent eviction.
+- A retired way leaves as an ordinary eviction, with a PUTM through the
+  writeback buffer when the line is dirty and silently when it is clean.
+  Retirement only takes the way out of victim choice, which the message
+  model does not see.
+- Poison is a flag on the data beats of PUTM and PROBE_ACK_DATA, and the L2
+  returns it as the error flag of a GRANT, which is the GRANT error row of
+  the table above. The flag changes the data of a message, never which
+  message is sent or the state in which it arrives.
+
+No state therefore meets a message that it did not meet before, and the
+directory stays imprecise in the same direction only. What is new is how
+the pipelines order the error path against the traffic, which the error
+model checks.
+
+The error path is a pipeline question: the maintenance groups run through
+the drain pipe under the line lock, the repair shares the tag ports and the
+tag-write slot with the fill, and victim choice must skip ways in repair.
+The error model (``model/lvl_ecc.m``) settled these rules, which continue
+the list above.
+
+29. A drain whose merge read finds an uncorrectable half on a line that is E
+    under the lock writes nothing. It queues a recovery, unlocks and starts
+    again at D0, so the line is refetched and the store lands in good data.
+    Only a line that is M under the lock takes the merged value poisoned,
+    because there the half's data is already lost.
+30. A recovery acts only when the half it reads in D2 is still
+    uncorrectable. A half that now reads clean is left alone, one with a
+    single-bit error is scrubbed, and a poisoned half stays poisoned.
+    Without this, a whole-half store that lands between the report and the
+    recovery is poisoned, and the store is lost.
+31. A scrub writes the value it read in D2. The line lock keeps every store
+    off the half, so that value is still the last write even when a further
+    flip has made the array word uncorrectable after D2, and the write
+    restores it.
+32. A retirement waits while an MSHR keeps its way reserved. A store to a
+    line in S upgrades in the way that holds the line, without victim
+    choice, so the rule that victim choice skips a way being retired does
+    not cover it. Without the wait the retirement disables the reserved way
+    and the GRANT of the upgrade is installed in it.
+33. No tag repair is queued for a way that is being retired. With a stuck
+    bit in the third copy, a probe that waits on the bad parity queues a
+    repair again after every repair write, and the repair reads take the
+    third copy's port in the cycles in which the retirement reaches D1, so
+    the retirement never runs and the probe never finishes.
+
+We decided these points:
+
+- The maintenance queue keeps no tag. D1 takes the line lock for the tag in
+  the third copy, and every decision comes from the state and the half read
+  under that lock, so a request that outlives its line acts correctly on the
+  line that replaced it or does nothing.
+- A drain that makes an E line dirty while another half of it is
+  uncorrectable, and not yet read, is accepted. The L2's copy of that half
+  becomes stale with the store, and the recovery poisons the half, which
+  keeps the error visible.
+- The history of four {set, way} pairs is modelled as one bit per way,
+  which is exact for a set of two ways.
+- A retirement is queued only while no other retirement is in progress,
+  as the specification has it (section "Way retirement"). The first model
+  queued a second one, and two dirty retirements in a row then met in the
+  one writeback entry.
+- A dirty retirement holds the writeback entry from D1 to its write stage,
+  so a drain's victim eviction cannot take it in between. The RTL evicts a
+  retired line through the miss unit's victim path, which waits for a free
+  entry, and the hold stands for that wait.
+
 Models
 ------
 
-``make model`` runs both models with rumur. Each run is limited to 600 s of
+``make model`` runs the three models with rumur. Each run is limited to 600 s of
 CPU time, which is five minutes on two cores, and the limit counts CPU time
 so that a busy machine does not fail a run. A run either must find no error
 or, for a variant with one rule switched off, must stop on the named error.
@@ -461,6 +539,98 @@ that a probe meets a prefetch MSHR before and after a load joins it, that a
 probe meets a prefetched line, and that a GRANT error meets a prefetch with
 no waiter and a joined load.
 
+The error model (``model/lvl_ecc.m``) is cycle by cycle like the pipeline
+model, over one set. It has the three tag copies of every way, each a tag
+bit and its parity bit (two lines, so a flipped tag names the other line),
+the SECDED state of every half (clean, single-bit, uncorrectable, poisoned,
+poisoned with one more flip) with its value, the drain pipe (D1, D2, D3 and
+the write stage) with its line locks, the two-entry maintenance queue and
+its groups (scrub, recovery, retirement), the two-entry repair queue with
+its read of all three copies and its write in a free tag-write slot, the
+history and disable bits, victim choice, the fill's tag write, the
+writeback buffer, probes from another core, and one load that reads a load
+tag copy and a half. Drains of up to two threads are the only source of
+misses (GETM). Faults are inputs of the cycle: a transient flip of a tag or
+parity bit in one copy, a transient flip of a data bit, and a stuck bit of
+either kind that flips again after every write of its word. Each kind has
+its own budget, and a word takes at most one transient tag flip and a half
+at most two data flips, which is the coverage of parity and SECDED. A ghost
+keeps the last write of every half and whether it has been lost. The model
+checks:
+
+- no store is lost: the copy that stands for each half (the dirty way, the
+  writeback buffer, a PUTM in flight or the L2) holds its last write, unless
+  the half was lost to a fault and every such copy is marked,
+- poison is never dropped, and a half is lost only by a fault on its only
+  good copy (a store merged into poison, or a recovery that poisons good
+  data, is an error),
+- a clean copy holds the last write, no line is held in two ways, a unique
+  line is owned at the L2, and a retired way holds nothing,
+- no writeback leaves with an address other than its line's, no load or
+  drain hits another line, and a repair writes only the right tag,
+- a repair drops a dirty line only when no copy and not the majority has
+  good parity (and that is the fatal error),
+- every probe, drain, load and writeback can still complete, with a stuck
+  bit present, or the set has reached the fatal error.
+
+The whole error model does not finish within the CPU limit (4.8 million
+states without a verdict at 400 s), so make model runs five cuts of it, one
+for each group of properties, and the counterexamples of rules 29, 30 and
+32 with the other rules in place. Every cut has one storing thread with one
+MSHR, because the load stands for the second thread of the EC-2 case. The
+64-cycle aging of a maintenance group is scaled to one cycle and the fill
+guard to one cycle, which keeps both orders of a maintenance group and a
+drain, and of a fill and the next victim choice, reachable. Lines and ways
+are not symmetric in the model (a tag flip turns one line into the other,
+and victim choice takes the lowest free way), so no symmetry reduction is
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - faults and inputs
+     - properties it decides
+     - what the cut gives up
+   * - ecc_store
+     - one way, one half a line
+     - two data flips, stores, loads of one copy, probes
+     - no store lost (EC-2), poison never dropped, clean copy current,
+       progress
+     - victim choice between ways, and a store that turns a line dirty
+       over its other, unread half
+   * - ecc_store_halves
+     - one way, two halves
+     - two data flips, stores, loads of one copy
+     - the same, with the other half
+     - probes
+   * - ecc_tag
+     - two ways, one half
+     - two tag or parity flips, stores, loads of both copies
+     - line held once, writeback address, repair tag and sources (EC-1,
+       EC-5), retirement of a dirty line, progress
+     - data faults and probes (ecc_stuck_tag has probes that meet bad
+       parity)
+   * - ecc_stuck_tag
+     - two ways, one half
+     - one stuck tag or parity bit in any copy, stores, probes
+     - every probe, drain, miss and writeback finishes with a stuck bit
+       (EC-4), retirement and its limit
+     - transient faults, and loads, whose replay on bad parity in their
+       own copy is in ecc_tag
+   * - ecc_stuck_data
+     - two ways, one half
+     - one stuck data bit and one data flip, stores, probes
+     - EC-4 for a stuck double fault met by a drain merge, retirement
+       after a clean recovery
+     - tag faults, the second half, and loads, so a recovery is started
+       only by a partial store's merge read
+
+A run that the CPU limit stops fails make model. No run stands for the
+whole model, so an error that needs data and tag faults together, or a
+probe, two halves and two data flips together, is not covered.
+
 Liveness is checked in rumur's sense, which is that completion stays
 reachable from every state. That does not prove that it happens under every
 schedule, so the fairness rule and the wake rules are checked as safety
@@ -507,6 +677,17 @@ What the models leave out
   where pipe_pf_credit_unsent stops on it, and the same size with the rule
   in place did not finish in five minutes. The runs with rule 26 in place
   therefore have at most two ways, where it is not exercised.
+
+- The error model has one set, two lines, at most two ways and two halves a
+  line. The limit of seven retired ways of eight is scaled to one of two, so
+  the second retirement in the set is the fatal one, and in the one-way cuts
+  the first is.
+- The error model has no load queue, no load misses, no MSHR waits or miss
+  pipe (each thread has an MSHR, and a drain whose set has no victim starts
+  again at D0), no LR, SC or AMO, one probe at a time handled in one stage,
+  and one request credit. Loads do not wait for a repair of their set and
+  replay at once. RAS_STATUS, the counters, RAS_CTRL and RAS_INJECT are not
+  modelled, and a fatal error stops the model.
 
 Counterexamples and their tests
 -------------------------------
@@ -645,6 +826,55 @@ that set first so that the named line is the PLRU victim.
   credits both prefetches must be sent. With one credit taken by a demand
   miss at most one may be sent, and a later demand miss must still find a
   credit.
+
+``dir_ecc_drain_merge`` (rule 29, run ecc_drain_merges_poison)
+  Thread 0's byte store to A misses, and GETM A brings A in E. The testbench
+  flips two bits of the half that the store merges into before the drain's
+  D2. The test checks that nothing is written into the half, that a
+  recovery drops A silently, that a second GETM A is sent, and that a load
+  of A then returns the store's byte and the L2's other bytes with no access
+  fault. In the first draft the drain wrote the merged value poisoned into
+  the E line, and the store was lost although the L2 held the half.
+
+Store before recovery (rule 30, run ecc_recovery_by_state)
+  Thread 0's word store to half 1 of A misses, and A comes in E. The
+  testbench flips two bits of half 1, and a load of half 1 queues its
+  recovery and waits. The drain then writes the whole half, so A is M and
+  the half clean, before the recovery reaches D1 (one test each for the
+  recovery one to four cycles behind the write stage). The test checks that
+  the recovery writes nothing, that no poison is reported, and that the
+  load and a PUTM of A carry the stored word. In the first draft the
+  recovery poisoned the half because A was M. The row is
+  ``dir_ecc_store_first``. Its store lands somewhere between the load's
+  report and the recovery, because the ports do not show the recovery's
+  stage, and three of its eight rounds reach the case.
+
+Scrub then flip (rule 31)
+  A is M with a single-bit error in half 1, and a load queues its scrub.
+  The testbench flips a second bit of half 1 in the cycle after the scrub's
+  D2. The test checks that the scrub writes the corrected value, that no
+  uncorrectable error or poison is reported, and that the next load
+  returns the value with no error. No switch turns this rule off. The row
+  is ``dir_ecc_scrub_flip``, which times the second flip from the scrub's
+  write measured on a first clean round.
+
+Retirement of a reserved way (rule 32, run ecc_retire_reserved_way)
+  Thread 0 loads A so that A is S in way 1, and two tag flips in way 1
+  (one per repair) make the second repair queue its retirement. Thread 1's
+  store to A reaches D1 while the retirement waits in the maintenance
+  queue, so GETM A is sent with way 1 reserved. The test checks that way 1
+  is retired only after the GRANT of A is installed, that A then leaves by
+  PUTM with the store's data, and that the next miss of the set never
+  takes way 1. The row is ``dir_ecc_reserved_way``.
+
+Probe behind a stuck tag bit (rule 33, run ecc_stuck_tag of the first draft)
+  A is M in a way whose third-copy tag has a stuck bit, so every repair
+  write leaves bad parity. Another core reads A while thread 0's store to A
+  waits in D1. The test checks that the way is retired after its second
+  repair, that A leaves by PUTM, that the probe and the store finish, and
+  that the store lands afterwards through a new GETM of A, because a drain
+  lookup does not act on a set with bad parity and only a disabled way is
+  no longer checked. The row is ``dir_ecc_stuck_probe``.
 
 Two more runs switch a drop rule off, pipe_pf_on_present_line (rule 27) and
 pipe_pf_takes_waiting_mshr (rule 28). The specification had both drops from

@@ -25,22 +25,27 @@ The testbench is module-based SystemVerilog with tasks and classes for the
 model data. It contains no UVM. It also compiles in Verilator, which measures
 coverage (see Coverage below).
 
-=============================== ==================================================================
-file                            contents
-=============================== ==================================================================
-``dv/tb/tb.sv``                 clock (2.5 ns), reset, ``lvl_top``, monitors, register and SFENCE.VMA drivers
-``dv/tb/lvl_core_bfm.sv``       one core BFM per thread
-``dv/tb/lvl_core_arb.sv``       merges the offers of the core BFMs onto the shared core ports
-``dv/tb/lvl_l2_bfm.sv``         the L2, the other cores and the store-visibility monitor
-``dv/tb/lvl_walker_bfm.sv``     the page walker
-``dv/tb/lvl_tso_model.sv``      the TSO reference model
-``dv/tb/lvl_tb_pkg.sv``         micro-op class, random generator, knobs, memory, page tables, translation
-``dv/tb/lvl_tb_tests.svh``      random tests, design-review tests, rate measurements, trace replay
-``dv/tb/dir/lvl_dir_tests.svh`` directed tests of the ordering corner cases
-``dv/tb/dir/lvl_dir_mdp.svh``   directed test of the predictor clear
-``dv/tb/lvl_stress_tests.svh``  shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
-``dv/tb/litmus/``               litmus parser, outcome enumerator and litmus runs
-=============================== ==================================================================
+=================================== ==================================================================
+file                                contents
+=================================== ==================================================================
+``dv/tb/tb.sv``                     clock (2.5 ns), reset, ``lvl_top``, monitors, register and SFENCE.VMA drivers
+``dv/tb/lvl_core_bfm.sv``           one core BFM per thread
+``dv/tb/lvl_core_arb.sv``           merges the offers of the core BFMs onto the shared core ports
+``dv/tb/lvl_l2_bfm.sv``             the L2, the other cores and the store-visibility monitor
+``dv/tb/lvl_walker_bfm.sv``         the page walker
+``dv/tb/lvl_tso_model.sv``          the TSO reference model
+``dv/tb/lvl_tb_pkg.sv``             micro-op class, random generator, knobs, memory, page tables, translation
+``dv/tb/lvl_tb_tests.svh``          random tests, design-review tests, rate measurements, trace replay
+``dv/tb/dir/lvl_dir_tests.svh``     directed tests of the ordering corner cases
+``dv/tb/dir/lvl_dir_mdp.svh``       directed test of the predictor clear
+``dv/tb/lvl_stress_tests.svh``      shared-line and two-region random setups, LR and SC, predictor, misaligned atomic and parking tests
+``dv/tb/dir/lvl_dir_ecc.svh``       error protection: RAM fault and register tasks, the event checker and its tests
+``dv/tb/dir/lvl_dir_ecc_meet.svh``  error protection: errors that meet other requests of their set or line
+``dv/tb/lvl_ram_faults.sv``         bit flips and stuck bits in the L1D RAM models
+``dv/tb/lvl_ram_paths.svh``         paths of the L1D RAM macro instances and the ``LVL_RAS`` switch
+``dv/tb/lvl_ecc_code_test.sv``      self-test of the testbench's data code and tag parity
+``dv/tb/litmus/``                   litmus parser, outcome enumerator and litmus runs
+=================================== ==================================================================
 
 Core BFMs
 ~~~~~~~~~
@@ -182,6 +187,101 @@ walker checks
 that no walk ID is reused while outstanding, that at most four walks are
 outstanding, and that each walk carries the mode, root and ASID of its
 thread.
+
+Error protection
+----------------
+
+The testbench checks the SECDED code of the L1D data and the parity of its
+tags (interface specification, section Error protection) without reading the
+RTL. Faults go straight into the RAM models, and the checks see only the
+ports, the registers and the RAM contents.
+
+Data code
+~~~~~~~~~
+
+``lvl_tb_pkg`` holds its own (39,32) encoder and decoder, built from the
+masks ``M[j]`` of the specification. ``ecc_decode`` classes a word as clean,
+corrected (with the bit), poisoned or uncorrectable, and ``tag_word`` gives a
+tag with its parity. The ``ecc_code`` test checks the masks against the
+specification's column table, that every data column has weight three and
+no column is used twice, that every single flip of 64 words is corrected and every double
+flip is uncorrectable and never 0x7F, that a poisoned word has syndrome 0x7F
+for any data and one more flip gives weight 4 or 6, and that every single
+flip of a tag word breaks its parity.
+
+RAM faults
+~~~~~~~~~~
+
+``lvl_ram_faults`` is instantiated in ``tb`` and reaches every data half,
+check array and tag copy through the macros of ``lvl_ram_paths.svh``, the
+only file that names instances inside the design. Tests queue requests, and
+the module applies them on the next falling edge:
+
+=========== ==================================================================
+request     effect
+=========== ==================================================================
+flip        invert one bit of a half's 39-bit word or a tag copy's 45-bit word
+stuck       hold one bit at a value, applied again after every write of the word
+free        remove the stuck bits of a word
+peek        read the word as the macros hold it
+poke        write the whole word
+=========== ==================================================================
+
+A data word is addressed by half, way and set, since half ``h`` of a line
+lies in bank ``h/2`` at bank word {way, set}. A tag word is addressed by copy,
+way and set. To find the way that holds a line, a test searches the third
+copy's tag words of the set for the line's tag with good parity. Line state is
+held in flops, so the tests do this only while the line has been in its set
+once since reset and no stale tag can match.
+
+``LVL_RAS`` connects ``m_ras_irq`` and ``m_l2req_poison`` and instantiates the
+fault module. Without it both ports read 0, and every test of the protection
+fails at its start. It is defined in ``lvl_ram_paths.svh`` once ``lvl_top``
+has the ports and the paths name the real instances.
+
+Lost halves in the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model keeps, for each half, its loss over the event order:
+readable, may be lost, or lost. Tests set it when they corrupt a half: lost
+for a double error in a line in M or a poisoned half, and may be lost for a
+double error in a clean line, which another thread's store can turn into a
+dirty recovery. A write event that covers a whole half makes it readable, and
+a partial write leaves it as it was.
+
+- An access fault of a load or LR (cause 5) at the VA of a part, or of an AMO
+  (cause 7) at its VA, is legal when some byte of that part lay in a half
+  that was or may have been lost at an event since the dispatch.
+- A load that returned a value must not have taken a byte of a half that
+  was lost over the whole window of its legal events, unless an own store not
+  yet visible gave it that byte.
+- An AMO must not write over a byte of a lost half.
+- A PUTM or PROBE_ACK_DATA beat with ``m_l2req_poison`` must hold a half that
+  is or may be lost, and a beat without it must hold no lost half. Bytes of
+  such halves are skipped by every data comparison and by the final memory
+  check.
+
+The L2 BFM keeps a poison flag per line, set by any beat with poison, answers
+a GETS or GETM of a flagged line with a Grant with error, logs every
+poisoned beat, and flags poison on any other message. It also follows which
+lines the L1D holds and which of them a visible store has made dirty since
+their unique Grant.
+
+Error registers
+~~~~~~~~~~~~~~~
+
+A test states each event that it expects, with kind, reader, set, way, half,
+syndrome and copies, and an order number (events of one number come in one
+cycle). ``ras_check`` reads RAS_STATUS, both counters and RAS_CTRL, and
+compares them and ``m_ras_irq`` with what the events give under the rules of
+the specification: the first event by order and then by the priority of
+kind, reader and half is recorded, OVERFLOW is set when more than one came,
+PENDING holds every kind, the counters add each event in its column and stop
+at 0xFFFF, and after VALID is cleared the record fields keep their values.
+Where the specification leaves the first reader open (a store's ownership
+prefetch or its drain meets a tag error first), the record chooses among
+the named readers. ``m_ras_irq[1]`` may never rise unless a fatal error is
+expected, and neither bit may be unknown after reset.
 
 Reference model and checking rule
 ---------------------------------
@@ -396,6 +496,21 @@ cycle. Random traffic with errors and other cores follows, with a reset in
 the middle. The run fails unless each race counter of the protocol rows in
 the cover-point table below is nonzero.
 
+One-port RAM wrapper
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ram/tb_ram_sp.sv`` drives ``lvl_ram_sp`` at six shapes and compares
+every read with an array model of its own. The shapes are those of the
+L1D check bits (512 x 7 told to use a macro, and 512 x 8), of a tag word
+with parity on the pair of 64 x 21 and 64 x 25 macros (64 x 45 and 64 x 46),
+of the present tag word (64 x 44 on two 64 x 22 macros), and 512 x 7 in
+flops. Every address is written once in order, and the accesses are then
+random. At the end the testbench reads the macro cells directly, which finds
+a wrong split between the two tag macros or a pad bit that is not zero, and
+it fails unless every shape had at least 500 reads checked. A shape that
+elaborates to another branch of the wrapper fails to compile, because those
+reads name the macro instances.
+
 RV64 programs and Spike traces
 ------------------------------
 
@@ -541,7 +656,7 @@ Reference model
 ============== ====================================================================
 test           checks
 ============== ====================================================================
-tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence)
+tso_model      hand-worked cases of the specification (a store not yet visible, load-load order, record order, split records, AMO, SC after another agent's write or on another line, partial cover by an own store, an uncached write behind a store lost to an ownership error, fence, a fault and a value on a lost half, byte and whole-half writes of it, poison on written-back beats)
 ============== ====================================================================
 
 Random traffic
@@ -638,6 +753,46 @@ tgt_fill_bw      line fills per cycle over 20,000 cycles after a 3,000-cycle war
 tgt_fair         four threads, two windows of 20,000 cycles after 3,000-cycle warm-ups: threads 0 to 2 load from 16 resident lines each while thread 3 is active and idle, then while it chases pointers through 4,096 cold lines (every load a miss, checked against the fill count). Each hit thread's ratio of loads per cycle (target 0.85) and the longest wait for an LQ entry (at most 2,048 cycles)
 tgt_fair_miss    four threads streaming independent load misses for 20,000 cycles after a 3,000-cycle warm-up, longest wait for an LQ entry (at most 2,048 cycles)
 ================ ====================================================================
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+Rows that fail against the current RTL are listed with their causes in the
+known issues. ``ecc_code`` needs no RTL.
+
+===================== ====================================================================
+test                  checks
+===================== ====================================================================
+ecc_code              the testbench's code against the specification's column table (see Data code)
+dir_ecc_load_ce       every one of the 39 bits flipped in a resident half, on each pipe: the load returns its value at t+4 with no replay, one CORRECTED event with the pipe, set, way, half and the bit's column, the counter reads 0 in t+5 and 1 in t+6, and the half reads clean after the scrub
+dir_ecc_clean_refetch double errors in shared and exclusive lines: a load of the half, or an 8-byte load that takes the half's bytes from an older store kept uncommitted behind a held miss, completes with its value, the event is REFETCHED and the line is fetched again exactly once. A store's own GETM after a GETS answered shared is its upgrade and is not counted
+dir_ecc_clean_snoop   double errors in clean lines: the clean recovery squashes a younger load that read the line while an older load of its thread waits at the L2, no later than the older load's result and from the younger load's ROB ID, and it clears an LR reservation on the line, so the next SC fails
+dir_ecc_poison        double errors in dirty lines: the load faults at its VA, the half holds its data poisoned, later loads fault with no new event, the line leaves by a probe or an eviction with poison on exactly one beat, the half's, of the PROBE_ACK_DATA or PUTM, and no event, and the L2 answers the next miss with an error
+dir_ecc_ec2           EC-2 over 16 offsets between thread 0's load of half 9 of an exclusive line with a double error and thread 1's store to half 0: the event is REFETCHED or POISONED, the store is in the trace and both threads read it, and at least one round is a dirty recovery
+dir_ecc_ec3           EC-3: eight byte stores of values of both parities into a poisoned half keep it poisoned with the merged data, every later load faults, amoadd.w faults with cause 7 and leaves the word unchanged, no event, and a whole-half store or an SC clears the poison
+dir_ecc_drain_merge   a partial store into a corrected half (CORRECTED by the drain, merged data written clean), into a dirty line's double error (POISONED, merged data poisoned) and into an exclusive line's double error (REFETCHED, the store lands after the refetch)
+dir_ecc_amo           amoadd.w on a corrected half, on an exclusive line's double error (refetched, then performed) and on a dirty line's double error (cause 7, nothing written, POISONED), an LR of the poisoned half faults and the SC after it fails, an LR of an exclusive line's double error completes after the refetch
+dir_ecc_probe         probes to I and to S and evictions of dirty lines with a corrected or a double error: corrected data leaves, a double error leaves with poison (POISONED by the probe or victim read), a probe to S scrubs a corrected half and recovers an uncorrectable one
+dir_tag_ec1           EC-1: a tag flip that equals another way's tag, on each pipe: the load of the other line replays and returns its own value, TAG_REPAIRED with the copy's bit, and all three copies hold the tag again
+dir_tag_repair        single flips in each copy, found by each pipe, a store, a probe, a load that waits while every MSHR is busy and a store's ownership prefetch, with the reader in the record. For the last two no miss of the set leaves and no other way of it is filled before the repair writes the way
+dir_tag_ec5           EC-5: two copies flipped at different bits and three copies at different bits are repaired by majority (COPIES 101 and 111), the dirty line then answers a probe, and one bit in all three copies of a dirty line is fatal, after which the block is reset
+dir_ecc_ec4           EC-4: a stuck bit in the third copy retires its way after the second repair (TAG_REPAIRED, then WAY_RETIRED), the probe is answered, the dirty line leaves by PUTM, stores and misses of the set finish; then stuck double faults retire seven ways of one set one by one (REFETCHED, then WAY_RETIRED in the UE counter), the eighth is fatal with no retirement, and after reset all eight ways hold lines
+dir_ecc_inject        RAS_INJECT: a single, a double and a repeated data bit, a bit past the word, a disarmed flip, a flip lost to a Grant with error, and tag flips in each copy and in all three. The word in the RAM model is the encoded word XOR the mask, ARM clears, and the next reader reports the expected event (a lost tag of a clean line for all three copies, whose way is taken from the record)
+dir_ecc_queues        six corrected halves read two per cycle (six events), halves left unscrubbed by dropped requests found again until all are clean, two pipes reading one half in one cycle (two events, pipe 0 recorded), and three tag errors at once with a repair queue of two
+dir_tag_own           a store waits for an MSHR with its ownership request while thread 1 holds all of them, and the third copy of a valid way of its set is flipped meanwhile (another line of the set, or an upgrade of the flipped line): TAG_REPAIRED by the miss pipe (COPIES 100), no miss of the set and no fill before the repair, the store visible after it and read by both threads
+dir_ecc_retire_lock   the second tag repair of an exclusive line's way retires it while thread 1's store drains into the line, at eight offsets: WAY_RETIRED in the CE counter, a PUTM of the line never leaves before the store's write and at least one round has one, both threads read the store, eight misses of the set finish with the retired way never written again, and a probe of the line is answered
+dir_ecc_victim        a load of a corrected half of line C, made the PLRU victim of its full set, and a miss of line D of the set issued in one cycle on the two pipes, clean and dirty C, with D's fill 1 to 22 cycles after its request: one CORRECTED event (two with a victim read), D's copy of the half encoded with D's data and every half of D read right, C fetched again once when D took its way and clean afterwards, and at least one round where D takes C's way
+dir_ecc_maint_stream  thread 1 drains 400 stores to six other lines of the set while a load of thread 0 finds a single or a double error: the scrub's write or the recovery's event comes by t+90 (request by t+6, 64 cycles at the head of the queue, 16 for the group and 4 for the event) while the stream still drains, REFETCHED or CORRECTED as expected, and every store visible
+dir_ecc_store_first   rule 30 over eight places of thread 1's whole-half store in a stream of stores to other lines of the set, after thread 0's load reports a double error in that half of an exclusive line: when the store lands first (no refetch, store visible after the load's report) there is no event, the half holds the store's value clean, no beat carries poison, and both threads read the store before and after a probe of the line. At least one round must land the store first
+dir_ecc_scrub_flip    rule 31: a dirty line's half with a single error is scrubbed after a load, and a second bit of the half is flipped 7 cycles before to 2 cycles after the scrub's write, timed from a first round without the flip. A flip before the scrub's read gives POISONED with the data as read, a flip between read and write leaves the half clean with the last written value, a flip after the write is CORRECTED by the next load, and no poisoning round may follow a clean one
+dir_ecc_reserved_way  rule 32: the way of a shared line is retired by its second load-copy repair while thread 1's upgrade is held at the L2 for 80 cycles, the flip before or after the GETM: WAY_RETIRED only, and whenever the line leaves by PUTM (always when the flip follows the GETM) the Grant is installed first, the store is visible between the Grant and the PUTM, both threads read the store, and eight misses of the set never write the retired way
+dir_ecc_stuck_probe   rule 33: a stuck bit in the third copy of a dirty line's way while thread 0's store to the line waits in the drain and another core reads the line 0 to 3 cycles after the store commits: TAG_REPAIRED by the drain or the probe and WAY_RETIRED (CE count 2), exactly two repair writes, a PUTM of the line, then the store's own GETM and its visibility (its lookup meets the stuck bit until the way is disabled), the read and the store finish, the store is read back, and misses of the set never write the way
+dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, a load waiting through the reset is dispatched in that cycle and returns its value, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
+rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
+tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
+tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
+tgt_fair_ecc          tgt_fair with the same flips in the hit threads' lines
+===================== ====================================================================
 
 Prefetcher
 ~~~~~~~~~~
@@ -805,7 +960,7 @@ ports, never from the design.
 ===================== ======= ====================================================================
 test                  threads checks
 ===================== ======= ====================================================================
-cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants
+cov_csr               1       every register and unused offset after reset (ID, STATUS active bits, SHARE_THRESH 256, MDP_INTERVAL 65,536, zero counters), the read-write registers written and read back, ID and PERF_LOADS unchanged by a write, ST_ERROR unchanged by ones, unused offsets zero after a write, RAS_STATUS, RAS_INJECT and both error counters zero and RAS_CTRL 0x3C after reset, RAS_STATUS still zero after a write with nothing recorded, RAS_CTRL written back as its five enables with FATAL reading 1, RAS_INJECT written back as its fields, armed and disarmed, with no fill between, and both counters zero after a write. Then 600 plain loads and stores with probes: PERF_LOADS, PERF_REPLAYS and PERF_PROBES equal the load results, replays and probes seen on the ports, PERF_STORES lies between the visible writes and the committed stores, PERF_SQUASHES is at least the squash requests raised, and PERF_FILLS is nonzero and at most the Grants. No error is recorded or counted by the traffic and ``m_ras_irq`` stays 0
 ===================== ======= ====================================================================
 
 Unit tests
@@ -1216,10 +1371,33 @@ drain proof's bound on a thread's share of the queue (the head never passes
 the tail) is held by a_free of ``lvl_sq_chk``, which keeps every thread's free
 count within its partition.
 
+``lvl_secded_chk`` is bound to every instance of ``lvl_secded`` and holds
+the properties of the SECDED proof, checking the codec's outputs against a
+second encoder of the same code. It also checks that a word flagged as a
+single error differs in exactly one bit from the codeword of its corrected
+data. The codec has no clock, so the checker samples on every change of the
+codec's inputs and skips words with unknown bits. The bind names the module,
+so it reaches every instance, and ``dv/chk/chk.f`` is in the file list of
+every top-level test. The release tree has 46 instances:
+
+======================================= ========= ======================================
+instances                               count     use
+======================================= ========= ======================================
+``lvl_ld_decode``, two per load pipe    4         load hit halves
+``lvl_miss_fill``                       8         fill beat encode
+``lvl_miss_wb``                         8         victim and probe data decode
+``lvl_sq_group`` store code             8         store data encode
+``lvl_sq_group`` AMO code               2         AMO result encode
+``lvl_sq_merge``, four per group        16        merge read decode and kept-byte code
+======================================= ========= ======================================
+
+The store queue and miss unit testbenches compile the codec without the
+checker.
+
 Protocol models
 ---------------
 
-The two Murphi models of the protocol note (section Models) run with
+The three Murphi models of the protocol note (section Models) run with
 ``make model``, outside CI. Each run must end without error, or a run with
 one rule switched off must stop on the named error. Every pipeline run has
 one probe credit, and the runs without prefetch have one request credit.
@@ -1374,6 +1552,76 @@ slightly different number of states each time, because two threads search.
      - 28 (pipe_pf_wide)
      - a prefetch takes the MSHR of a waiting op
      - 28,247
+   * - ecc_drain_merges_poison
+     - 29 (error model, two ways, two halves, data faults)
+     - a store is merged into poison while the L2 holds the half
+     - 124,421
+   * - ecc_recovery_by_state
+     - 30 (error model, two ways, two halves, data faults, first draft)
+     - a half with good data is poisoned
+     - 1,329,293
+   * - ecc_retire_reserved_way
+     - 32 (ecc_tag, first draft)
+     - retired way holds nothing
+     - 278,870
+
+The error model runs are cuts of the model (protocol note, section Models),
+each with one storing thread, one MSHR, one request credit and a
+maintenance age and fill guard of one cycle. They run with rumur's deadlock
+detection for stuck states only, because a fatal error stops the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size and faults
+     - Result
+     - States
+     - CPU time
+   * - ecc_store
+     - 1 way, 1 half, 2 data flips, stores, loads, probes
+     - no error
+     - 2,340,740
+     - 284 s
+   * - ecc_store_halves
+     - 1 way, 2 halves, 2 data flips, stores, loads, no probes
+     - not run yet
+     -
+     -
+   * - ecc_tag
+     - 2 ways, 1 half, 2 tag flips, stores, loads of both copies, no probes
+     - no error
+     - 778,889
+     - 74 s
+   * - ecc_stuck_tag
+     - 2 ways, 1 half, 1 stuck tag bit, stores, probes, no loads
+     - not decided yet on the current model
+     -
+     -
+   * - ecc_stuck_data
+     - 2 ways, 1 half, 1 stuck data bit and 1 data flip, stores, probes, no loads
+     - no error
+     - 495,796
+     - 45 s
+
+The ecc_store figure was taken before rules 32 and 33 and the fatal stop
+were added, and the ecc_stuck_data figure before rule 33 and the fatal
+stop. Neither cut can reach a second retirement or a tag repair, so the
+changes do not reach their states. About half of the CPU time of ecc_store
+goes to the liveness pass after the search. Generating and compiling each
+error model verifier takes about four minutes of CPU time for rumur and
+over one for the compiler, more than most searches, because rumur copies
+the state type for every reference to it.
+
+The first drafts of ecc_tag and ecc_stuck_tag found the counterexamples of
+rules 32 and 33 and two faults of the model itself (two retirements at once
+in the one writeback entry, and the fatal stop read as a deadlock). ecc_tag
+with probes had explored 5.6 million states with no error when it was
+stopped, and ecc_stuck_tag and ecc_stuck_data with loads had explored 7.3
+and 12.1 million, with no safety error, at 216 s and 449 s of CPU time.
+The ecc_drain_merges_poison figure is from a ``make model`` run with every
+other rule in place. The ecc_recovery_by_state and ecc_retire_reserved_way
+figures come from the first-draft runs that found them.
 
 Formal proofs
 -------------
@@ -1400,6 +1648,16 @@ That frontend turns loop indices that are left unassigned on some paths of
 nothing reads, and the script deletes them. read_slang ignores the anyconst
 attribute and gives an undriven net a free value at every use, so the drain
 harness samples its free choice of line and way in the reset cycle. The
+drain harness also plays the error unit's maintenance queue. A head (set,
+way, half) can appear in any cycle and stays until the group end pops it.
+``mnd_ready`` answers ``mnd_valid`` after a free number of cycles,
+``mnt_urgent`` can rise while the head waits, ``ras_end[0]`` follows the pop
+by one cycle, and ``mnt_reserved`` is free in every cycle. The check bits of
+a maintenance group's read are free, so a group can scrub, poison or end
+clean, while the merge reads of store groups stay clean. A line locked by a
+group past its hit check is found in no other way of its set, because victim
+choice keeps off locked ways. A maintenance group that has ended is exempt,
+because a clean recovery may see its line installed again. The
 drain harness also takes the registers of the drain's slots, pointers and
 write stage as inputs, and its script ties them to the flattened nets,
 because a harness read by read_slang cannot name nets inside a module read by
@@ -1419,37 +1677,45 @@ a time-out. No proof is bounded at present.
 =========================================== ====================== ============ ================== ======
 property                                    units                  engine       result             time
 =========================================== ====================== ============ ================== ======
-own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             34
-store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          148
+own-thread forwarding and partial covers    ``lvl_sq_fwd``         abc pdr      proved             93
+store order, drain frees, unique writes     ``lvl_sq_drain``,      smtbmc       proved by          222
                                             ``lvl_sq_pick``,       bitwuzla     1-induction
                                             ``lvl_sq_group``,
                                             ``lvl_sq_write``
-drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        85
+drain cover points                          ``lvl_sq_drain``       smtbmc       all reached        255
                                                                    bitwuzla
-LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          25
+LQ entries freed once, counts               ``lvl_alloc``,         smtbmc       proved by          24
                                             ``lvl_lq``             bitwuzla     2-induction
-LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          14
+LQ allocation bound                         ``lvl_alloc``          smtbmc       proved by          12
                                                                    bitwuzla     2-induction
-one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          43
+one MSHR or fill per line, prefetch marks   ``lvl_miss``           smtbmc       proved by          141
                                                                    bitwuzla     1-induction
-MSHR cover points                           ``lvl_miss``           smtbmc       all reached        39
+MSHR cover points                           ``lvl_miss``           smtbmc       all reached        252
+                                                                   bitwuzla
+SECDED correction, detection and poison     ``lvl_secded``         smtbmc       proved, no state   115
+                                                                   bitwuzla
+SECDED cover points                         ``lvl_secded``         smtbmc       all reached        20
                                                                    bitwuzla
 =========================================== ====================== ============ ================== ======
 
 Every proof has a limit of 480 seconds. ``make formal`` runs half as many
 proofs at once as there are cores, because each proof runs its base case and
-its induction step side by side. The table gives the wall-clock seconds of
-the CI run of ``make formal`` on the release commit, four proofs at a time
-on eight cores with only lint and elaboration beside them at the lowest
-priority. All 13 proofs and cover runs ended in 243 seconds. The drain
-property is proved in seven tasks, and the table gives the slowest (group 2).
-The others took 58 to 126 seconds. About a minute of each goes to reading and
-flattening the design. An earlier CI run that started eight proofs at once
-beside the compiles of the test and coverage builds stopped all seven drain
-tasks at the limit and took 343 seconds for own-thread forwarding, so the
-proofs now run before those builds. The two MSHR rows come from a later run
-of the two miss tasks alone (``run_formal.py --filter miss_``), side by side
-on the shared machine at a load average of about 20.
+its induction step side by side. The table gives the wall-clock seconds of a
+run of ``make formal FORMAL_JOBS=2`` on the release RTL, in a clean clone
+with an empty HOME, two proofs at a time beside a layout run of
+``make pnr`` (load average 7 to 20), and for its last proofs beside the
+compiles of ``make test`` and ``make coverage`` as well (load average up to
+60). The drain property is proved in eight tasks, and the table gives the
+slowest (group 2). The others took 94 to 199 seconds. The MSHR cover task
+ran last in that run, beside the compiles, and stopped at the limit with
+three of its points not yet reached, so its row comes from the earlier run
+of the whole target on a tree with the same RTL and proofs except the drain
+harness's maintenance model, four proofs at a time beside other simulations
+at a load average near 40, where it reached every point in 252 seconds. The
+forwarding proof and every drain task of that earlier run stopped at the
+limit, with the machine loaded past its cores by other work. About a minute
+of each proof goes to reading and flattening the design. No run on an idle
+machine was measured for this release.
 
 The LQ proofs are unbounded. Their harness asserts, beside the properties,
 invariants that tie the allocator's registers to the harness's model of the
@@ -1571,27 +1837,48 @@ harness's model of the queue, the L1D line and the stores in flight:
 - every owed unit holds the model's line, bank and mask, its data holds the
   store's bytes (under the merge mask as well until the merge), every ready
   entry holds the data of its current store, and a group past its hit check
-  for the watched line finds it unique.
+  for the watched line finds it unique,
+- at most one maintenance group is in flight. It holds the head's set, way
+  and half as one unit with no last flag and no age bits, its write pointer
+  stays at zero until its write, and a write of its record covers exactly
+  the head's half. It is in its end state whenever the error unit has seen
+  the end, and past its hit check no store group past its own hit check
+  holds its line.
 
-The checks fall into seven groups: queue pointers, the gapless owed units,
-model entries, slot contents, slot ages, data, and the properties.
-``sq_drain.sby`` has one task per group (``g1`` to ``g7``). Each task
-asserts its own group and assumes that every check of every group held in
-the cycle before, so the seven proofs together show that the conjunction is
+The checks fall into eight groups: queue pointers, the gapless owed units,
+model entries, slot contents, slot ages, data, the properties and the
+maintenance group. ``sq_drain.sby`` has one task per group (``g1`` to
+``g8``). Each task asserts its own group and assumes that every check of
+every group held in the cycle before, so the eight proofs together show that the conjunction is
 1-inductive. Each of them fits the limit. A single proof of all the checks,
 in an earlier form that counted the owners of each position, ran past the
 limit with bitwuzla and past ten minutes with yices. The cover task of
 the same file reaches, within 12 steps, two records of one thread in
 one cycle, records of both threads in one cycle, the record of the first
 store of a group that missed and was cancelled, a record of the watched line
-after its unique state was taken away, a merge read, and a group of three
-stores in its last access cycle. The proof was also run on copies of the RTL
+after its unique state was taken away, a merge read, a group of three
+stores in its last access cycle, a maintenance write, a maintenance write
+beside a store record, and a group end with no write. The proof was also run on copies of the RTL
 with one fault each, as bounded model checking of all seven groups at once.
 With the hit check taking a line in any state as unique, it stops at step 7
 on a group in its write stage for the watched line while the line is not
 unique. With the second writer of a thread going while the first one waits
 for its bank, it stops at step 9, where a group's store is recorded ahead of
-the store of the older group of its thread.
+the store of the older group of its thread. Two faults were added for the
+maintenance group. With store groups no longer waiting for a maintenance
+group's lock of their line, bounded model checking stops at step 6, where a
+store group takes the line locked by a maintenance group (the lock check of
+group 8). With a maintenance group neither waiting in D1 for a lock of its
+way nor sent back from D2, it stops at step 8 on a store record of the
+group's half while the group is past its hit check.
+
+The SECDED codec has no state, so a proof at depth 1 covers every input and
+is unbounded. Its harness encodes a free data word, clean or poisoned, flips
+one free bit of the 39 and then a second one, and decodes all three words.
+The proof was also run on two copies of the codec with one wrong column
+each. With data bit 5 given the column of data bit 4, it fails the
+single-error and double-error checks, and with data bit 17 given a column of
+weight 2, it fails the double-error check.
 
 Properties
 ~~~~~~~~~~
@@ -1617,7 +1904,11 @@ Properties
   line lives only in that way, and the model's L1D may take its unique state
   away whenever no drain group holds the line, counting the lock from D1 in
   the cycle it is taken. The drain never writes the line while it is not held
-  E or M.
+  E or M. A maintenance group that has passed its hit check sees no record
+  of a store to its half of its line until it ends, and when it writes, no
+  store group past its hit check holds the line. Lines are compared, not
+  ways. A fill that lands in the group's way is handled by the reserved-way
+  flag, which the harness leaves free, so that case is not covered here.
 - LQ entries (``lq_alloc_noloss``, over ``lvl_alloc`` and ``lvl_lq``). The
   allocator never hands out an entry that is in use or twice in one group,
   the load queue frees exactly the entries that the core retires or
@@ -1641,6 +1932,14 @@ Properties
   clear while a load waits on it. A load waits on an MSHR from its answer
   until the MSHR is freed, when it allocated the MSHR or joined it while the
   MSHR held its line.
+- SECDED (``secded_prove``, over ``lvl_secded``). For every data word the
+  clean codeword decodes with a zero syndrome, no flag and its data. One
+  flipped bit of the 39 is corrected and flagged single only. Two flipped
+  bits are flagged uncorrectable only, and the data passes unchanged. A
+  poisoned word (check bits inverted) decodes with syndrome 1111111, flagged
+  poisoned and uncorrectable, and with one more flipped bit it is flagged
+  uncorrectable only. Two flipped bits of a poisoned word are not checked,
+  because some pairs give the syndrome of a single error.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1705,7 +2004,7 @@ What the harnesses leave out
 Mutation table
 --------------
 
-``dv/mutants/mutants.tsv`` holds 40 one-line RTL faults. Each is applied to a
+``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. Each is applied to a
 copy of the RTL in the build folder and run against the test named in its
 row. The columns are the row ID, unit, file, line, kind (control or data),
 operator, old text, new text, the test that must catch the fault, and status.
@@ -1765,15 +2064,60 @@ the training record's valid bit in reset, and the load pipe checker's
 assertions on the record's operation and outcome (a_pft_load_only,
 a_pft_outcome) fire in rnd_basic_1.
 
+The error protection added twelve rows, M48 to M59, drawn once with
+``draw_mutants.py --since`` over the lines that it added or changed, and
+committed before their first run: three in the RAS unit, two each in the
+store queue, miss handling, the pipes and the L1D, and one in the registers
+(seven control and five data rows). Each row names a short error test that
+kills it:
+
+- unit_ras_1 kills M48 (a second pop of the repair queue after a tag write),
+  M49 (no event ever reported) and M50 (every copy bit set in a data event's record).
+- unit_sq_ecc kills M51, which sends every group that is not a maintenance
+  group to S_MEND when its line is invalid.
+- dir_ecc_victim kills M53, which picks entries outside the victim phase, so
+  a second GetS goes out for a line with one outstanding. unit_miss_1 also
+  finds it, but its testbench then repeats the error in a loop that never
+  advances time, so the run ends at the time-out and does not count.
+- unit_miss_1 kills M54, on which a_own_tag_bad_answer fires.
+- dir_ecc_reset kills M55, which holds the LS2 valid bit set through reset.
+  The load pipe checker's a_reset_clears fires in the first cycle of reset.
+- rnd_err_mmio_1 kills M56, which takes the access fault away from an MMIO
+  LR or two-part MMIO access. The thread then never commits, and the
+  watchdog ends the test.
+- unit_dcache_1 kills M57, which flags every way of every load as a tag
+  parity error. a_ld_bad_issued and a_protection_known fire.
+- dir_ecc_load_ce kills M59, which sets the overflow bit whenever a record
+  is held. dir_ecc_queues does not, because it checks the record only after
+  several events, when overflow is expected.
+
+M58 compares an install with the loads of every other set that ask for its
+tag, and no longer with those of its own set. unit_dcache_1 survives it, so
+we added dir_ecc_install_tag. Thread 0 streams 240 loads of one line of a
+full set while thread 1 misses on the line of the same tag in another set.
+The fill's set holds 0 to 7 other lines in the eight rounds, so the install
+lands above the way of the hit line in at least one round, which the test
+checks. Every load must return the value the test stored. The mutant reads
+the data of the install's way in the home set, and the model and the test
+both flag it in round 1.
+
+M52 sets a store group's defer flag at allocation. The flag is written again
+in S_TAG and read only in S_RDREQ, S_RD1 and S_RD2, which only S_TAG enters,
+so the value written at allocation is never read. The proof equiv_M52
+asserts that the two copies' flags differ only in slots outside those three
+states, with every other register pair equal. The lookup and the read take
+the flags through ports, and their copies of them are left free as well. The
+proof took 229 s in its last run and about six minutes in an earlier one.
+
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
-Makefile, which lists all twelve units. The status column records the
+Makefile, which lists all thirteen units. The status column records the
 last run:
 
 =================== ======
 result              rows
 =================== ======
-killed              36
-proved equivalent   2 (M04, M37)
+killed              47
+proved equivalent   3 (M04, M37, M52)
 waived              2 (M06, M13)
 survived            0
 =================== ======
@@ -1794,18 +2138,34 @@ slot's valid bit, so the mutant cannot be seen at any port. The proof
 equiv_M04 asserts that the two copies' flags differ only in empty slots. It
 passes at the default SQ_ENTRIES of 48 in about 20 seconds.
 
-M37 lets the store queue's fill loop take one unit past the group
-(``u <= fill_count``). The drain's pick gives every unit at or past a group's
-count a zero mask, so that unit adds no write half and no read-need half, and
-on the AMO path its term repeats the term of the last unit in its bank. The
-proof equiv_M37 first proves that rule as an assertion on the outputs of
-lvl_sq_pick at its default sizes, with every input free. It then proves the
-miter of lvl_sq_group by k-induction, assuming the rule on the new-group
-inputs and asserting that every fresh slot keeps it. Both copies start from
-one state that keeps the rule, as every state after reset does, because reset
-clears the fresh flags. lvl_sq_drain connects the pick's count and mask to
-those inputs directly, which was read, not proved. The two proofs take about
-three minutes.
+M37 lets the store queue's fill loop in lvl_sq_lookup take one unit past the
+fresh group (``u <= fill_count``). The drain's pick gives every unit at or
+past a group's count a zero mask. While every fresh slot keeps that rule, the
+extra unit adds no write half and no read-need half, and on the AMO path its
+term repeats the term of the last unit in its bank. The fill fields are an OR
+over the fresh slots, and an OR of counts is at least each count, so the rule
+also holds for the selected fields when more than one slot is fresh. The
+lookup holds no registers, and the proof equiv_M37 is made of three parts,
+each at the default sizes (6 slots, 4 units per group):
+
+============= ==========================================================
+module        proved
+============= ==========================================================
+lvl_sq_pick   every unit at or past ``m_count`` has a zero ``m_mask``,
+              with every input free
+lvl_sq_group  with the same rule assumed on ``s_new_count`` and
+              ``s_new_mask``, every fresh slot register keeps it, and so
+              do the ``s_fresh``, ``s_count`` and ``s_mask`` inputs of
+              its lookup instance, by 1-induction from reset
+lvl_sq_lookup the miter of the lookup and the mutant is equivalent with
+              the rule assumed on those three inputs
+============= ==========================================================
+
+The second part checks the connection of the lookup instance, because it
+asserts the rule on the lookup's own inputs. lvl_sq_drain connects the pick's
+``m_count`` and ``m_mask`` to the group's new-group inputs directly, which was
+read, not proved. Any part that fails fails the row. The three parts take
+about one minute.
 
 M19 sets every entry of the predictor's last-fetched-store table valid at a
 periodic clear, where the design clears them. A flush of the thread clears
@@ -1971,6 +2331,10 @@ are 90% of lines and 90% of branches over the whole RTL. A test must pass under
 Verilator by the rules of ``make test`` and write its coverage data, and a
 failure fails the run unless the test is a known issue. A test is stopped
 after 600 processor seconds, a limit that a loaded machine does not stretch.
+Verilator stops at the first failed assertion and then writes no coverage
+data, so each run is given ``+verilator+error+limit+100``. A known failure
+then counts the coverage of its whole run, and its first error still fails
+it.
 The testbench, checkers and unit testbenches are not instrumented
 (``dv/cov/coverage.vlt``).
 
@@ -1984,7 +2348,8 @@ Only some builds run under coverage, because each compile of the top-level
 testbench is long. The builds are:
 
 - the top-level testbench at THREADS=1, 2 and 4 with the default queue sizes,
-- each unit testbench at its default sizes.
+- each unit testbench at its default sizes, the store queue code testbench
+  (``tb_sq_ecc``) and the L1D arrays testbench (``tb_dcache``) among them.
 
 The reduced builds, the other unit sizes and the parameter sweep run only in
 the simulator. ``tso_model`` and the litmus enumeration contain no RTL. A row
@@ -1996,11 +2361,55 @@ A random-start test randomizes every register of the build in Verilator
 
 Every build is verilated and compiled by one make, so all compiles share one
 pool of jobs, and the tests of a build start as soon as its model is linked.
-The generated C++ is compiled at -O1. Verilator inlines every task of the
-top-level testbench into the coroutine of its initial block, which lands in
-one C++ file of about 15 MB, and that file alone is compiled at -O0, because
-GCC takes many minutes to optimize the one function and the tests spend
-little time in it. The compiles go through ccache when it is installed.
+The generated C++ is compiled at -O1. A file past 4 MB is compiled at -O0,
+because GCC takes many minutes to optimize the long coroutines of the test
+tasks and the tests spend little time in them. The compiles go through ccache
+when it is installed. Each build writes the wall and processor seconds of its
+verilation and of its compile to ``<build>.time`` beside its log.
+
+Verilator inlines a task or function at every call. With the error tests the
+initial block of the top-level testbench had grown to one coroutine of 85 MB
+in the THREADS=1 build, and its compile at -O0 alone took over 1,670
+processor seconds. We therefore mark the following
+``/*verilator no_inline_task*/``:
+
+- the test selectors (``ecc_dir_run``, ``pf_run``, ``prefetch_run`` and the
+  others called from the initial block) and most ``test_*`` tasks that the
+  initial block calls,
+- the helpers that many tests call, such as the register access tasks,
+  ``finish_test``, ``wait_idle`` and the error unit's register checks,
+- the feed functions of the prefetch model and the memory and translation
+  functions of ``lvl_tb_pkg``.
+
+Verilator 5.052 refuses ``no_inline`` for tasks in a configuration file, so
+the marks sit in the sources, where the simulator reads them as comments.
+Verilator then reports IMPURE for each marked task, because it cannot order
+the testbench variables the task writes. These variables are written between
+clock edges exactly as by an inlined task, and the tests check the results,
+so the coverage builds turn the warning off. A task that forks (``run_random``,
+``measure_ld_st``, ``measure_fills``, ``test_share``, ``test_reset_mid`` and
+``ecc_target_flips``) stays inline.
+
+With the marks, the THREADS=1 build generates 99 MB of C++ in 199 files. Its
+largest function is the initial block at 4.2 MB, followed by ``pf_run`` at
+3.5 MB and ``ecc_dir_run`` at 2.5 MB. Verilation takes 83 processor seconds,
+against 129 before.
+
+Verilator gives a variable that is declared with an initial value inside a
+loop of an initial or always block a static lifetime (IEEE 1800-2023, section
+6.21), so the initial value is computed once and not on every pass. The
+simulator computes it on every pass. Such declarations in the testbenches are
+therefore written ``automatic``. The RAM fault module's request loops would
+otherwise never empty their queues in Verilator, and the repair loop of the
+error unit testbench would repair the same way of set 21 after it was
+retired. ``verilator --lint-only -Wwarn-IMPLICITSTATIC`` finds these
+declarations.
+
+Verilator 5.052 crashes (signal 11, a few seconds into verilation) on a call
+of a function in a named generate block by a relative name such as
+``g_macros.read_word``. The same call by its path from the module
+(``g_copy[c].g_way[w].g_macros.read_word``) verilates, so the RAM fault
+module calls its tag macro functions that way.
 
 A profile of tgt_fair in the THREADS=4 model (``perf``, 150 s) finds the
 time spread over the generated code of the design, its checkers and the
@@ -2038,6 +2447,43 @@ In the previous run the lines and branches left were corner cases:
 in LS3 a split load whose paired part faulted and a load that loses its LS3
 grant, the drain's second uncached write and the default arms of its state
 decode, and the LQ entry's second-part write.
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+The error unit and the two SECDED users were measured by their unit rows
+alone (``run_cov.py --filter`` and ``--builds`` on the unit rows and
+builds). The top-level error rows are not included.
+
+=========================== ============== ============== ==========================
+file                        lines          branches       rows
+=========================== ============== ============== ==========================
+``lvl_ras.v``               32 of 32       8 of 8         unit_ras_1, unit_ras_rinit
+``lvl_ras_event.v``         124 of 124     22 of 22       unit_ras_1, unit_ras_rinit
+``lvl_ras_history.v``       92 of 96       25 of 26       unit_ras_1, unit_ras_rinit
+``lvl_ras_queue.v``         168 of 170     84 of 86       unit_ras_1, unit_ras_rinit
+``lvl_secded.v``            none           none           unit_sq_ecc
+``lvl_sq_merge.v``          none           none           unit_sq_ecc
+=========================== ============== ============== ==========================
+
+The two branches left in ``lvl_ras_queue.v`` are a recovery report that is
+not taken in its first cycle (M_REPORT held) and a clean recovery that waits
+in M_EVICT for ``s_clean_done``. The unit testbench takes the report and
+answers the eviction in the first cycle.
+``lvl_secded.v`` and ``lvl_sq_merge.v`` hold only continuous assignments,
+which carry no line or branch point in Verilator. Their cases are counted by
+the drain's cover points in ``lvl_sq_cov.sv``, and the codec has formal
+tasks of its own.
+
+The four lines and the branch left in ``lvl_ras_history.v`` disable a way at
+once when a queue error retires it and its line has already left (a second
+error on a pair whose tag was lost). The lost-tag case of the unit testbench
+(set 50) has no earlier error on its pair, so it never retires.
+
+The unit rows leave seven cover points of ``lvl_ras_cov.sv`` at zero:
+``c_repair_dropped``, ``c_inject_tag_all``, ``c_amo_corrected``, and the
+corrected and uncorrectable points of the victim and probe readers. The
+top-level error rows are meant to reach all seven.
 
 An earlier run on a loaded machine was made in pieces at 2 to 3 jobs, and
 its step times are kept below. The processor time is the measure that
@@ -2100,6 +2546,22 @@ page crossing               a load and a store issued across a 4 KiB boundary   
 DTLB walks                  4 KiB, 2 MiB and 1 GiB pages, page fault, access error   top-level ports
 SQ partition layouts        one, two and four partitions                             allocation unit
 MMIO load                   the LQ hands an MMIO load to the atomics unit            LQ ports
+data errors by reader       a corrected and an uncorrectable half for each load      error unit inputs
+                            pipe, the drain (store group or SC), the AMO, the
+                            victim read and the probe read, and a poisoned drain
+                            half
+maintenance outcomes        none, scrub, clean recovery, dirty recovery (poison)     maintenance queue
+tag repair                  repair from the majority and from each good copy, a      repair queue
+                            lost tag of a clean and of a dirty line, nothing to
+                            repair, a repair not granted or dropped
+queue drops                 maintenance and repair requests dropped because the      error unit queues
+                            queue is full or holds the same entry, an urgent group
+retirement                  a way retired from the queue and from the drain, the     error history
+                            retirement limit, a way disabled, each eviction owner
+injection                   RAS_INJECT armed for one and two data bits, for tag      register block
+                            copy 0, 1 and 2 and all copies, taken and disarmed
+error reporting             both interrupts, a saturated and a cleared counter,      register block and
+                            an event overflow, FATAL and WAY_RETIRED events          error unit
 =========================== ======================================================== ===========================
 
 Not yet verified
@@ -2132,13 +2594,29 @@ Not yet verified
   total, and by the cap floor and total assertions. No model follows the occupancy, miss-wait and refusal
   counts of random traffic, and the classes kept over a change of the active
   set are not checked.
-- Of the registers, only ``ID``, the four MMIO region registers (read back in
-  rnd_mmio2), ``SHARE_THRESH``, ``ST_ERROR``, ``LQ_CAP`` and ``LQ_COUNT`` are
-  used. ``STATUS``, ``MDP_INTERVAL``, the performance counters and
-  unused addresses are not checked.
+- The registers are checked after reset, written and read back by
+  cov_csr, and its traffic bounds the performance counters, but no model
+  predicts ``STATUS`` or the counters in random traffic.
 - The store-queue drain-rate mode of its unit testbench is not in the test
   list, and the L1D's pipe-1 share replay is counted by the unit testbench but
   not required.
+- Error protection: the fault module flips bits in the RTL's RAM models
+  named in ``lvl_ram_paths.svh``, so the netlist checks of ``make pnr``
+  leave it out and run no error test.
+- Error protection: after the error that would retire an eighth way, the
+  specification leaves open whether the pair stays in the history, so
+  dir_ecc_ec4 checks only the first event of that step, that FATAL is
+  pending and that no retirement came.
+- Error protection: the random tests bound RAS_CE_COUNT from below and
+  RAS_UE_COUNT from above, but do not predict either counter exactly. The
+  specification does not say whether a load pass that reads a corrected half
+  and then replays for another reason reports it, drain, AMO, victim and
+  probe reads of flipped halves are not counted by the testbench, and a
+  probe can end a recovery before it runs.
+- Error protection: a double error in a clean line is only "may be lost" in
+  the random tests, so there a load of a half that was in fact poisoned is
+  allowed to fault or to return its value. The directed tests, which know
+  the line is dirty, require the fault.
 - The synthesized netlist is simulated only by ``make pnr``, outside CI, and
   only from X. It runs the reset check and one top-level test (rnd_basic,
   seed 1), and both pass.

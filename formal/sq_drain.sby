@@ -6,6 +6,7 @@ g4
 g5
 g6
 g7
+g8
 cover
 
 [options]
@@ -20,7 +21,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_write.v
+read_verilog -defer -I. lvl_sq_drain.v lvl_sq_pick.v lvl_sq_group.v lvl_sq_lookup.v lvl_sq_read.v lvl_sq_write.v lvl_sq_merge.v lvl_secded.v
 chparam -set THREADS 2 -set SQ_ENTRIES 8 lvl_sq_drain
 hierarchy -top lvl_sq_drain
 g1: read_slang -I. -DGROUP=1 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
@@ -30,6 +31,7 @@ g4: read_slang -I. -DGROUP=4 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g5: read_slang -I. -DGROUP=5 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g6: read_slang -I. -DGROUP=6 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 g7: read_slang -I. -DGROUP=7 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
+g8: read_slang -I. -DGROUP=8 --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 cover: read_slang -I. -DCOVER --top lvl_sq_drain_formal lvl_sq_drain_formal.sv
 prep -top lvl_sq_drain_formal
 delete t:$dlatch t:$adlatch
@@ -80,6 +82,10 @@ connect -set probe_dpart u_drain.dpart_reg
 connect -set probe_tdrop u_drain.drop_reg
 connect -set probe_uc_state u_drain.uc_state_reg
 connect -set probe_w1_free u_drain.u_group.u_write.w1_free_reg
+connect -set probe_w1_mnt u_drain.u_group.u_write.w1_mnt_reg
+connect -set probe_w1_use u_drain.u_group.u_write.w1_use_reg
+connect -set probe_mnt_wait u_drain.mnt_wait_reg
+connect -set probe_kill u_drain.u_group.kill_reg
 cd ..
 peepopt
 opt -full
@@ -96,5 +102,9 @@ setundef -anyseq
 ../rtl/lvl_sq_drain.v
 ../rtl/lvl_sq_pick.v
 ../rtl/lvl_sq_group.v
+../rtl/lvl_sq_lookup.v
+../rtl/lvl_sq_read.v
 ../rtl/lvl_sq_write.v
+../rtl/lvl_sq_merge.v
+../rtl/lvl_secded.v
 lvl_sq_drain_formal.sv

@@ -40,11 +40,19 @@ module lvl_ld_pipe_ls3 #(
     input wire [    `LVL_PCH_W-1:0] s_ls2_pch,
     input wire                      s_ls2_trained,
     input wire [   `LVL_PGSZ_W-1:0] s_ls2_pgsz,
+    input wire [     `LVL_WAYS-1:0] s_ls2_bad,
+    input wire [    `LVL_WAY_W-1:0] s_ls2_way,
+    input wire                      s_ls2_dirty,
 
     // L1D DATA AND MISS STATUS
-    input wire [     `LVL_XLEN-1:0] s_dcr_data,
-    input wire [               1:0] s_mr_status,
-    input wire [`LVL_MSHR_ID_W-1:0] s_mr_id,
+    input wire [                   `LVL_XLEN-1:0] s_dcr_data,           // corrected
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_corrected,
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_uncorrectable,
+    input wire [            `LVL_BANK_HALVES-1:0] s_dcr_poisoned,
+    input wire [`LVL_BANK_HALVES*`LVL_SYND_W-1:0] s_dcr_syndrome,
+    input wire [                             1:0] s_mr_status,
+    input wire [              `LVL_MSHR_ID_W-1:0] s_mr_id,
+    input wire                                    s_mr_tag_bad,
 
     // SQ FORWARDING
     input wire                     s_fwdr_hit,
@@ -143,7 +151,19 @@ module lvl_ld_pipe_ls3 #(
     input wire [                 3:0] s_wk_err,
     input wire                        s_flush_valid,
     input wire [      `LVL_TID_W-1:0] s_flush_tid,
-    input wire [      `LVL_ROB_W-1:0] s_flush_rob
+    input wire [      `LVL_ROB_W-1:0] s_flush_rob,
+    input wire [      `LVL_END_W-1:0] s_ras_end,
+
+    // ERROR REPORTS
+    output wire [`LVL_BANK_HALVES-1:0] m_lde_valid,
+    output wire [`LVL_BANK_HALVES-1:0] m_lde_uncorrectable,
+    output wire [`LVL_BANK_HALVES*`LVL_SYND_W-1:0] m_lde_syndrome,
+    output wire [`LVL_SET_W-1:0] m_lde_set,
+    output wire [`LVL_WAY_W-1:0] m_lde_way,
+    output wire [`LVL_BANK_W-1:0] m_lde_bank,
+    output wire m_ltr_valid,
+    output wire [`LVL_SET_W-1:0] m_ltr_set,
+    output wire [`LVL_WAYS-1:0] m_ltr_ways
 );
 
   localparam XLEN = `LVL_XLEN;
@@ -161,10 +181,11 @@ module lvl_ld_pipe_ls3 #(
   localparam PCH_W = `LVL_PCH_W;
   localparam PGSZ_W = `LVL_PGSZ_W;
   localparam HISTORY = 3;  // wake events kept for the LS3 compare
+  localparam HALVES = `LVL_BANK_HALVES;
+  localparam SYND_W = `LVL_SYND_W;
   localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
   localparam [1:0] MR_ALLOC = 2'd1;
-  localparam [1:0] MR_FULL = 2'd2;
   localparam IS_PIPE1 = (PIPE == 1);
 
   // FLUSH MATCH
@@ -260,6 +281,14 @@ module lvl_ld_pipe_ls3 #(
   reg [PCH_W-1:0] ls3_pch_reg;
   reg ls3_trained_reg;
   reg [PGSZ_W-1:0] ls3_pgsz_reg;
+  reg [`LVL_WAYS-1:0] ls3_bad_reg;
+  reg [`LVL_WAY_W-1:0] ls3_way_reg;
+  reg ls3_dirty_reg;
+  reg [HALVES-1:0] ls3_corrected_reg;
+  reg [HALVES-1:0] ls3_uncorrectable_reg;
+  reg [HALVES-1:0] ls3_poisoned_reg;
+  reg [HALVES*SYND_W-1:0] ls3_syndrome_reg;
+  reg ls3_mr_tag_bad_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -270,40 +299,48 @@ module lvl_ld_pipe_ls3 #(
   end
 
   always @(posedge clk) begin
-    ls3_pair_reg        <= s_ls2_pair;
-    ls3_part1_reg       <= s_ls2_part1;
-    ls3_lq_id_reg       <= s_ls2_lq_id;
-    ls3_tid_reg         <= s_ls2_tid;
-    ls3_rob_reg         <= s_ls2_rob;
-    ls3_op_reg          <= s_ls2_op;
-    ls3_size_reg        <= s_ls2_size;
-    ls3_unsigned_reg    <= s_ls2_unsigned;
-    ls3_sq_tail_reg     <= s_ls2_sq_tail;
-    ls3_offset_reg      <= s_ls2_offset;
-    ls3_va_reg          <= s_ls2_va;
-    ls3_mask_reg        <= s_ls2_mask;
-    ls3_err_reg         <= s_ls2_err;
-    ls3_first_split_reg <= s_ls2_first_split;
-    ls3_lr_mis_reg      <= s_ls2_lr_mis;
-    ls3_gnt_reg         <= s_ls2_gnt;
-    ls3_word_reg        <= s_ls2_word;
-    ls3_tlb_hit_reg     <= s_ls2_tlb_hit;
-    ls3_tlb_miss_reg    <= s_ls2_tlb_miss;
-    ls3_walk_id_reg     <= s_ls2_walk_id;
-    ls3_mq_full_reg     <= s_ls2_mq_full;
-    ls3_pf_reg          <= s_ls2_pf;
-    ls3_af_reg          <= s_ls2_af;
-    ls3_mmio_reg        <= s_ls2_mmio;
-    ls3_hit_reg         <= s_ls2_hit;
-    ls3_mq_reg          <= s_ls2_mq;
-    ls3_fwd_req_reg     <= s_ls2_wants_data;
-    ls3_event_reg       <= s_ls2_event;
-    ls3_cache_data_reg  <= s_dcr_data;
-    ls3_mr_status_reg   <= s_mr_status;
-    ls3_mr_id_reg       <= s_mr_id;
-    ls3_pch_reg         <= s_ls2_pch;
-    ls3_trained_reg     <= s_ls2_trained;
-    ls3_pgsz_reg        <= s_ls2_pgsz;
+    ls3_pair_reg          <= s_ls2_pair;
+    ls3_part1_reg         <= s_ls2_part1;
+    ls3_lq_id_reg         <= s_ls2_lq_id;
+    ls3_tid_reg           <= s_ls2_tid;
+    ls3_rob_reg           <= s_ls2_rob;
+    ls3_op_reg            <= s_ls2_op;
+    ls3_size_reg          <= s_ls2_size;
+    ls3_unsigned_reg      <= s_ls2_unsigned;
+    ls3_sq_tail_reg       <= s_ls2_sq_tail;
+    ls3_offset_reg        <= s_ls2_offset;
+    ls3_va_reg            <= s_ls2_va;
+    ls3_mask_reg          <= s_ls2_mask;
+    ls3_err_reg           <= s_ls2_err;
+    ls3_first_split_reg   <= s_ls2_first_split;
+    ls3_lr_mis_reg        <= s_ls2_lr_mis;
+    ls3_gnt_reg           <= s_ls2_gnt;
+    ls3_word_reg          <= s_ls2_word;
+    ls3_tlb_hit_reg       <= s_ls2_tlb_hit;
+    ls3_tlb_miss_reg      <= s_ls2_tlb_miss;
+    ls3_walk_id_reg       <= s_ls2_walk_id;
+    ls3_mq_full_reg       <= s_ls2_mq_full;
+    ls3_pf_reg            <= s_ls2_pf;
+    ls3_af_reg            <= s_ls2_af;
+    ls3_mmio_reg          <= s_ls2_mmio;
+    ls3_hit_reg           <= s_ls2_hit;
+    ls3_mq_reg            <= s_ls2_mq;
+    ls3_fwd_req_reg       <= s_ls2_wants_data;
+    ls3_event_reg         <= s_ls2_event;
+    ls3_cache_data_reg    <= s_dcr_data;
+    ls3_mr_status_reg     <= s_mr_status;
+    ls3_mr_id_reg         <= s_mr_id;
+    ls3_pch_reg           <= s_ls2_pch;
+    ls3_trained_reg       <= s_ls2_trained;
+    ls3_pgsz_reg          <= s_ls2_pgsz;
+    ls3_bad_reg           <= s_ls2_bad;
+    ls3_way_reg           <= s_ls2_way;
+    ls3_dirty_reg         <= s_ls2_dirty;
+    ls3_corrected_reg     <= s_dcr_corrected;
+    ls3_uncorrectable_reg <= s_dcr_uncorrectable;
+    ls3_poisoned_reg      <= s_dcr_poisoned;
+    ls3_syndrome_reg      <= s_dcr_syndrome;
+    ls3_mr_tag_bad_reg    <= s_mr_tag_bad;
   end
 
   wire ls3_alive = ls3_valid_reg && !flush_hit(
@@ -355,35 +392,6 @@ module lvl_ld_pipe_ls3 #(
   wire [4*(HISTORY+1)*WID_W-1:0] wk_all_id = {wk_hist_id_reg, s_wk_id};
   wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
 
-  function automatic wake_seen;
-    input [WAIT_W-1:0] wait_kind;
-    input [WID_W-1:0] wait_id;
-    input [4*(HISTORY+1)-1:0] ev_valid;
-    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
-    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
-    integer e;
-    reg [KIND_W-1:0] kind;
-    reg same_id;
-    begin
-      wake_seen = 1'b0;
-      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
-        kind = ev_kind[e*KIND_W+:KIND_W];
-        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
-        if (ev_valid[e]) begin
-          case (wait_kind)
-            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
-            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
-            default: ;
-          endcase
-        end
-      end
-    end
-  endfunction
-
   // FAILED FILL
   // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
   // that cycle can allocate the same ID again. So the event counts from LS1 on
@@ -417,96 +425,79 @@ module lvl_ld_pipe_ls3 #(
   );
 
   // OWN PART STATUS
-  reg own_exc;
-  reg [EXC_W-1:0] own_cause;
-  reg own_tlb;
-  reg own_ok;
-  reg own_fwd;
-  reg [WAIT_W-1:0] raw_wait;
-  reg [WID_W-1:0] own_wait_id;
+  wire own_exc;
+  wire [EXC_W-1:0] own_cause;
+  wire own_tlb;
+  wire own_ok;
+  wire own_fwd;
+  wire [WAIT_W-1:0] own_wait;
+  wire [WID_W-1:0] own_wait_id;
 
-  always @(*) begin
-    own_exc = 1'b0;
-    own_cause = `LVL_EXC_LD_ACCESS;
-    own_tlb = 1'b0;
-    own_ok = 1'b0;
-    own_fwd = 1'b0;
-    raw_wait = `LVL_WAIT_NONE;
-    own_wait_id = {WID_W{1'b0}};
-    if (ls3_lr_mis_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_MISALIGN;
-    end else if (ls3_err_reg) begin
-      own_exc = 1'b1;
-    end else if (ls3_first_split_reg) begin
-      raw_wait = `LVL_WAIT_PAIR;
-    end else if (ls3_tlb_hit_reg && ls3_pf_reg) begin
-      own_exc   = 1'b1;
-      own_cause = `LVL_EXC_LD_PAGE;
-    end else if (ls3_tlb_hit_reg && ls3_af_reg) begin
-      own_exc = 1'b1;
-    end else if (!ls3_tlb_hit_reg) begin
-      own_tlb = 1'b1;
-      if (ls3_tlb_miss_reg && ls3_mq_full_reg) begin
-        raw_wait = `LVL_WAIT_TLB_ANY;
-      end else if (ls3_tlb_miss_reg) begin
-        raw_wait = `LVL_WAIT_TLB;
-        own_wait_id = {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, ls3_walk_id_reg};
-      end
-    end else if (ls3_mmio_reg) begin
-      // An MMIO access is one uncached read of its size, so an access that
-      // needs two parts, and every LR, takes an access fault.
-      if (ls3_pair_reg || ls3_op_reg == `LVL_OP_LR) begin
-        own_exc = 1'b1;
-      end else begin
-        raw_wait = `LVL_WAIT_TURN;
-      end
-    end else if (ls3_event) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_data) begin
-      raw_wait = `LVL_WAIT_ST_DATA;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_wait_drain) begin
-      raw_wait = `LVL_WAIT_ST_DRAIN;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_pred_wait) begin
-      raw_wait = `LVL_WAIT_ST_ADDR;
-      own_wait_id = s_fwdr_wait_pos;
-    end else if (ls3_fwd_req_reg && s_fwdr_hit) begin
-      own_ok  = 1'b1;
-      own_fwd = 1'b1;
-    end else if (!ls3_gnt_reg) begin
-      raw_wait = `LVL_WAIT_NONE;
-    end else if (ls3_hit_reg) begin
-      own_ok = 1'b1;
-    end else if (ls3_mq_reg) begin
-      case (ls3_mr_status_reg)
-        MR_ATTACH, MR_ALLOC: begin
-          if (ls3_fill_failed) begin
-            own_exc = 1'b1;
-          end else begin
-            raw_wait = `LVL_WAIT_MISS;
-            own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-          end
-        end
-        // The LQ gives the miss pipe the line of the part named in bit 0
-        MR_FULL: begin
-          raw_wait = `LVL_WAIT_MSHR_FULL;
-          own_wait_id = {{(WID_W - 1) {1'b0}}, ls3_part1_reg};
-        end
-        default: begin
-          raw_wait = `LVL_WAIT_WB;
-          own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, ls3_mr_id_reg};
-        end
-      endcase
-    end
-  end
-
-  // A wake that came while the load was in flight makes it replay at once.
-  // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
-  // the next free MSHR and a replay would only compete with it.
-  wire own_woken = wake_seen(raw_wait, own_wait_id, wk_all_valid, wk_all_kind, wk_all_id);
-  wire [WAIT_W-1:0] own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
+  lvl_ld_pipe_ls3_status #(
+      .HISTORY(HISTORY)
+  ) u_status (
+      .clk                (clk),
+      .rst                (rst),
+      .s_ls3_valid        (ls3_valid_reg),
+      .s_ls3_pair         (ls3_pair_reg),
+      .s_ls3_part1        (ls3_part1_reg),
+      .s_ls3_op           (ls3_op_reg),
+      .s_ls3_mask         (ls3_mask_reg),
+      .s_ls3_err          (ls3_err_reg),
+      .s_ls3_first_split  (ls3_first_split_reg),
+      .s_ls3_lr_mis       (ls3_lr_mis_reg),
+      .s_ls3_gnt          (ls3_gnt_reg),
+      .s_ls3_tlb_hit      (ls3_tlb_hit_reg),
+      .s_ls3_tlb_miss     (ls3_tlb_miss_reg),
+      .s_ls3_walk_id      (ls3_walk_id_reg),
+      .s_ls3_mq_full      (ls3_mq_full_reg),
+      .s_ls3_pf           (ls3_pf_reg),
+      .s_ls3_af           (ls3_af_reg),
+      .s_ls3_mmio         (ls3_mmio_reg),
+      .s_ls3_hit          (ls3_hit_reg),
+      .s_ls3_mq           (ls3_mq_reg),
+      .s_ls3_fwd_req      (ls3_fwd_req_reg),
+      .s_ls3_event        (ls3_event),
+      .s_ls3_mr_status    (ls3_mr_status_reg),
+      .s_ls3_mr_id        (ls3_mr_id_reg),
+      .s_ls3_mr_tag_bad   (ls3_mr_tag_bad_reg),
+      .s_ls3_fill_failed  (ls3_fill_failed),
+      .s_ls3_bad          (ls3_bad_reg),
+      .s_ls3_way          (ls3_way_reg),
+      .s_ls3_set          (ls3_va_reg[11:6]),
+      .s_ls3_bank         (ls3_va_reg[5:3]),
+      .s_ls3_dirty        (ls3_dirty_reg),
+      .s_ls3_corrected    (ls3_corrected_reg),
+      .s_ls3_uncorrectable(ls3_uncorrectable_reg),
+      .s_ls3_poisoned     (ls3_poisoned_reg),
+      .s_ls3_syndrome     (ls3_syndrome_reg),
+      .s_fwdr_hit         (s_fwdr_hit),
+      .s_fwdr_mask        (s_fwdr_mask),
+      .s_fwdr_wait_data   (s_fwdr_wait_data),
+      .s_fwdr_wait_drain  (s_fwdr_wait_drain),
+      .s_fwdr_pred_wait   (s_fwdr_pred_wait),
+      .s_fwdr_wait_pos    (s_fwdr_wait_pos),
+      .s_wk_valid         (wk_all_valid),
+      .s_wk_kind          (wk_all_kind),
+      .s_wk_id            (wk_all_id),
+      .s_ras_end          (s_ras_end),
+      .m_own_exc          (own_exc),
+      .m_own_cause        (own_cause),
+      .m_own_tlb          (own_tlb),
+      .m_own_ok           (own_ok),
+      .m_own_fwd          (own_fwd),
+      .m_own_wait         (own_wait),
+      .m_own_wait_id      (own_wait_id),
+      .m_lde_valid        (m_lde_valid),
+      .m_lde_uncorrectable(m_lde_uncorrectable),
+      .m_lde_syndrome     (m_lde_syndrome),
+      .m_lde_set          (m_lde_set),
+      .m_lde_way          (m_lde_way),
+      .m_lde_bank         (m_lde_bank),
+      .m_ltr_valid        (m_ltr_valid),
+      .m_ltr_set          (m_ltr_set),
+      .m_ltr_ways         (m_ltr_ways)
+  );
 
   // Store lanes replace cache lanes. The mask names the selected store's lanes whatever the
   // outcome, which is safe because a load that returns data with a store selected has taken a

@@ -19,6 +19,27 @@ module lvl_miss_probe #(
     input                              t3p_gnt,
     input  [ `LVL_WAYS*`LVL_TAG_W-1:0] t3r_tags,
     input  [`LVL_WAYS*`LVL_MESI_W-1:0] t3r_state,
+    input  [            `LVL_WAYS-1:0] t3r_bad,
+
+    // TAG REPAIR REQUEST AND END
+    output                  mtr_valid,
+    output [`LVL_SET_W-1:0] mtr_set,
+    output [ `LVL_WAYS-1:0] mtr_ways,
+    input                   repair_end,
+
+    // LINE EVICTION
+    input                    evq_valid,
+    input                    evq_drop,
+    input  [ `LVL_SET_W-1:0] evq_set,
+    input  [ `LVL_WAY_W-1:0] evq_way,
+    input  [`LVL_LINE_W-1:0] evq_line,
+    input                    evq_held,
+    input                    evq_group_lock,
+    input                    evq_recovery,
+    input                    evq_refilled,
+    output                   evq_ready,
+    input                    wb_free_valid,
+    output                   ewb_valid,
 
     // LOCKED LINES
     input [            LOCKS-1:0] lk_valid,
@@ -35,6 +56,7 @@ module lvl_miss_probe #(
 
     // DATA READ
     output                  prd_valid,
+    output                  prd_request,
     output [`LVL_SET_W-1:0] prd_set,
     output [`LVL_WAY_W-1:0] prd_way,
     input                   prd_ready,
@@ -110,18 +132,44 @@ module lvl_miss_probe #(
     end
   end
 
-  reg                    p1_valid_reg;
-  reg                    ack_valid_reg;
-  reg                    ack_has_data_reg;
-  reg                    ack_from_wb_reg;
-  reg                    ack_wait_read_reg;
+  reg p1_valid_reg;
+  reg ack_valid_reg;
+  reg ack_has_data_reg;
+  reg ack_from_wb_reg;
+  reg ack_wait_read_reg;
   reg [`LVL_WB_ID_W-1:0] ack_wb_id_reg;
-  reg [      LINE_W-1:0] ack_line_reg;
-  reg [       WAY_W-1:0] ack_way_reg;
+  reg [LINE_W-1:0] ack_line_reg;
+  reg [WAY_W-1:0] ack_way_reg;
 
-  assign t3p_valid = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
-                     !head_wb_wait && !prd_busy;
-  assign t3p_set = head_line[SET_W-1:0];
+  // A probe that met bad tag parity waits for the end of a repair, and the
+  // probes behind it wait in order. An eviction goes ahead of the probes,
+  // because a clean recovery holds the line lock that a probe of its line
+  // waits for. An eviction whose line is locked by a drain lets the probes
+  // pass until the unlock, since that drain can wait for a Grant that
+  // follows a probe.
+  reg wait_repair_reg;
+  reg p1_evict_reg;
+  reg evict_locked;
+
+  always @* begin
+    evict_locked = 1'b0;
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      if (lk_valid[i] && (lk_line[i*LINE_W+:LINE_W] == evq_line)) begin
+        evict_locked = 1'b1;
+      end
+    end
+  end
+
+  // A lost tag has no trusted address to match a lock with.
+  wire evict_wait_lock = !evq_drop && evict_locked && !evq_group_lock;
+  wire evict_go = evq_valid && !evict_wait_lock;
+
+  wire evict_p0 = evict_go && !p1_valid_reg;
+  wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
+                  !head_wb_wait && !prd_busy && !wait_repair_reg && !evict_go;
+
+  assign t3p_valid = evict_p0 || probe_p0;
+  assign t3p_set   = evict_go ? evq_set : head_line[SET_W-1:0];
 
   // P1 LOOKUP
   reg [`LVL_WAYS-1:0] match;
@@ -167,21 +215,48 @@ module lvl_miss_probe #(
 
   wire hit = |match;
   wire change = !wb_take && hit && ((hit_state != `LVL_MESI_S) || (head_op == `LVL_PROBE_TO_I));
-  wire p1_done = p1_valid_reg && !p1_locked && !wb_wait && (!change || snq_room);
+  wire probe_p1 = p1_valid_reg && !p1_evict_reg;
+  wire tag_bad = |t3r_bad;
+  wire p1_done = probe_p1 && !tag_bad && !p1_locked && !wb_wait && (!change || snq_room);
   wire dirty = hit && (hit_state == `LVL_MESI_M);
 
+  // EVICTION AT P1
+  // The way is dropped to I whatever its tag says. A line in M leaves
+  // through a writeback entry with the address it was given, unless its tag
+  // was lost. Every state waits for the lock of a drain, which could
+  // otherwise make an E line M after its invalidation.
+  wire [`LVL_MESI_W-1:0] evict_state = t3r_state[evq_way*`LVL_MESI_W+:`LVL_MESI_W];
+  wire evict_idle = (evict_state == `LVL_MESI_I);
+  wire evict_wb = !evq_drop && (evict_state == `LVL_MESI_M);
+  wire evict_void = evq_recovery && (evq_held || evq_refilled);
+
+  wire evict_p1 = p1_valid_reg && p1_evict_reg;
+  wire evict_done = evict_p1 && (evict_idle || evict_void ||
+      (!evq_held && !evict_wait_lock && snq_room && (!evict_wb || wb_free_valid)));
+  wire evict_change = evict_done && !evict_idle && !evict_void;
+
+  assign evq_ready = evict_done;
+  assign ewb_valid = evict_change && evict_wb;
+
   // STATE WRITE AND SNOOP
-  assign psw_valid = p1_done && change;
-  assign psw_set = head_line[SET_W-1:0];
-  assign psw_way = hit_way;
-  assign psw_state = ((head_op == `LVL_PROBE_TO_S) && (hit_state != `LVL_MESI_S)) ? `LVL_MESI_S : `LVL_MESI_I;
+  assign psw_valid = (p1_done && change) || evict_change;
+  assign psw_set = evict_p1 ? evq_set : head_line[SET_W-1:0];
+  assign psw_way = evict_p1 ? evq_way : hit_way;
+  assign psw_state = (!evict_p1 && (head_op == `LVL_PROBE_TO_S) && (hit_state != `LVL_MESI_S)) ?
+                     `LVL_MESI_S : `LVL_MESI_I;
   assign psnp_valid = psw_valid;
-  assign psnp_line = head_line;
+  assign psnp_line = evict_p1 ? evq_line : head_line;
   assign ptake_valid = p1_done && wb_take;
   assign ptake_id = wb_id;
   assign prd_valid = p1_done && !wb_take && dirty;
+  assign prd_request = (head_op == `LVL_PROBE_TO_S);
   assign prd_set = head_line[SET_W-1:0];
   assign prd_way = hit_way;
+
+  // TAG REPAIR REQUEST
+  assign mtr_valid = probe_p1 && tag_bad;
+  assign mtr_set = head_line[SET_W-1:0];
+  assign mtr_ways = t3r_bad;
 
   // BUFFER UPDATE
   reg [ DEPTH-1:0] next_valid;
@@ -217,13 +292,21 @@ module lvl_miss_probe #(
     if (rst) begin
       fifo_valid_reg    <= {DEPTH{1'b0}};
       p1_valid_reg      <= 1'b0;
+      p1_evict_reg      <= 1'b0;
+      wait_repair_reg   <= 1'b0;
       ack_valid_reg     <= 1'b0;
       ack_wait_read_reg <= 1'b0;
       prb_credit        <= 1'b0;
     end else begin
       fifo_valid_reg <= next_valid;
       p1_valid_reg   <= t3p_valid && t3p_gnt;
-      prb_credit     <= ack_sent;
+      p1_evict_reg   <= evict_p0 && t3p_gnt;
+      if (mtr_valid) begin
+        wait_repair_reg <= 1'b1;
+      end else if (repair_end) begin
+        wait_repair_reg <= 1'b0;
+      end
+      prb_credit <= ack_sent;
       if (p1_done) begin
         ack_valid_reg     <= 1'b1;
         ack_wait_read_reg <= !wb_take && dirty;
@@ -266,7 +349,7 @@ module lvl_miss_probe #(
 
   // VICTIM EXCLUSION
   assign prb_set_valid = p1_valid_reg;
-  assign prb_set = head_line[SET_W-1:0];
+  assign prb_set = p1_evict_reg ? evq_set : head_line[SET_W-1:0];
   assign prb_way_valid = ack_valid_reg && ack_wait_read_reg;
   assign prb_way_set = ack_line_reg[SET_W-1:0];
   assign prb_way = ack_way_reg;

@@ -22,6 +22,10 @@ module lvl_sq_write #(
     input wire [SLOTS*UNITS*3-1:0] s_bank,
     input wire [SLOTS*UNITS*`LVL_MASK_W-1:0] s_mask,
     input wire [SLOTS*UNITS*`LVL_XLEN-1:0] s_data,
+    input wire [SLOTS*UNITS*2*`LVL_CHECK_W-1:0] s_check,
+    input wire s_kill,  // a group stopped in D3 last cycle
+    input wire [SLOTS-1:0] s_kill_slots,  // that group and the younger ones of its thread
+    input wire [SLOTS-1:0] s_rd2_young,  // the group in D3 and the younger ones of its thread
     input wire [SLOTS*UNITS*`LVL_SQ_ID_W-1:0] s_idx,
     input wire [SLOTS*UNITS-1:0] s_last,
     input wire [SLOTS*`LVL_ROB_W-1:0] s_rob,
@@ -41,13 +45,14 @@ module lvl_sq_write #(
     output reg       m_b_done,
 
     // bank requests and access
-    output reg  [          `LVL_HALVES-1:0] m_drb_wr_halves,
-    output wire                             m_drb_urgent,
-    input  wire [          `LVL_HALVES-1:0] s_drg_gnt,
-    output wire [       `LVL_HALVES*32-1:0] m_drb_wdata,
-    output wire [          `LVL_HALVES-1:0] m_drb_wr_use,
-    output wire [`LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
-    output wire [`LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
+    output reg  [             `LVL_HALVES-1:0] m_drb_wr_halves,
+    output wire                                m_drb_urgent,
+    input  wire [             `LVL_HALVES-1:0] s_drg_gnt,
+    output wire [          `LVL_HALVES*32-1:0] m_drb_wdata,
+    output wire [`LVL_HALVES*`LVL_CHECK_W-1:0] m_drb_check,
+    output wire [             `LVL_HALVES-1:0] m_drb_wr_use,
+    output wire [   `LVL_BANKS*`LVL_SET_W-1:0] m_drb_bank_set,
+    output wire [   `LVL_BANKS*`LVL_WAY_W-1:0] m_drb_bank_way,
 
     // visibility
     output wire [            2-1:0] m_vis_valid,
@@ -81,6 +86,8 @@ module lvl_sq_write #(
   localparam [1:0] K_STORE = 2'd0;
   localparam [1:0] K_AMO = 2'd1;
   localparam [1:0] K_SC = 2'd2;
+  localparam [1:0] K_MAINT = 2'd3;
+  localparam UNIT_CHECK_W = 2 * `LVL_CHECK_W;
 
   `include "lvl_sq_halves.vh"
 
@@ -158,8 +165,10 @@ module lvl_sq_write #(
   reg [SLOTS*SLOTS-1:0] other_bank;  // [s*SLOTS+j]: slots s and j write different banks next
   reg [2:0] pos0;
   reg [2:0] pos1;
+  reg [SLOTS-1:0] killed;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
+      killed[s] = s_kill_slots[s];
       pos0 = sl_wptr_reg[s];
       pos1 = sl_wptr_reg[s] + 3'd1;
       next_has1[s] = pos1 < sl_count_reg[s];
@@ -172,7 +181,7 @@ module lvl_sq_write #(
           unit_halves(sl_bank_reg[s][pos1[1:0]*3+:3],
                       sl_mask_reg[s][pos1[1:0]*`LVL_MASK_W+:`LVL_MASK_W]) : {HALVES{1'b0}};
       slot_fail[s] = sl_state_reg[s] == S_FAIL;
-      slot_full[s] = s_part_free[sl_tid_reg[s]*7+:7] == 7'd0;
+      slot_full[s] = s_part_free[sl_tid_reg[s]*7+:7] == 7'd0 && sl_kind_reg[s] != K_MAINT;
       // A slot in its last access cycle has finished writing and no longer holds the next one back.
       for (j = 0; j < SLOTS; j = j + 1)
       held[s*SLOTS+j] = j != s && sl_busy[j] && sl_state_reg[j] != S_LAST &&
@@ -195,6 +204,7 @@ module lvl_sq_write #(
   reg [UNITS*3-1:0] a_bank;
   reg [UNITS*`LVL_MASK_W-1:0] a_mask;
   reg [UNITS*XLEN-1:0] a_data;
+  reg [UNITS*UNIT_CHECK_W-1:0] a_check;
   reg [UNITS*ID_W-1:0] a_idx;
   reg [UNITS-1:0] a_last;
   reg [`LVL_ROB_W-1:0] a_rob;
@@ -206,57 +216,62 @@ module lvl_sq_write #(
   reg [UNITS*3-1:0] b_bank;
   reg [UNITS*`LVL_MASK_W-1:0] b_mask;
   reg [UNITS*XLEN-1:0] b_data;
+  reg [UNITS*UNIT_CHECK_W-1:0] b_check;
   reg [UNITS*ID_W-1:0] b_idx;
   reg [UNITS-1:0] b_last;
   always @(*) begin
-    a_wptr = 2'd0;
-    a_tid  = {`LVL_TID_W{1'b0}};
-    a_kind = 2'd0;
-    a_line = {LINE_W{1'b0}};
-    a_way  = {`LVL_WAY_W{1'b0}};
-    a_drop = 1'b0;
-    a_bank = {UNITS * 3{1'b0}};
-    a_mask = {UNITS * `LVL_MASK_W{1'b0}};
-    a_data = {UNITS * XLEN{1'b0}};
-    a_idx  = {UNITS * ID_W{1'b0}};
-    a_last = {UNITS{1'b0}};
-    a_rob  = {`LVL_ROB_W{1'b0}};
-    a_old  = {XLEN{1'b0}};
-    b_wptr = 2'd0;
-    b_tid  = {`LVL_TID_W{1'b0}};
-    b_line = {LINE_W{1'b0}};
-    b_way  = {`LVL_WAY_W{1'b0}};
-    b_bank = {UNITS * 3{1'b0}};
-    b_mask = {UNITS * `LVL_MASK_W{1'b0}};
-    b_data = {UNITS * XLEN{1'b0}};
-    b_idx  = {UNITS * ID_W{1'b0}};
-    b_last = {UNITS{1'b0}};
+    a_wptr  = 2'd0;
+    a_tid   = {`LVL_TID_W{1'b0}};
+    a_kind  = 2'd0;
+    a_line  = {LINE_W{1'b0}};
+    a_way   = {`LVL_WAY_W{1'b0}};
+    a_drop  = 1'b0;
+    a_bank  = {UNITS * 3{1'b0}};
+    a_mask  = {UNITS * `LVL_MASK_W{1'b0}};
+    a_data  = {UNITS * XLEN{1'b0}};
+    a_check = {UNITS * UNIT_CHECK_W{1'b0}};
+    a_idx   = {UNITS * ID_W{1'b0}};
+    a_last  = {UNITS{1'b0}};
+    a_rob   = {`LVL_ROB_W{1'b0}};
+    a_old   = {XLEN{1'b0}};
+    b_wptr  = 2'd0;
+    b_tid   = {`LVL_TID_W{1'b0}};
+    b_line  = {LINE_W{1'b0}};
+    b_way   = {`LVL_WAY_W{1'b0}};
+    b_bank  = {UNITS * 3{1'b0}};
+    b_mask  = {UNITS * `LVL_MASK_W{1'b0}};
+    b_data  = {UNITS * XLEN{1'b0}};
+    b_check = {UNITS * UNIT_CHECK_W{1'b0}};
+    b_idx   = {UNITS * ID_W{1'b0}};
+    b_last  = {UNITS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (wr_slot == s[2:0]) begin
-        a_wptr = s_wptr[s*3+:2];
-        a_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
-        a_kind = s_kind[s*2+:2];
-        a_line = s_line[s*LINE_W+:LINE_W];
-        a_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
-        a_drop = s_drop[s];
-        a_bank = s_bank[s*UNITS*3+:UNITS*3];
-        a_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
-        a_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
-        a_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
-        a_last = s_last[s*UNITS+:UNITS];
-        a_rob  = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
-        a_old  = s_old[s*XLEN+:XLEN];
+        a_wptr  = s_wptr[s*3+:2];
+        a_tid   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        a_kind  = s_kind[s*2+:2];
+        a_line  = s_line[s*LINE_W+:LINE_W];
+        a_way   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        a_drop  = s_drop[s];
+        a_bank  = s_bank[s*UNITS*3+:UNITS*3];
+        a_mask  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        a_data  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        a_check = s_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W];
+        a_idx   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        a_last  = s_last[s*UNITS+:UNITS];
+        a_rob   = s_rob[s*`LVL_ROB_W+:`LVL_ROB_W];
+        a_old   = s_old[s*XLEN+:XLEN];
       end
       if (wrb_slot == s[2:0]) begin
-        b_wptr = s_wptr[s*3+:2];
-        b_tid  = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
-        b_line = s_line[s*LINE_W+:LINE_W];
-        b_way  = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
-        b_bank = s_bank[s*UNITS*3+:UNITS*3];
-        b_mask = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
-        b_data = s_data[s*UNITS*XLEN+:UNITS*XLEN];
-        b_idx  = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
-        b_last = s_last[s*UNITS+:UNITS];
+        b_wptr  = s_wptr[s*3+:2];
+        b_tid   = s_tid[s*`LVL_TID_W+:`LVL_TID_W];
+        b_line  = s_line[s*LINE_W+:LINE_W];
+        b_way   = s_way[s*`LVL_WAY_W+:`LVL_WAY_W];
+        b_bank  = s_bank[s*UNITS*3+:UNITS*3];
+        b_mask  = s_mask[s*UNITS*`LVL_MASK_W+:UNITS*`LVL_MASK_W];
+        b_data  = s_data[s*UNITS*XLEN+:UNITS*XLEN];
+        b_check = s_check[s*UNITS*UNIT_CHECK_W+:UNITS*UNIT_CHECK_W];
+        b_idx   = s_idx[s*UNITS*ID_W+:UNITS*ID_W];
+        b_last  = s_last[s*UNITS+:UNITS];
       end
     end
   end
@@ -266,7 +281,7 @@ module lvl_sq_write #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       wr_ok[s] = ((sl_state_reg[s] == S_WRITE) || (sl_state_reg[s] == S_FAIL) ||
                   (sl_state_reg[s] == S_RD2 && sl_kind_reg[s] == K_STORE)) &&
-                 (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}});
+                 (held[s*SLOTS+:SLOTS] == {SLOTS{1'b0}}) && !killed[s];
     end
     wr_seen = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -292,7 +307,7 @@ module lvl_sq_write #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       wrb_ok[s] = wr_valid && !wr_fail && !wr_has1 && !wr_pick[s] &&
                   (sl_state_reg[s] == S_WRITE || sl_state_reg[s] == S_RD2) &&
-                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] &&
+                  sl_kind_reg[s] == K_STORE && !sl_pair_reg[s] && !killed[s] &&
                   ((wr_pick & other_bank[s*SLOTS+:SLOTS]) != {SLOTS{1'b0}}) &&
                   ((held[s*SLOTS+:SLOTS] & ~wr_pick) == {SLOTS{1'b0}});
     end
@@ -337,8 +352,13 @@ module lvl_sq_write #(
   // ACCESS CYCLE
   // ---------------------------------------------------------------------------
   // Access cycle of the write: bank write, visibility and removal. Record 0 is the older one.
-  reg [HALVES-1:0] w1_use_reg;
+  // A maintenance group has no visibility record, so a store beside it takes record 0 to
+  // keep the record in slot 0 of the visibility port.
+  reg [2*HALVES-1:0] w1_use_reg;  // halves of each record
   reg [HALVES*32-1:0] w1_data_reg;
+  reg [HALVES*`LVL_CHECK_W-1:0] w1_check_reg;
+  reg [1:0] w1_young_reg;  // record of the group in D3 or a younger one of its thread
+  reg [1:0] w1_mnt_reg;  // record of a maintenance group
   reg [1:0] w1_vis_reg;
   reg [2*`LVL_TID_W-1:0] w1_tid_reg;
   reg [2*LINE_W-1:0] w1_line_reg;
@@ -355,12 +375,20 @@ module lvl_sq_write #(
   reg [XLEN-1:0] w1_res_data_reg;
 
   reg [HALVES*32-1:0] wr_data;
+  reg [HALVES*`LVL_CHECK_W-1:0] wr_check;
+  reg [HALVES-1:0] rec0_use;
+  reg [HALVES-1:0] rec1_use;
+  reg a_young;
+  reg b_young;
   reg [XLEN-1:0] u0_data;
   reg [XLEN-1:0] u1_data;
   reg [XLEN-1:0] wrb_data;
   reg [2:0] wrb_bank;
   reg wrb_last;
   reg b_first;  // B's unit is record 0 because A does not write
+  reg a_behind;  // A is a maintenance group beside B, so B takes record 0 and A record 1
+  reg b_rec0;
+  reg [1:0] rec1_u;  // A's unit in record 1
   always @(*) begin
     u0_data = a_data[wr_u0[1:0]*XLEN+:XLEN];
     u1_data = a_data[wr_u1[1:0]*XLEN+:XLEN];
@@ -368,10 +396,27 @@ module lvl_sq_write #(
     wrb_bank = b_bank[wrb_u[1:0]*3+:3];
     wrb_last = b_last[wrb_u[1:0]];
     b_first = wrb_go && !wr_go0;
+    a_behind = wrb_go && wr_go0 && a_kind == K_MAINT;
+    b_rec0 = b_first || a_behind;
+    rec1_u = a_behind ? wr_u0 : wr_u1;
     wr_data = {HALVES * 32{1'b0}};
     wr_data[a_bank[wr_u0[1:0]*3+:3]*XLEN+:XLEN] = u0_data;
     if (wr_go1) wr_data[a_bank[wr_u1[1:0]*3+:3]*XLEN+:XLEN] = u1_data;
     if (wrb_go) wr_data[wrb_bank*XLEN+:XLEN] = wrb_data;
+
+    wr_check = {HALVES * `LVL_CHECK_W{1'b0}};
+    wr_check[a_bank[wr_u0[1:0]*3+:3]*UNIT_CHECK_W+:UNIT_CHECK_W] =
+        a_check[wr_u0[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+    if (wr_go1)
+      wr_check[a_bank[wr_u1[1:0]*3+:3]*UNIT_CHECK_W+:UNIT_CHECK_W] =
+          a_check[wr_u1[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+    if (wrb_go)
+      wr_check[wrb_bank*UNIT_CHECK_W+:UNIT_CHECK_W] = b_check[wrb_u[1:0]*UNIT_CHECK_W+:UNIT_CHECK_W];
+
+    rec0_use = b_rec0 ? wrb_h : (wr_go0 ? wr_h0 : {HALVES{1'b0}});
+    rec1_use = wr_go1 ? wr_h1 : a_behind ? wr_h0 : ((wrb_go && wr_go0) ? wrb_h : {HALVES{1'b0}});
+    a_young  = |(wr_pick & s_rd2_young);
+    b_young  = |(wrb_pick & s_rd2_young);
   end
 
   always @(posedge clk) begin
@@ -379,19 +424,25 @@ module lvl_sq_write #(
       w1_vis_reg  <= 2'b00;
       w1_free_reg <= 2'b00;
       w1_res_reg  <= 1'b0;
-      w1_use_reg  <= {HALVES{1'b0}};
+      w1_use_reg  <= {2 * HALVES{1'b0}};
     end else begin
       w1_vis_reg <= {wr_go1 || (wrb_go && wr_go0), wr_go0 || wrb_go};
-      w1_free_reg[0] <= b_first ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
-      w1_free_reg[1] <= (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
-      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) && a_kind != K_STORE;
-      w1_use_reg <= (wr_go0 ? (wr_h0 | (wr_go1 ? wr_h1 : {HALVES{1'b0}})) : {HALVES{1'b0}}) |
-                    (wrb_go ? wrb_h : {HALVES{1'b0}});
+      w1_free_reg[0] <= b_rec0 ? wrb_last : ((wr_go0 && a_last[wr_u0[1:0]]) || wr_fail);
+      w1_free_reg[1] <= a_behind ? a_last[wr_u0[1:0]] :
+                        (wr_go1 && a_last[wr_u1[1:0]]) || (wrb_go && wr_go0 && wrb_last);
+      w1_res_reg <= (wr_fail || (wr_go0 && (wr_go1 || !wr_has1))) &&
+                    (a_kind == K_AMO || a_kind == K_SC);
+      w1_use_reg <= {rec1_use, rec0_use};
     end
     w1_data_reg <= wr_data;
+    w1_check_reg <= wr_check;
+    w1_young_reg <= {
+      b_first ? 1'b0 : ((wr_go1 || a_behind) ? a_young : b_young), b_rec0 ? b_young : a_young
+    };
+    w1_mnt_reg <= {(wr_go1 || a_behind) && a_kind == K_MAINT, !b_rec0 && a_kind == K_MAINT};
 
     // Record 0
-    if (b_first) begin
+    if (b_rec0) begin
       w1_tid_reg[0+:`LVL_TID_W] <= b_tid;
       w1_line_reg[0+:LINE_W] <= b_line;
       w1_way_reg[0+:`LVL_WAY_W] <= b_way;
@@ -410,14 +461,14 @@ module lvl_sq_write #(
     end
 
     // Record 1
-    if (wr_go1 || !wrb_go) begin
+    if (wr_go1 || !wrb_go || a_behind) begin
       w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= a_tid;
       w1_line_reg[LINE_W+:LINE_W] <= a_line;
       w1_way_reg[`LVL_WAY_W+:`LVL_WAY_W] <= a_way;
-      w1_bank_reg[3+:3] <= a_bank[wr_u1[1:0]*3+:3];
-      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= a_mask[wr_u1[1:0]*`LVL_MASK_W+:`LVL_MASK_W];
-      w1_vdata_reg[XLEN+:XLEN] <= u1_data;
-      w1_idx_reg[ID_W+:ID_W] <= a_idx[wr_u1[1:0]*ID_W+:ID_W];
+      w1_bank_reg[3+:3] <= a_bank[rec1_u*3+:3];
+      w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] <= a_mask[rec1_u*`LVL_MASK_W+:`LVL_MASK_W];
+      w1_vdata_reg[XLEN+:XLEN] <= a_behind ? u0_data : u1_data;
+      w1_idx_reg[ID_W+:ID_W] <= a_idx[rec1_u*ID_W+:ID_W];
     end else begin
       w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] <= b_tid;
       w1_line_reg[LINE_W+:LINE_W] <= b_line;
@@ -451,11 +502,16 @@ module lvl_sq_write #(
     end
   end
 
-  assign m_drb_wr_use = w1_use_reg;
+  // A group stopped in D3 has its writes of that cycle, and those of younger groups of its
+  // thread, dropped here, because the stop is known only after the bank requests went out.
+  wire [1:0] w1_keep = ~({2{s_kill}} & w1_young_reg);
+  assign m_drb_wr_use = (w1_keep[0] ? w1_use_reg[0+:HALVES] : {HALVES{1'b0}}) |
+                        (w1_keep[1] ? w1_use_reg[HALVES+:HALVES] : {HALVES{1'b0}});
   assign m_drb_wdata = w1_data_reg;
+  assign m_drb_check = w1_check_reg;
   assign m_drb_bank_set = bank_set;
   assign m_drb_bank_way = bank_way;
-  assign m_vis_valid = w1_vis_reg;
+  assign m_vis_valid = w1_vis_reg & w1_keep & ~w1_mnt_reg;
   assign m_vis_tid = w1_tid_reg;
   assign m_vis_addr = {
     w1_line_reg[LINE_W+:LINE_W],
@@ -481,10 +537,10 @@ module lvl_sq_write #(
   // ---------------------------------------------------------------------------
   // QUEUE UPDATES
   // ---------------------------------------------------------------------------
-  assign m_free_valid = w1_free_reg;
+  assign m_free_valid = w1_free_reg & w1_keep;
   assign m_free_idx   = w1_idx_reg;
   assign m_free_tid   = w1_tid_reg;
-  assign m_res_valid  = w1_res_reg;
+  assign m_res_valid  = w1_res_reg && w1_keep[0];
   assign m_res_tid    = w1_res_tid_reg;
   assign m_res_rob    = w1_rob_reg;
   assign m_res_data   = w1_res_data_reg;

@@ -43,7 +43,59 @@ module lvl_miss_chk #(
     input logic                                   load_takes,
     input logic [                2*`LVL_WAYS-1:0] ldt_skip,
     input logic                                   first_pipe,
-    input logic [                 `LVL_WAY_W-1:0] load_way
+    input logic [                 `LVL_WAY_W-1:0] load_way,
+
+    // ERROR PROTECTION
+    input logic                                   m_l2req_poison,
+    input logic                                   s_rtw_valid,
+    input logic [                 `LVL_SET_W-1:0] s_rtw_set,
+    input logic [                 `LVL_WAY_W-1:0] s_rtw_way,
+    input logic [                 `LVL_TAG_W-1:0] s_rtw_tag,
+    input logic                                   m_rtw_ready,
+    input logic                                   s_evq_valid,
+    input logic                                   s_evq_drop,
+    input logic [                 `LVL_SET_W-1:0] s_evq_set,
+    input logic [                 `LVL_WAY_W-1:0] s_evq_way,
+    input logic [                `LVL_LINE_W-1:0] s_evq_line,
+    input logic                                   m_evq_ready,
+    input logic                                   fill_install,
+    input logic                                   repair_write,
+    input logic                                   first_beat,
+    input logic                                   m_inj_taken,
+    input logic                                   mshr_wba,
+    input logic                                   evict_wba,
+    input logic [                            1:0] load_alloc,
+    input logic [                            1:0] load_bad,
+    input logic                                   victim_valid,
+    input logic [                 `LVL_SET_W-1:0] victim_set,
+    input logic [                 `LVL_WAY_W-1:0] victim_way,
+    input logic [        `LVL_KEEP_SLOTS+1-1:0] keep_valid,
+    input logic [(`LVL_KEEP_SLOTS+1)*`LVL_SET_W-1:0] keep_set,
+    input logic [(`LVL_KEEP_SLOTS+1)*`LVL_WAY_W-1:0] keep_way,
+    input logic [             `LVL_WAY_SLOTS-1:0] way_disable,
+    input logic                                   v1_bad,
+    input logic                                   v1_takes,
+    input logic                                   v1_done,
+    input logic                                   m_rtw_dropped,
+    input logic                                   s_own_valid,
+    input logic [                            1:0] m_own_status,
+    input logic                                   m_own_tag_bad,
+    input logic [                            5:0] s_lk_valid,
+    input logic [              6*`LVL_LINE_W-1:0] s_lk_line,
+    input logic                                   s_mnd_valid,
+    input logic [                `LVL_LINE_W-1:0] s_mnd_line,
+    input logic [            `LVL_KEEP_SLOTS-1:0] s_keep_valid,
+    input logic [`LVL_KEEP_SLOTS*`LVL_SET_W-1:0] s_keep_set,
+    input logic [`LVL_KEEP_SLOTS*`LVL_WAY_W-1:0] s_keep_way,
+    input logic                                   m_fil_valid,
+    input logic                                   m_fil_repair,
+    input logic [                 `LVL_SET_W-1:0] m_fil_set,
+    input logic [                 `LVL_TAG_W-1:0] m_fil_tag,
+    input logic                                   m_psw_valid,
+    input logic [                 `LVL_SET_W-1:0] m_psw_set,
+    input logic [                 `LVL_WAY_W-1:0] m_psw_way,
+    input logic [                `LVL_MESI_W-1:0] m_psw_state,
+    input logic                                   evict_write
 );
 
   localparam int N = MSHR_ENTRIES;
@@ -258,6 +310,94 @@ module lvl_miss_chk #(
   a_snoop_queue_bound :
   assert property (snq_count <= 3'd6);
 
+  // TAG REPAIR WRITE
+  // The error unit holds a repair and an eviction unchanged until the miss
+  // unit takes them, and the miss unit answers only a request it holds.
+  a_rtw_held :
+  assert property (s_rtw_valid && !m_rtw_ready |=> s_rtw_valid && $stable({s_rtw_set, s_rtw_way, s_rtw_tag}));
+  a_rtw_ready_valid :
+  assert property (m_rtw_ready |-> s_rtw_valid);
+  a_repair_slot_free :
+  assert property (repair_write |-> !fill_install);
+
+  a_rtw_dropped_with_ready :
+  assert property (m_rtw_dropped |-> m_rtw_ready);
+
+  // EVICTION
+  // An eviction writes no state while a drain other than the deciding
+  // maintenance group holds its line, and a clean recovery that is no
+  // retirement never invalidates a line installed after its decision.
+  localparam int RETIRE_SLOT = `LVL_KEEP_SLOTS - 1;
+
+  function automatic logic locked_by_drain(logic [LINE_W-1:0] line);
+    locked_by_drain = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      if (s_lk_valid[i] && s_lk_line[i*LINE_W+:LINE_W] == line) locked_by_drain = 1'b1;
+    end
+    if (s_mnd_valid && s_mnd_line == line) locked_by_drain = 1'b0;
+  endfunction
+
+  logic line_refilled;
+  wire  evq_retire = s_keep_valid[RETIRE_SLOT] &&
+      s_keep_set[RETIRE_SLOT*`LVL_SET_W+:`LVL_SET_W] == s_evq_set &&
+      s_keep_way[RETIRE_SLOT*`LVL_WAY_W+:`LVL_WAY_W] == s_evq_way;
+  wire  evq_clean_recovery = s_evq_valid && !s_evq_drop && !evq_retire && s_mnd_valid &&
+      s_mnd_line == s_evq_line;
+
+  always_ff @(posedge clk) begin
+    if (rst || !s_mnd_valid) line_refilled <= 1'b0;
+    else if (m_fil_valid && !m_fil_repair && {m_fil_tag, m_fil_set} == s_mnd_line) line_refilled <= 1'b1;
+  end
+
+  a_evict_after_unlock :
+  assert property (evict_write && !s_evq_drop |-> !locked_by_drain(s_evq_line));
+  a_evict_state_write :
+  assert property (evict_write |-> m_psw_valid && m_psw_set == s_evq_set && m_psw_way == s_evq_way &&
+                   m_psw_state == `LVL_MESI_I);
+  a_recovery_not_on_refill :
+  assert property (evict_write && evq_clean_recovery |-> !line_refilled);
+
+  // OWNERSHIP IN A SET UNDER REPAIR
+  // The flag comes only with the answer of an allocation, so the retry of
+  // the drain attaches to that entry.
+  a_own_tag_bad_answer :
+  assert property (m_own_tag_bad |-> $past(s_own_valid) && m_own_status == 2'd1);
+
+  a_evq_held :
+  assert property (s_evq_valid && !m_evq_ready |=>
+                   s_evq_valid && $stable({s_evq_drop, s_evq_set, s_evq_way, s_evq_line}));
+  a_evq_ready_valid :
+  assert property (m_evq_ready |-> s_evq_valid);
+  a_one_wb_allocation :
+  assert property (!(mshr_wba && evict_wba));
+
+  // POISON AND INJECTION
+  a_poison_on_data_beats :
+  assert property (m_l2req_poison |-> m_l2req_valid &&
+                   (m_l2req_op == `LVL_L2REQ_PUTM || m_l2req_op == `LVL_L2REQ_PROBE_ACK_DATA));
+  a_inject_first_beat :
+  assert property (m_inj_taken |-> first_beat);
+
+  // TAG PARITY
+  // No MSHR is taken by a load whose copy has bad parity, and a miss-pipe
+  // lookup that met bad parity neither ends its entry nor takes a victim.
+  a_no_alloc_on_bad_tag :
+  assert property ((load_alloc & load_bad) == 2'b00);
+  a_no_victim_on_bad_tag :
+  assert property (v1_bad |-> !v1_takes && !v1_done);
+
+  // VICTIM CHOICE
+  function automatic logic way_kept(logic [`LVL_SET_W-1:0] set, logic [`LVL_WAY_W-1:0] way);
+    way_kept = way_disable[{set, way}];
+    for (int i = 0; i <= `LVL_KEEP_SLOTS; i++) begin
+      if (keep_valid[i] && keep_set[i*`LVL_SET_W+:`LVL_SET_W] == set && keep_way[i*`LVL_WAY_W+:`LVL_WAY_W] == way)
+        way_kept = 1'b1;
+    end
+  endfunction
+
+  a_victim_not_kept :
+  assert property (victim_valid |-> !way_kept(victim_set, victim_way));
+
 endmodule
 
 bind lvl_miss lvl_miss_chk #(
@@ -294,7 +434,7 @@ bind lvl_miss lvl_miss_chk #(
     .fillw_valid    (gack_valid),
     .fillw_id       (gack_id),
     .gack_pend      (u_chan.gack_pend_reg),
-    .tag_write      (m_fil_valid),
+    .tag_write      (m_fil_valid && !m_fil_repair),
     .tag_write_id   (u_fill.f2_id_reg),
     .ack_credit     (u_chan.ack_credit_reg),
     .ucr_wait       (u_chan.ucr_wait_reg),
@@ -303,5 +443,55 @@ bind lvl_miss lvl_miss_chk #(
     .load_takes     (u_mshr.load_takes),
     .ldt_skip       (u_mshr.ldt_skip),
     .first_pipe     (u_mshr.first_pipe),
-    .load_way       (u_mshr.load_way)
+    .load_way       (u_mshr.load_way),
+    .m_l2req_poison (m_l2req_poison),
+    .s_rtw_valid    (s_rtw_valid),
+    .s_rtw_set      (s_rtw_set),
+    .s_rtw_way      (s_rtw_way),
+    .s_rtw_tag      (s_rtw_tag),
+    .m_rtw_ready    (m_rtw_ready),
+    .s_evq_valid    (s_evq_valid),
+    .s_evq_drop     (s_evq_drop),
+    .s_evq_set      (s_evq_set),
+    .s_evq_way      (s_evq_way),
+    .s_evq_line     (s_evq_line),
+    .m_evq_ready    (m_evq_ready),
+    .fill_install   (u_fill.install),
+    .repair_write   (m_fil_repair),
+    .first_beat     (u_fill.first_beat),
+    .m_inj_taken    (m_inj_taken),
+    .mshr_wba       (mshr_wba_valid),
+    .evict_wba      (evict_wba_valid),
+    .load_alloc     ({u_mshr.alloc1, u_mshr.alloc0}),
+    .load_bad       (u_mshr.mq_bad),
+    .victim_valid   (u_mshr.victim_valid),
+    .victim_set     (u_mshr.victim_set),
+    .victim_way     (u_mshr.victim_way),
+    .keep_valid     (keep_valid),
+    .keep_set       (keep_set),
+    .keep_way       (keep_way),
+    .way_disable    (s_way_disable),
+    .v1_bad         (u_mshr.v1_bad),
+    .v1_takes       (u_mshr.v1_takes),
+    .v1_done        (u_mshr.v1_done),
+    .m_rtw_dropped  (m_rtw_dropped),
+    .s_own_valid    (s_own_valid),
+    .m_own_status   (m_own_status),
+    .m_own_tag_bad  (m_own_tag_bad),
+    .s_lk_valid     (s_lk_valid),
+    .s_lk_line      (s_lk_line),
+    .s_mnd_valid    (s_mnd_valid),
+    .s_mnd_line     (s_mnd_line),
+    .s_keep_valid   (s_keep_valid),
+    .s_keep_set     (s_keep_set),
+    .s_keep_way     (s_keep_way),
+    .m_fil_valid    (m_fil_valid),
+    .m_fil_repair   (m_fil_repair),
+    .m_fil_set      (m_fil_set),
+    .m_fil_tag      (m_fil_tag),
+    .m_psw_valid    (m_psw_valid),
+    .m_psw_set      (m_psw_set),
+    .m_psw_way      (m_psw_way),
+    .m_psw_state    (m_psw_state),
+    .evict_write    (u_probe.evict_change)
 );

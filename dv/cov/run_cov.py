@@ -22,6 +22,10 @@ COVER_FILES = {
     "tb_lq": ["dv/cov/lvl_lq_cov.sv"],
     "tb_sq": ["dv/cov/lvl_sq_cov.sv"],
     "tb_miss": ["dv/cov/lvl_miss_cov.sv"],
+    "tb_ram_sp": [],
+    "tb_ras": ["dv/cov/lvl_ras_cov.sv"],
+    "tb_sq_ecc": ["dv/cov/lvl_sq_cov.sv"],
+    "tb_dcache": [],
 }
 
 # One compile of the top-level testbench takes minutes, so only the builds
@@ -34,6 +38,10 @@ COVER_PARAMS = {
     "tb_lq": [()],
     "tb_sq": [()],
     "tb_miss": [()],
+    "tb_ram_sp": [()],
+    "tb_ras": [()],
+    "tb_sq_ecc": [()],
+    "tb_dcache": [()],
 }
 
 VERILATOR_OPTIONS = [
@@ -41,16 +49,22 @@ VERILATOR_OPTIONS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
+    "-Wno-IMPURE",
 ]
 
-# Verilator inlines every task of the top-level testbench into the one coroutine of its
-# initial block, which lands in a single C++ file of over 10 MB. GCC's optimizer takes
-# many minutes on that function and the tests spend little time in it, so a generated
-# file past HUGE_FILE bytes is compiled at -O0 and the rest at -O1. The precompiled header
+# Verilator inlines a task of the top-level testbench at every call, and all of them end
+# up in the one coroutine of its initial block. The test selectors and the helpers that
+# many tests call are marked no_inline_task to keep that function small. Verilator then
+# warns (IMPURE) that it cannot order the testbench variables these tasks write. They are
+# written between clock edges, as by the inlined tasks, and the tests check the results,
+# so the warning is turned off.
+#
+# GCC's optimizer takes many minutes on a function of that size and the tests spend little
+# time in it, so a generated file past HUGE_FILE bytes is compiled at -O0 and the rest at -O1. The precompiled header
 # is built at -O1, which GCC refuses at -O0, so those files include the header itself. Both
 # settings are private, or make would also build the precompiled header at -O0.
 OPT = "-O1"
-HUGE_FILE = 8 << 20
+HUGE_FILE = 4 << 20
 
 WALL_LIMIT = 10  # times the processor limit
 LINE_TARGET = 90.0
@@ -104,20 +118,21 @@ def start_builds(keys, build, jobs):
         if os.path.exists(binary + ".done") and os.path.getmtime(binary + ".done") > newest:
             continue
         log = os.path.join(build, "obj", name + ".log")
+        times = os.path.join(build, "obj", name + ".time")
         verilate = " ".join(shlex.quote(w) for w in verilate_command(key, folder))
         prefix = "V" + key[0]
         cache = "OBJCACHE = ccache\\n" if shutil.which("ccache") else ""
         # a rule per build: verilate, set the optimization of each file, compile the binary
         # with the huge files first, because they are the longest compiles
         rules.append(f"""{name}:
-\t@rm -rf {folder}; ( cd {ROOT} && {verilate} ) > {log} 2>&1
+\t@rm -rf {folder} {times}; ( cd {ROOT} && /usr/bin/time -f 'verilate %e %U %S' -a -o {times} {verilate} ) > {log} 2>&1
 \t@cd {folder} && {{ printf 'OPT_FAST = {OPT}\\nOPT_SLOW = -O0\\nOPT_GLOBAL = {OPT}\\n{cache}'; \\
 \t  for f in $$(find . -maxdepth 1 -name '*.cpp' -size +{HUGE_FILE // 1024}k); do \\
 \t  o=$$(basename $$f .cpp).o; echo "$$o: private OPT_FAST = -O0"; \\
 \t  echo "$$o: private VK_PCH_I_FAST = -include {prefix}__pch.h"; \\
 \t  echo "huge: $$o"; done; \\
 \t  echo ".PHONY: huge"; echo "huge:"; }} > opt.mk
-\t+@$(MAKE) -C {folder} -f {prefix}.mk -f opt.mk huge {prefix} >> {log} 2>&1
+\t+@/usr/bin/time -f 'compile %e %U %S' -a -o {times} $(MAKE) -C {folder} -f {prefix}.mk -f opt.mk huge {prefix} >> {log} 2>&1
 \t@touch {binary}.done
 """)
         goals.append(name)
@@ -133,8 +148,11 @@ def run_one(test, binary, build, timeout):
     name = test["name"]
     log_path = os.path.join(build, "run", name + ".log")
     data_path = os.path.join(build, "run", name + ".dat")
+    # Verilator stops at the first failed assertion and then writes no coverage, so a
+    # known failure would count nothing. The run goes on past 100 errors, and the
+    # first error still fails the test.
     cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data_path}",
-           f"+seed={test['seed']}"]
+           "+verilator+error+limit+100", f"+seed={test['seed']}"]
     for word in test["extra"]:
         if word.startswith("--random-init"):
             cmd.append("+verilator+rand+reset+2")
@@ -311,8 +329,10 @@ def main():
         return 1
 
     started = time.time()
-    # builds in the order of the list, which starts with its longest tests
+    # top-level builds first, because they are the longest compiles, then the
+    # order of the list, which starts with its longest tests
     keys = list(dict.fromkeys(build_key(t) for t in tests))
+    keys.sort(key=lambda key: key[0] != "tb")
     make, binaries = start_builds(keys, build, args.jobs)
     waiting = {key: [t for t in tests if build_key(t) == key] for key in keys}
     results = run_tests.Results(known)

@@ -256,6 +256,7 @@ task automatic wait_cycles(int count);
 endtask
 
 task automatic wait_reset_done();
+  /*verilator no_inline_task*/
   do @(posedge clk); while (rst);
   if (pf_startup) begin
     pf_set(pf_byte, pf_rsv);
@@ -270,6 +271,7 @@ function automatic int total_inflight();
 endfunction
 
 task automatic wait_idle(int timeout, string what);
+  /*verilator no_inline_task*/
   int waited = 0;
   while (total_inflight() > 0) begin
     @(posedge clk);
@@ -312,9 +314,16 @@ task automatic feed_random(int count);
 endtask
 
 task automatic finish_test();
+  /*verilator no_inline_task*/
   bit [63:0] value;
   wait_idle(cfg_watchdog * 4, "end of test");
   wait_stores(20000);
+  if (ecc_flip_period > 0 || ecc_flip_loads > 0) begin
+    ecc_flip_period = 0;
+    ecc_flip_loads = 0;
+    ecc_flip_stop = 1;
+    ecc_random_end();
+  end
   l2_drain = 1;
   begin
     int waited = 0;
@@ -370,6 +379,7 @@ task automatic finish_test();
 endtask
 
 task automatic report();
+  /*verilator no_inline_task*/
   for (int t = 0; t < threads_used; t++)
     tb_info($sformatf(
             "thread %0d: %0d committed (%0d loads, %0d stores), %0d flushes, %0d squashes, %0d exceptions",
@@ -405,12 +415,16 @@ task automatic report();
                       stat_sfences, stat_sfence_waits));
 endtask
 
-function automatic void target(string name, real value, real limit);
+string target_suffix = "";  // names the figures of a run with injected errors
+
+function automatic void target(string base_name, real value, real limit);
+  string name = {base_name, target_suffix};
   $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value >= limit ? "PASS" : "FAIL");
   if (value < limit) tb_error($sformatf("target %s: %0.3f below %0.3f", name, value, limit));
 endfunction
 
-function automatic void target_max(string name, real value, real limit);
+function automatic void target_max(string base_name, real value, real limit);
+  string name = {base_name, target_suffix};
   $display("TARGET %s %0.3f %0.3f %s", name, value, limit, value <= limit ? "PASS" : "FAIL");
   if (value > limit) tb_error($sformatf("target %s: %0.3f above %0.3f", name, value, limit));
 endfunction
@@ -459,6 +473,15 @@ task automatic run_random(int count);
     feed_random(count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
+  end else if (test_name == "rnd_ecc") begin
+    if (!ras_ready(test_name)) finish_test();
+    ecc_flip_period = 200;
+    l2_get_logging = 1;
+    ld_result_logging = 1;
+    fork
+      ecc_flipper();
+    join_none
+    feed_random(count);
   end else begin
     feed_random(count);
   end
@@ -468,7 +491,7 @@ endtask
 task automatic setup_random();
   default_regions();
   case (test_name)
-    "rnd_basic", "rnd_rinit": ;
+    "rnd_basic", "rnd_rinit", "rnd_ecc": ;
     "rnd_bp": begin
       cfg_req_credits = 2;
       cfg_ack_credits = 1;
@@ -583,6 +606,7 @@ endfunction
 
 // Bring lines into the L1D unique and dirty with a store to each, then wait until all is quiet.
 task automatic warm_lines(bit [63:0] va, int lines);
+  /*verilator no_inline_task*/
   for (int k = 0; k < lines; k++) push(0, make_uop(0, `LVL_OP_STORE, 8, va + 64 * k));
   for (int k = 0; k < lines; k++) push(0, make_uop(0, `LVL_OP_LOAD, 8, va + 64 * k));
   wait_idle(20000, "warm-up");
@@ -597,6 +621,7 @@ endtask
 
 // DR-1: a store and a younger load to the same bytes issued in the same cycle or close to it.
 task automatic test_dr1();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 16);
   for (int i = 0; i < 200; i++) begin
@@ -621,6 +646,7 @@ endtask
 // store moves through every SQ position, index 0 included, where part 1's
 // empty forwarding result carries the position of that store.
 task automatic test_pair_sta();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 16);
   for (int i = 0; i < 160; i++) begin
@@ -656,6 +682,7 @@ endtask
 // DR-7: a load that crosses into page Q, checked against an older store to Q and against
 // writes by another core to Q while an older load is still missing.
 task automatic test_dr7();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   bit [63:0] page_p = va_of(WARM_BASE + 4096);
   bit [63:0] page_q = page_p + 4096;
@@ -694,6 +721,7 @@ endtask
 
 // DR-8: load-to-use of a hit and of a load that takes all its bytes from an older store.
 task automatic test_dr8();
+  /*verilator no_inline_task*/
   lvl_uop group[$];
   warm_lines(WARM_BASE, 8);
   for (int i = 0; i < 100; i++) begin
@@ -965,6 +993,7 @@ task automatic fair_window(string name, int cycles, output real rate[`LVL_MAX_TH
 endtask
 
 task automatic test_fair(int cycles);
+  /*verilator no_inline_task*/
   real idle_rate [`LVL_MAX_THREADS];
   real chase_rate[`LVL_MAX_THREADS];
   longint idle_wait, chase_wait;
@@ -990,6 +1019,7 @@ task automatic test_fair(int cycles);
 endtask
 
 task automatic test_fair_miss(int cycles);
+  /*verilator no_inline_task*/
   real rate[`LVL_MAX_THREADS];
   longint wait_max;
   longint fills;
@@ -1186,6 +1216,7 @@ task automatic sfence(int tid, bit [63:0] vaddr, bit all_addr, bit all_asid);
 endtask
 
 task automatic test_sfence();
+  /*verilator no_inline_task*/
   bit [63:0] page;
   bit [63:0] new_pa;
   for (int round = 0; round < 40; round++) begin
@@ -1246,6 +1277,7 @@ function automatic void ovl_access(bit [63:0] page, int count, int tid = 0);
 endfunction
 
 task automatic test_tlb_overlap();
+  /*verilator no_inline_task*/
   bit [63:0] page_a = OVL_2M + 5 * 4096;
   bit [63:0] page_b = OVL_2M + 9 * 4096;
   bit [63:0] page_d = OVL_2M + 17 * 4096;
@@ -1410,6 +1442,7 @@ function automatic int amo_code(string name);
 endfunction
 
 task automatic run_trace(string path);
+  /*verilator no_inline_task*/
   int fd = $fopen(path, "r");
   string line, kind, func;
   int nbytes, uns, count = 0;
@@ -1652,6 +1685,7 @@ initial begin
     "tgt_ld_st_bw": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(WARM_BASE, 128);
       measure_ld_st("tgt_ld_st_bw_8b", 1, 8, 20000);
       measure_ld_st("tgt_ld_st_bw_4b", 1, 4, 20000);
       measure_ld_st("tgt_ld_st_bw_mix", 1, 0, 20000);
@@ -1660,7 +1694,27 @@ initial begin
     "tgt_fill_bw": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(0, 0);
       measure_fills("tgt_fill_bw", 0, 0, 0.35, 20000);
+    end
+    "dir_ecc_load_ce", "dir_ecc_clean_refetch", "dir_ecc_clean_snoop",
+        "dir_ecc_poison", "dir_ecc_ec2", "dir_ecc_ec3",
+        "dir_ecc_drain_merge", "dir_ecc_amo", "dir_ecc_probe", "dir_tag_ec1", "dir_tag_repair",
+        "dir_tag_ec5", "dir_ecc_ec4", "dir_ecc_inject", "dir_ecc_queues", "dir_ecc_reset",
+        "dir_tag_own", "dir_ecc_retire_lock", "dir_ecc_victim", "dir_ecc_maint_stream": begin
+      wait_reset_done();
+      ecc_dir_run(test_name);
+      finish_test();
+    end
+    "dir_ecc_store_first", "dir_ecc_scrub_flip", "dir_ecc_reserved_way", "dir_ecc_stuck_probe": begin
+      wait_reset_done();
+      ecc_rules_run(test_name);
+      finish_test();
+    end
+    "dir_ecc_install_tag": begin
+      wait_reset_done();
+      ecc_mut_run(test_name);
+      finish_test();
     end
     "cov_csr": begin
       wait_reset_done();
@@ -1691,6 +1745,7 @@ initial begin
     "tgt_fair": begin
       perf_setup();
       wait_reset_done();
+      ecc_target_flips(WARM_BASE, 48);
       test_fair(20000);
     end
     "dir_share": begin

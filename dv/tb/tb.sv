@@ -1,5 +1,6 @@
 `timescale 1ps / 1ps
 `include "lvl_defs.vh"
+`include "lvl_ram_paths.svh"
 
 module tb
   import lvl_tb_pkg::*;
@@ -154,6 +155,8 @@ module tb
   logic [2*`LVL_PA_W-1:0] m_vis_addr;
   logic [2*`LVL_MASK_W-1:0] m_vis_mask;
   logic [2*`LVL_XLEN-1:0] m_vis_data;
+  logic [1:0] m_ras_irq;
+  logic m_l2req_poison;
 
   // DESIGN UNDER TEST
   // A synthesized netlist has no parameters, so LVL_NETLIST leaves them off
@@ -267,6 +270,10 @@ module tb
       .m_l2req_data(m_l2req_data),
       .m_l2req_beat(m_l2req_beat),
       .m_l2req_last(m_l2req_last),
+`ifdef LVL_RAS
+      .m_l2req_poison(m_l2req_poison),
+      .m_ras_irq(m_ras_irq),
+`endif
       .s_l2req_credit(s_l2req_credit),
       .s_l2rsp_valid(s_l2rsp_valid),
       .s_l2rsp_op(s_l2rsp_op),
@@ -292,6 +299,24 @@ module tb
       .m_vis_mask(m_vis_mask),
       .m_vis_data(m_vis_data)
   );
+
+  // ERROR PROTECTION
+  // Without LVL_RAS the error ports read 0, and every test of the protection
+  // fails at its start.
+`ifdef LVL_RAS
+  localparam bit RAS_BUILT = 1;
+
+  // The fault module names the RAM instances of the RTL, which a netlist
+  // does not have, so the netlist run leaves it out.
+`ifndef LVL_NETLIST
+  lvl_ram_faults u_ram_faults (.clk(clk));
+`endif
+`else
+  localparam bit RAS_BUILT = 0;
+
+  assign m_ras_irq = 2'b00;
+  assign m_l2req_poison = 1'b0;
+`endif
 
   // CORE
   logic [T-1:0] disp_req;
@@ -452,6 +477,7 @@ module tb
       .m_l2req_data(m_l2req_data),
       .m_l2req_beat(m_l2req_beat),
       .m_l2req_last(m_l2req_last),
+      .m_l2req_poison(m_l2req_poison),
       .s_l2req_credit(s_l2req_credit),
       .s_l2rsp_valid(s_l2rsp_valid),
       .s_l2rsp_op(s_l2rsp_op),
@@ -542,6 +568,7 @@ module tb
   // Register access: one transfer, then the read data a cycle later.
   task automatic csr_access(bit write, bit [`LVL_CSR_ADDR_W-1:0] addr, bit [63:0] wdata,
                             output bit [63:0] rdata);
+    /*verilator no_inline_task*/
     @(negedge clk);
     csr_write = write;
     csr_addr = addr;
@@ -560,11 +587,13 @@ module tb
   endtask
 
   task automatic csr_write_reg(bit [`LVL_CSR_ADDR_W-1:0] addr, bit [63:0] value);
+    /*verilator no_inline_task*/
     bit [63:0] unused;
     csr_access(1, addr, value, unused);
   endtask
 
   task automatic csr_read_reg(bit [`LVL_CSR_ADDR_W-1:0] addr, output bit [63:0] value);
+    /*verilator no_inline_task*/
     csr_access(0, addr, 0, value);
   endtask
 
@@ -691,5 +720,9 @@ module tb
   `include "rv_tests.sv"
   `include "lvl_dir_pf.svh"
   `include "lvl_dir_prefetch.svh"
+  `include "lvl_dir_ecc.svh"
+  `include "lvl_dir_ecc_meet.svh"
+  `include "lvl_dir_ecc_rules.svh"
+  `include "lvl_dir_ecc_mut.svh"
 
 endmodule
