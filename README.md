@@ -103,8 +103,11 @@ five. It stands as a release because all of the following hold:
   codec's for every data word. In the run on the release RTL, beside a
   layout run and the test compiles, the MSHR cover task stopped at its
   limit, and it reached every point in an earlier run of the same harness;
-- the mutation table has no survivor@@COV@@;
-- the known issues list one failing test, the prefetch sweep row above, no
+- the mutation table has no survivor, and line and branch coverage meet
+  their targets. Ten of the 252 cover points, all of the error protection,
+  are not reached by any test yet and stand in the known issues;
+- the known issues list the prefetch sweep row above, which fails, and
+  dir_ecc_reset, which fails in the Verilator coverage build only, with no
   data corruption and no hang. They hold test weaknesses and limits as
   comment lines, among them rule-removal probe P27, which the ports do not
   reach, and the error model's cut for a stuck tag bit, which has no
@@ -200,7 +203,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (4,082 of 4,110), 99.1% (1,395 of 1,408), 120 of 120 | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,118 of 5,155), 98.9% (1,810 of 1,830), 242 of 252 (the ten others listed in the known issues) | `make coverage` |
 | mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 (the runner's rows M01 to M39 in one run, M40 to M47 in a second, M48 to M59 and the three proofs one at a time, all on the RTL of 2166320) | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 30.8 ps | `make synth` |
 | cells, flip-flops, area | | 642,252 cells, 79,579 flip-flops, 89,431 um2 | `make synth` |
