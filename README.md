@@ -168,7 +168,7 @@ timed: its targets were run one by one in a clean clone with an empty
 HOME, on the shared eight-core machine beside a layout run and other
 simulations (load average up to 90), where `make test` took 3,282 s and
 ended with 267 passed and 1 failed (the prefetch sweep row, listed since
-as a known issue). The error protection adds 41 rows to `make test` and
+as a known issue), and `make coverage` beside it took 4,327 s. The error protection adds 41 rows to `make test` and
 its tests to the three top-level coverage builds, so the CI run is longer
 than release 1.1's and misses its half-hour aim by more.
 The tools that run each step are named in `tools/README.rst`.
