@@ -742,6 +742,8 @@ module lvl_sq_drain_formal (
               if (probe_older[s*SLOTS+j]) `CHECK(5, sl_end[s] <= sl_first[j]);
               if (probe_older[s*SLOTS+j] && st <= S_TAG) `CHECK(5, sl_state[j] == S_LOOK);
             end
+            // groups of two threads are unordered
+            if (j != s && sl_store[j] && sl_thread[j] != sl_thread[s]) `CHECK(5, !probe_older[s*SLOTS+j]);
           end
         end
       end

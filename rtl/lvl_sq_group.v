@@ -630,18 +630,23 @@ module lvl_sq_group #(
   // A group that merges into an E line writes the state after its D3 read instead, because an
   // uncorrectable half there stops it with the line still clean. No lookup is granted in its D2
   // cycle, so the two state writes never meet.
-  wire tag_dsw = tag_drain && tag_unique && !tag_sc_fail && !tag_drop && !tag_defer;
+  // A group in D2 that a stop in D3 cancels in the next cycle has its registered state write
+  // dropped there, because the line must stay clean with nothing written.
+  wire tag_dsw = tag_drain && tag_unique && !tag_sc_fail && !tag_drop && !tag_defer &&
+                 !cancel_slot[tag_slot];
   wire rd2_dsw = rd2_user && rd2_defer && !clean_unc && !amo_fault && !rd2_cancelled;
   reg dsw_valid_reg;
+  reg [2:0] dsw_slot_reg;
   reg [`LVL_SET_W-1:0] dsw_set_reg;
   reg [`LVL_WAY_W-1:0] dsw_way_reg;
   always @(posedge clk) begin
     if (rst) dsw_valid_reg <= 1'b0;
     else dsw_valid_reg <= tag_dsw || rd2_dsw;
+    dsw_slot_reg <= rd2_dsw ? rd2_slot : tag_slot;
     dsw_set_reg <= rd2_dsw ? rd2_set : tag_set;
     dsw_way_reg <= rd2_dsw ? rd2_way : tag_way;
   end
-  assign m_dsw_valid         = dsw_valid_reg;
+  assign m_dsw_valid         = dsw_valid_reg && !kill_slot[dsw_slot_reg];
   assign m_dsw_set           = dsw_set_reg;
   assign m_dsw_way           = dsw_way_reg;
 
@@ -823,9 +828,11 @@ module lvl_sq_group #(
         sl_offset_reg[free_slot] <= s_new_offset;
         sl_way_reg[free_slot] <= s_new_way;
         sl_defer_reg[free_slot] <= 1'b0;
-        // A maintenance group belongs to no thread and orders with no group.
+        // Groups are ordered within their thread only. A maintenance group belongs to no thread
+        // and orders with no group.
         for (s = 0; s < SLOTS; s = s + 1) begin
           older_reg[s*SLOTS+{29'd0, free_slot}] <= sl_busy[s] && !cancel_slot[s] && !sl_mnt[s] &&
+                                                   sl_tid_reg[s] == s_new_tid &&
                                                    (s[2:0] != free_slot) && s_new_kind != K_MAINT;
           older_reg[{29'd0, free_slot}*SLOTS+s] <= 1'b0;
         end

@@ -464,8 +464,6 @@ module lvl_sq_lookup #(
     tag_miss = tag_drain && !tag_sc_fail && !tag_unique;
     tag_defer = tag_rdneed != {HALVES{1'b0}} && !tag_dirty;
 
-    m_scq_valid = tag_drain && tag_kind == K_SC && (tag_sc_fail || tag_unique);
-
     m_own_valid = tag_miss;
     m_own_line = tag_line;
     m_own_set = tag_line[`LVL_SET_W-1:0];
@@ -495,10 +493,14 @@ module lvl_sq_lookup #(
       for (s = 0; s < THREADS; s = s + 1) if (kill_tid_reg == s[`LVL_TID_W-1:0]) m_kill[s] = 1'b1;
       for (s = 0; s < SLOTS; s = s + 1)
       for (j = 0; j < SLOTS; j = j + 1)
-      if (sl_busy[s] && kill_slot_reg == j[2:0] && (j == s || older_reg[j*SLOTS+s]))
+      if (sl_busy[s] && kill_slot_reg == j[2:0] && sl_tid_reg[s] == kill_tid_reg &&
+          (j == s || older_reg[j*SLOTS+s]))
         kill_slot[s] = 1'b1;
     end
     cancel_slot = cancel_slot | kill_slot;
+
+    // An SC cancelled by a stop in this cycle must not end its thread's reservation.
+    m_scq_valid = tag_drain && tag_kind == K_SC && (tag_sc_fail || tag_unique) && !kill_slot[tag_slot];
   end
 
   assign m_mnt_repair = tag_bad && tag_mnt;

@@ -331,7 +331,8 @@ module lvl_sq_read #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       rd2_young[s] = 1'b0;
       for (j = 0; j < SLOTS; j = j + 1)
-      if (rd2_valid && rd2_slot == j[2:0] && (j == s || older_reg[j*SLOTS+s])) rd2_young[s] = 1'b1;
+      if (rd2_valid && rd2_slot == j[2:0] && sl_tid_reg[s] == rd2_tid && (j == s || older_reg[j*SLOTS+s]))
+        rd2_young[s] = 1'b1;
     end
   end
   wire rd2_user = rd2_valid && !rd2_mnt;
