@@ -186,6 +186,7 @@ module lvl_ld_pipe_ls3 #(
   localparam LATE_EVENTS = 8;  // wake slots of the LS3 and LS2 cycles
   localparam [1:0] MR_ATTACH = 2'd0;
   localparam [1:0] MR_ALLOC = 2'd1;
+  localparam [WID_W-1:0] MISS_PART1 = 1 << `LVL_MSHR_ID_W;  // miss wait of part 1
   localparam IS_PIPE1 = (PIPE == 1);
 
   // FLUSH MATCH
@@ -393,9 +394,9 @@ module lvl_ld_pipe_ls3 #(
   wire [4*(HISTORY+1)-1:0] wk_all_err = {wk_hist_err_reg, s_wk_err};
 
   // FAILED FILL
-  // A failed fill frees its MSHR as its event goes out, and a load in LS1 in
-  // that cycle can allocate the same ID again. So the event counts from LS1 on
-  // for a load that attached and only from LS2 on for one that allocated.
+  // The events count from LS1 on for a load that attached, because a load
+  // that joins a fill in F1 meets the fill's event in its own LS1, and from
+  // LS2 on for one that allocated.
   function automatic fill_failed;
     input [`LVL_MSHR_ID_W-1:0] mshr_id;
     input attached;
@@ -543,6 +544,11 @@ module lvl_ld_pipe_ls3 #(
   // that the lower address reports its exception.
   wire ls3_merge = ls3_pair_reg && !IS_PIPE1;
 
+  // The LQ must know which part a miss wait belongs to, because a failed fill
+  // faults with that part's VA. Bit MSHR_ID_W of the wait ID names part 1.
+  wire [WID_W-1:0] pr_wait_id = (s_pr_wait == `LVL_WAIT_MISS) ?
+      (s_pr_wait_id | MISS_PART1) : s_pr_wait_id;
+
   reg out_done;
   reg out_exc;
   reg [EXC_W-1:0] out_cause;
@@ -570,12 +576,12 @@ module lvl_ld_pipe_ls3 #(
       out_tval  = s_pr_tval;
     end else if (ls3_merge && !own_tlb && s_pr_tlb) begin
       out_wait    = s_pr_wait;
-      out_wait_id = s_pr_wait_id;
+      out_wait_id = pr_wait_id;
     end else if (!own_ok) begin
       out_done = 1'b0;
     end else if (ls3_merge && !s_pr_ok) begin
       out_wait    = s_pr_wait;
-      out_wait_id = s_pr_wait_id;
+      out_wait_id = pr_wait_id;
     end else if (ls3_merge && pair_two_stores) begin
       out_wait    = `LVL_WAIT_ST_DRAIN;
       out_wait_id = pair_drain_pos;

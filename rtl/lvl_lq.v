@@ -171,7 +171,7 @@ module lvl_lq #(
   localparam XLEN = `LVL_XLEN;
 
   // Entry record carried by the read and replay buses
-  localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + 1;
+  localparam REC_W = TID_W + ROB_W + OP_W + SIZE_W + 1 + POS_W + 1 + POS_W + 2;
   localparam PICK_W = REC_W + LQ_ID_W;
 
   integer                i;
@@ -299,7 +299,7 @@ module lvl_lq #(
       wire               pred_valid_flag;
       wire [  POS_W-1:0] pred_pos_field;
       wire [  PCH_W-1:0] pch;
-      wire               err;
+      wire [        1:0] err;
       wire [LQ_ID_W-1:0] id = e;
 
       lvl_lq_entry #(
@@ -633,10 +633,18 @@ module lvl_lq #(
   end
 
   // OUTPUT UNPACK
+  // A pass of a pair takes the failed-fill flag of its own part, and every
+  // other pass takes both.
   genvar p;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_pipe
-      assign {m_rd_err[p],
+      wire [1:0] rd_err;
+      wire [1:0] rp_err;
+
+      assign m_rd_err[p] = |rd_err;
+      assign m_rp_err[p] = rp_pair_reg[p] ? rp_err[p] : |rp_err;
+
+      assign {rd_err,
               m_rd_pred_pos[p*POS_W+:POS_W],
               m_rd_pred_valid[p],
               m_rd_sq_tail[p*POS_W+:POS_W],
@@ -645,7 +653,7 @@ module lvl_lq #(
               m_rd_op[p*OP_W+:OP_W],
               m_rd_rob[p*ROB_W+:ROB_W],
               m_rd_tid[p*TID_W+:TID_W]} = rd_rec[p*REC_W+:REC_W];
-      assign {m_rp_err[p],
+      assign {rp_err,
               m_rp_pred_pos[p*POS_W+:POS_W],
               m_rp_pred_valid[p],
               m_rp_sq_tail[p*POS_W+:POS_W],

@@ -106,7 +106,7 @@ module lvl_lq_entry #(
     output                     m_pred_valid,
     output [`LVL_SQ_POS_W-1:0] m_pred_pos,
     output [   `LVL_PCH_W-1:0] m_pch,
-    output                     m_err,
+    output [              1:0] m_err,     // failed fill of part 0, part 1
     output                     m_trained,
     output [    `LVL_XLEN-1:0] m_va,
     output [  `LVL_WORD_W-1:0] m_word,
@@ -136,6 +136,7 @@ module lvl_lq_entry #(
   localparam SIZE_W = `LVL_SIZE_W;
   localparam PCH_W = `LVL_PCH_W;
   localparam XLEN = `LVL_XLEN;
+  localparam MSHR_ID_W = `LVL_MSHR_ID_W;
 
   // PIPE WAIT CODES
   // The entry keeps one more bit than a pipe reports, for its own codes.
@@ -196,7 +197,7 @@ module lvl_lq_entry #(
   reg                   amo_reg;  // AMO or SC, never issued to a load pipe
   reg                   result_reg;  // AMO, SC or MMIO result taken for the core
   reg                   split_reg;
-  reg                   err_reg;
+  reg     [        1:0] err_reg;
   reg                   trained_reg;  // trained its thread's prefetcher
   reg                   exc_reg;
   reg                   started_reg;
@@ -346,6 +347,12 @@ module lvl_lq_entry #(
   wire [STATE_W-1:0] cur_wait = lqu_hit ? {1'b0, lqu_wait} : wait_reg;
   wire [WID_W-1:0] cur_id = lqu_hit ? lqu_wait_id : wait_id_reg;
 
+  // A miss wait's ID holds the MSHR ID and, in bit MSHR_ID_W, the part.
+  // An MSHR_FULL wait's ID names the part in bit 0.
+  wire [WID_W-1:0] cur_mshr = {{(WID_W - MSHR_ID_W) {1'b0}}, cur_id[MSHR_ID_W-1:0]};
+  wire cur_part = cur_id[MSHR_ID_W];
+  wire full_part = wait_id_reg[0];
+
   reg event_wake;
   reg fill_err;
   reg [WAKE_W-1:0] kind;
@@ -362,7 +369,7 @@ module lvl_lq_entry #(
           WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
           WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) event_wake = 1'b1;
           WAIT_MISS:
-          if (kind == `LVL_WAKE_FILL && wid == cur_id) begin
+          if (kind == `LVL_WAKE_FILL && wid == cur_mshr) begin
             event_wake = 1'b1;
             fill_err   = fill_err | s_wk_err[s];
           end
@@ -448,7 +455,7 @@ module lvl_lq_entry #(
     end
     if (mg_hit) begin
       wait_next = WAIT_MISS;
-      wait_id_next = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_mg_mshr_id};
+      wait_id_next = {{(WID_W - MSHR_ID_W - 1) {1'b0}}, full_part, s_mg_mshr_id};
     end
     if (s_mm_start) wait_next = WAIT_COMMIT;
     if (wake || (snoop_reexec && !lqu_hit)) wait_next = WAIT_NONE;
@@ -466,7 +473,7 @@ module lvl_lq_entry #(
       amo_reg <= 1'b0;
       result_reg <= 1'b0;
       split_reg <= 1'b0;
-      err_reg <= 1'b0;
+      err_reg <= 2'b00;
       trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
@@ -484,7 +491,7 @@ module lvl_lq_entry #(
       amo_reg <= alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC;
       result_reg <= 1'b0;
       split_reg <= 1'b0;
-      err_reg <= 1'b0;
+      err_reg <= 2'b00;
       trained_reg <= 1'b0;
       exc_reg <= 1'b0;
       started_reg <= 1'b0;
@@ -506,7 +513,7 @@ module lvl_lq_entry #(
       if (lqu_hit && lqu_wait == `LVL_WAIT_PAIR) split_reg <= 1'b1;
       if (lqu_hit) exc_reg <= lqu_exc;
       if (lqu_trained) trained_reg <= 1'b1;
-      if (fill_err) err_reg <= 1'b1;
+      if (fill_err) err_reg[cur_part] <= 1'b1;
       if (s_mm_start || started_now) started_reg <= 1'b1;
       if (result_now) result_reg <= 1'b1;
       if (lqw_hit0) pa_valid_reg[s_lqw_part[0]] <= |s_lqw_mask[0+:MASK_W];
@@ -556,7 +563,6 @@ module lvl_lq_entry #(
 
   // OUTPUTS
   wire ready_state = wait_reg == WAIT_NONE || wait_reg == WAIT_PAIR;
-  wire full_part = wait_id_reg[0];
 
   assign m_valid = valid_reg;
   assign m_tid = tid_reg;
