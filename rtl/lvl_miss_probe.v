@@ -144,9 +144,11 @@ module lvl_miss_probe #(
   // A probe that met bad tag parity waits for the end of a repair, and the
   // probes behind it wait in order. An eviction goes ahead of the probes,
   // because a clean recovery holds the line lock that a probe of its line
-  // waits for. An eviction whose line is locked by a drain lets the probes
-  // pass until the unlock, since that drain can wait for a Grant that
-  // follows a probe.
+  // waits for. An eviction whose line is locked by a drain, or whose way an
+  // MSHR or a fill holds, lets the probes pass until the unlock or the end
+  // of the hold, since the drain or the MSHR can wait for a Grant that
+  // follows a probe. The held eviction stays out of P0 even when a probe
+  // has emptied its way, so no Grant is installed in a retired way.
   reg wait_repair_reg;
   reg p1_evict_reg;
   reg evict_locked;
@@ -162,7 +164,8 @@ module lvl_miss_probe #(
 
   // A lost tag has no trusted address to match a lock with.
   wire evict_wait_lock = !evq_drop && evict_locked && !evq_group_lock;
-  wire evict_go = evq_valid && !evict_wait_lock;
+  wire evict_wait_held = evq_held && !evq_recovery;
+  wire evict_go = evq_valid && !evict_wait_lock && !evict_wait_held;
 
   wire evict_p0 = evict_go && !p1_valid_reg;
   wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
