@@ -222,14 +222,14 @@ module lvl_sq_fill_chk #(
     input logic [                  2:0] wa_slot,
     input logic                         wa_go,
 
-    input logic                  fbw_valid,
-    input logic [`LVL_SET_W-1:0] fbw_set,
-    input logic [`LVL_WAY_W-1:0] fbw_way,
-    input logic                  fil_valid,
-    input logic                  fil_tag_we,
-    input logic                  fil_repair,
-    input logic [`LVL_SET_W-1:0] fil_set,
-    input logic [`LVL_WAY_W-1:0] fil_way
+    input logic [   `LVL_HALVES-1:0] fill_we,
+    input logic [    `LVL_SET_W-1:0] fbw_set,
+    input logic [    `LVL_WAY_W-1:0] fbw_way,
+    input logic                      fil_valid,
+    input logic                      fil_tag_we,
+    input logic                      fil_repair,
+    input logic [    `LVL_SET_W-1:0] fil_set,
+    input logic [    `LVL_WAY_W-1:0] fil_way
 );
 
   localparam logic [3:0] S_RD1 = 4'd4;
@@ -240,49 +240,72 @@ module lvl_sq_fill_chk #(
   endclocking
   default disable iff (rst);
 
+  // BANK CYCLES
+  // Every access here is taken in the cycle in which the arrays see it. The group reads its
+  // half in its first read stage, the write stage writes the banks in the cycle after its
+  // grant, and a fill beat is written with its own set and way in the cycle after its bank
+  // request.
+  logic mnt_write;
+  logic [`LVL_SET_W-1:0] mnt_set;
+  logic [`LVL_WAY_W-1:0] mnt_way;
+
   // The tag arrays take a fill's tag in the cycle after it, so it counts in both.
   logic fil_last;
   logic [`LVL_SET_W-1:0] fil_last_set;
   logic [`LVL_WAY_W-1:0] fil_last_way;
-  always_ff @(posedge clk) begin
-    fil_last <= !rst && fil_valid && fil_tag_we && !fil_repair;
-    fil_last_set <= fil_set;
-    fil_last_way <= fil_way;
-  end
 
+  wire fill_write = fill_we != '0;
+
+  function automatic logic fill_meets(input logic [`LVL_SET_W-1:0] set,
+                                      input logic [`LVL_WAY_W-1:0] way);
+    return (fill_write && fbw_set == set && fbw_way == way) ||
+        (fil_valid && !fil_repair && fil_set == set && fil_way == way) ||
+        (fil_last && fil_last_set == set && fil_last_way == way);
+  endfunction
+
+  // WINDOW FROM READ TO WRITE
   logic in_window;
-  logic writing;
+  logic granted;
   logic fill_hit;
+  logic [`LVL_SET_W-1:0] grant_set;
+  logic [`LVL_WAY_W-1:0] grant_way;
   always_comb begin
-    in_window = 1'b0;
-    writing   = 1'b0;
-    fill_hit  = 1'b0;
+    in_window = mnt_write;
+    granted   = 1'b0;
+    fill_hit  = mnt_write && fill_meets(mnt_set, mnt_way);
+    grant_set = '0;
+    grant_way = '0;
     for (int s = 0; s < SLOTS; s++) begin
+      automatic logic [`LVL_SET_W-1:0] set = fl_line[s*`LVL_LINE_W+:`LVL_SET_W];
+      automatic logic [`LVL_WAY_W-1:0] way = fl_way[s*`LVL_WAY_W+:`LVL_WAY_W];
       if (sl_mnt[s] && (fl_state[s*4+:4] == S_RD1 || fl_state[s*4+:4] == S_RD2 ||
                         fl_state[s*4+:4] == S_WRITE)) begin
         in_window = 1'b1;
-        if (fl_state[s*4+:4] == S_WRITE && wa_go && wa_slot == 3'(s)) writing = 1'b1;
-        if (fbw_valid && fbw_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
-            fbw_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
-          fill_hit = 1'b1;
-        if (fil_valid && !fil_repair && fil_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
-            fil_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
-          fill_hit = 1'b1;
-        if (fil_last && fil_last_set == fl_line[s*`LVL_LINE_W+:`LVL_SET_W] &&
-            fil_last_way == fl_way[s*`LVL_WAY_W+:`LVL_WAY_W])
-          fill_hit = 1'b1;
+        if (fl_state[s*4+:4] == S_WRITE && wa_go && wa_slot == 3'(s)) begin
+          granted   = 1'b1;
+          grant_set = set;
+          grant_way = way;
+        end
+        if (fill_meets(set, way)) fill_hit = 1'b1;
       end
     end
   end
 
   logic fill_seen;
   always_ff @(posedge clk) begin
+    fil_last <= !rst && fil_valid && fil_tag_we && !fil_repair;
+    fil_last_set <= fil_set;
+    fil_last_way <= fil_way;
+    mnt_write <= !rst && granted;
+    mnt_set <= grant_set;
+    mnt_way <= grant_way;
     if (rst || !in_window) fill_seen <= 1'b0;
     else if (fill_hit) fill_seen <= 1'b1;
   end
 
+  // CHECKS
   a_mnt_no_fill_write :
-  assert property (writing |-> !fill_seen && !fill_hit);
+  assert property (mnt_write |-> !fill_seen && !fill_hit);
 
   c_mnt_fill_in_window :
   cover property (in_window && fill_hit);
@@ -298,7 +321,7 @@ bind lvl_top lvl_sq_fill_chk u_sq_fill_chk (
     .sl_mnt    (u_sq.u_drain.u_group.sl_mnt),
     .wa_slot   (u_sq.u_drain.u_group.wa_slot),
     .wa_go     (u_sq.u_drain.u_group.wa_go),
-    .fbw_valid (u_dcache.s_fbw_valid),
+    .fill_we   (u_dcache.own_fill_reg),
     .fbw_set   (u_dcache.s_fbw_set),
     .fbw_way   (u_dcache.s_fbw_way),
     .fil_valid (u_dcache.s_fil_valid),
