@@ -1716,6 +1716,11 @@ initial begin
       ecc_mut_run(test_name);
       finish_test();
     end
+    "dir_sq_cross_cancel", "dir_sq_cancel_state", "dir_err_join_freed": begin
+      wait_reset_done();
+      fix_dir_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);
