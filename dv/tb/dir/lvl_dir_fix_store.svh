@@ -66,14 +66,14 @@ task automatic fix_plant(bit [63:0] line, int half, int first, int second, outpu
   mask[second] = 1;
   ram_peek_data(half, way, line[11:6], word);
   if (word !== (ecc_encode(ecc_half_value(pa)) ^ mask))
-    tb_error($sformatf("line %h: half %0d holds %h word_after the fill, expected %h", line, half, word,
+    tb_error($sformatf("line %h: half %0d holds %h after the fill, expected %h", line, half, word,
                        ecc_encode(ecc_half_value(pa)) ^ mask));
 endtask
 
 // A STOPPED AMO AND ANOTHER THREAD'S STORE GROUP
 // Thread 0's amoadd.d meets a double flip in an exclusive line, while thread 1's byte store
 // into the same half and its younger stores to other lines drain close behind. The sweep of
-// thread 1's start puts its group into D1 in the cycle word_before the AMO's stop for some offset.
+// thread 1's start puts its group into D1 in the cycle before the AMO's stop for some offset.
 // The AMO performs once the line is fetched again, and thread 1's stores are each visible
 // once, in program order.
 task automatic dir_sq_cross_cancel();
@@ -128,7 +128,7 @@ task automatic dir_sq_cross_cancel();
     for (int k = 0; k < 3; k++) words.push_back(younger_va[k]);
     fix_expect_vis(1, words, $sformatf("offset %0d", offset));
 
-    // the AMO ran on the recovered line, word_before or word_after the byte store
+    // the AMO ran on the recovered line, before or after the byte store
     ecc_expect_value(amo, "amoadd.d on the recovered line");
     amo_old = dir_value(0, amo, "amoadd.d");
     check = dir_uop(0, `LVL_OP_LOAD, 8, amo_va);
