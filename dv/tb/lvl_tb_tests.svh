@@ -1716,6 +1716,11 @@ initial begin
       ecc_mut_run(test_name);
       finish_test();
     end
+    "dir_probe_retire_wait", "dir_mis_tval_part1", "dir_ecc_scrub_fill_way": begin
+      wait_reset_done();
+      fix_miss_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);

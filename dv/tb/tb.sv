@@ -724,5 +724,6 @@ module tb
   `include "lvl_dir_ecc_meet.svh"
   `include "lvl_dir_ecc_rules.svh"
   `include "lvl_dir_ecc_mut.svh"
+  `include "lvl_dir_fix_miss.svh"
 
 endmodule
