@@ -56,6 +56,7 @@ report_estimate -path_count 4 > $build/estimate.rpt
 report_results > $build/timing.rpt
 report_check_types >> $build/timing.rpt
 report_checks -path_count 40 -format end >> $build/timing.rpt
+report_borders > $build/borders.rpt
 
 # A path counts for the unit of its end point, a register or a macro.
 set ends_all [concat [all_registers -cells] [get_cells -filter "is_macro == true" *]]
