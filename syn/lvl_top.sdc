@@ -8,6 +8,3 @@ set_input_delay -clock clk -max 250 $in_ports
 set_input_delay -clock clk -min 50 $in_ports
 set_output_delay -clock clk -max 500 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
-
-# The reset is not buffered before placement, so only data pins are timed.
-set_false_path -from [get_ports rst]
