@@ -142,7 +142,7 @@ package lq_ref_pkg;
     int pch;
     bit is_amo;
     bit split;
-    bit err;
+    bit err[2];  // failed fill, per part
     bit exc;
     bit trained;  // has trained the prefetcher
     bit started;
@@ -195,7 +195,6 @@ package lq_ref_pkg;
     e.pch = 0;
     e.is_amo = 0;
     e.split = 0;
-    e.err = 0;
     e.exc = 0;
     e.trained = 0;
     e.started = 0;
@@ -205,6 +204,7 @@ package lq_ref_pkg;
     e.reason_id = 0;
     e.va = 0;
     for (int p = 0; p < 2; p++) begin
+      e.err[p] = 0;
       e.pa_valid[p] = 0;
       e.word[p] = 0;
       e.mask[p] = 0;
@@ -264,6 +264,15 @@ package lq_ref_pkg;
           !flush_kill(i, in);
     endfunction
 
+    // A MISS wait ID holds the MSHR and, above it, the part whose miss it is
+    function int wait_mshr(int id);
+      return id & ((1 << `LVL_MSHR_ID_W) - 1);
+    endfunction
+
+    function int wait_part(int id);
+      return (id >> `LVL_MSHR_ID_W) & 1;
+    endfunction
+
     function bit is_pair(int i);
       return ent[i].split || (ent[i].phase == PH_WAIT && ent[i].reason == `LVL_WAIT_PAIR);
     endfunction
@@ -297,7 +306,8 @@ package lq_ref_pkg;
       end
     endfunction
 
-    function lq_rec_t rec(int i);
+    // Record of one pass; a pass of a pair carries its own part's failed fill
+    function lq_rec_t rec(int i, int part);
       lq_rec_t r;
       r.tid = ent[i].tid;
       r.rob = ent[i].rob;
@@ -309,14 +319,14 @@ package lq_ref_pkg;
       r.pred_pos = ent[i].pred_pos;
       r.pch = ent[i].pch;
       r.split = ent[i].split;
-      r.err = ent[i].err;
+      r.err = ent[i].err[part];
       r.trained = ent[i].trained;
       return r;
     endfunction
 
     // Entry read for a core issue, with the prediction of this cycle
     function lq_rec_t read(int id, const ref lq_in_t in);
-      lq_rec_t r = rec(id);
+      lq_rec_t r = rec(id, 0);
       for (int s = 0; s < 4; s++) begin
         if (load_d1[s] && in.mdp_valid[s] && in.mdp_id[s] == id) begin
           r.pred_valid = in.mdp_pred_valid[s];
@@ -387,7 +397,7 @@ package lq_ref_pkg;
           `LVL_WAIT_TLB: hit |= in.wk_kind[s] == `LVL_WAKE_WALK && in.wk_id[s] == id;
           `LVL_WAIT_TLB_ANY: hit |= in.wk_kind[s] == `LVL_WAKE_WALK;
           `LVL_WAIT_MISS:
-          if (in.wk_kind[s] == `LVL_WAKE_FILL && in.wk_id[s] == id) begin
+          if (in.wk_kind[s] == `LVL_WAKE_FILL && in.wk_id[s] == wait_mshr(id)) begin
             hit = 1;
             err |= in.wk_err[s];
           end
@@ -507,7 +517,7 @@ package lq_ref_pkg;
         nx.rp_pair[p] = pair;
         nx.rp_id[p] = pick[p] >= 0 ? pick[p] : 0;
         nx.rp_va[p] = pick[p] >= 0 ? ent[pick[p]].va : 0;
-        nx.rp_rec[p] = pick[p] >= 0 ? rec(pick[p]) : '{default: 0};
+        nx.rp_rec[p] = pick[p] >= 0 ? rec(pick[p], pair ? p : 0) : '{default: 0};
       end
 
       // Free mask and miss wait
@@ -608,7 +618,7 @@ package lq_ref_pkg;
           if (in.mg_valid && in.mg_id == i && old.phase == PH_WAIT &&
               old.reason == `LVL_WAIT_MSHR_FULL) begin
             ent[i].reason = `LVL_WAIT_MISS;
-            ent[i].reason_id = in.mg_mshr;
+            ent[i].reason_id = in.mg_mshr | ((old.reason_id & 1) << `LVL_MSHR_ID_W);
           end
 
           if (mm_fire && out.mm_id == i) begin
@@ -624,14 +634,14 @@ package lq_ref_pkg;
           if (lqu_pipe >= 0 && in.lqu_wait[lqu_pipe] != `LVL_WAIT_DONE) begin
             waking = wake_match(1, ent[i].reason, ent[i].reason_id, in, err) ||
                 drain_match(ent[i].tid, ent[i].reason, ent[i].reason_id, in);
-            if (err) ent[i].err = 1;
+            if (err) ent[i].err[wait_part(ent[i].reason_id)] = 1;
             if (waking) ent[i].reason = `LVL_WAIT_NONE;
           end else if (lqu_pipe < 0 && old.phase == PH_WAIT && is_waiting(
                   old.reason
               ) && old.reason != `LVL_WAIT_TURN) begin
             waking = wake_match(0, old.reason, old.reason_id, in, err) ||
                 drain_match(old.tid, old.reason, old.reason_id, in) || snoop_hit(i, in);
-            if (err) ent[i].err = 1;
+            if (err) ent[i].err[wait_part(old.reason_id)] = 1;
             if (waking) ent[i].reason = `LVL_WAIT_NONE;
           end
 

@@ -627,7 +627,7 @@ module tb_lq;
           end else if (r < 68) w = `LVL_WAIT_TLB_ANY;
           else if (r < 76) begin
             w   = `LVL_WAIT_MISS;
-            wid = $urandom_range(0, 15);
+            wid = $urandom_range(0, 15) | ((op.pair ? $urandom_range(0, 1) : 0) << `LVL_MSHR_ID_W);
           end else if (r < 80) begin
             w   = `LVL_WAIT_MSHR_FULL;
             wid = op.pair ? $urandom_range(0, 1) : 0;
@@ -1448,6 +1448,103 @@ module tb_lq;
     d_idle(2);
   endtask
 
+  // FAILED FILL OF ONE PART OF A PAIR
+  // A GRANT error faults only the part whose miss it was, so each pass of the
+  // pair replay carries the flag of its own part. The MISS wait ID gives the
+  // part above the MSHR ID.
+  task automatic pair_fill_round(int w, int wid, int mshr, bit err, bit at_ls3,
+                                 bit [1:0] expect_err, string what);
+    int ops[4] = '{`LVL_OP_LOAD, 0, 0, 0};
+    int robs[4] = '{80, 0, 0, 0};
+    int ids[4] = '{16, 0, 0, 0};
+    int tails[4] = '{0, 0, 0, 0};
+    longint w0 = make_word(6, 7);
+    int tp = 2 % T;
+    int id = 16;
+    do_reset(1);
+    tails[0] = sq_tail_pos[tp];
+    d_dispatch(tp, 1, ops, robs, ids, tails);
+    settle();
+    next_cycle();
+    d_issue_done(0, id, w0, 8'hf0, `LVL_WAIT_PAIR, 0);
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not picked"});
+    next_cycle();
+    if (!(rp_pair === 2'b11 && rp_lq_id[0+:LQ_ID_W] == id && rp_lq_id[LQ_ID_W+:LQ_ID_W] == id))
+      fail({what, ": pair replay"});
+    settle();
+    next_cycle();
+    d_lqw(0, id, 0, w0, 8'hf0);
+    d_lqw(1, id, 1, w0 + 1, 8'h0f);
+    settle();
+    next_cycle();
+    settle();
+    next_cycle();
+    d_lqu(0, id, w, wid);
+    in.lqu_fwd_only[1] = 1;
+    in.lqu_id[1] = id;
+    if (at_ls3) begin
+      in.wk_valid[0] = 1;
+      in.wk_kind[0]  = `LVL_WAKE_FILL;
+      in.wk_id[0]    = mshr;
+      in.wk_err[0]   = err;
+    end
+    settle();
+    next_cycle();
+
+    // MSHR handed to a full wait
+    if (w == `LVL_WAIT_MSHR_FULL) begin
+      for (int k = 0; k < 4 && !mw_valid; k++) begin
+        settle();
+        next_cycle();
+      end
+      if (!mw_valid || mw_lq_id != id) fail({what, ": no MSHR-wait offer"});
+      in.mg_valid = 1;
+      in.mg_id = id;
+      in.mg_mshr = mshr;
+      settle();
+      next_cycle();
+    end
+
+    if (!at_ls3) begin
+      d_idle(2);
+      // An error fill of another MSHR neither wakes nor marks the load
+      in.wk_valid[0] = 1;
+      in.wk_kind[0] = `LVL_WAKE_FILL;
+      in.wk_id[0] = mshr ^ 1;
+      in.wk_err[0] = 1;
+      settle();
+      next_cycle();
+      settle();
+      if (rp_next !== 2'b00) fail({what, ": woken by the fill of another MSHR"});
+      next_cycle();
+      in.wk_valid[0] = 1;
+      in.wk_kind[0]  = `LVL_WAKE_FILL;
+      in.wk_id[0]    = mshr;
+      in.wk_err[0]   = err;
+      settle();
+      next_cycle();
+    end
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not replayed after the fill"});
+    next_cycle();
+    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after the fill"});
+    else if (rp_err !== expect_err)
+      fail($sformatf("%s: replay error flags %b, expected %b", what, rp_err, expect_err));
+    d_idle(2);
+  endtask
+
+  task automatic case_pair_fill_error();
+    int part1 = 1 << `LVL_MSHR_ID_W;
+    $display("case: failed fill of one part of a pair");
+    pair_fill_round(`LVL_WAIT_MISS, part1 | 5, 5, 1, 0, 2'b10, "part 1 fails");
+    pair_fill_round(`LVL_WAIT_MISS, 5, 5, 1, 0, 2'b01, "part 0 fails");
+    pair_fill_round(`LVL_WAIT_MISS, part1 | 5, 5, 0, 0, 2'b00, "part 1 fills");
+    pair_fill_round(`LVL_WAIT_MSHR_FULL, 1, 9, 1, 0, 2'b10, "part 1 handed an MSHR fails");
+    pair_fill_round(`LVL_WAIT_MSHR_FULL, 0, 9, 1, 0, 2'b01, "part 0 handed an MSHR fails");
+    pair_fill_round(`LVL_WAIT_MISS, part1 | 3, 3, 1, 1, 2'b10, "part 1 fails in the LS3 cycle");
+  endtask
+
   // AMO RESULT CLOSES THE SNOOP WINDOW
   // An AMO orders the younger loads until its result is taken. A snoop in
   // the result cycle still squashes, one after it must not.
@@ -1542,6 +1639,7 @@ module tb_lq;
     case_wake_window();
     case_error_waits();
     case_split();
+    case_pair_fill_error();
     case_amo_result();
 
     // Random traffic with a reset in the middle
