@@ -14,7 +14,7 @@ typedef struct {
 
 fix_vis_t fix_vis_log[$];
 bit fix_vis_logging = 0;
-longint fix_err_beat_at = -1;  // last Grant beat with error of FIX_ERR_LINE's miss
+longint fix_err_beats[$];  // last beats of Grants with error
 
 always @(posedge clk) begin
   if (!rst && fix_vis_logging)
@@ -22,7 +22,7 @@ always @(posedge clk) begin
     if (m_vis_valid[s])
       fix_vis_log.push_back('{tid: m_vis_tid[s*`LVL_TID_W+:`LVL_TID_W],
                               addr: 64'(m_vis_addr[s*`LVL_PA_W+:`LVL_PA_W])});
-  if (!rst && s_l2rsp_valid && s_l2rsp_beat && s_l2rsp_error) fix_err_beat_at = cycle;
+  if (!rst && s_l2rsp_valid && s_l2rsp_beat && s_l2rsp_error) fix_err_beats.push_back(cycle);
 end
 
 // The thread's records since the log was cleared are exactly these words, in this order.
@@ -255,7 +255,7 @@ task automatic dir_err_join_freed();
     end
     younger = fixed(dir_uop(0, `LVL_OP_LOAD, 8, FIX_ERR_LINE), 0, -1, -1);
     younger.ld_pipe_only = 0;
-    fix_err_beat_at = -1;
+    fix_err_beats.delete();
     cfg_group_random = 0;
     @(posedge clk);
     push(0, older[0]);
@@ -272,8 +272,10 @@ task automatic dir_err_join_freed();
         tb_error($sformatf("delay %0d: load of %h on pipe %0d returned %h, expected %h", delay,
                            line + 8 + 8 * p, p, older[p].res_data, expected));
     end
+    // A false fault flushes the younger load, and its new miss brings a later failed Grant, so
+    // the case is taken from the round's first one.
     if (older[0].issue_cycle == older[1].issue_cycle && older[0].ld_pipe == 0 && older[1].ld_pipe == 1 &&
-        older[0].issue_cycle == fix_err_beat_at)
+        fix_err_beats.size() > 0 && older[0].issue_cycle == fix_err_beats[0])
       reached++;
   end
   l2_grant_error.delete(line_of(FIX_ERR_LINE));
