@@ -3,12 +3,15 @@ Interface specification
 
 This note specifies what is seen at the ports and registers of ``lvl_top``.
 A reference model and the top-level tests are written from it alone.
-Widths and encodings are named as in the shared definitions (``lvl_defs.vh``),
-without the ``LVL_`` prefix. ``T`` is the THREADS parameter.
+Widths and encodings are named as in the shared definitions
+(``lvl_defs.vh``), without the ``LVL_`` prefix, and their values are given
+under Encodings. ``T`` is the
+THREADS parameter.
 
 The block has one clock ``clk`` (400 MHz) and one synchronous active-high
 reset ``rst``. Every output is driven from a flop unless a table says
-"comb". Packed per-slot, per-pipe or per-thread vectors hold element ``i`` at
+"comb", except the readies and ``m_walk_valid``, which ``rst`` forces to 0
+in the same cycle. Packed per-slot, per-pipe or per-thread vectors hold element ``i`` at
 bits ``[i*W +: W]``.
 
 Parameters
@@ -67,6 +70,26 @@ FENCE     no       yes       none       none (the core commits it when it is old
 Sizes are B, H, W and D. A W result is sign-extended unless ``unsigned`` is
 set (for loads) and always sign-extended for AMO, LR and SC results. AMO
 functions are SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU and MAXU on W or D.
+
+Encodings
+---------
+
+=================== =============== ===================================================
+field               width           values
+=================== =============== ===================================================
+micro-op class      OP_W = 3        LOAD 0, STORE 1, LR 2, SC 3, AMO 4, FENCE 5
+size                SIZE_W = 2      B 0, H 1, W 2, D 3
+AMO function        AMO_W = 4       SWAP 0, ADD 1, XOR 2, AND 3, OR 4, MIN 5, MAX 6, MINU 7, MAXU 8
+SATP mode           SATP_MODE_W = 4 BARE 0, SV39 8, SV48 9 (as satp.MODE)
+privilege           PRIV_W = 2      U 0, S 1, M 3
+page size           PGSZ_W = 2      4K 0, 2M 1, 1G 2
+L2 request          L2REQ_W = 3     GETS 0, GETM 1, PUTM 2, UC_RD 3, UC_WR 4, PROBE_ACK 5, PROBE_ACK_DATA 6, GRANT_ACK 7
+L2 response         L2RSP_W = 2     GRANT 0, PUT_ACK 1, UC_RD 2, UC_WR 3
+GRANT state         1               GRANT_SHARED 0, GRANT_UNIQUE 1
+probe               1               PROBE_TO_I 0, PROBE_TO_S 1
+``s_l2req_credit``  2               bit 0 REQ, bit 1 ACK
+exception cause     EXC_W = 5       RISC-V mcause codes: load misaligned 4, load access fault 5, store/AMO misaligned 6, store/AMO access fault 7, load page fault 13, store/AMO page fault 15
+=================== =============== ===================================================
 
 Core ports
 ----------
@@ -197,9 +220,12 @@ m_ld_ready     2              out   pipe p takes an issue this cycle
 
 LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
 when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
-thread, ROB ID, size and sign come from dispatch. Ready falls only in
-cycles that the LSU uses for its own replays and in cycles in which a tag
-repair reads the load copies (see Error protection). It stays 1 while a fill
+thread, ROB ID, size and sign come from dispatch. Outside reset,
+``m_ld_ready[p]`` is 0 only in a cycle in which one of the LSU's own replays enters pipe ``p`` or a
+tag repair reads the load copies (see Error protection). Either or both
+readies can be 0 in such a cycle, because two replays can enter together,
+the replay of a misaligned load takes both pipes and a tag repair read
+closes both. Ready stays 1 while a fill
 or a tag repair writes the data banks or the tags, and the loads that meet
 those writes are given under Ordering where requests meet.
 
@@ -295,7 +321,11 @@ s_flush_rob          ROB_W            in    first ROB ID killed
 A commit group retires up to four micro-ops of one thread in program order.
 A LOAD or LR commits after its result, a STORE after its completion, an AMO
 or SC after its result, and a FENCE when it is the thread's oldest micro-op.
-The SQ entries of the group are the thread's oldest uncommitted ones.
+Bit ``i`` of ``s_commit_lq_valid`` qualifies element ``i`` of
+``s_commit_lq_id``, and which elements carry the group's LQ micro-ops is
+free. The SQ entries of the group are the thread's oldest uncommitted ones.
+An AMO or SC gives its SQ entry back once it has written the L1D or failed,
+before its commit, and the core still counts it in ``s_commit_sq_count``.
 
 A flush kills every micro-op of the thread whose ROB ID is younger than or
 equal to ``s_flush_rob``: its loads in the pipes and the LQ, and its
@@ -556,7 +586,8 @@ s_l2rsp_error       1                in
 =================== ================ ===== ===========================================
 
 Responses need no credit and are always taken. A GRANT has two beats in
-order, and the beats of different GRANTs do not interleave.
+order, and they come in consecutive cycles, so no other response and no
+idle cycle falls between them.
 
 The LSU sends exactly one GRANT_ACK for every GRANT, an erroneous one
 included. When the last GRANT beat is taken in cycle L, the fill writes the
@@ -591,9 +622,10 @@ s_l2prb_op          1                in    PROBE_TO_I or PROBE_TO_S
 m_l2prb_credit      1                out   one probe credit returned
 =================== ================ ===== ===========================================
 
-The L2 starts with PROBE_CREDITS probe credits and sends a probe only with
-a credit. The L2 sends no probe for a line between a GRANT of that line and
-the LSU's GRANT_ACK. The LSU answers every probe with PROBE_ACK_DATA when
+The L2 starts with PROBE_CREDITS (2) probe credits and sends a probe only
+with a credit. The L2 sends no probe for a line from a GRANT of that line
+through the cycle of the LSU's GRANT_ACK. A probe of the line can come from
+the cycle after the GRANT_ACK. The LSU answers every probe with PROBE_ACK_DATA when
 its copy is modified and with PROBE_ACK otherwise, in the order the probes
 arrived. The rules of the races between probes, misses and writebacks are in
 the protocol note, and they are part of this specification.
@@ -627,7 +659,7 @@ written 1 clears the bit, and a WC register is cleared by any write.
 offset      name             access meaning
 =========== ================ ====== ================================================
 0x00        ID               RO     block identifier 0x4C56_4C53 ("LVLS") in bits [31:0], THREADS in [35:32]
-0x08        STATUS           RO     active threads [3:0], SQ partitions [6:4]
+0x08        STATUS           RO     active threads [3:0], parts the SQ is split into [6:4] (1, 2 or 4)
 0x10        MMIO0_BASE       RW     physical base of MMIO region 0
 0x18        MMIO0_MASK       RW     compare mask of region 0, 0 disables it
 0x20        MMIO1_BASE       RW     region 1
@@ -641,7 +673,7 @@ offset      name             access meaning
 0x60        RAS_STATUS       W1C    first L1D error since cleared, given under Error protection
 0x68        RAS_CTRL         RW     error interrupt enable per kind (reset 0x3C)
 0x70        RAS_INJECT       RW     one-shot bit flip in the next fill
-0x80        PERF_LOADS       RO     loads that returned a result
+0x80        PERF_LOADS       RO     LOAD and LR results of the two load pipes, exceptions included
 0x88        PERF_STORES      RO     stores made visible
 0x90        PERF_REPLAYS     RO     load replays
 0x98        PERF_SQUASHES    RO     squash requests raised
