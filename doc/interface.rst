@@ -5,14 +5,13 @@ This note specifies what is seen at the ports and registers of ``lvl_top``.
 A reference model and the top-level tests are written from it alone.
 Widths and encodings are named as in the shared definitions
 (``lvl_defs.vh``), without the ``LVL_`` prefix, and their values are given
-under Encodings. ``T`` is the
-THREADS parameter.
+under Encodings. ``T`` is the THREADS parameter.
 
 The block has one clock ``clk`` (400 MHz) and one synchronous active-high
 reset ``rst``. Every output is driven from a flop unless a table says
-"comb", except the readies and ``m_walk_valid``, which ``rst`` forces to 0
-in the same cycle. Packed per-slot, per-pipe or per-thread vectors hold element ``i`` at
-bits ``[i*W +: W]``.
+"comb". The readies and ``m_walk_valid`` are also forced to 0 by ``rst`` in
+the same cycle. Packed per-slot, per-pipe or per-thread vectors hold element
+``i`` at bits ``[i*W +: W]``.
 
 Parameters
 ----------
@@ -221,13 +220,13 @@ m_ld_ready     2              out   pipe p takes an issue this cycle
 LOAD and LR use these ports. The core issues on pipe ``p`` in a cycle only
 when ``m_ld_ready[p]`` is 1 in that cycle. The LSU needs no other field: the
 thread, ROB ID, size and sign come from dispatch. Outside reset,
-``m_ld_ready[p]`` is 0 only in a cycle in which one of the LSU's own replays enters pipe ``p`` or a
-tag repair reads the load copies (see Error protection). Either or both
-readies can be 0 in such a cycle, because two replays can enter together,
-the replay of a misaligned load takes both pipes and a tag repair read
-closes both. Ready stays 1 while a fill
-or a tag repair writes the data banks or the tags, and the loads that meet
-those writes are given under Ordering where requests meet.
+``m_ld_ready[p]`` is 0 only in a cycle in which one of the LSU's own replays
+enters pipe ``p`` or a tag repair reads the load copies (see Error
+protection). Either or both readies can be 0 in such a cycle, because two
+replays can enter together, the replay of a misaligned load takes both
+pipes, and a tag repair read closes both. Ready stays 1 while a fill or a
+tag repair writes the data banks or the tags, and the loads that meet those
+writes are given under Ordering where requests meet.
 
 Store address and store data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,10 +624,11 @@ m_l2prb_credit      1                out   one probe credit returned
 The L2 starts with PROBE_CREDITS (2) probe credits and sends a probe only
 with a credit. The L2 sends no probe for a line from a GRANT of that line
 through the cycle of the LSU's GRANT_ACK. A probe of the line can come from
-the cycle after the GRANT_ACK. The LSU answers every probe with PROBE_ACK_DATA when
-its copy is modified and with PROBE_ACK otherwise, in the order the probes
-arrived. The rules of the races between probes, misses and writebacks are in
-the protocol note, and they are part of this specification.
+the cycle after the GRANT_ACK. The LSU answers every probe with
+PROBE_ACK_DATA when its copy is modified and with PROBE_ACK otherwise, in
+the order the probes arrived. The rules of the races between probes, misses
+and writebacks are in the protocol note, and they are part of this
+specification.
 
 The L2 is inclusive of the L1D. Before another core writes a line, the L2
 probes it to I. The LSU's PUTM carries the line's final data, and the L2
@@ -653,7 +653,10 @@ m_ras_irq           2                out   error interrupt and fatal error, give
 An access is taken when valid and ready are both 1. Read data follows in the
 next cycle with ``m_csr_rvalid``. A write takes effect in the cycle after it
 is taken. Unused addresses read as zero and ignore writes. In a W1C field a
-written 1 clears the bit, and a WC register is cleared by any write.
+written 1 clears the bit, and a WC register is cleared by any write. A
+store error that sets a thread's ST_ERROR bit in the cycle in which a write
+clearing that bit takes effect is applied after the clear, so the bit stays
+set.
 
 =========== ================ ====== ================================================
 offset      name             access meaning
@@ -673,7 +676,7 @@ offset      name             access meaning
 0x60        RAS_STATUS       W1C    first L1D error since cleared, given under Error protection
 0x68        RAS_CTRL         RW     error interrupt enable per kind (reset 0x3C)
 0x70        RAS_INJECT       RW     one-shot bit flip in the next fill
-0x80        PERF_LOADS       RO     LOAD and LR results of the two load pipes, exceptions included
+0x80        PERF_LOADS       RO     results of the two load pipes (LOAD and LR, exceptions included), not those of AMOs, SCs or uncached reads
 0x88        PERF_STORES      RO     stores made visible
 0x90        PERF_REPLAYS     RO     load replays
 0x98        PERF_SQUASHES    RO     squash requests raised
@@ -821,17 +824,18 @@ A load miss of any thread to the line of a marked MSHR joins it as a
 secondary miss and clears the mark. A load that finds the line in the fill
 pipeline after the last GRANT beat has not joined: it waits for the install
 like any load there, and the mark stays. A load that joins in the cycle of
-the last GRANT beat has also joined after the GRANT ended. A store, AMO or SC that needs ownership
-of the line meets it as it meets any MSHR whose GETS is outstanding, and the
-mark stays. A probe meets it as any MSHR with no waiter. When the GRANT of a
-marked MSHR arrives, the line is installed with its prefetched bit set, and
-its fill wakes whatever waits on the line, as every fill does (a store, AMO
-or SC that met the MSHR). A GRANT with error on a marked MSHR installs
-nothing and reports nothing, and a waiting store asks for the line again.
-Once a load has joined, the MSHR is an ordinary load miss, and a GRANT error
-gives the joined loads an access fault. A load that met the marked MSHR after
-the GRANT ended is woken without a fault when that GRANT has an error, replays
-and takes the outcome of its own miss.
+the last GRANT beat has also joined after the GRANT ended. A store, AMO or
+SC that needs ownership of the line meets it as it meets any MSHR whose GETS
+is outstanding, and the mark stays. A probe meets it as any MSHR with no
+waiter. When the GRANT of a marked MSHR arrives, the line is installed with
+its prefetched bit set, or without it when a load joined in the cycle of the
+last beat, and its fill wakes whatever waits on the line, as every fill does
+(a store, AMO or SC that met the MSHR). A GRANT with error on a marked MSHR
+installs nothing and reports nothing, and a waiting store, AMO or SC asks
+for the line again. Once a load has joined, the MSHR is an ordinary load
+miss, and a GRANT error gives the joined loads an access fault. A load that
+met the marked MSHR after the GRANT ended is woken without a fault when that
+GRANT has an error, replays and takes the outcome of its own miss.
 
 The prefetched bit of a line is cleared by the first load pass (a load or an
 LR) that finds the line present in the L1D, by the eviction of the line and
@@ -1489,15 +1493,29 @@ AMO word in a lost L1D half                store/AMO access fault on the load re
 lost tag of a line in M                    line dropped, ``m_ras_irq[1]`` set
 ========================================== ===================================================
 
-An AMO or SC whose ownership request joins a miss of its line that is
-already outstanding takes a GRANT error of that miss as its own. A store
-instead requests the line again.
+A store is dropped by a GRANT error when its own ownership request sent
+the failed GETM. A store that found an outstanding GETS or GETM of its line
+asks for the line again after the error, and so can a store whose request
+had to wait for a freed MSHR or for a tag repair of its set before its GETM
+was sent. An AMO or SC takes a GRANT error as its own, both on the GETM
+that its ownership request sent and on an outstanding GETS or GETM of its
+line that the request found, whatever load, store, AMO or SC of any thread
+it was sent for. An AMO or SC whose request finds the MSHR in or after the
+cycle of the last GRANT beat can take the error or ask again. An MSHR that
+still has its prefetch mark reports no error (see Prefetch).
 
-A store whose write is dropped by a GRANT error counts as visible, with
-nothing written, from the cycle in which its thread's ST_ERROR bit is set.
-When the bit was clear, that is the cycle in which ``m_st_error`` rises.
-Until then the thread's loads take the store's bytes like those of any store
-not yet visible, and from then on they read memory.
+When a GRANT error drops part 0 of a misaligned store, part 1 is dropped as
+well, also when its line is held unique. When the error drops part 1, part
+0 is written as usual.
+
+A write dropped by a GRANT error (a store, or one part of a misaligned
+store) counts as visible, with nothing written, from the cycle in which the
+drain drops it. That cycle stands for its visibility record in the rule for
+loads under Ordering where requests meet. The drop sets the thread's
+ST_ERROR bit two cycles later, so when the bit was clear, the drop comes two
+cycles before ``m_st_error`` rises. When the bit is already set, the ports
+do not show the cycle of the drop, which comes at least two cycles after
+the last GRANT beat. A load that took its bytes before then keeps them.
 
 Reset
 -----

@@ -13,9 +13,9 @@ Clean lines (S and E) are evicted silently, so the directory is imprecise in
 one direction only: the L1D may hold less than the L2 records, never more.
 Dirty lines leave through the writeback buffer with a PUTM.
 
-The port-level encoding of these messages is in the interface specification
-(section "L2 channels"). This note gives their rules, which are part of that
-specification.
+The values of these messages are in the interface specification (section
+"Encodings"), and their ports in its section "L2 channels". This note gives
+their rules, which are part of that specification.
 
 Messages
 --------
@@ -262,8 +262,8 @@ testbench checks them.
    victim. For a GETM from S the S copy stays readable in that way until a
    probe or the fill replaces it.
 8. A store, AMO or SC to a line with an outstanding GETS waits for that fill
-   and then asks for GETM if the line came in S. An MSHR never changes its
-   request.
+   and then asks for GETM if the line came in S. When that GRANT has an
+   error, rule 11 applies instead. An MSHR never changes its request.
 9. Every new miss, ownership request and prefetch (in LS1, D1 and the miss
    pipe) is compared with the writeback buffer as well as with the MSHRs and
    the fill pipeline, and waits while the line is in the buffer. The fill
@@ -271,9 +271,13 @@ testbench checks them.
 10. Freeing a writeback entry is a wake event for its line, whether PUT_ACK
     frees it or a probe takes its data (rule 4). Without the second, a load
     that waits on the entry is never woken.
-11. A GRANT with error installs nothing. Waiting loads get an access fault,
-    and a committed store or AMO drops its write and sets the thread's sticky
-    error bit.
+11. A GRANT with error installs nothing. Waiting loads get an access fault.
+    A committed store drops its write and sets the thread's sticky error
+    bit, or asks again, as the interface specification (section Errors)
+    gives. An AMO or SC that waited on the GETS or GETM, its own or
+    another's, takes an access fault, writes nothing and leaves the sticky
+    error bit alone. A prefetch MSHR that no load joined before the last
+    GRANT beat reports the error to no one (see Prefetch).
 12. The probe lock (P0 to P1) holds off D1, victim choice and the first PUTM
     beat of the line.
 13. A lock (drain, AMO, SC or probe) counts for victim choice in the cycle it
@@ -385,16 +389,18 @@ model settled these rules, which continue the list above.
     MSHR always goes to the waiting operation.
 
 A GRANT with error on a prefetch MSHR installs nothing and frees the
-reserved way. Every load that waits on the line when the fill reaches its
-tag write takes the access fault, whether it joined the MSHR or found the
-fill in the fill pipeline, and a waiting store, AMO or SC is woken and asks
-again. With no waiter nothing is reported.
+reserved way. When a load joined the MSHR before the last GRANT beat, the
+MSHR is an ordinary load miss and its loads take the access fault.
+Otherwise the error is reported to no one. A load that joined in the cycle
+of the last beat or found the fill in the fill pipeline is woken without a
+fault, replays and takes the outcome of its own miss, and a waiting store,
+AMO or SC is woken and asks again.
 
 We decided these points:
 
-- A load that finds a prefetch's line in the fill pipeline counts as
-  joined. It takes the access fault of a GRANT error, and its first pass
-  after the fill clears the prefetched bit.
+- A load that finds a prefetch's line in the fill pipeline has not joined,
+  and the mark stays. It takes no fault from a GRANT error, and after a
+  fill without error its first pass clears the prefetched bit.
 - A demand request finds the pipe free when no waiting operation uses the
   miss pipe. Such a request never waits, replays or loses its allocation
   because of a prefetch (rules 22, 23 and 28). A prefetch GETS can still go
