@@ -312,9 +312,10 @@ AMOs and successful SCs, uncached writes, and writes by other cores.
   Its write must be its function of that value and its operand.
 - An AMO or SC, with or without an exception, must have started after every
   older store of its thread became visible. A store lost to a Grant error
-  counts as visible from the cycle in which that error sets its thread's
-  ST_ERROR bit (interface specification, section Errors). When the bit was
-  clear, that is the rise of ``m_st_error``. When it was already set, the
+  counts as visible from the cycle in which the drain drops it (interface
+  specification, section Errors), two cycles before that drop sets its
+  thread's ST_ERROR bit. The model takes the rise of ``m_st_error`` when the
+  bit was clear, which is two cycles late. When it was already set, the
   ports do not show the cycle, and the model takes the cycle after the first
   Grant beat, the earliest one possible.
 - ``m_st_error`` may rise only when the oldest store of its thread that is
@@ -2571,6 +2572,10 @@ Not yet verified
   over the top level. The proofs state safety only. That a store drains or a
   miss completes in the end is left to the end-of-test checks of the
   simulation.
+- A store lost to a Grant error counts as visible from its drop, two cycles
+  before ``m_st_error`` rises, and the model takes the rise, so it would
+  refuse a load that reads memory under the lost store, or an AMO or SC of
+  the thread that starts, in those two cycles. No test has met that case.
 - A store lost to a Grant error while its thread's ST_ERROR bit is already
   set counts as visible from a cycle that the ports do not show. For the
   start of an AMO or SC the model takes the cycle after the Grant error. For
