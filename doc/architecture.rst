@@ -280,8 +280,8 @@ wait reason         ID                                ends with
 =================== ================================= ====================================
 TLB                 walk ID                           walker response for that walk
 TLB_ANY             none                              any walker response
-MISS                MSHR ID                           fill of that MSHR
-MSHR_FULL           none                              the miss pipe hands it an MSHR
+MISS                MSHR ID and part                  fill of that MSHR
+MSHR_FULL           part                              the miss pipe hands it an MSHR
 ST_DATA             SQ position                       store-data write of that store
 ST_DRAIN            SQ position                       the thread's SQ head passes it
 ST_ADDR             SQ position                       store-address execution of that store
@@ -291,6 +291,11 @@ PAIR                none                              issued at once as a pair
 MAINT               none                              the end of any maintenance group
 REPAIR              none                              the end of any tag repair
 =================== ================================= ====================================
+
+A miss wait names the part whose miss it waits for, in the bit above the
+MSHR ID. A fill event with error sets the entry's failed-fill flag of that
+part, and in a paired replay each pipe takes the flag of its own part, so the
+access fault carries the VA of the part that failed.
 
 The store-address check finds younger executed loads of the same thread that
 overlap the store and took their data from the cache or from an older store.
@@ -400,7 +405,9 @@ is read into the four-entry writeback buffer before the request leaves, and
 the victim way stays reserved and invalid until the fill. Fill beats write
 banks 0 to 3 and then 4 to 7, and the tag and state are written with the last
 beat. The fill pipeline answers the line CAM until its tag write is readable,
-so no second MSHR is taken for the line.
+so no second MSHR is taken for the line. A freed MSHR is taken again only once
+its fill event is out, and the load pipes skip it in the cycle of that event
+as well, so that no load takes an earlier fill's event or error for its own.
 
 Every new miss, ownership request and prefetch is also compared with the
 writeback buffer. A match waits until the entry's PutAck, because a GetS that

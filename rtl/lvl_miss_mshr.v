@@ -196,10 +196,10 @@ module lvl_miss_mshr #(
   // FREE ENTRIES
   // A freed entry is reused only once its fill event is out, so that no new
   // waiter sees the old fill's event. The load pipes also skip an entry in
-  // the cycle its event is out, which is the cycle after its fill event
-  // leaves the block, for a fill with error as for any other. A load that
-  // joins in LS1 the entry that the other pipe allocates there counts that
-  // cycle's events, so it would take the old fill's error as its own.
+  // the cycle its event is on the wake bus, one cycle after it leaves
+  // wake_block, because a load that joins in LS1 the entry that the other
+  // pipe allocates there counts that cycle's events and would take an old
+  // fill's error as its own.
   reg     [             N-1:0] wake_now_reg;
   wire    [             N-1:0] free_vec = ~valid_reg & ~wake_block;
   wire    [             N-1:0] pipe_vec = free_vec & ~wake_now_reg;
