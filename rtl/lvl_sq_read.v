@@ -207,7 +207,8 @@ module lvl_sq_read #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       rd_ok[s] = sl_state_reg[s] == S_RDREQ;
       for (j = 0; j < SLOTS; j = j + 1)
-      if (j != s && sl_state_reg[j] == S_RDREQ && older_reg[j*SLOTS+s]) rd_ok[s] = 1'b0;
+      if (j != s && sl_state_reg[j] == S_RDREQ && sl_tid_reg[j] == sl_tid_reg[s] && older_reg[j*SLOTS+s])
+        rd_ok[s] = 1'b0;
     end
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
       if (rd_ok[s]) begin
