@@ -60,7 +60,15 @@ module lvl_sq_chk #(
     input logic [           `LVL_ROB_W-1:0] drain_res_rob,
     input logic [           SQ_ENTRIES-1:0] drain_free,
     input logic [           SQ_ENTRIES-1:0] ent_is_amosc,
-    input logic [SQ_ENTRIES*`LVL_ROB_W-1:0] ent_rob_reg
+    input logic [SQ_ENTRIES*`LVL_ROB_W-1:0] ent_rob_reg,
+
+    input logic [           5:0] grp_busy,
+    input logic [           5:0] grp_mnt,
+    input logic [       6*4-1:0] grp_state,
+    input logic [       6*2-1:0] grp_kind,
+    input logic [6*`LVL_TID_W-1:0] grp_tid,
+    input logic [         6*6-1:0] grp_older,
+    input logic                  grp_stop  // a group stops in D3
 );
 
   localparam N = SQ_ENTRIES;
@@ -206,6 +214,52 @@ module lvl_sq_chk #(
                    drain_free[res_idx])
   else $error("atomic result of thread %0d is not its head entry %0d", drain_res_tid, res_idx);
 
+  // DRAIN GROUPS AND THE D3 STOP
+  // The stop cancels the groups that the age relation names. An AMO or SC group drains alone in
+  // its thread and no group is in D2 beside a stop, so no SC query or D2 state write comes from a
+  // group that the stop cancels.
+  localparam [3:0] S_TAG = 4'd2;
+  localparam [1:0] K_AMO = 2'd1;
+  localparam [1:0] K_SC = 2'd2;
+
+  function automatic bit atomic_alone(input logic [5:0] busy, input logic [5:0] mnt,
+                                      input logic [6*2-1:0] kind,
+                                      input logic [6*`LVL_TID_W-1:0] tid);
+    atomic_alone = 1;
+    for (int s = 0; s < 6; s++)
+    if (busy[s] && (kind[s*2+:2] == K_AMO || kind[s*2+:2] == K_SC))
+      for (int j = 0; j < 6; j++)
+      if (j != s && busy[j] && !mnt[j] && tid[j*`LVL_TID_W+:`LVL_TID_W] == tid[s*`LVL_TID_W+:`LVL_TID_W])
+        atomic_alone = 0;
+  endfunction
+
+  function automatic bit older_own(input logic [5:0] busy, input logic [6*6-1:0] older,
+                                   input logic [6*`LVL_TID_W-1:0] tid);
+    older_own = 1;
+    for (int s = 0; s < 6; s++)
+    for (int j = 0; j < 6; j++)
+    if (busy[s] && busy[j] && older[s*6+j] &&
+        tid[s*`LVL_TID_W+:`LVL_TID_W] != tid[j*`LVL_TID_W+:`LVL_TID_W])
+      older_own = 0;
+  endfunction
+
+  function automatic bit any_tag(input logic [6*4-1:0] state);
+    any_tag = 0;
+    for (int s = 0; s < 6; s++) if (state[s*4+:4] == S_TAG) any_tag = 1;
+  endfunction
+
+  a_older_own_thread :
+  assert property (older_own(grp_busy, grp_older, grp_tid))
+  else $error("drain groups of two threads are ordered");
+
+  a_atomic_alone :
+  assert property (atomic_alone(grp_busy, grp_mnt, grp_kind, grp_tid))
+  else $error("an AMO or SC group drains beside another group of its thread");
+
+  a_no_lookup_at_stop :
+  assert property (grp_stop |-> !any_tag(grp_state))
+  else $error("a group is in D2 in the cycle of a stop in D3");
+
   // COVERAGE
   c_two_vis :
   cover property (m_vis_valid == 2'b11);
@@ -225,6 +279,13 @@ bind lvl_sq lvl_sq_chk #(
     .SQ_ENTRIES(SQ_ENTRIES)
 ) u_lvl_sq_chk (
     .lk_locked(u_drain.u_group.sl_locked),
+    .grp_busy(u_drain.u_group.sl_busy),
+    .grp_mnt(u_drain.u_group.sl_mnt),
+    .grp_state(u_drain.u_group.fl_state),
+    .grp_kind(u_drain.u_group.fl_kind),
+    .grp_tid(u_drain.u_group.fl_tid),
+    .grp_older(u_drain.u_group.older_reg),
+    .grp_stop(u_drain.u_group.kill_next),
     .res_count_reg(u_report.res_count_reg),
     .*
 );
