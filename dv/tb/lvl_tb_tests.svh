@@ -1740,6 +1740,11 @@ initial begin
       err_dir_run(test_name);
       finish_test();
     end
+    "dir_err_store_coalesce": begin
+      wait_reset_done();
+      coal_dir_run(test_name);
+      finish_test();
+    end
     "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_upgrade", "dir_fill_hit_result", "dir_pf_probe",
         "dir_pf_grant_err", "dir_pf_victim", "dir_pf_reset", "tgt_pf_stream", "tgt_pf_stream_4k", "tgt_pf_stream_s192",
         "tgt_pf_stream_m64": begin

@@ -717,6 +717,7 @@ module tb
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
+  `include "lvl_dir_err_coalesce.svh"
   `include "rv_tests.sv"
   `include "lvl_dir_pf.svh"
   `include "lvl_dir_prefetch.svh"
