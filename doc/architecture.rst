@@ -863,11 +863,13 @@ ras_end             2          lvl_ras        lq, ld pipes,    any        bit 0 
 A clean recovery holds ``mnd_valid`` and its line lock until ``mnd_ready``,
 which ``lvl_ras`` gives only after ``evq_ready`` for that way. No other
 thread can therefore write the line between the decision and the
-invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``: a
-clean recovery whose way is held by an MSHR or fill, or whose line was
-installed again after the decision, gets ``evq_ready`` with no state write
-and no snoop, and every other eviction waits while another group holds the
-lock of its line. A group that sees ``mnt_reserved``, a flop of the miss
+invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``. A
+clean recovery whose way is reserved for a fill, or whose line was installed
+again after the decision, gets ``evq_ready`` with no state write and no
+snoop. An upgrade reserves nothing, so a recovery of a line in S with an
+outstanding upgrade invalidates the line at once, and the GRANT installs it
+again. Every other eviction waits while another group holds the lock of its
+line. A group that sees ``mnt_reserved``, a flop of the miss
 unit, in any cycle from D2 to D3 ends without action, because the fill of
 that MSHR may land between its read and its write. In D1 a group waits only
 for a group of its set that holds its way past D2. A group that was in D2

@@ -387,7 +387,9 @@ module lvl_miss #(
   // eviction of its line does not wait for it. A clean recovery that is no
   // retirement ends without action when its way is reserved for a fill or
   // its line was installed again after the decision, because that fill
-  // rewrote the whole line.
+  // rewrote the whole line. An upgrade reserves nothing, so the recovery
+  // invalidates the line under it. The recovery's way is the maintenance
+  // head's, whose victim hold the MSHRs report.
   localparam RETIRE_SLOT = `LVL_KEEP_SLOTS - 1;
 
   wire evq_group_lock = s_mnd_valid && (s_mnd_line == s_evq_line);
@@ -395,6 +397,7 @@ module lvl_miss #(
       (s_keep_set[RETIRE_SLOT*`LVL_SET_W+:`LVL_SET_W] == s_evq_set) &&
       (s_keep_way[RETIRE_SLOT*`LVL_WAY_W+:`LVL_WAY_W] == s_evq_way);
   wire evq_recovery = !s_evq_drop && evq_group_lock && !evq_retiring;
+  wire evq_reserved = mnt_held && (s_mnt_set == s_evq_set) && (s_mnt_way == s_evq_way);
   wire refill_now = m_fil_valid && !m_fil_repair && s_mnd_valid &&
       ({m_fil_tag, m_fil_set} == s_mnd_line);
   reg refill_seen_reg;
@@ -732,6 +735,7 @@ module lvl_miss #(
       .evq_way        (s_evq_way),
       .evq_line       (s_evq_line),
       .evq_held       (evq_held),
+      .evq_reserved   (evq_reserved),
       .evq_group_lock (evq_group_lock),
       .evq_recovery   (evq_recovery),
       .evq_refilled   (evq_refilled),

@@ -34,6 +34,7 @@ module lvl_miss_probe #(
     input  [ `LVL_WAY_W-1:0] evq_way,
     input  [`LVL_LINE_W-1:0] evq_line,
     input                    evq_held,
+    input                    evq_reserved,
     input                    evq_group_lock,
     input                    evq_recovery,
     input                    evq_refilled,
@@ -231,11 +232,11 @@ module lvl_miss_probe #(
   wire [`LVL_MESI_W-1:0] evict_state = t3r_state[evq_way*`LVL_MESI_W+:`LVL_MESI_W];
   wire evict_idle = (evict_state == `LVL_MESI_I);
   wire evict_wb = !evq_drop && (evict_state == `LVL_MESI_M);
-  wire evict_void = evq_recovery && (evq_held || evq_refilled);
+  wire evict_void = evq_recovery && (evq_reserved || evq_refilled);
 
   wire evict_p1 = p1_valid_reg && p1_evict_reg;
   wire evict_done = evict_p1 && (evict_idle || evict_void ||
-      (!evq_held && !evict_wait_lock && snq_room && (!evict_wb || wb_free_valid)));
+      (!evict_wait_held && !evict_wait_lock && snq_room && (!evict_wb || wb_free_valid)));
   wire evict_change = evict_done && !evict_idle && !evict_void;
 
   assign evq_ready = evict_done;
