@@ -877,6 +877,18 @@ beside it is compared in its own D2, and a match sends it back to the queue
 head. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
 mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
 
+Evictions run through the probe pipe and go ahead of the probes, so that a
+stream of probes cannot keep them out. An eviction that waits for a drain's
+lock, for an MSHR or fill to release its way, or for a free writeback entry
+stays out of P0 until the wait ends, and the probes pass it. The drain and
+the MSHR can wait for a GRANT that the L2 sends only after a probe has been
+answered, and a writeback entry is freed by a PUT_ACK. A probe also passes
+the lock of a maintenance group that has decided (``mnd_valid``), because
+the group has made its writes. A clean recovery keeps that lock until its
+eviction, which can wait for an upgrade of its line or behind a held
+retirement on the eviction port. The probe acts on the clean line as on any
+other, and the eviction then finds the state that the probe left.
+
 A lost tag has no trusted address. The ``evq_line`` of a drop carries the
 bitwise majority of the three words, so its snoop event can miss a load of
 the line when the majority is wrong. The specification does not yet say how

@@ -744,6 +744,8 @@ module lvl_miss #(
       .ewb_valid      (evict_wba_valid),
       .lk_valid       (s_lk_valid),
       .lk_line        (s_lk_line),
+      .mnd_valid      (s_mnd_valid),
+      .mnd_line       (s_mnd_line),
       .wb_state       (wb_state),
       .wb_probed      (wb_probed),
       .wb_line        (wb_line),

@@ -45,6 +45,8 @@ module lvl_miss_probe #(
     // LOCKED LINES
     input [            LOCKS-1:0] lk_valid,
     input [LOCKS*`LVL_LINE_W-1:0] lk_line,
+    input                         mnd_valid,
+    input [      `LVL_LINE_W-1:0] mnd_line,
 
     // WRITEBACK BUFFER
     input  [          2*`LVL_WB_ENTRIES-1:0] wb_state,
@@ -143,15 +145,16 @@ module lvl_miss_probe #(
   reg [WAY_W-1:0] ack_way_reg;
 
   // A probe that met bad tag parity waits for the end of a repair, and the
-  // probes behind it wait in order. An eviction goes ahead of the probes,
-  // because a clean recovery holds the line lock that a probe of its line
-  // waits for. An eviction whose line is locked by a drain, or whose way an
-  // MSHR or a fill holds, lets the probes pass until the unlock or the end
-  // of the hold, since the drain or the MSHR can wait for a Grant that
-  // follows a probe. The held eviction stays out of P0 even when a probe
-  // has emptied its way, so no Grant is installed in a retired way.
+  // probes behind it wait in order. An eviction goes ahead of the probes, so
+  // that a stream of probes cannot keep it out. An eviction that waits for a
+  // drain's lock, for an MSHR or a fill to release its way, or for a free
+  // writeback entry stays out of P0 and lets the probes pass, since the
+  // drain or the MSHR can wait for a Grant that follows a probe and an entry
+  // is freed only by a PutAck. The held eviction stays out of P0 even when a
+  // probe has emptied its way, so no Grant is installed in a retired way.
   reg wait_repair_reg;
   reg p1_evict_reg;
+  reg evict_wb_reg;  // the queued eviction met its line in M
   reg evict_locked;
 
   always @* begin
@@ -166,10 +169,18 @@ module lvl_miss_probe #(
   // A lost tag has no trusted address to match a lock with.
   wire evict_wait_lock = !evq_drop && evict_locked && !evq_group_lock;
   wire evict_wait_held = evq_held && !evq_recovery;
-  wire evict_go = evq_valid && !evict_wait_lock && !evict_wait_held;
+  wire evict_wait_wb = evict_wb_reg && !wb_free_valid;
+  wire evict_go = evq_valid && !evict_wait_lock && !evict_wait_held && !evict_wait_wb;
+
+  // A maintenance group that has decided has made its writes, and a clean
+  // recovery keeps its lock until its eviction, which can wait for an
+  // upgrade or behind a held retirement. A probe passes such a lock, since
+  // nothing more is written under it.
+  wire group_pass = mnd_valid && (mnd_line == head_line);
+  wire head_wait_lock = head_locked && !group_pass;
 
   wire evict_p0 = evict_go && !p1_valid_reg;
-  wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_locked &&
+  wire probe_p0 = fifo_valid_reg[0] && !p1_valid_reg && !ack_valid_reg && !head_wait_lock &&
                   !head_wb_wait && !prd_busy && !wait_repair_reg && !evict_go;
 
   assign t3p_valid = evict_p0 || probe_p0;
@@ -221,7 +232,8 @@ module lvl_miss_probe #(
   wire change = !wb_take && hit && ((hit_state != `LVL_MESI_S) || (head_op == `LVL_PROBE_TO_I));
   wire probe_p1 = p1_valid_reg && !p1_evict_reg;
   wire tag_bad = |t3r_bad;
-  wire p1_done = probe_p1 && !tag_bad && !p1_locked && !wb_wait && (!change || snq_room);
+  wire p1_wait_lock = p1_locked && !group_pass;
+  wire p1_done = probe_p1 && !tag_bad && !p1_wait_lock && !wb_wait && (!change || snq_room);
   wire dirty = hit && (hit_state == `LVL_MESI_M);
 
   // EVICTION AT P1
@@ -297,6 +309,7 @@ module lvl_miss_probe #(
       fifo_valid_reg    <= {DEPTH{1'b0}};
       p1_valid_reg      <= 1'b0;
       p1_evict_reg      <= 1'b0;
+      evict_wb_reg      <= 1'b0;
       wait_repair_reg   <= 1'b0;
       ack_valid_reg     <= 1'b0;
       ack_wait_read_reg <= 1'b0;
@@ -305,6 +318,11 @@ module lvl_miss_probe #(
       fifo_valid_reg <= next_valid;
       p1_valid_reg   <= t3p_valid && t3p_gnt;
       p1_evict_reg   <= evict_p0 && t3p_gnt;
+      if (!evq_valid || evict_done) begin
+        evict_wb_reg <= 1'b0;
+      end else if (evict_p1 && evict_wb) begin
+        evict_wb_reg <= 1'b1;
+      end
       if (mtr_valid) begin
         wait_repair_reg <= 1'b1;
       end else if (repair_end) begin
