@@ -870,17 +870,31 @@ ras_end             2          lvl_ras        lq, ld pipes,    any        bit 0 
 A clean recovery holds ``mnd_valid`` and its line lock until ``mnd_ready``,
 which ``lvl_ras`` gives only after ``evq_ready`` for that way. No other
 thread can therefore write the line between the decision and the
-invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``: a
-clean recovery whose way is held by an MSHR or fill, or whose line was
-installed again after the decision, gets ``evq_ready`` with no state write
-and no snoop, and every other eviction waits while another group holds the
-lock of its line. A group that sees ``mnt_reserved``, a flop of the miss
+invalidation. The miss unit also sees ``mnd_valid`` and ``mnd_line``. A
+clean recovery whose way is reserved for a fill, or whose line was installed
+again after the decision, gets ``evq_ready`` with no state write and no
+snoop. An upgrade reserves nothing, so a recovery of a line in S with an
+outstanding upgrade invalidates the line at once, and the GRANT installs it
+again. Every other eviction waits while another group holds the lock of its
+line. A group that sees ``mnt_reserved``, a flop of the miss
 unit, in any cycle from D2 to D3 ends without action, because the fill of
 that MSHR may land between its read and its write. In D1 a group waits only
 for a group of its set that holds its way past D2. A group that was in D2
 beside it is compared in its own D2, and a match sends it back to the queue
 head. ``ras_end[0]`` is asserted in the cycle after ``mnd_valid &&
 mnd_ready``, and ``ras_end[1]`` in the cycle after a repair entry leaves.
+
+Evictions run through the probe pipe and go ahead of the probes, so that a
+stream of probes cannot keep them out. An eviction that waits for a drain's
+lock, for an MSHR or fill to release its way, or for a free writeback entry
+stays out of P0 until the wait ends, and the probes pass it. The drain and
+the MSHR can wait for a GRANT that the L2 sends only after a probe has been
+answered, and a writeback entry is freed by a PUT_ACK. A probe also passes
+the lock of a maintenance group that has decided (``mnd_valid``), because
+the group has made its writes. A clean recovery keeps that lock until its
+eviction, which can wait for an upgrade of its line or behind a held
+retirement on the eviction port. The probe acts on the clean line as on any
+other, and the eviction then finds the state that the probe left.
 
 A lost tag has no trusted address. The ``evq_line`` of a drop carries the
 bitwise majority of the three words, so its snoop event can miss a load of
