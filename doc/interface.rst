@@ -1323,7 +1323,9 @@ Where errors meet other requests
   own lock. A recovery requested on an E line that a drain then makes M is a
   dirty recovery.
 - Error and a probe: a probe waits for a maintenance group's lock like any
-  lock. A probe that finds bad parity in the third copy waits for the end of
+  lock until the group has decided. The lock that a clean recovery keeps
+  after its decision, until its eviction, does not hold probes, and the
+  eviction then finds the state that the probe left. A probe that finds bad parity in the third copy waits for the end of
   a tag repair. A probe that invalidates a line before its maintenance group
   or repair runs makes that entry end without action.
 - Error and a fill that chooses the way as its victim: a way in the repair
