@@ -569,7 +569,9 @@ module lvl_l2_bfm
       return;
     end
     foreach (rsp_q[i])
-      if (rsp_q[i].due <= cycle && (best < 0 || rsp_q[i].due < rsp_q[best].due)) best = i;
+      if (rsp_q[i].due <= cycle && !(l2_put_ack_hold && rsp_q[i].op == `LVL_L2RSP_PUT_ACK && !rsp_q[i].grant) &&
+          (best < 0 || rsp_q[i].due < rsp_q[best].due))
+        best = i;
     if (best < 0) return;
     rsp = rsp_q[best];
     rsp_q.delete(best);
