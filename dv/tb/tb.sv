@@ -727,5 +727,6 @@ module tb
   `include "lvl_dir_ecc_mut.svh"
   `include "lvl_dir_fix_store.svh"
   `include "lvl_dir_fix_miss.svh"
+  `include "lvl_dir_recover_probe.svh"
 
 endmodule
