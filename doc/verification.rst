@@ -429,7 +429,11 @@ Directed cases run first:
   store-set mispredict of the requirements),
 - a wake event in the cycle in which the wait is recorded (DR-4),
 - a split load whose second part alone is probed (DR-7),
-- a snoop in and after the cycle in which an AMO result is taken.
+- a snoop in and after the cycle in which an AMO result is taken,
+- a failed fill of one part of a pair, in six rounds (part 1 fails, part 0
+  fails, part 1 fills cleanly, part 1 or part 0 handed an MSHR after an
+  MSHR_FULL wait fails, part 1 fails in the LS3 cycle), each with an error
+  fill of another MSHR that must neither wake nor mark the load.
 
 Random traffic follows, with a reset at a random cycle. The run fails if it
 saw no replay, squash, predictor training, MMIO offer, AMO result, commit or
@@ -794,6 +798,24 @@ tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 commit
 tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
 tgt_fair_ecc          tgt_fair with the same flips in the hit threads' lines
 ===================== ====================================================================
+
+Cancelled groups, failed fills and held evictions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================= ====================================================================
+test                      what it drives and checks
+========================= ====================================================================
+dir_sq_cross_cancel_t4    thread 0's amoadd.d stops in D3 on a double flip of an exclusive line while thread 1's byte store into the same half and its younger stores to other lines drain close behind, at swept offsets that put thread 1's group in D1 in the cycle before the stop: the AMO performs once the line is fetched again, and each of thread 1's stores is visible once, in program order (also _t2 at THREADS=2)
+dir_sq_cancel_state       a byte store whose GetM Grant brings its half with a double flip stops in D3 while the next group of its thread, a hit on an exclusive line, is in D2, at swept spacings: every store is visible once and in order, and no line state is written for the cancelled group (the store queue checker's locked-state-write assertion)
+dir_err_join_freed_t1     a load's Grant carries an error, and two older loads of an absent line issue on both pipes at swept delays, so that one allocates the freed MSHR and the other joins it in the cycle of the error event: only the younger load takes the access fault, and both older loads return their data (also _t4)
+dir_probe_retire_wait     set 11 full of shared lines, a way retired by its second load-copy flip while its eviction waits for a held upgrade, then a probe of an unrelated shared line: the probe is answered within 24 cycles, the listed waits rounded up, and also in a control round with no retirement (also _t4)
+dir_mis_tval_part1        a 2-byte load at offset 0x3F whose part 0 hits and whose part 1 misses with a Grant error: access fault with tval part 1's VA
+dir_ecc_scrub_fill_way    a load's fill with a single flip queues a scrub of way 0 while a store's fill of the same set writes way 1, the two Grants 0 to 47 cycles apart: the scrub and the fill are both done, and the fill-write checker stays quiet (also _t4)
+dir_err_store_coalesce    store A to an absent line commits and its GetM's Grant carries an error, while two later stores of the line (one inside A's word) commit 0 to 29 cycles later: A is dropped with ST_ERROR and ``m_st_error``, each later store committed after the GetM is visible once, in order, and read back after a FENCE (also _t4, thread changing every two rounds)
+dir_recover_upgrade       a line in S with a double flip in one half, a store's upgrade GetM held at the L2, then a load of the bad half: one REFETCHED event and no WAY_RETIRED, the line invalidated before the Grant, every access right after it, one fetch only (also _t4)
+dir_recover_probe_wait    a clean recovery of line B whose eviction waits behind a retirement held by an upgrade or behind B's own held upgrade, then probes of B and of an unrelated line at eight timings: both answered with PROBE_ACK within 24 cycles, and every word of B right after the Grant (also _t4)
+dir_probe_wb_full         four PutMs held without PUT_ACK, a dirty line retired whose eviction needs a writeback entry, and a probe of an unrelated line: the probe is answered within 24 cycles before any PUT_ACK, and the retired line's PutM follows the first PUT_ACK (also _t4)
+========================= ====================================================================
 
 Prefetcher
 ~~~~~~~~~~
