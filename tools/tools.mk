@@ -22,6 +22,11 @@ define elab_chip
 $(ELAB_CMD) --top $(2) $(3) -f $(1)
 endef
 
+# port budgets of the blocks from the top-level netlist: $(1) netlist, $(2) report
+define block_budgets
+BUDGET_NETLIST=$(1) BUDGET_REPORT=$(2) $(PNR_EXE) -no_splash -exit syn/block_budgets.tcl
+endef
+
 # TOOL CHECK
 # The simulator, synthesis, equivalence and layout tools are not packaged, so a
 # missing one stops the run here with its name. The proofs need a Yosys with
