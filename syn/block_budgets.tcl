@@ -1,0 +1,419 @@
+set netlist $::env(BUDGET_NETLIST)
+set report_file $::env(BUDGET_REPORT)
+set sdc_file syn/lvl_block.sdc
+
+# A block's port buffer and the wire to its pin, which the netlist lacks,
+# are counted as this delay on each side of a border.
+set margin 50
+
+# The top level's own port delays, kept by the ports of the top level.
+set top_input_delay 250
+set top_output_delay 500
+
+set start [clock milliseconds]
+
+# LIBRARIES AND NETLIST
+# The slow corner of the top-level synthesis. The cell libraries come first,
+# because the first file sets the time unit (ps). The netlist has had no
+# buffering or sizing yet and is timed without wires, so its delays are not
+# those of the layout, and only their ratios are used below.
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {SEQ INVBUF SIMPLE AO OA} {
+  foreach file [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] {
+    read_liberty $file
+  }
+}
+foreach macro {fakeram7_256x32 fakeram_512x8 fakeram7_64x21 fakeram7_64x25 fakeregfile_64x64} {
+  read_liberty $lib_dir/$macro.lib
+}
+read_verilog $netlist
+link_design lvl_top
+read_sdc syn/lvl_top.sdc
+set period [get_property [get_clocks clk] period]
+set units [lsort [lmap cell [get_cells -filter "is_hierarchical==true" *] {get_full_name $cell}]]
+
+# Registers of the top level belong to no block.
+set top_registers {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[string first / $name] < 0} {
+    dict set top_registers $name 1
+  }
+}
+
+proc base_name {name} {
+  regsub {\[[0-9]+\]$} $name {}
+}
+
+# unit of a leaf pin, or "" for the top level
+proc region {pin} {
+  if {[$pin is_top_level_port]} {
+    return ""
+  }
+  set name [get_full_name [$pin instance]]
+  set end [string first / $name]
+  if {$end < 0} {
+    return ""
+  }
+  string range $name 0 [expr {$end - 1}]
+}
+
+# driver and loads of the flat net of a pin
+proc net_pins {pin} {
+  set driver ""
+  set loads {}
+  set pins [[$pin net] connected_pin_iterator]
+  while {[$pins has_next]} {
+    set leaf [$pins next]
+    if {[$leaf is_driver]} {
+      set driver $leaf
+    } elseif {[$leaf is_load]} {
+      lappend loads $leaf
+    }
+  }
+  $pins finish
+  list $driver $loads
+}
+
+# delay of the wire from a driver to a load: a margin for each border crossed
+proc crossing {driver load} {
+  global margin
+  set from [region $driver]
+  set to [region $load]
+  if {$from eq $to} {
+    return 0
+  }
+  expr {$margin * (($from ne "") + ($to ne ""))}
+}
+
+# BORDER CROSSINGS
+# Every wire that leaves or enters a unit gets the margin of each side, so
+# that a path through several units carries all of its borders.
+set crossed {}
+foreach unit $units {
+  foreach pin [get_pins $unit/*] {
+    if {[get_property $pin lib_pin_name] eq "clk" || [$pin net] eq "NULL"} {
+      continue
+    }
+    lassign [net_pins $pin] driver loads
+    if {$driver eq "" || [dict exists $crossed [get_full_name $driver]]} {
+      continue
+    }
+    dict set crossed [get_full_name $driver] 1
+    foreach load $loads {
+      set delay [crossing $driver $load]
+      if {$delay > 0} {
+        set_assigned_delay -net -from $driver -to $load $delay
+      }
+    }
+  }
+}
+sta::find_requireds
+set timed [clock milliseconds]
+
+# FAR ENDS OF A NET
+# Followed through the cells of the top level. An end is "top" (a port of
+# the top level), "register" (a register of the top level) or a unit and
+# the base name of its port.
+proc net_ends {net side} {
+  global top_registers visited
+  set ends {}
+  if {$side eq "source"} {
+    set port_direction input
+    set cell_direction output
+    set next_direction input
+  } else {
+    set port_direction output
+    set cell_direction input
+    set next_direction output
+  }
+  foreach port [get_ports -quiet -of_objects $net] {
+    if {[get_property $port direction] eq $port_direction} {
+      lappend ends top
+    }
+  }
+  foreach pin [get_pins -quiet -of_objects $net] {
+    set direction [get_property $pin direction]
+    set cell [get_full_name [$pin instance]]
+    if {[$pin is_hierarchical]} {
+      if {$direction eq $cell_direction} {
+        lappend ends [list $cell [base_name [get_property $pin lib_pin_name]]]
+      }
+      continue
+    }
+    if {$direction ne $cell_direction || [dict exists $visited $cell]} {
+      continue
+    }
+    dict set visited $cell 1
+    if {[dict exists $top_registers $cell]} {
+      lappend ends register
+      continue
+    }
+    foreach other [get_pins -of_objects [$pin instance]] {
+      if {[get_property $other direction] eq $next_direction && [$other net] ne "NULL"} {
+        lappend ends {*}[net_ends [$other net] $side]
+      }
+    }
+  }
+  return $ends
+}
+
+# TIMES AT A PORT
+# The latest arrival at the port and the longest time from the port to an
+# end point, its setup or output delay included, over the loads of the
+# port's net on the far side of the port. The margin on the port's own side
+# of the wire belongs to the unit. The loads of an input are also returned,
+# to find the ports by which a path enters the unit.
+proc port_times {pin unit} {
+  global margin period
+  set input [expr {[get_property $pin direction] eq "input"}]
+  set arrival ""
+  set rest ""
+  lassign [net_pins $pin] driver loads
+  set inside {}
+  foreach load $loads {
+    if {([region $load] eq $unit) != $input} {
+      continue
+    }
+    lappend inside [get_full_name $load]
+    set delay [crossing $driver $load]
+    foreach vertex [$load vertices] {
+      set path [sta::vertex_worst_slack_path $vertex max]
+      if {$path eq "NULL" || [$path slack] > 1e20} {
+        continue
+      }
+      set load_arrival [sta::time_sta_ui [[sta::vertex_worst_arrival_path $vertex max] arrival]]
+      set load_rest [expr {$period - [sta::time_sta_ui [$path required]]}]
+      if {$input} {
+        set port_arrival [expr {$load_arrival - $margin}]
+        set port_rest [expr {$load_rest + $margin}]
+      } else {
+        set port_arrival [expr {$load_arrival - $delay + $margin}]
+        set port_rest [expr {$load_rest + $delay - $margin}]
+      }
+      if {$arrival eq "" || $port_arrival > $arrival} {
+        set arrival $port_arrival
+      }
+      if {$rest eq "" || $port_rest > $rest} {
+        set rest $port_rest
+      }
+    }
+  }
+  list $arrival $rest [expr {$input ? $inside : {}}]
+}
+
+# PORTS OF THE UNITS
+# A bus is keyed by unit and base name, and its peers are the ports of other
+# units at the far ends of its nets. Ports that the synthesis added across a
+# border (_port0_ ..) are not ports of the block and are left out.
+set buses {}
+set entries {}
+set unit_ports 0
+foreach unit $units {
+  foreach pin [get_pins $unit/*] {
+    set name [get_property $pin lib_pin_name]
+    if {$name eq "clk" || [string match _port*_ $name] || [$pin net] eq "NULL"} {
+      continue
+    }
+    incr unit_ports
+    set direction [get_property $pin direction]
+    set visited {}
+    set ends [net_ends [$pin net] [expr {$direction eq "input" ? "source" : "sink"}]]
+    set others [lsearch -all -inline -not -exact $ends top]
+    if {[llength $others] == 0} {
+      continue
+    }
+    lassign [port_times $pin $unit] arrival rest inside
+    if {$arrival eq ""} {
+      continue
+    }
+    set key [list $unit [base_name $name]]
+    if {![dict exists $buses $key]} {
+      dict set buses $key [dict create direction $direction arrival $arrival rest $rest top 0 \
+        peers {} bits 0]
+    }
+    set bus [dict get $buses $key]
+    dict set bus arrival [expr {max([dict get $bus arrival], $arrival)}]
+    dict set bus rest [expr {max([dict get $bus rest], $rest)}]
+    dict set bus top [expr {[dict get $bus top] || "top" in $ends}]
+    dict incr bus bits
+    foreach end $others {
+      if {[llength $end] == 2 && $end ni [dict get $bus peers]} {
+        dict lappend bus peers $end
+      }
+    }
+    dict set buses $key $bus
+    foreach load $inside {
+      dict set entries $load $key
+    }
+  }
+}
+
+# BORDER TIMES
+# A path between two units passes their border without a flop, so the
+# period is split there in proportion to the path's delay on each side: a
+# bus with a latest arrival a and a longest rest r gets t = a * period /
+# (a + r). The sender has t and the receiver the rest of the period. A path
+# through several units has the same total at each of its borders, so the
+# parts add up to the period there too.
+#
+# An output then takes the earliest time of the inputs that it drives, so
+# that no block counts on an input earlier than its sender gives it. A port
+# that also reaches a port of the top level keeps at least the top level's
+# delay.
+set times {}
+dict for {key bus} $buses {
+  set arrival [dict get $bus arrival]
+  dict set times $key [expr {$arrival * $period / ($arrival + [dict get $bus rest])}]
+}
+set lowered {}
+dict for {key bus} $buses {
+  foreach source [dict get $bus peers] {
+    if {[dict get $bus direction] eq "input" && [dict exists $times $source]
+        && [dict get $times $source] > [dict get $times $key]} {
+      dict set times $source [dict get $times $key]
+      dict set lowered $source 1
+    }
+  }
+}
+dict for {key bus} $buses {
+  set time [dict get $times $key]
+  if {[dict get $bus direction] eq "output"} {
+    if {[dict get $bus top]} {
+      set time [expr {min($time, $period - $top_output_delay)}]
+    }
+    set time [expr {int(floor($time))}]
+  } else {
+    if {[dict get $bus top]} {
+      set time [expr {max($time, $top_input_delay)}]
+    }
+    set time [expr {int(ceil($time))}]
+  }
+  dict set times $key $time
+}
+dict for {key bus} $buses {
+  foreach source [dict get $bus peers] {
+    if {[dict get $bus direction] eq "input" && [dict exists $times $source]
+        && [dict get $times $source] > [dict get $times $key]} {
+      error "[join $key /] is due before its sender [join $source /]"
+    }
+  }
+}
+
+# TABLE
+set lines {}
+foreach unit $units {
+  lappend lines "  [string range $unit 2 end] \{"
+  foreach key [lsort [dict keys $times [list $unit *]]] {
+    lappend lines "    [lindex $key 1] [dict get $times $key]"
+  }
+  lappend lines "  \}"
+}
+set in [open $sdc_file]
+set text [split [read -nonewline $in] "\n"]
+close $in
+set first [lsearch -exact $text "set budgets \{"]
+set last [lsearch -exact -start [expr {$first + 1}] $text "\}"]
+if {$first < 0 || $last < 0} {
+  error "$sdc_file has no table of budgets"
+}
+set out [open $sdc_file w]
+puts $out [join [concat [lrange $text 0 $first] $lines [lrange $text $last end]] "\n"]
+close $out
+
+# FEED-THROUGHS
+# The latest path to each output of a unit is followed back to where it
+# entered the unit. If it came in by a budgeted input, the unit has the
+# difference of the two times for its part of the path, port margins
+# included.
+set feeds {}
+foreach unit $units {
+  foreach pin [get_pins $unit/*] {
+    set key [list $unit [base_name [get_property $pin lib_pin_name]]]
+    if {[get_property $pin direction] ne "output" || ![dict exists $times $key]} {
+      continue
+    }
+    set driver [lindex [net_pins $pin] 0]
+    if {$driver eq "" || [region $driver] ne $unit} {
+      continue
+    }
+    set path [sta::vertex_worst_arrival_path [lindex [$driver vertices] 0] max]
+    if {$path eq "NULL"} {
+      continue
+    }
+    set entry ""
+    foreach step [$path pins] {
+      if {[region $step] ne $unit} {
+        break
+      }
+      set entry $step
+    }
+    if {$entry eq "" || ![dict exists $entries [get_full_name $entry]]} {
+      continue
+    }
+    set source [dict get $entries [get_full_name $entry]]
+    set entry_path [sta::vertex_worst_arrival_path [lindex [$entry vertices] 0] max]
+    set delay [expr {[sta::time_sta_ui [$path arrival]] - [sta::time_sta_ui [$entry_path arrival]] \
+      + 2 * $margin}]
+    set feed [list $unit [lindex $source 1] [lindex $key 1]]
+    set budget [expr {[dict get $times $key] - [dict get $times $source]}]
+    if {![dict exists $feeds $feed] || $delay > [lindex [dict get $feeds $feed] 1]} {
+      dict set feeds $feed [list $budget $delay]
+    }
+  }
+}
+set done [clock milliseconds]
+
+# REPORT
+# A block's share of a bus is t for an output and the period less t for an
+# input. Its need is its part of the bus's latest path in the netlist.
+set out [open $report_file w]
+puts $out [format "time %.1f s (reading and timing %.1f s)" \
+  [expr {($done - $start) / 1000.0}] [expr {($timed - $start) / 1000.0}]]
+puts $out "unit ports $unit_ports"
+set bits 0
+dict for {key bus} $buses {
+  incr bits [dict get $bus bits]
+}
+puts $out "budgeted ports $bits in [dict size $times] buses"
+puts $out "outputs lowered to a receiver's time [dict size $lowered]"
+set rows {}
+dict for {key bus} $buses {
+  set time [dict get $times $key]
+  if {[dict get $bus direction] eq "output"} {
+    set own $time
+    set need [dict get $bus arrival]
+  } else {
+    set own [expr {$period - $time}]
+    set need [dict get $bus rest]
+  }
+  lappend rows [list $own $need {*}$key [dict get $bus direction] $time \
+    [dict get $bus arrival] [dict get $bus rest]]
+}
+set short 0
+foreach row $rows {
+  if {[lindex $row 1] > [lindex $row 0]} {
+    incr short
+  }
+}
+puts $out "buses whose share is below their need $short"
+set feed_rows {}
+set feed_short 0
+dict for {feed values} $feeds {
+  lappend feed_rows [list {*}$feed {*}$values]
+  if {[lindex $values 1] > [lindex $values 0]} {
+    incr feed_short
+  }
+}
+puts $out "feed-throughs [llength $feed_rows], below their need $feed_short"
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row own need unit name direction time arrival rest
+  puts $out [format "bus %-12s %-26s %-6s t %5d share %5.0f need %5.0f a %5.0f r %5.0f" \
+    [string range $unit 2 end] $name $direction $time $own $need $arrival $rest]
+}
+foreach row [lsort -real -index 3 $feed_rows] {
+  lassign $row unit input output budget delay
+  puts $out [format "feed %-12s %-26s -> %-26s budget %5d need %5.0f" \
+    [string range $unit 2 end] $input $output $budget $delay]
+}
+close $out
