@@ -239,13 +239,44 @@ synthesis report is synthesized with that unit as its top and is placed and
 routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
 Every block comes from one config, `syn/config.mk` (the block is named by
 `BLOCK`), and one constraint file, `syn/lvl_block.sdc`. The clock is the
-top level's 2.5 ns, and every port of every block, reset included, gets the
-top level's port delays:
+top level's 2.5 ns.
+
+The paths that set the clock run from unit to unit with no flop at the
+borders, so the constraint file splits the period at every border between
+two units. `syn/block_budgets.tcl` times the netlist of `make synth` at the
+slow corner, with 50 ps on each side of every border for the port buffer and
+the wire to the pin. Each bus between two units gets a border time t in
+proportion to the delay before and after the border, taken as the latest
+arrival over its bits and the longest path from its bits to an end point.
+An output that drives several units takes the earliest of their times. The
+sender must settle by t and the receiver has the rest of the period, so the
+budgets of a path add up to 2.5 ns, also through units that it only
+crosses. Ports to and from the core keep the top level's delays:
 
 | port | max delay | min delay |
 |---|---|---|
-| input | 250 ps | 50 ps |
-| output | 500 ps | 50 ps |
+| input from another unit | t | 50 ps |
+| output to another unit | 2,500 ps - t | -50 ps |
+| input from the core, reset included | 250 ps | 50 ps |
+| output to the core | 500 ps | 50 ps |
+
+A port that reaches both the core and another unit gets the tighter maximum
+delay of the two and, as an output, the -50 ps minimum. Port delays count
+from the clock at one register of the block, so that the block's clock tree
+delays its ports as much as its registers. Inputs are driven by a
+BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
+`make -C syn budgets` after `make synth`, in about 20 s, and holds 22,227
+ports in 992 buses. `tools/` names the timer that runs the script.
+
+The netlist is timed before buffering and sizing and without wires, so only
+the ratios of its delays are used. In 46 buses a block's share is still
+below its part of the latest path in that netlist, either because the path
+with its border margins is longer than the period or because the bits of
+one bus need different times. The worst is the DTLB's physical-address
+output, with 479 ps for a part of 780 ps. The script's report gives the
+time, share and part of every bus. Of the 95 paths that it follows through
+a unit from an input to an output, 10 have less time in that unit than
+their part.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
@@ -281,8 +312,10 @@ Figures from one call of `make pnr PNR_JOBS=3` on the RTL of 2166320, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps. The column "laid out at" names the
 commit at each block's synthesis. The call ran at 191032e, whose RTL,
-config, constraints and layout scripts are those of the tree, so every
-block's RTL record matches the current tree. The error unit is a block of
+config and layout scripts are those of the tree, so every block's RTL
+record matches the current tree. Its constraints gave every port of every
+block the top level's delays (250 ps in, 500 ps out), so the figures below
+are not yet those of the port budgets above. The error unit is a block of
 its own, and the L1D block holds the check-bit macros and the wider tag
 macros.
 
