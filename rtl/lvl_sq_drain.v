@@ -236,6 +236,7 @@ module lvl_sq_drain #(
   reg     [THREADS*`LVL_MSHR_ID_W-1:0] wait_id_reg;
   reg     [               THREADS-1:0] own_drop_reg;  // a failed fill drops the group
   reg     [               THREADS-1:0] drop_reg;  // ownership failed: drop the next group
+  reg     [             THREADS*3-1:0] drop_join_reg;  // later units that were in the failed group
   reg     [               THREADS-1:0] rr_reg;
   reg     [         THREADS*POS_W-1:0] head_cur;
   always @(*) begin
@@ -352,6 +353,7 @@ module lvl_sq_drain #(
       .s_head          (head_reg),
       .s_waiting       (thread_waiting),
       .s_drop          (drop_reg),
+      .s_drop_join     (drop_join_reg),
       .s_busy          (thread_busy),
       .s_cancel        (cancel_thread),
       .s_rr            (rr_reg),
@@ -399,6 +401,7 @@ module lvl_sq_drain #(
   // ---------------------------------------------------------------------------
   wire [`LVL_SQ_POS_W-1:0] cancel_start;
   wire cancel_start_part;
+  wire [2:0] cancel_join;
   wire cancel_repair;
   wire [THREADS-1:0] kill_thread;
   wire [`LVL_SQ_POS_W-1:0] kill_start;
@@ -436,6 +439,7 @@ module lvl_sq_drain #(
       .m_cancel           (group_cancel),
       .m_cancel_start     (cancel_start),
       .m_cancel_start_part(cancel_start_part),
+      .m_cancel_join      (cancel_join),
       .m_cancel_repair    (cancel_repair),
       .m_kill             (kill_thread),
       .m_kill_start       (kill_start),
@@ -567,6 +571,7 @@ module lvl_sq_drain #(
   reg own_pending_reg;
   reg [`LVL_TID_W-1:0] own_tid_reg;
   reg own_atomic_reg;
+  reg [2:0] own_join_reg;
   reg last_wk_valid_reg;
   reg [`LVL_WAKE_W-1:0] last_wk_kind_reg;
   reg [`LVL_WAKE_ID_W-1:0] last_wk_id_reg;
@@ -657,6 +662,7 @@ module lvl_sq_drain #(
       wait_reg <= {THREADS * 3{1'b0}};
       own_drop_reg <= {THREADS{1'b0}};
       drop_reg <= {THREADS{1'b0}};
+      drop_join_reg <= {THREADS * 3{1'b0}};
       rr_reg <= RR_FIRST;
       own_pending_reg <= 1'b0;
       last_wk_valid_reg <= 1'b0;
@@ -687,6 +693,9 @@ module lvl_sq_drain #(
             // A store drops only after a Grant error of its own request. An AMO or SC also
             // faults when the MSHR it joined fails, or software would retry it for ever.
             own_drop_reg[t] <= s_own_status == OWN_ALLOC || own_atomic_reg;
+            // The drop takes only the entries that sent the request. Stores of the line that
+            // commit later are no part of it and ask for the line again.
+            drop_join_reg[t*3+:3] <= own_join_reg;
           end
           W_FILL, W_FREE, W_PUT:
           if (wait_woken[t] && wait_reg[t*3+:3] == W_FILL && s_wk_err && own_drop_reg[t])
@@ -739,6 +748,7 @@ module lvl_sq_drain #(
     end
     own_tid_reg <= m_own_tid;
     own_atomic_reg <= own_atomic;
+    own_join_reg <= cancel_join;
     last_wk_kind_reg <= s_wk_kind;
     last_wk_id_reg <= s_wk_id;
   end

@@ -33,6 +33,7 @@ module lvl_sq_group #(
     output wire [THREADS-1:0] m_cancel,
     output wire [`LVL_SQ_POS_W-1:0] m_cancel_start,
     output wire m_cancel_start_part,
+    output wire [2:0] m_cancel_join,  // units 1 to 3 of the group in D2 that hold entries of their own
     output wire m_cancel_repair,  // the lookup met bad parity
     output wire [THREADS-1:0] m_kill,  // uncorrectable half of a clean line, wait for maintenance
     output wire [`LVL_SQ_POS_W-1:0] m_kill_start,
@@ -655,6 +656,15 @@ module lvl_sq_group #(
   assign m_cancel_start_part = tag_start_part;
   assign m_kill_start        = kill_start_reg;
   assign m_kill_start_part   = kill_start_part_reg;
+
+  // Coalesced entries of the group in D2
+  reg [2:0] tag_join;
+  always @(*) begin
+    tag_join = 3'b000;
+    for (s = 0; s < SLOTS; s = s + 1)
+    if (tag_slot == s[2:0] && !sl_pair_reg[s]) tag_join = sl_last_reg[s][UNITS-1:1];
+  end
+  assign m_cancel_join = tag_join;
 
   // A miss in D2 or a stop in D3 cancels its thread's new group as well.
   reg new_cancelled;

@@ -33,6 +33,7 @@ module lvl_sq_pick #(
     input wire [  THREADS*`LVL_SQ_POS_W-1:0] s_head,
     input wire [                THREADS-1:0] s_waiting,
     input wire [                THREADS-1:0] s_drop,
+    input wire [              THREADS*3-1:0] s_drop_join,  // units 1 to 3 that the dropped group may take
     input wire [                THREADS-1:0] s_busy,
     input wire [                THREADS-1:0] s_cancel,
     input wire [                THREADS-1:0] s_rr,
@@ -157,6 +158,7 @@ module lvl_sq_pick #(
   reg pick_dropping;
   reg pick_mmio;
   reg pick_drop;
+  reg [2:0] pick_join;
   reg pick_dpart;
   always @(*) begin
     pick_group    = 1'b0;
@@ -165,6 +167,7 @@ module lvl_sq_pick #(
     pick_dropping = 1'b0;
     pick_mmio     = 1'b0;
     pick_drop     = 1'b0;
+    pick_join     = 3'b111;
     pick_dpart    = 1'b0;
     for (t = 0; t < THREADS; t = t + 1) begin
       if (m_pick == t[`LVL_TID_W-1:0]) begin
@@ -174,6 +177,7 @@ module lvl_sq_pick #(
         pick_dropping = can_drop[t];
         pick_mmio     = can_mmio[t];
         pick_drop     = s_drop[t];
+        pick_join     = s_drop[t] ? s_drop_join[t*3+:3] : 3'b111;
         pick_dpart    = s_dpart[t];
       end
     end
@@ -252,6 +256,7 @@ module lvl_sq_pick #(
         g_ok = g_ok && s_ent_committed[g_idx] && s_ent_addr_done[g_idx];
         g_ok = g_ok && s_ent_data_ready[g_idx];
         g_ok = g_ok && (s_ent_word0[g_idx*`LVL_WORD_W+3+:LINE_W] == g_line);
+        g_ok = g_ok && pick_join[u-1];
         g_chain = g_chain && g_ok;
         if (g_chain) begin
           g_count = g_count + 3'd1;
