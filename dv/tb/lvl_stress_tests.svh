@@ -19,6 +19,24 @@ function automatic void setup_shared();
   cfg_turn_delay_max = 4;
 endfunction
 
+// Four threads drain stores side by side while double flips go into clean lines, each into a
+// half that a coming store or AMO reads. The group that reads the half stops in D3 with the
+// groups of other threads behind it. Loads take most lines exclusive, and other cores read
+// dirty lines back to S, so that clean lines are common.
+function automatic void setup_ecc_drain();
+  regions.delete();
+  add_region(WARM_BASE, 256, 64, 1);
+  ecc_flip_period = 2;
+  ecc_double_clean = 1;
+  ecc_flip_writers = 1;
+  mix_store = 40;
+  mix_amo = 12;
+  mix_lrsc = 4;
+  cfg_exclusive_pct = 90;
+  cfg_ext_per_mille = 100;
+  cfg_ext_read_pct = 60;
+endfunction
+
 // Both MMIO regions, with cacheable lines right behind each of them.
 function automatic void setup_mmio2();
   mix_mmio = 12;

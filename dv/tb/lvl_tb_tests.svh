@@ -473,9 +473,9 @@ task automatic run_random(int count);
     feed_random(count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
-  end else if (test_name == "rnd_ecc") begin
+  end else if (test_name == "rnd_ecc" || test_name == "rnd_ecc_drain") begin
     if (!ras_ready(test_name)) finish_test();
-    ecc_flip_period = 200;
+    if (ecc_flip_period == 0) ecc_flip_period = 200;
     l2_get_logging = 1;
     ld_result_logging = 1;
     fork
@@ -556,6 +556,7 @@ task automatic setup_random();
     end
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
+    "rnd_ecc_drain": setup_ecc_drain();
     "rnd_mix": setup_mix();
     "rnd_overlap": begin
       // stores and loads of every size and offset over four lines, so most loads overlap stores

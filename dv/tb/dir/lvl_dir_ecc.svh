@@ -1479,10 +1479,13 @@ endtask
 
 // RANDOM TRAFFIC WITH FLIPS
 // Every flip_period cycles a single flip goes into a random half of a held line, and every
-// fourth flip is a double flip in a clean line. Values go through the reference model, and
-// the counters lie within what the testbench saw read.
+// fourth flip is a double flip in a clean line (every flip in a clean line with
+// ecc_double_clean). Values go through the reference model, and the counters lie within what
+// the testbench saw read.
 int ecc_flip_period = 0;
 int ecc_flip_loads = 0;  // flip after this many committed loads instead
+bit ecc_double_clean = 0;  // every flip in a clean line is double
+bit ecc_flip_writers = 0;  // flip halves that the next stores and AMOs read
 int ecc_flips = 0;
 int ecc_doubles = 0;
 bit ecc_flip_stop = 0;
@@ -1503,6 +1506,59 @@ function automatic longint loads_committed();
   return total;
 endfunction
 
+// A half that one of the next micro-ops of a random thread reads before it writes. A store of
+// one or two bytes merges the half in the drain, and an aligned AMO reads its word. The run
+// is untranslated, so the VA is the PA.
+function automatic bit writer_half(output bit [63:0] pa);
+  int tid = rnd(threads_used);
+  int ahead = stream[tid].size() < 8 ? stream[tid].size() : 8;
+  lvl_uop u;
+  int half;
+  if (ahead == 0) return 0;
+  u = stream[tid][rnd(ahead)];
+  if (u.op == `LVL_OP_STORE && (u.size == `LVL_SIZE_B || u.size == `LVL_SIZE_H && u.va[1:0] != 3))
+    half = u.va[2];
+  else if (u.op == `LVL_OP_AMO && u.size == `LVL_SIZE_W32 && u.va[1:0] == 0)
+    half = u.va[2];
+  else if (u.op == `LVL_OP_AMO && u.size == `LVL_SIZE_D && u.va[2:0] == 0)
+    half = rnd(2);
+  else
+    return 0;
+  pa = {u.va[63:3], half[0], 2'b0};
+  return !other_half_written(pa);
+endfunction
+
+// A committed store or one of the next micro-ops of some thread writes a byte of the line
+// outside the half. Such a write would make the line dirty ahead of the reader of the half,
+// and the half would then be lost and the line poisoned in the L2 for the rest of the run.
+function automatic bit other_half_written(bit [63:0] pa);
+  bit [63:0] other = ~(64'hF << (4 * pa[5:2]));
+  for (int t = 0; t < threads_used; t++) begin
+    foreach (model.stores[t][i])
+    for (int p = model.stores[t][i].done; p < model.stores[t][i].nparts; p++)
+    if (model.stores[t][i].addr[p][`LVL_PA_W-1:6] == pa[`LVL_PA_W-1:6] &&
+        (64'(model.stores[t][i].mask[p]) << (8 * model.stores[t][i].addr[p][5:3]) & other) != 0)
+      return 1;
+    for (int i = 0; i < stream[t].size() && i < 8; i++) begin
+      lvl_uop u = stream[t][i];
+      int nbytes = 1 << u.size;
+      if ((u.op == `LVL_OP_STORE || u.op == `LVL_OP_AMO || u.op == `LVL_OP_SC) &&
+          u.va[63:6] == pa[63:6] && ((64'((1 << nbytes) - 1) << u.va[5:0]) & other) != 0)
+        return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// A fill writes its data two cycles ahead of its tag, so a way that a clean line left
+// silently can hold the data of another line of the set under the old tag. This tells
+// whether such a tag write came at or after the given cycle.
+function automatic bit set_refilled(bit [63:0] pa, longint since);
+  foreach (l2_fill_at[line])
+  if (line[5:0] == pa[11:6] && line != line_of(pa) && l2_fill_at[line] >= since) return 1;
+  return 0;
+endfunction
+
 task automatic ecc_flipper();
   longint next_loads = ecc_flip_loads;
   while (!ecc_flip_stop) begin
@@ -1511,6 +1567,7 @@ task automatic ecc_flipper();
     int found = 0;
     bit double;
     bit [44:0] word;
+    longint looked;
     if (ecc_flip_loads > 0) begin
       while (loads_committed() < next_loads && !ecc_flip_stop) @(posedge clk);
       next_loads += ecc_flip_loads;
@@ -1518,12 +1575,17 @@ task automatic ecc_flipper();
       wait_cycles(ecc_flip_period);
     end
     if (ecc_flip_stop) break;
-    if (ecc_flip_lines.size() > 0) pa = ecc_flip_lines[rnd(ecc_flip_lines.size())];
-    else if (regions.size() > 0) pa = pick_line();
-    else pa = {l2_last_grant, 6'b0};
-    pa = {pa[63:6], 4'(rnd(16)), 2'b0};
+    if (ecc_flip_writers) begin
+      if (!writer_half(pa) || u_l2.l1_dirty(line_of(pa))) continue;
+    end else begin
+      if (ecc_flip_lines.size() > 0) pa = ecc_flip_lines[rnd(ecc_flip_lines.size())];
+      else if (regions.size() > 0) pa = pick_line();
+      else pa = {l2_last_grant, 6'b0};
+      pa = {pa[63:6], 4'(rnd(16)), 2'b0};
+    end
     // a miss in flight may fill the line into another way than the one its tag names
     if (!u_l2.l1_may_hold(line_of(pa)) || u_l2.l1_miss_open(line_of(pa))) continue;
+    looked = cycle;
     for (int w = 0; w < 8; w++) begin
       ram_peek_tag(COPY_THIRD, w, pa[11:6], word);
       if (word === tag_word(pa[55:12])) begin
@@ -1531,6 +1593,7 @@ task automatic ecc_flipper();
         found++;
       end
     end
+    if (set_refilled(pa, looked - 1)) continue;
     // a word flipped before and not written since keeps its error, so it is left alone
     if (found != 1 || ecc_flipped.exists(ram_data_key(pa[5:2], way, pa[11:6])) &&
         ecc_flipped[ram_data_key(pa[5:2], way, pa[11:6])] == ram_writes[ram_data_key(pa[5:2], way, pa[11:6])])
@@ -1538,7 +1601,8 @@ task automatic ecc_flipper();
     ram_watch[ram_data_key(pa[5:2], way, pa[11:6])] = 1;
     if (!ram_writes.exists(ram_data_key(pa[5:2], way, pa[11:6]))) ram_writes[ram_data_key(pa[5:2], way, pa[11:6])] = 0;
     ecc_flipped[ram_data_key(pa[5:2], way, pa[11:6])] = ram_writes[ram_data_key(pa[5:2], way, pa[11:6])];
-    double = ecc_flip_loads == 0 && ecc_flips % 4 == 3 && !u_l2.l1_dirty(line_of(pa));
+    double = ecc_flip_loads == 0 && (ecc_double_clean || ecc_flips % 4 == 3) && !u_l2.l1_dirty(line_of(pa));
+    tb_debug($sformatf("flip %h way %0d double %0d", pa, way, double));
     ecc_flip_log.push_back('{key: ram_data_key(pa[5:2], way, pa[11:6]), pa: pa, cycle: cycle,
                              double: double});
     begin
