@@ -114,7 +114,7 @@ set timed [clock milliseconds]
 # FAR ENDS OF A NET
 # Followed through the cells of the top level. An end is "top" (a port of
 # the top level), "register" (a register of the top level) or a unit and
-# the base name of its port.
+# the name of its port bit.
 proc net_ends {net side} {
   global top_registers visited
   set ends {}
@@ -137,7 +137,7 @@ proc net_ends {net side} {
     set cell [get_full_name [$pin instance]]
     if {[$pin is_hierarchical]} {
       if {$direction eq $cell_direction} {
-        lappend ends [list $cell [base_name [get_property $pin lib_pin_name]]]
+        lappend ends [list $cell [get_property $pin lib_pin_name]]
       }
       continue
     }
@@ -203,10 +203,10 @@ proc port_times {pin unit} {
 }
 
 # PORTS OF THE UNITS
-# A bus is keyed by unit and base name, and its peers are the ports of other
-# units at the far ends of its nets. Ports that the synthesis added across a
-# border (_port0_ ..) are not ports of the block and are left out.
-set buses {}
+# A port bit is keyed by unit and full name, and its peers are the port bits
+# of other units at the far ends of its net. Ports that the synthesis added
+# across a border (_port0_ ..) are not ports of the block and are left out.
+set ports {}
 set entries {}
 set unit_ports 0
 foreach unit $units {
@@ -227,22 +227,15 @@ foreach unit $units {
     if {$arrival eq ""} {
       continue
     }
-    set key [list $unit [base_name $name]]
-    if {![dict exists $buses $key]} {
-      dict set buses $key [dict create direction $direction arrival $arrival rest $rest top 0 \
-        peers {} bits 0]
-    }
-    set bus [dict get $buses $key]
-    dict set bus arrival [expr {max([dict get $bus arrival], $arrival)}]
-    dict set bus rest [expr {max([dict get $bus rest], $rest)}]
-    dict set bus top [expr {[dict get $bus top] || "top" in $ends}]
-    dict incr bus bits
+    set key [list $unit $name]
+    set peers {}
     foreach end $others {
-      if {[llength $end] == 2 && $end ni [dict get $bus peers]} {
-        dict lappend bus peers $end
+      if {[llength $end] == 2 && $end ni $peers} {
+        lappend peers $end
       }
     }
-    dict set buses $key $bus
+    dict set ports $key [dict create direction $direction arrival $arrival rest $rest \
+      top [expr {"top" in $ends}] peers $peers]
     foreach load $inside {
       dict set entries $load $key
     }
@@ -252,73 +245,149 @@ foreach unit $units {
 # BORDER TIMES
 # A path between two units passes their border without a flop, so the
 # period is split there in proportion to the path's delay on each side: a
-# bus with a latest arrival a and a longest rest r gets t = a * period /
+# port bit with a latest arrival a and a longest rest r gets t = a * period /
 # (a + r). The sender has t and the receiver the rest of the period. A path
 # through several units has the same total at each of its borders, so the
 # parts add up to the period there too.
 #
-# An output then takes the earliest time of the inputs that it drives, so
-# that no block counts on an input earlier than its sender gives it. A port
-# that also reaches a port of the top level keeps at least the top level's
-# delay.
+# An output bit then takes the earliest time of the input bits that it
+# drives, so that no block counts on an input earlier than its sender gives
+# it. A port that also reaches a port of the top level keeps at least the
+# top level's delay.
 set times {}
-dict for {key bus} $buses {
-  set arrival [dict get $bus arrival]
-  dict set times $key [expr {$arrival * $period / ($arrival + [dict get $bus rest])}]
+dict for {key port} $ports {
+  set arrival [dict get $port arrival]
+  dict set times $key [expr {$arrival * $period / ($arrival + [dict get $port rest])}]
 }
 set lowered {}
-dict for {key bus} $buses {
-  foreach source [dict get $bus peers] {
-    if {[dict get $bus direction] eq "input" && [dict exists $times $source]
+dict for {key port} $ports {
+  foreach source [dict get $port peers] {
+    if {[dict get $port direction] eq "input" && [dict exists $times $source]
         && [dict get $times $source] > [dict get $times $key]} {
       dict set times $source [dict get $times $key]
       dict set lowered $source 1
     }
   }
 }
-dict for {key bus} $buses {
+dict for {key port} $ports {
   set time [dict get $times $key]
-  if {[dict get $bus direction] eq "output"} {
-    if {[dict get $bus top]} {
+  if {[dict get $port direction] eq "output"} {
+    if {[dict get $port top]} {
       set time [expr {min($time, $period - $top_output_delay)}]
     }
     set time [expr {int(floor($time))}]
   } else {
-    if {[dict get $bus top]} {
+    if {[dict get $port top]} {
       set time [expr {max($time, $top_input_delay)}]
     }
     set time [expr {int(ceil($time))}]
   }
   dict set times $key $time
 }
-dict for {key bus} $buses {
-  foreach source [dict get $bus peers] {
-    if {[dict get $bus direction] eq "input" && [dict exists $times $source]
-        && [dict get $times $source] > [dict get $times $key]} {
+
+# BUS TIMES OF THE QUEUES
+# The load and store queues are laid out at a reduced build, whose buses are
+# narrower and whose bit i need not carry the signal of bit i here, so their
+# blocks take one time per bus. An input takes the latest time of its bits,
+# because each bit is only promised by its own time. An output takes the
+# earliest, because each receiving bit counts on its own time.
+set bus_units {u_lq u_sq}
+set bus_times {}
+dict for {key port} $ports {
+  lassign $key unit name
+  if {$unit ni $bus_units} {
+    continue
+  }
+  set bus [list $unit [base_name $name]]
+  set time [dict get $times $key]
+  if {[dict exists $bus_times $bus]} {
+    set other [dict get $bus_times $bus]
+    set time [expr {[dict get $port direction] eq "input" ? max($time, $other) : min($time, $other)}]
+  }
+  dict set bus_times $bus $time
+}
+
+# time that the layout of a port bit is given
+proc block_time {key} {
+  global times bus_times
+  set bus [list [lindex $key 0] [base_name [lindex $key 1]]]
+  if {[dict exists $bus_times $bus]} {
+    return [dict get $bus_times $bus]
+  }
+  dict get $times $key
+}
+
+dict for {key port} $ports {
+  foreach source [dict get $port peers] {
+    if {[dict get $port direction] eq "input" && [dict exists $times $source]
+        && [block_time $source] > [block_time $key]} {
       error "[join $key /] is due before its sender [join $source /]"
     }
   }
 }
 
 # TABLE
+# A bus lists the times of its bits by index, 16 to a line, with "-" for a
+# bit that has none. A port without an index has a single time.
+proc bit_index {name} {
+  if {[regexp {\[([0-9]+)\]$} $name -> index]} {
+    return $index
+  }
+  return ""
+}
+
 set lines {}
 foreach unit $units {
+  set bits {}
+  foreach key [dict keys $times [list $unit *]] {
+    set name [lindex $key 1]
+    dict lappend bits [base_name $name] [list [bit_index $name] [dict get $times $key]]
+  }
   lappend lines "  [string range $unit 2 end] \{"
-  foreach key [lsort [dict keys $times [list $unit *]]] {
-    lappend lines "    [lindex $key 1] [dict get $times $key]"
+  foreach bus [lsort [dict keys $bits]] {
+    set values [dict get $bits $bus]
+    if {[lindex $values 0 0] eq ""} {
+      lappend lines "    $bus [lindex $values 0 1]"
+      continue
+    }
+    set values [lsort -integer -index 0 $values]
+    set list [lrepeat [expr {[lindex $values end 0] + 1}] -]
+    foreach value $values {
+      lset list [lindex $value 0] [lindex $value 1]
+    }
+    set rows {}
+    for {set index 0} {$index < [llength $list]} {incr index 16} {
+      lappend rows [lrange $list $index [expr {$index + 15}]]
+    }
+    lappend lines "    $bus \{[join $rows "\n      "]\}"
   }
   lappend lines "  \}"
 }
+set bus_lines {}
+foreach unit $bus_units {
+  lappend bus_lines "  [string range $unit 2 end] \{"
+  foreach key [lsort [dict keys $bus_times [list $unit *]]] {
+    lappend bus_lines "    [lindex $key 1] [dict get $bus_times $key]"
+  }
+  lappend bus_lines "  \}"
+}
+
+proc replace_table {text table lines} {
+  set first [lsearch -exact $text "set $table \{"]
+  set last [lsearch -exact -start [expr {$first + 1}] $text "\}"]
+  if {$first < 0 || $last < 0} {
+    error "no table $table"
+  }
+  concat [lrange $text 0 $first] $lines [lrange $text $last end]
+}
+
 set in [open $sdc_file]
 set text [split [read -nonewline $in] "\n"]
 close $in
-set first [lsearch -exact $text "set budgets \{"]
-set last [lsearch -exact -start [expr {$first + 1}] $text "\}"]
-if {$first < 0 || $last < 0} {
-  error "$sdc_file has no table of budgets"
-}
+set text [replace_table $text budgets $lines]
+set text [replace_table $text bus_budgets $bus_lines]
 set out [open $sdc_file w]
-puts $out [join [concat [lrange $text 0 $first] $lines [lrange $text $last end]] "\n"]
+puts $out [join $text "\n"]
 close $out
 
 # FEED-THROUGHS
@@ -329,7 +398,7 @@ close $out
 set feeds {}
 foreach unit $units {
   foreach pin [get_pins $unit/*] {
-    set key [list $unit [base_name [get_property $pin lib_pin_name]]]
+    set key [list $unit [get_property $pin lib_pin_name]]
     if {[get_property $pin direction] ne "output" || ![dict exists $times $key]} {
       continue
     }
@@ -356,7 +425,7 @@ foreach unit $units {
     set delay [expr {[sta::time_sta_ui [$path arrival]] - [sta::time_sta_ui [$entry_path arrival]] \
       + 2 * $margin}]
     set feed [list $unit [lindex $source 1] [lindex $key 1]]
-    set budget [expr {[dict get $times $key] - [dict get $times $source]}]
+    set budget [expr {[block_time $key] - [block_time $source]}]
     if {![dict exists $feeds $feed] || $delay > [lindex [dict get $feeds $feed] 1]} {
       dict set feeds $feed [list $budget $delay]
     }
@@ -365,38 +434,41 @@ foreach unit $units {
 set done [clock milliseconds]
 
 # REPORT
-# A block's share of a bus is t for an output and the period less t for an
-# input. Its need is its part of the bus's latest path in the netlist.
+# A block's share of a port bit is t for an output and the period less t
+# for an input, with the bus time for the queues. Its need is its part of
+# the bit's latest path in the netlist.
 set out [open $report_file w]
 puts $out [format "time %.1f s (reading and timing %.1f s)" \
   [expr {($done - $start) / 1000.0}] [expr {($timed - $start) / 1000.0}]]
 puts $out "unit ports $unit_ports"
-set bits 0
-dict for {key bus} $buses {
-  incr bits [dict get $bus bits]
+set buses {}
+dict for {key port} $ports {
+  dict set buses [list [lindex $key 0] [base_name [lindex $key 1]]] 1
 }
-puts $out "budgeted ports $bits in [dict size $times] buses"
+puts $out "budgeted ports [dict size $times] in [dict size $buses] buses"
 puts $out "outputs lowered to a receiver's time [dict size $lowered]"
 set rows {}
-dict for {key bus} $buses {
-  set time [dict get $times $key]
-  if {[dict get $bus direction] eq "output"} {
+dict for {key port} $ports {
+  set time [block_time $key]
+  if {[dict get $port direction] eq "output"} {
     set own $time
-    set need [dict get $bus arrival]
+    set need [dict get $port arrival]
   } else {
     set own [expr {$period - $time}]
-    set need [dict get $bus rest]
+    set need [dict get $port rest]
   }
-  lappend rows [list $own $need {*}$key [dict get $bus direction] $time \
-    [dict get $bus arrival] [dict get $bus rest]]
+  lappend rows [list [expr {$own - $need}] $own $need {*}$key [dict get $port direction] $time \
+    [dict get $port arrival] [dict get $port rest]]
 }
 set short 0
+set short_buses {}
 foreach row $rows {
-  if {[lindex $row 1] > [lindex $row 0]} {
+  if {[lindex $row 0] < 0} {
     incr short
+    dict set short_buses [list [lindex $row 3] [base_name [lindex $row 4]]] 1
   }
 }
-puts $out "buses whose share is below their need $short"
+puts $out "ports whose share is below their need $short in [dict size $short_buses] buses"
 set feed_rows {}
 set feed_short 0
 dict for {feed values} $feeds {
@@ -407,13 +479,13 @@ dict for {feed values} $feeds {
 }
 puts $out "feed-throughs [llength $feed_rows], below their need $feed_short"
 foreach row [lsort -real -index 0 $rows] {
-  lassign $row own need unit name direction time arrival rest
-  puts $out [format "bus %-12s %-26s %-6s t %5d share %5.0f need %5.0f a %5.0f r %5.0f" \
+  lassign $row slack own need unit name direction time arrival rest
+  puts $out [format "port %-12s %-30s %-6s t %5d share %5.0f need %5.0f a %5.0f r %5.0f" \
     [string range $unit 2 end] $name $direction $time $own $need $arrival $rest]
 }
 foreach row [lsort -real -index 3 $feed_rows] {
   lassign $row unit input output budget delay
-  puts $out [format "feed %-12s %-26s -> %-26s budget %5d need %5.0f" \
+  puts $out [format "feed %-12s %-30s -> %-30s budget %5d need %5.0f" \
     [string range $unit 2 end] $input $output $budget $delay]
 }
 close $out

@@ -245,13 +245,19 @@ The paths that set the clock run from unit to unit with no flop at the
 borders, so the constraint file splits the period at every border between
 two units. `syn/block_budgets.tcl` times the netlist of `make synth` at the
 slow corner, with 50 ps on each side of every border for the port buffer and
-the wire to the pin. Each bus between two units gets a border time t in
-proportion to the delay before and after the border, taken as the latest
-arrival over its bits and the longest path from its bits to an end point.
-An output that drives several units takes the earliest of their times. The
-sender must settle by t and the receiver has the rest of the period, so the
-budgets of a path add up to 2.5 ns, also through units that it only
-crosses. Ports to and from the core keep the top level's delays:
+the wire to the pin. Each port bit between two units gets a border time t
+in proportion to its own delay before and after the border, that is its
+latest arrival and its longest path to an end point. An output bit that
+drives several units takes the earliest of their times. The sender must
+settle by t and the receiver has the rest of the period, so the budgets of
+a path add up to 2.5 ns, also through units that it only crosses.
+
+The load and store queues are laid out at a reduced build (below), whose
+buses are narrower and whose bit i need not be the same signal, so these
+two blocks take one time per bus: the latest time of its bits for an input,
+because each bit is only promised by its own time, and the earliest for an
+output, because each receiving bit counts on its own time. Ports to and
+from the core keep the top level's delays:
 
 | port | max delay | min delay |
 |---|---|---|
@@ -266,17 +272,22 @@ from the clock at one register of the block, so that the block's clock tree
 delays its ports as much as its registers. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
 `make -C syn budgets` after `make synth`, in about 20 s, and holds 22,227
-ports in 992 buses. `tools/` names the timer that runs the script.
+port bits in 992 buses, with a list of bit times for each bus and a second
+table of bus times for the two queues. `tools/` names the timer that runs
+the script.
 
 The netlist is timed before buffering and sizing and without wires, so only
-the ratios of its delays are used. In 46 buses a block's share is still
-below its part of the latest path in that netlist, either because the path
-with its border margins is longer than the period or because the bits of
-one bus need different times. The worst is the DTLB's physical-address
-output, with 479 ps for a part of 780 ps. The script's report gives the
-time, share and part of every bus. Of the 95 paths that it follows through
-a unit from an input to an output, 10 have less time in that unit than
-their part.
+the ratios of its delays are used. In 806 port bits of 50 buses a block's
+share is still below its part of the latest path in that netlist. Of
+these, 468 are bits of the two queues, whose bus times are set by their
+most demanding bit (the worst is the store queue's s_t3r_state, with
+1,188 ps for a part of 1,959 ps). Another 329 lie on paths that are longer
+than the period once the border margins are added, and the worst of them
+is the data cache's s_dcq_tag, with 2,023 ps for a part of 2,168 ps. The
+last 3 miss by 1 ps, from rounding. The
+script's report gives the time, share and part of every port bit. Of the
+606 paths that it follows through a unit from an input to an output, 24
+have less time in that unit than their part.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
