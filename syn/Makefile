@@ -18,4 +18,4 @@ budgets:
 	test -f $(BUILD)/lvl_top_synth.v
 	cd .. && $(call block_budgets,$(BUILD)/lvl_top_synth.v,$(BUILD)/budgets.txt) \
 	  > $(BUILD)/budgets.log 2>&1 || { tail -5 $(BUILD)/budgets.log; exit 1; }
-	head -6 $(BUILD)/budgets.txt
+	head -7 $(BUILD)/budgets.txt

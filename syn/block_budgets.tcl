@@ -249,60 +249,131 @@ foreach unit $units {
 # (a + r). The sender has t and the receiver the rest of the period. A path
 # through several units has the same total at each of its borders, so the
 # parts add up to the period there too.
-#
-# An output bit then takes the earliest time of the input bits that it
-# drives, so that no block counts on an input earlier than its sender gives
-# it. A port that also reaches a port of the top level keeps at least the
-# top level's delay.
 set times {}
 dict for {key port} $ports {
   set arrival [dict get $port arrival]
   dict set times $key [expr {$arrival * $period / ($arrival + [dict get $port rest])}]
 }
-set lowered {}
-dict for {key port} $ports {
-  foreach source [dict get $port peers] {
-    if {[dict get $port direction] eq "input" && [dict exists $times $source]
-        && [dict get $times $source] > [dict get $times $key]} {
-      dict set times $source [dict get $times $key]
-      dict set lowered $source 1
-    }
-  }
-}
-dict for {key port} $ports {
-  set time [dict get $times $key]
-  if {[dict get $port direction] eq "output"} {
-    if {[dict get $port top]} {
-      set time [expr {min($time, $period - $top_output_delay)}]
-    }
-    set time [expr {int(floor($time))}]
-  } else {
-    if {[dict get $port top]} {
-      set time [expr {max($time, $top_input_delay)}]
-    }
-    set time [expr {int(ceil($time))}]
-  }
-  dict set times $key $time
-}
 
 # BUS TIMES OF THE QUEUES
 # The load and store queues are laid out at a reduced build, whose buses are
 # narrower and whose bit i need not carry the signal of bit i here, so their
-# blocks take one time per bus. An input takes the latest time of its bits,
-# because each bit is only promised by its own time. An output takes the
-# earliest, because each receiving bit counts on its own time.
+# blocks take one time per bus, from the latest arrival and the longest rest
+# of its bits. The peers follow the bus instead: a sender into a queue is
+# lowered to the bus time and a receiver from a queue is raised to it.
 set bus_units {u_lq u_sq}
-set bus_times {}
+set bus_ports {}
 dict for {key port} $ports {
   lassign $key unit name
   if {$unit ni $bus_units} {
     continue
   }
   set bus [list $unit [base_name $name]]
+  set arrival [dict get $port arrival]
+  set rest [dict get $port rest]
+  set top [dict get $port top]
+  if {[dict exists $bus_ports $bus]} {
+    lassign [dict get $bus_ports $bus] other_arrival other_rest other_top
+    set arrival [expr {max($arrival, $other_arrival)}]
+    set rest [expr {max($rest, $other_rest)}]
+    set top [expr {$top || $other_top}]
+  }
+  dict set bus_ports $bus [list $arrival $rest $top]
+}
+
+# bus of a queue port bit, or "" for the port bit of any other unit
+proc queue_bus {key} {
+  global bus_ports
+  set bus [list [lindex $key 0] [base_name [lindex $key 1]]]
+  if {[dict exists $bus_ports $bus]} {
+    return $bus
+  }
+  return ""
+}
+
+# sets the time of a port bit, or of every bit of a queue bus
+proc set_time {key time} {
+  global times
+  set bus [queue_bus $key]
+  if {$bus eq ""} {
+    dict set times $key $time
+    return
+  }
+  foreach bit [dict keys $times [list [lindex $bus 0] *]] {
+    if {[base_name [lindex $bit 1]] eq [lindex $bus 1]} {
+      dict set times $bit $time
+    }
+  }
+}
+
+dict for {bus values} $bus_ports {
+  lassign $values arrival rest
+  set_time [list {*}$bus] [expr {$arrival * $period / ($arrival + $rest)}]
+}
+set raised {}
+foreach key [dict keys $times] {
+  set port [dict get $ports $key]
+  if {[queue_bus $key] eq "" || [dict get $port direction] ne "output"} {
+    continue
+  }
+  foreach load [dict get $port peers] {
+    if {[dict exists $times $load] && [dict get $times $load] < [dict get $times $key]} {
+      set_time $load [dict get $times $key]
+      dict set raised $load 1
+    }
+  }
+}
+
+# EARLIEST RECEIVER
+# An output bit then takes the earliest time of the input bits that it
+# drives, so that no block counts on an input earlier than its sender gives
+# it. A queue bus takes the earliest over all of its bits. A port that also
+# reaches a port of the top level keeps at least the top level's delay.
+set lowered {}
+set changed 1
+while {$changed} {
+  set changed 0
+  dict for {key port} $ports {
+    if {[dict get $port direction] ne "input"} {
+      continue
+    }
+    foreach source [dict get $port peers] {
+      if {[dict exists $times $source] && [dict get $times $source] > [dict get $times $key]} {
+        set_time $source [dict get $times $key]
+        dict set lowered $source 1
+        set changed 1
+      }
+    }
+  }
+}
+dict for {key port} $ports {
   set time [dict get $times $key]
-  if {[dict exists $bus_times $bus]} {
-    set other [dict get $bus_times $bus]
-    set time [expr {[dict get $port direction] eq "input" ? max($time, $other) : min($time, $other)}]
+  set top [dict get $port top]
+  set bus [queue_bus $key]
+  if {$bus ne ""} {
+    set top [lindex [dict get $bus_ports $bus] 2]
+  }
+  if {[dict get $port direction] eq "output"} {
+    if {$top} {
+      set time [expr {min($time, $period - $top_output_delay)}]
+    }
+    set time [expr {int(floor($time))}]
+  } else {
+    if {$top} {
+      set time [expr {max($time, $top_input_delay)}]
+    }
+    set time [expr {int(ceil($time))}]
+  }
+  dict set times $key $time
+}
+set bus_times {}
+dict for {key time} $times {
+  set bus [queue_bus $key]
+  if {$bus eq ""} {
+    continue
+  }
+  if {[dict exists $bus_times $bus] && [dict get $bus_times $bus] != $time} {
+    error "[join $key /] differs from the time of its bus"
   }
   dict set bus_times $bus $time
 }
@@ -447,6 +518,7 @@ dict for {key port} $ports {
 }
 puts $out "budgeted ports [dict size $times] in [dict size $buses] buses"
 puts $out "outputs lowered to a receiver's time [dict size $lowered]"
+puts $out "inputs raised to a queue's bus time [dict size $raised]"
 set rows {}
 dict for {key port} $ports {
   set time [block_time $key]
@@ -468,7 +540,13 @@ foreach row $rows {
     dict set short_buses [list [lindex $row 3] [base_name [lindex $row 4]]] 1
   }
 }
-puts $out "ports whose share is below their need $short in [dict size $short_buses] buses"
+set short_queues 0
+foreach row $rows {
+  if {[lindex $row 0] < 0 && [lindex $row 3] in $bus_units} {
+    incr short_queues
+  }
+}
+puts $out "ports whose share is below their need $short in [dict size $short_buses] buses, $short_queues in the queues"
 set feed_rows {}
 set feed_short 0
 dict for {feed values} $feeds {

@@ -254,10 +254,12 @@ a path add up to 2.5 ns, also through units that it only crosses.
 
 The load and store queues are laid out at a reduced build (below), whose
 buses are narrower and whose bit i need not be the same signal, so these
-two blocks take one time per bus: the latest time of its bits for an input,
-because each bit is only promised by its own time, and the earliest for an
-output, because each receiving bit counts on its own time. Ports to and
-from the core keep the top level's delays:
+two blocks take one time per bus. It is computed like a bit's time, from
+the latest arrival and the longest rest over the bus. The peers are then
+made to agree with it: an output of another unit that drives a queue is
+lowered to the bus time, and an input that a queue drives is raised to it,
+before outputs take the earliest time of their receivers. Ports to and from
+the core keep the top level's delays:
 
 | port | max delay | min delay |
 |---|---|---|
