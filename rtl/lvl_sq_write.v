@@ -505,24 +505,34 @@ module lvl_sq_write #(
   // A group stopped in D3 has its writes of that cycle, and those of younger groups of its
   // thread, dropped here, because the stop is known only after the bank requests went out.
   wire [1:0] w1_keep = ~({2{s_kill}} & w1_young_reg);
+
+  // When only record 1 is kept (the dropped group's thread differs from its own), record 1 goes
+  // out in slot 0, because the visibility and free ports carry slot 1 only beside slot 0.
+  wire w1_shift = w1_keep[1] && !w1_keep[0];
+  wire [1:0] w1_vis_kept = w1_vis_reg & w1_keep & ~w1_mnt_reg;
+  wire [1:0] w1_free_kept = w1_free_reg & w1_keep;
+  wire [`LVL_TID_W-1:0] out0_tid = w1_shift ? w1_tid_reg[`LVL_TID_W+:`LVL_TID_W] :
+                                              w1_tid_reg[0+:`LVL_TID_W];
+  wire [LINE_W-1:0] out0_line = w1_shift ? w1_line_reg[LINE_W+:LINE_W] : w1_line_reg[0+:LINE_W];
+  wire [2:0] out0_bank = w1_shift ? w1_bank_reg[3+:3] : w1_bank_reg[0+:3];
+  wire [`LVL_MASK_W-1:0] out0_mask = w1_shift ? w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W] :
+                                                w1_mask_reg[0+:`LVL_MASK_W];
+  wire [XLEN-1:0] out0_vdata = w1_shift ? w1_vdata_reg[XLEN+:XLEN] : w1_vdata_reg[0+:XLEN];
+  wire [ID_W-1:0] out0_idx = w1_shift ? w1_idx_reg[ID_W+:ID_W] : w1_idx_reg[0+:ID_W];
+
   assign m_drb_wr_use = (w1_keep[0] ? w1_use_reg[0+:HALVES] : {HALVES{1'b0}}) |
                         (w1_keep[1] ? w1_use_reg[HALVES+:HALVES] : {HALVES{1'b0}});
   assign m_drb_wdata = w1_data_reg;
   assign m_drb_check = w1_check_reg;
   assign m_drb_bank_set = bank_set;
   assign m_drb_bank_way = bank_way;
-  assign m_vis_valid = w1_vis_reg & w1_keep & ~w1_mnt_reg;
-  assign m_vis_tid = w1_tid_reg;
+  assign m_vis_valid = w1_shift ? {1'b0, w1_vis_kept[1]} : w1_vis_kept;
+  assign m_vis_tid = {w1_tid_reg[`LVL_TID_W+:`LVL_TID_W], out0_tid};
   assign m_vis_addr = {
-    w1_line_reg[LINE_W+:LINE_W],
-    w1_bank_reg[5:3],
-    3'b000,
-    w1_line_reg[0+:LINE_W],
-    w1_bank_reg[2:0],
-    3'b000
+    w1_line_reg[LINE_W+:LINE_W], w1_bank_reg[5:3], 3'b000, out0_line, out0_bank, 3'b000
   };
-  assign m_vis_mask = w1_mask_reg;
-  assign m_vis_data = w1_vdata_reg;
+  assign m_vis_mask = {w1_mask_reg[`LVL_MASK_W+:`LVL_MASK_W], out0_mask};
+  assign m_vis_data = {w1_vdata_reg[XLEN+:XLEN], out0_vdata};
 
   // Urgent drain after a long wait or with a full partition
   reg [4:0] urgent_reg;
@@ -537,9 +547,9 @@ module lvl_sq_write #(
   // ---------------------------------------------------------------------------
   // QUEUE UPDATES
   // ---------------------------------------------------------------------------
-  assign m_free_valid = w1_free_reg & w1_keep;
-  assign m_free_idx   = w1_idx_reg;
-  assign m_free_tid   = w1_tid_reg;
+  assign m_free_valid = w1_shift ? {1'b0, w1_free_kept[1]} : w1_free_kept;
+  assign m_free_idx   = {w1_idx_reg[ID_W+:ID_W], out0_idx};
+  assign m_free_tid   = {w1_tid_reg[`LVL_TID_W+:`LVL_TID_W], out0_tid};
   assign m_res_valid  = w1_res_reg && w1_keep[0];
   assign m_res_tid    = w1_res_tid_reg;
   assign m_res_rob    = w1_rob_reg;
