@@ -80,7 +80,7 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 This tree is release 1.2 of the LSU. It adds SECDED on the L1D data and
 parity on its tags to release 1.1, and its RTL is that of commit
-2166320. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
+f1e6451. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
 16 MSHRs, the parameters of `lvl_top`. With no error in the arrays every
 target figure of release 1.1 is unchanged, but random traffic with probes
 runs on other cycles (with release 1.1's testbench, swp_t4_lq48_sq32_m6 ends
@@ -89,7 +89,17 @@ yet traced. Every test of release 1.1 runs unchanged apart from cov_csr,
 which now checks the five error registers at offsets that were unused
 before. One of them, swp_t4_lq48_sq32_m6_pf, now fails and is a known
 issue: at six MSHRs its run sends no prefetch where release 1.1's sent
-five. It stands as a release because all of the following hold:
+five.
+
+The RTL of f1e6451 corrects the ordering of store groups between threads,
+the line state of a cancelled group, the stores that a failed GETM drops,
+the fault and tval of loads beside a failed GRANT, and the probes held
+behind an eviction, and the block constraints now budget the ports between
+units. Its `make pnr` call is under way. Until it ends, the layout figures
+of Physical design and the synthesis rows of the results table are those of
+the RTL of 2166320 under the former constraints, and `make synth` of
+f1e6451 gives an estimated worst slack of 13.8 ps. Release 1.2 as laid out
+at 2166320 stood as a release because all of the following held:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
