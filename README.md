@@ -283,23 +283,21 @@ delay of the two and, as an output, the -50 ps minimum. Port delays count
 from the clock at one register of the block, so that the block's clock tree
 delays its ports as much as its registers. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
-`make -C syn budgets` after `make synth`, in about 20 s, and holds 22,227
-port bits in 992 buses, with a list of bit times for each bus and a second
+`make -C syn budgets` after `make synth`, in about 20 s, and holds 22,197
+port bits in 987 buses, with a list of bit times for each bus and a second
 table of bus times for the two queues. `tools/` names the timer that runs
 the script.
 
 The netlist is timed before buffering and sizing and without wires, so only
-the ratios of its delays are used. In 806 port bits of 50 buses a block's
-share is still below its part of the latest path in that netlist. Of
-these, 468 are bits of the two queues, whose bus times are set by their
-most demanding bit (the worst is the store queue's s_t3r_state, with
-1,188 ps for a part of 1,959 ps). Another 329 lie on paths that are longer
-than the period once the border margins are added, and the worst of them
-is the data cache's s_dcq_tag, with 2,023 ps for a part of 2,168 ps. The
-last 3 miss by 1 ps, from rounding. The
-script's report gives the time, share and part of every port bit. Of the
-606 paths that it follows through a unit from an input to an output, 24
-have less time in that unit than their part.
+the ratios of its delays are used. In 199 port bits of 36 buses a block's
+share is still below its part of the latest path in that netlist, 71 of
+them in the two queues, whose bus times are set by their most demanding
+bits. These lie on paths that are longer than the period in that netlist
+once the border margins are added, and the worst is the atomics unit's
+s_scq_line, with 1,857 ps for a part of 2,208 ps. The script's report gives
+the time, share and part of every port bit. Of the 616 paths that it
+follows through a unit from an input to an output, 13 have less time in
+that unit than their part.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
