@@ -292,8 +292,8 @@ The netlist is timed before buffering and sizing and without wires, so only
 the ratios of its delays are used. In 199 port bits of 36 buses a block's
 share is still below its part of the latest path in that netlist, 71 of
 them in the two queues, whose bus times are set by their most demanding
-bits. These lie on paths that are longer than the period in that netlist
-once the border margins are added, and the worst is the atomics unit's
+bits. The others lie on paths that are longer than the period in that
+netlist once the border margins are added, and the worst of all is the atomics unit's
 s_scq_line, with 1,857 ps for a part of 2,208 ps. The script's report gives
 the time, share and part of every port bit. Of the 616 paths that it
 follows through a unit from an input to an output, 13 have less time in
