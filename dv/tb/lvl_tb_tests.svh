@@ -473,9 +473,9 @@ task automatic run_random(int count);
     feed_random(count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
-  end else if (test_name == "rnd_ecc") begin
+  end else if (test_name == "rnd_ecc" || test_name == "rnd_ecc_drain") begin
     if (!ras_ready(test_name)) finish_test();
-    ecc_flip_period = 200;
+    if (ecc_flip_period == 0) ecc_flip_period = 200;
     l2_get_logging = 1;
     ld_result_logging = 1;
     fork
@@ -556,6 +556,7 @@ task automatic setup_random();
     end
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
+    "rnd_ecc_drain": setup_ecc_drain();
     "rnd_mix": setup_mix();
     "rnd_overlap": begin
       // stores and loads of every size and offset over four lines, so most loads overlap stores
@@ -1716,6 +1717,21 @@ initial begin
       ecc_mut_run(test_name);
       finish_test();
     end
+    "dir_sq_cross_cancel", "dir_sq_cancel_state", "dir_err_join_freed": begin
+      wait_reset_done();
+      fix_dir_run(test_name);
+      finish_test();
+    end
+    "dir_probe_retire_wait", "dir_mis_tval_part1", "dir_ecc_scrub_fill_way": begin
+      wait_reset_done();
+      fix_miss_run(test_name);
+      finish_test();
+    end
+    "dir_recover_upgrade", "dir_recover_probe_wait", "dir_probe_wb_full": begin
+      wait_reset_done();
+      recover_probe_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);
@@ -1728,6 +1744,11 @@ initial begin
       end
       wait_reset_done();
       err_dir_run(test_name);
+      finish_test();
+    end
+    "dir_err_store_coalesce": begin
+      wait_reset_done();
+      coal_dir_run(test_name);
       finish_test();
     end
     "dir_pf_dirty_victim", "dir_pf_reserve", "dir_pf_join", "dir_pf_upgrade", "dir_fill_hit_result", "dir_pf_probe",

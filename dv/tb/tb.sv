@@ -717,6 +717,7 @@ module tb
   `include "lvl_stress_tests.svh"
   `include "lvl_dir_cov.svh"
   `include "lvl_dir_err.svh"
+  `include "lvl_dir_err_coalesce.svh"
   `include "rv_tests.sv"
   `include "lvl_dir_pf.svh"
   `include "lvl_dir_prefetch.svh"
@@ -724,5 +725,8 @@ module tb
   `include "lvl_dir_ecc_meet.svh"
   `include "lvl_dir_ecc_rules.svh"
   `include "lvl_dir_ecc_mut.svh"
+  `include "lvl_dir_fix_store.svh"
+  `include "lvl_dir_fix_miss.svh"
+  `include "lvl_dir_recover_probe.svh"
 
 endmodule

@@ -80,7 +80,7 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 This tree is release 1.2 of the LSU. It adds SECDED on the L1D data and
 parity on its tags to release 1.1, and its RTL is that of commit
-2166320. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
+f1e6451. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
 16 MSHRs, the parameters of `lvl_top`. With no error in the arrays every
 target figure of release 1.1 is unchanged, but random traffic with probes
 runs on other cycles (with release 1.1's testbench, swp_t4_lq48_sq32_m6 ends
@@ -89,7 +89,17 @@ yet traced. Every test of release 1.1 runs unchanged apart from cov_csr,
 which now checks the five error registers at offsets that were unused
 before. One of them, swp_t4_lq48_sq32_m6_pf, now fails and is a known
 issue: at six MSHRs its run sends no prefetch where release 1.1's sent
-five. It stands as a release because all of the following hold:
+five.
+
+The RTL of f1e6451 corrects the ordering of store groups between threads,
+the line state of a cancelled group, the stores that a failed GETM drops,
+the fault and tval of loads beside a failed GRANT, and the probes held
+behind an eviction, and the block constraints now budget the ports between
+units. Its `make pnr` call is under way. Until it ends, the layout figures
+of Physical design and the synthesis rows of the results table are those of
+the RTL of 2166320 under the former constraints, and `make synth` of
+f1e6451 gives an estimated worst slack of 13.8 ps. Release 1.2 as laid out
+at 2166320 stood as a release because all of the following held:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
@@ -239,13 +249,55 @@ synthesis report is synthesized with that unit as its top and is placed and
 routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
 Every block comes from one config, `syn/config.mk` (the block is named by
 `BLOCK`), and one constraint file, `syn/lvl_block.sdc`. The clock is the
-top level's 2.5 ns, and every port of every block, reset included, gets the
-top level's port delays:
+top level's 2.5 ns.
+
+The paths that set the clock run from unit to unit with no flop at the
+borders, so the constraint file splits the period at every border between
+two units. `syn/block_budgets.tcl` times the netlist of `make synth` at the
+slow corner, with 50 ps on each side of every border for the port buffer and
+the wire to the pin. Each port bit between two units gets a border time t
+in proportion to its own delay before and after the border, that is its
+latest arrival and its longest path to an end point. An output bit that
+drives several units takes the earliest of their times. The sender must
+settle by t and the receiver has the rest of the period, so the budgets of
+a path add up to 2.5 ns, also through units that it only crosses.
+
+The load and store queues are laid out at a reduced build (below), whose
+buses are narrower and whose bit i need not be the same signal, so these
+two blocks take one time per bus. It is computed like a bit's time, from
+the latest arrival and the longest rest over the bus. The peers are then
+made to agree with it: an output of another unit that drives a queue is
+lowered to the bus time, and an input that a queue drives is raised to it,
+before outputs take the earliest time of their receivers. Ports to and from
+the core keep the top level's delays:
 
 | port | max delay | min delay |
 |---|---|---|
-| input | 250 ps | 50 ps |
-| output | 500 ps | 50 ps |
+| input from another unit | t | 50 ps |
+| output to another unit | 2,500 ps - t | -50 ps |
+| input from the core, reset included | 250 ps | 50 ps |
+| output to the core | 500 ps | 50 ps |
+
+A port that reaches both the core and another unit gets the tighter maximum
+delay of the two and, as an output, the -50 ps minimum. Port delays count
+from the clock at one register of the block, so that the block's clock tree
+delays its ports as much as its registers. Inputs are driven by a
+BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
+`make -C syn budgets` after `make synth`, in about 20 s, and holds 22,197
+port bits in 987 buses, with a list of bit times for each bus and a second
+table of bus times for the two queues. `tools/` names the timer that runs
+the script.
+
+The netlist is timed before buffering and sizing and without wires, so only
+the ratios of its delays are used. In 199 port bits of 36 buses a block's
+share is still below its part of the latest path in that netlist, 71 of
+them in the two queues, whose bus times are set by their most demanding
+bits. The others lie on paths that are longer than the period in that
+netlist once the border margins are added, and the worst of all is the atomics unit's
+s_scq_line, with 1,857 ps for a part of 2,208 ps. The script's report gives
+the time, share and part of every port bit. Of the 616 paths that it
+follows through a unit from an input to an output, 13 have less time in
+that unit than their part.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
@@ -281,8 +333,10 @@ Figures from one call of `make pnr PNR_JOBS=3` on the RTL of 2166320, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps. The column "laid out at" names the
 commit at each block's synthesis. The call ran at 191032e, whose RTL,
-config, constraints and layout scripts are those of the tree, so every
-block's RTL record matches the current tree. The error unit is a block of
+config and layout scripts are those of the tree, so every block's RTL
+record matches the current tree. Its constraints gave every port of every
+block the top level's delays (250 ps in, 500 ps out), so the figures below
+are not yet those of the port budgets above. The error unit is a block of
 its own, and the L1D block holds the check-bit macros and the wider tag
 macros.
 
