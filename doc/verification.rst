@@ -794,6 +794,7 @@ dir_ecc_reserved_way  rule 32: the way of a shared line is retired by its second
 dir_ecc_stuck_probe   rule 33: a stuck bit in the third copy of a dirty line's way while thread 0's store to the line waits in the drain and another core reads the line 0 to 3 cycles after the store commits: TAG_REPAIRED by the drain or the probe and WAY_RETIRED (CE count 2), exactly two repair writes, a PUTM of the line, then the store's own GETM and its visibility (its lookup meets the stuck bit until the way is disabled), the read and the store finish, the store is read back, and misses of the set never write the way
 dir_ecc_reset         three resets 10 to 40 cycles into traffic with scrubs, repairs and a stuck tag bit's retirement under way: in the first cycle after reset ``m_ras_irq`` is 0 and a register read presented during reset is taken and reads RAS_STATUS zero, a load waiting through the reset is dispatched in that cycle and returns its value, the counters, RAS_CTRL (0x3C) and RAS_INJECT read their reset values, nothing from before the reset is reported, and all eight ways of the set with the stuck bit hold lines
 rnd_ecc_t4_1 to _4    rnd_basic at THREADS=4 with a flip every 200 cycles in a held line with no miss in flight, every fourth a double flip in a clean line, seeds 1 to 4. Every value goes through the model. RAS_CE_COUNT is at least the number of load results that surely read a single flip (the result came 8 cycles or more after the flip and 4 or more before the word's first write and the line's next miss, and no store of the thread gave it a byte of the half), RAS_UE_COUNT stays within the double flips and poisoned beats, and no fatal error comes
+rnd_ecc_drain_t4_1-3  random traffic of four threads over 256 lines, 40% stores and 12% AMOs, most fills exclusive and frequent reads by other cores, with double flips aimed at the clean halves that a pending 1- or 2-byte store or aligned AMO will read, so that drain groups and AMOs stop in D3 beside other threads' groups, seeds 1 to 3. Every value goes through the model, and the store queue checkers stay quiet
 tgt_ld_st_bw_ecc      tgt_ld_st_bw with one single flip after every 1,000 committed loads, figures printed with the suffix ``_ecc`` against the same limits
 tgt_fill_bw_ecc       tgt_fill_bw with the same flips, in the line of the last Grant
 tgt_fair_ecc          tgt_fair with the same flips in the hit threads' lines
