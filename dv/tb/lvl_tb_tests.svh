@@ -1722,6 +1722,11 @@ initial begin
       fix_dir_run(test_name);
       finish_test();
     end
+    "dir_sq_stop_beside_miss": begin
+      wait_reset_done();
+      stop_dir_run(test_name);
+      finish_test();
+    end
     "dir_probe_retire_wait", "dir_mis_tval_part1", "dir_ecc_scrub_fill_way": begin
       wait_reset_done();
       fix_miss_run(test_name);
