@@ -807,6 +807,7 @@ test                      what it drives and checks
 ========================= ====================================================================
 dir_sq_cross_cancel_t4    thread 0's amoadd.d stops in D3 on a double flip of an exclusive line while thread 1's byte store into the same half and its younger stores to other lines drain close behind, at swept offsets that put thread 1's group in D1 in the cycle before the stop: the AMO performs once the line is fetched again, and each of thread 1's stores is visible once, in program order (also _t2 at THREADS=2)
 dir_sq_cancel_state       a byte store whose GetM Grant brings its half with a double flip stops in D3 while the next group of its thread, a hit on an exclusive line, is in D2, at swept spacings: every store is visible once and in order, and no line state is written for the cancelled group (the store queue checker's locked-state-write assertion)
+dir_sq_stop_beside_miss   a byte store stops in D3 on a double flip of an exclusive line while the next group of its thread, a store to an absent line, misses in D2 and sends its GetM, at swept spacings and with that GetM's Grant clean or failed and sent at once, at the L2's latency or held until the first store is visible. A round counts as the case when the GetM leaves one cycle later after the first store's commit than a lone group's GetM after its own, and each variant must reach it. The first store is visible once after its line is fetched again, the later stores once and in order, loads after a FENCE read them, and no round hangs. A failed GetM sent after the thread's restart drops its store with ST_ERROR and ``m_st_error``, the drop falling between its neighbours' visibility. For a failed GetM sent before the restart the interface specification does not say whether the restarted group's request is still the store's own, so the test accepts the drop or a second GetM that writes the store with ST_ERROR clear, and prints which it saw (also _t4, thread changing each spacing)
 dir_err_join_freed_t1     a load's Grant carries an error, and two older loads of an absent line issue on both pipes at swept delays, so that one allocates the freed MSHR and the other joins it in the cycle of the error event: only the younger load takes the access fault, and both older loads return their data (also _t4)
 dir_probe_retire_wait     set 11 full of shared lines, a way retired by its second load-copy flip while its eviction waits for a held upgrade, then a probe of an unrelated shared line: the probe is answered within 24 cycles, the listed waits rounded up, and also in a control round with no retirement (also _t4)
 dir_mis_tval_part1        a 2-byte load at offset 0x3F whose part 0 hits and whose part 1 misses with a Grant error: access fault with tval part 1's VA
