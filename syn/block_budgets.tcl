@@ -205,14 +205,30 @@ proc port_times {pin unit} {
 # PORTS OF THE UNITS
 # A port bit is keyed by unit and full name, and its peers are the port bits
 # of other units at the far ends of its net. Ports that the synthesis added
-# across a border (_port0_ ..) are not ports of the block and are left out.
+# across a border (_port0_ ..) are not ports of the block and get no time,
+# but their senders and loads are kept for the feed-throughs.
 set ports {}
 set entries {}
+set glue_entries {}
+set added_inputs {}
 set unit_ports 0
 foreach unit $units {
   foreach pin [get_pins $unit/*] {
     set name [get_property $pin lib_pin_name]
-    if {$name eq "clk" || [string match _port*_ $name] || [$pin net] eq "NULL"} {
+    if {$name eq "clk" || [$pin net] eq "NULL"} {
+      continue
+    }
+    if {[string match _port*_ $name]} {
+      if {[get_property $pin direction] eq "input"} {
+        set visited {}
+        set sources [lmap end [net_ends [$pin net] source] {
+          expr {[llength $end] == 2 && [lindex $end 0] ne $unit ? $end : [continue]}
+        }]
+        set loads [lmap load [lindex [net_pins $pin] 1] {
+          expr {[region $load] eq $unit ? [get_full_name $load] : [continue]}
+        }]
+        lappend added_inputs [list $unit $sources $loads]
+      }
       continue
     }
     incr unit_ports
@@ -239,139 +255,343 @@ foreach unit $units {
     foreach load $inside {
       dict set entries $load $key
     }
-  }
-}
-
-# BORDER TIMES
-# A path between two units passes their border without a flop, so the
-# period is split there in proportion to the path's delay on each side: a
-# port bit with a latest arrival a and a longest rest r gets t = a * period /
-# (a + r). The sender has t and the receiver the rest of the period. A path
-# through several units has the same total at each of its borders, so the
-# parts add up to the period there too.
-set times {}
-dict for {key port} $ports {
-  set arrival [dict get $port arrival]
-  dict set times $key [expr {$arrival * $period / ($arrival + [dict get $port rest])}]
-}
-
-# BUS TIMES OF THE QUEUES
-# The load and store queues are laid out at a reduced build, whose buses are
-# narrower and whose bit i need not carry the signal of bit i here, so their
-# blocks take one time per bus, from the latest arrival and the longest rest
-# of its bits. The peers follow the bus instead: a sender into a queue is
-# lowered to the bus time and a receiver from a queue is raised to it.
-set bus_units {u_lq u_sq}
-set bus_ports {}
-dict for {key port} $ports {
-  lassign $key unit name
-  if {$unit ni $bus_units} {
-    continue
-  }
-  set bus [list $unit [base_name $name]]
-  set arrival [dict get $port arrival]
-  set rest [dict get $port rest]
-  set top [dict get $port top]
-  if {[dict exists $bus_ports $bus]} {
-    lassign [dict get $bus_ports $bus] other_arrival other_rest other_top
-    set arrival [expr {max($arrival, $other_arrival)}]
-    set rest [expr {max($rest, $other_rest)}]
-    set top [expr {$top || $other_top}]
-  }
-  dict set bus_ports $bus [list $arrival $rest $top]
-}
-
-# bus of a queue port bit, or "" for the port bit of any other unit
-proc queue_bus {key} {
-  global bus_ports
-  set bus [list [lindex $key 0] [base_name [lindex $key 1]]]
-  if {[dict exists $bus_ports $bus]} {
-    return $bus
-  }
-  return ""
-}
-
-# sets the time of a port bit, or of every bit of a queue bus
-proc set_time {key time} {
-  global times
-  set bus [queue_bus $key]
-  if {$bus eq ""} {
-    dict set times $key $time
-    return
-  }
-  foreach bit [dict keys $times [list [lindex $bus 0] *]] {
-    if {[base_name [lindex $bit 1]] eq [lindex $bus 1]} {
-      dict set times $bit $time
+    set driver [lindex [net_pins $pin] 0]
+    if {$direction eq "input" && $driver ne "" && [region $driver] eq ""} {
+      dict lappend glue_entries $driver $key
     }
   }
 }
 
-dict for {bus values} $bus_ports {
-  lassign $values arrival rest
-  set_time [list {*}$bus] [expr {$arrival * $period / ($arrival + $rest)}]
-}
-set raised {}
-foreach key [dict keys $times] {
-  set port [dict get $ports $key]
-  if {[queue_bus $key] eq "" || [dict get $port direction] ne "output"} {
-    continue
+# FEED-THROUGHS
+# Each input of a unit that reaches one of the unit's outputs, with the
+# unit's part of the path between them, port margins included. Both the
+# difference of the latest arrivals at the two pins and the difference of
+# their required times bound the part from above, and each is exact for the
+# latest path through both pins, so the smaller one is taken. The synthesis
+# moved some logic of the units into the top level and feeds it through
+# ports of its own (_port0_ ..), so a path is also taken to enter by an input
+# when it passes the top-level cell that drives the input. That cell is
+# counted in the unit, whose block will hold it. A path that enters by such
+# a port of the synthesis is taken to enter by every input of the unit that
+# has a sender in common with it.
+proc pin_times {pin} {
+  set vertex [lindex [$pin vertices] 0]
+  set path [sta::vertex_worst_arrival_path $vertex max]
+  set slack_path [sta::vertex_worst_slack_path $vertex max]
+  if {$path eq "NULL" || $slack_path eq "NULL" || [$slack_path slack] > 1e20} {
+    return ""
   }
-  foreach load [dict get $port peers] {
-    if {[dict exists $times $load] && [dict get $times $load] < [dict get $times $key]} {
-      set_time $load [dict get $times $key]
-      dict set raised $load 1
-    }
-  }
+  list [sta::time_sta_ui [$path arrival]] [sta::time_sta_ui [$slack_path required]]
 }
 
-# EARLIEST RECEIVER
-# An output bit then takes the earliest time of the input bits that it
-# drives, so that no block counts on an input earlier than its sender gives
-# it. A queue bus takes the earliest over all of its bits. A port that also
-# reaches a port of the top level keeps at least the top level's delay.
-set lowered {}
-set changed 1
-while {$changed} {
-  set changed 0
+set unit_entries {}
+dict for {load key} $entries {
+  set pin [get_pins $load]
+  set entry_times [pin_times $pin]
+  if {$entry_times ne ""} {
+    dict set unit_entries [lindex $key 0] $pin [list [list $key {*}$entry_times]]
+  }
+}
+dict for {driver keys} $glue_entries {
+  set entry_times [pin_times $driver]
+  if {$entry_times eq ""} {
+    continue
+  }
+  lassign $entry_times arrival required
+  foreach key $keys {
+    set unit [lindex $key 0]
+    set list {}
+    if {[dict exists $unit_entries $unit $driver]} {
+      set list [dict get $unit_entries $unit $driver]
+    }
+    lappend list [list $key [expr {$arrival + $margin}] [expr {$required + $margin}]]
+    dict set unit_entries $unit $driver $list
+  }
+}
+foreach added $added_inputs {
+  lassign $added unit sources loads
+  set aliases {}
   dict for {key port} $ports {
-    if {[dict get $port direction] ne "input"} {
+    if {[lindex $key 0] ne $unit || [dict get $port direction] ne "input"} {
       continue
     }
-    foreach source [dict get $port peers] {
-      if {[dict exists $times $source] && [dict get $times $source] > [dict get $times $key]} {
-        set_time $source [dict get $times $key]
-        dict set lowered $source 1
-        set changed 1
+    foreach source $sources {
+      if {$source in [dict get $port peers]} {
+        lappend aliases $key
+        break
+      }
+    }
+  }
+  if {[llength $aliases] == 0} {
+    continue
+  }
+  foreach load $loads {
+    set pin [get_pins $load]
+    set entry_times [pin_times $pin]
+    if {$entry_times eq ""} {
+      continue
+    }
+    set list {}
+    if {[dict exists $unit_entries $unit $pin]} {
+      set list [dict get $unit_entries $unit $pin]
+    }
+    foreach key $aliases {
+      lappend list [list $key {*}$entry_times]
+    }
+    dict set unit_entries $unit $pin $list
+  }
+}
+
+set feeds {}
+foreach unit $units {
+  if {![dict exists $unit_entries $unit]} {
+    continue
+  }
+  set inputs [dict get $unit_entries $unit]
+  foreach pin [get_pins $unit/*] {
+    set key [list $unit [get_property $pin lib_pin_name]]
+    if {[get_property $pin direction] ne "output" || ![dict exists $ports $key]} {
+      continue
+    }
+    set driver [lindex [net_pins $pin] 0]
+    if {$driver eq "" || [region $driver] ne $unit} {
+      continue
+    }
+    set driver_times [pin_times $driver]
+    if {$driver_times eq ""} {
+      continue
+    }
+    lassign $driver_times arrival required
+    foreach fanin [get_fanin -to $driver -flat] {
+      if {![dict exists $inputs $fanin]} {
+        continue
+      }
+      foreach entry [dict get $inputs $fanin] {
+        lassign $entry source entry_arrival entry_required
+        set delay [expr {min($arrival - $entry_arrival, $required - $entry_required) + 2 * $margin}]
+        set feed [list $unit [lindex $source 1] [lindex $key 1]]
+        if {![dict exists $feeds $feed] || $delay > [dict get $feeds $feed]} {
+          dict set feeds $feed $delay
+        }
       }
     }
   }
 }
-dict for {key port} $ports {
-  set time [dict get $times $key]
-  set top [dict get $port top]
-  set bus [queue_bus $key]
-  if {$bus ne ""} {
-    set top [lindex [dict get $bus_ports $bus] 2]
+
+# CONSTRAINTS
+# The border times are the unknowns of a system of difference constraints,
+# each of the form t(to) - t(from) >= fixed + s * scaled, where node 0 is the
+# clock edge. Every bit of a queue bus shares one unknown, because the queues
+# are laid out at a reduced build whose bit i need not be the same signal.
+# The netlist's delays are scaled by s, since the netlist is timed before
+# buffering and without wires.
+set bus_units {u_lq u_sq}
+
+proc variable {key} {
+  global bus_units
+  if {[lindex $key 0] in $bus_units} {
+    return [list [lindex $key 0] [base_name [lindex $key 1]]]
   }
+  return $key
+}
+
+set nodes [dict create clock 0]
+set names {clock}
+proc node {key} {
+  global nodes names
+  set var [variable $key]
+  if {![dict exists $nodes $var]} {
+    dict set nodes $var [llength $names]
+    lappend names $var
+  }
+  dict get $nodes $var
+}
+
+# Every port bit settles after its latest arrival and leaves its longest rest
+# before the end of the period, so a path's parts add up to the period at
+# each border. The top level's delays bound the ports that also reach the
+# core. A receiver is never due before its sender, and an output that a
+# unit drives from one of its inputs is due after the input by the unit's
+# part of the path.
+set edges {}
+dict for {key port} $ports {
+  set to [node $key]
+  lappend edges [list 0 $to 0 [dict get $port arrival]]
+  lappend edges [list $to 0 -$period [dict get $port rest]]
+  if {[dict get $port top]} {
+    if {[dict get $port direction] eq "output"} {
+      lappend edges [list $to 0 [expr {$top_output_delay - $period}] 0]
+    } else {
+      lappend edges [list 0 $to $top_input_delay 0]
+    }
+  }
+  if {[dict get $port direction] ne "input"} {
+    continue
+  }
+  foreach source [dict get $port peers] {
+    if {[dict exists $ports $source]} {
+      lappend edges [list [node $source] $to 0 0]
+    }
+  }
+}
+dict for {feed delay} $feeds {
+  lassign $feed unit input output
+  lappend edges [list [node [list $unit $input]] [node [list $unit $output]] 0 $delay]
+}
+
+# Edges are taken in the order of their start's arrival, so that most paths
+# settle in one pass.
+set order [lrepeat [llength $names] 0]
+dict for {key port} $ports {
+  set index [node $key]
+  lset order $index [expr {max([lindex $order $index], [dict get $port arrival])}]
+}
+set sorted {}
+foreach edge $edges {
+  lappend sorted [list [lindex $order [lindex $edge 0]] $edge]
+}
+set edges [lmap item [lsort -real -index 0 $sorted] {lindex $item 1}]
+
+# a cycle of the predecessors, or {} if they have none
+proc find_cycle {pred} {
+  set seen [lrepeat [llength $pred] -1]
+  for {set start 0} {$start < [llength $pred]} {incr start} {
+    set node $start
+    while {$node >= 0 && [lindex $seen $node] < 0} {
+      lset seen $node $start
+      set node [lindex $pred $node]
+    }
+    if {$node >= 0 && [lindex $seen $node] == $start} {
+      set cycle [list $node]
+      for {set next [lindex $pred $node]} {$next != $node} {set next [lindex $pred $next]} {
+        lappend cycle $next
+      }
+      return [lreverse $cycle]
+    }
+  }
+  return {}
+}
+
+# Longest times from the clock edge (Bellman-Ford), along the edges or
+# against them. Returns the times, or {} and a cycle that gains time, in
+# which case no times meet the constraints at this scale.
+proc longest {scale reverse} {
+  global edges names
+  set count [llength $names]
+  set dist [lrepeat $count -1e30]
+  lset dist 0 0.0
+  set pred [lrepeat $count -1]
+  set list [expr {$reverse ? [lreverse $edges] : $edges}]
+  for {set pass 0} {$pass <= $count} {incr pass} {
+    set changed 0
+    foreach edge $list {
+      lassign $edge from to fixed scaled
+      if {$reverse} {
+        lassign [list $to $from] from to
+      }
+      set time [lindex $dist $from]
+      if {$time < -1e29} {
+        continue
+      }
+      set time [expr {$time + $fixed + $scale * $scaled}]
+      if {$time > [lindex $dist $to] + 1e-6} {
+        lset dist $to $time
+        lset pred $to $from
+        set changed 1
+      }
+    }
+    if {!$changed} {
+      return [list $dist {}]
+    }
+    set cycle [find_cycle $pred]
+    if {[llength $cycle]} {
+      return [list {} $cycle]
+    }
+  }
+  error "no solution after $count passes"
+}
+
+# LOOPS
+# A path that the feed-throughs above only take to enter by an input can
+# close a loop through the unit's own output, which no times can meet. The
+# feed-throughs of such a loop are dropped, found one loop at a time at a
+# scale small enough that only a loop of feed-throughs gains time.
+set dropped {}
+while {1} {
+  set cycle [lindex [longest 0.001 0] 1]
+  if {[llength $cycle] == 0} {
+    break
+  }
+  set pairs {}
+  foreach from $cycle to [concat [lrange $cycle 1 end] [lindex $cycle 0]] {
+    dict set pairs [list $from $to] 1
+  }
+  set edges [lmap edge $edges {
+    if {[lindex $edge 0] != 0 && [lindex $edge 1] != 0 && [lindex $edge 3] > 0
+        && [dict exists $pairs [lrange $edge 0 1]]} {
+      lappend dropped [lmap index [lrange $edge 0 1] {lindex $names $index}]
+      continue
+    }
+    set edge
+  }]
+}
+
+# SCALE
+# No scale can exceed that at which a single port bit's arrival and rest
+# fill the period. The largest feasible scale is then found by bisection.
+set high 1e30
+dict for {key port} $ports {
+  set high [expr {min($high, $period / ([dict get $port arrival] + [dict get $port rest]))}]
+}
+set low 0.0
+set critical {}
+lassign [longest $high 0] dist cycle
+if {[llength $cycle]} {
+  set critical $cycle
+  set low [expr {$high / 2}]
+  while {[llength [lindex [longest $low 0] 1]] && $low > 0.01} {
+    set high $low
+    set low [expr {$low / 2}]
+  }
+  while {$high - $low > 0.0005} {
+    set middle [expr {($low + $high) / 2}]
+    lassign [longest $middle 0] dist cycle
+    if {[llength $cycle]} {
+      set high $middle
+      set critical $cycle
+    } else {
+      set low $middle
+    }
+  }
+} else {
+  set low $high
+}
+set scale $low
+
+# BORDER TIMES
+# Each unknown takes the midpoint of its earliest and its latest time at
+# that scale, so the slack is shared at every border. Both are solutions of
+# the system, so their average is one too. Outputs are rounded down and
+# inputs up, so a receiver stays at or after its sender.
+set earliest [lindex [longest $scale 0] 0]
+set latest [lindex [longest $scale 1] 0]
+set times {}
+dict for {key port} $ports {
+  set index [node $key]
+  set time [expr {([lindex $earliest $index] - [lindex $latest $index]) / 2}]
   if {[dict get $port direction] eq "output"} {
-    if {$top} {
-      set time [expr {min($time, $period - $top_output_delay)}]
-    }
-    set time [expr {int(floor($time))}]
+    set time [expr {int(floor($time + 1e-6))}]
   } else {
-    if {$top} {
-      set time [expr {max($time, $top_input_delay)}]
-    }
-    set time [expr {int(ceil($time))}]
+    set time [expr {int(ceil($time - 1e-6))}]
   }
   dict set times $key $time
 }
 set bus_times {}
 dict for {key time} $times {
-  set bus [queue_bus $key]
-  if {$bus eq ""} {
+  if {[lindex $key 0] ni $bus_units} {
     continue
   }
+  set bus [variable $key]
   if {[dict exists $bus_times $bus] && [dict get $bus_times $bus] != $time} {
     error "[join $key /] differs from the time of its bus"
   }
@@ -461,47 +681,6 @@ set out [open $sdc_file w]
 puts $out [join $text "\n"]
 close $out
 
-# FEED-THROUGHS
-# The latest path to each output of a unit is followed back to where it
-# entered the unit. If it came in by a budgeted input, the unit has the
-# difference of the two times for its part of the path, port margins
-# included.
-set feeds {}
-foreach unit $units {
-  foreach pin [get_pins $unit/*] {
-    set key [list $unit [get_property $pin lib_pin_name]]
-    if {[get_property $pin direction] ne "output" || ![dict exists $times $key]} {
-      continue
-    }
-    set driver [lindex [net_pins $pin] 0]
-    if {$driver eq "" || [region $driver] ne $unit} {
-      continue
-    }
-    set path [sta::vertex_worst_arrival_path [lindex [$driver vertices] 0] max]
-    if {$path eq "NULL"} {
-      continue
-    }
-    set entry ""
-    foreach step [$path pins] {
-      if {[region $step] ne $unit} {
-        break
-      }
-      set entry $step
-    }
-    if {$entry eq "" || ![dict exists $entries [get_full_name $entry]]} {
-      continue
-    }
-    set source [dict get $entries [get_full_name $entry]]
-    set entry_path [sta::vertex_worst_arrival_path [lindex [$entry vertices] 0] max]
-    set delay [expr {[sta::time_sta_ui [$path arrival]] - [sta::time_sta_ui [$entry_path arrival]] \
-      + 2 * $margin}]
-    set feed [list $unit [lindex $source 1] [lindex $key 1]]
-    set budget [expr {[block_time $key] - [block_time $source]}]
-    if {![dict exists $feeds $feed] || $delay > [lindex [dict get $feeds $feed] 1]} {
-      dict set feeds $feed [list $budget $delay]
-    }
-  }
-}
 set done [clock milliseconds]
 
 # REPORT
@@ -517,8 +696,7 @@ dict for {key port} $ports {
   dict set buses [list [lindex $key 0] [base_name [lindex $key 1]]] 1
 }
 puts $out "budgeted ports [dict size $times] in [dict size $buses] buses"
-puts $out "outputs lowered to a receiver's time [dict size $lowered]"
-puts $out "inputs raised to a queue's bus time [dict size $raised]"
+puts $out [format "scale of the netlist's delays %.4f" $scale]
 set rows {}
 dict for {key port} $ports {
   set time [block_time $key]
@@ -546,22 +724,53 @@ foreach row $rows {
     incr short_queues
   }
 }
-puts $out "ports whose share is below their need $short in [dict size $short_buses] buses, $short_queues in the queues"
-set feed_rows {}
-set feed_short 0
-dict for {feed values} $feeds {
-  lappend feed_rows [list {*}$feed {*}$values]
-  if {[lindex $values 1] > [lindex $values 0]} {
-    incr feed_short
+set short_scaled 0
+foreach row $rows {
+  if {[lindex $row 1] < $scale * [lindex $row 2] - 1} {
+    incr short_scaled
   }
 }
-puts $out "feed-throughs [llength $feed_rows], below their need $feed_short"
+puts $out "ports whose share is below their need $short in [dict size $short_buses] buses, $short_queues in the queues"
+puts $out "ports whose share is below their need at that scale $short_scaled"
+set feed_rows {}
+set feed_short 0
+set feed_short_scaled 0
+set dropped_feeds {}
+foreach pair $dropped {
+  dict set dropped_feeds [list [lindex $pair 0 0] [lindex $pair 0 1] [lindex $pair 1 1]] 1
+}
+dict for {feed delay} $feeds {
+  lassign $feed unit input output
+  if {[dict exists $dropped_feeds $feed]} {
+    continue
+  }
+  set budget [expr {[block_time [list $unit $output]] - [block_time [list $unit $input]]}]
+  lappend feed_rows [list {*}$feed $budget $delay [expr {$budget - $delay}]]
+  if {$delay > $budget} {
+    incr feed_short
+  }
+  if {$scale * $delay > $budget + 2} {
+    incr feed_short_scaled
+  }
+}
+puts $out "feed-throughs [llength $feed_rows], below their need $feed_short, at that scale $feed_short_scaled"
+puts $out "feed-throughs dropped from loops [llength $dropped]"
+foreach pair $dropped {
+  puts $out "dropped [join [lindex $pair 0] /] -> [join [lindex $pair 1] /]"
+}
+if {[llength $critical]} {
+  set steps [lmap index $critical {
+    set var [lindex $names $index]
+    expr {$index == 0 ? "clock" : "[string range [lindex $var 0] 2 end]/[lindex $var 1]"}
+  }]
+  puts $out "limiting path [join $steps { -> }]"
+}
 foreach row [lsort -real -index 0 $rows] {
   lassign $row slack own need unit name direction time arrival rest
   puts $out [format "port %-12s %-30s %-6s t %5d share %5.0f need %5.0f a %5.0f r %5.0f" \
     [string range $unit 2 end] $name $direction $time $own $need $arrival $rest]
 }
-foreach row [lsort -real -index 3 $feed_rows] {
+foreach row [lsort -real -index 5 $feed_rows] {
   lassign $row unit input output budget delay
   puts $out [format "feed %-12s %-30s -> %-30s budget %5d need %5.0f" \
     [string range $unit 2 end] $input $output $budget $delay]

@@ -255,21 +255,26 @@ The paths that set the clock run from unit to unit with no flop at the
 borders, so the constraint file splits the period at every border between
 two units. `syn/block_budgets.tcl` times the netlist of `make synth` at the
 slow corner, with 50 ps on each side of every border for the port buffer and
-the wire to the pin. Each port bit between two units gets a border time t
-in proportion to its own delay before and after the border, that is its
-latest arrival and its longest path to an end point. An output bit that
-drives several units takes the earliest of their times. The sender must
-settle by t and the receiver has the rest of the period, so the budgets of
-a path add up to 2.5 ns, also through units that it only crosses.
+the wire to the pin. The border times are then solved as one system of
+difference constraints:
+
+- an output bit settles after its latest arrival and an input bit leaves its
+  longest path to an end point before the end of the period,
+- a receiver is never due before its sender,
+- an output that a unit drives from one of its inputs is due after that
+  input by the unit's part of the path (a feed-through),
+- a port that also reaches the core keeps the top level's delay.
+
+The netlist is timed before buffering and sizing and without wires, so its
+delays are scaled by a common factor s, and the script takes the largest s
+for which the system has a solution. Each time is then the midpoint of its
+earliest and latest feasible time, so the slack is shared at every border.
+The sender must settle by t and the receiver has the rest of the period.
 
 The load and store queues are laid out at a reduced build (below), whose
-buses are narrower and whose bit i need not be the same signal, so these
-two blocks take one time per bus. It is computed like a bit's time, from
-the latest arrival and the longest rest over the bus. The peers are then
-made to agree with it: an output of another unit that drives a queue is
-lowered to the bus time, and an input that a queue drives is raised to it,
-before outputs take the earliest time of their receivers. Ports to and from
-the core keep the top level's delays:
+buses are narrower and whose bit i need not be the same signal, so every bit
+of a queue bus shares one unknown of the system and these two blocks take
+one time per bus. Ports to and from the core keep the top level's delays:
 
 | port | max delay | min delay |
 |---|---|---|
@@ -283,21 +288,30 @@ delay of the two and, as an output, the -50 ps minimum. Port delays count
 from the clock at one register of the block, so that the block's clock tree
 delays its ports as much as its registers. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
-`make -C syn budgets` after `make synth`, in about 20 s, and holds 22,197
+`make -C syn budgets` after `make synth`, in about 25 s, and holds 22,197
 port bits in 987 buses, with a list of bit times for each bus and a second
 table of bus times for the two queues. `tools/` names the timer that runs
 the script.
 
-The netlist is timed before buffering and sizing and without wires, so only
-the ratios of its delays are used. In 199 port bits of 36 buses a block's
-share is still below its part of the latest path in that netlist, 71 of
-them in the two queues, whose bus times are set by their most demanding
-bits. The others lie on paths that are longer than the period in that
-netlist once the border margins are added, and the worst of all is the atomics unit's
-s_scq_line, with 1,857 ps for a part of 2,208 ps. The script's report gives
-the time, share and part of every port bit. Of the 616 paths that it
-follows through a unit from an input to an output, 13 have less time in
-that unit than their part.
+The synthesis moved some logic of the units into the top level behind ports
+of its own (_port0_ ..), so a path that enters a unit by such a port is
+taken to enter by every input of the unit that shares a sender with it, and
+a path that passes the top-level cell driving an input is taken to enter by
+that input. The part of a feed-through is the smaller of the differences of
+latest arrival and of required time at its two pins. Four feed-throughs of
+ld_pipe1 (s_dcr_gnt to bits of m_tlbq_base and m_tlbq_offset) close a loop
+through the top level and are dropped.
+
+In this netlist s is 0.829, so some paths are longer than the period once
+the border margins are added. The worst runs through the miss unit from
+s_own_valid to m_mg_valid, with 1,264 ps before the unit, 739 ps in it and
+1,011 ps after it. The store queue's m_scq_line bus alone allows 0.841,
+because its latest arrival (bit 37) and longest rest (bit 19) add up to
+2,972 ps. Every
+port bit and feed-through meets its part scaled by s. Unscaled, 947 port
+bits in 45 buses (420 of them in the queues) and 31,918 of the 111,585
+feed-throughs have less than their part. The script's report gives the
+time, share and part of every port bit and feed-through.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
