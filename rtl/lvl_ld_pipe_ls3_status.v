@@ -221,9 +221,7 @@ module lvl_ld_pipe_ls3_status #(
     end else if (s_ls3_fwd_req && s_fwdr_pred_wait) begin
       raw_wait = `LVL_WAIT_ST_ADDR;
       m_own_wait_id = s_fwdr_wait_pos;
-    // An LR forwards only on a line the L1D holds. Otherwise it could reserve a line whose
-    // probe has already sent its snoop but not yet its ack, and no later event clears it.
-    end else if (s_ls3_fwd_req && s_fwdr_hit && (s_ls3_op != `LVL_OP_LR || s_ls3_hit)) begin
+    end else if (s_ls3_fwd_req && s_fwdr_hit) begin
       m_own_ok  = 1'b1;
       m_own_fwd = 1'b1;
     end else if (!s_ls3_gnt) begin
@@ -258,6 +256,14 @@ module lvl_ld_pipe_ls3_status #(
           m_own_wait_id = {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_ls3_mr_id};
         end
       endcase
+    end
+
+    // An LR takes bytes from the store queue only on a line that the L1D holds. Otherwise
+    // it could reserve a line whose probe has sent its snoop but not yet its ack, and no
+    // later event would clear the reservation, so it replays instead.
+    if (s_ls3_op == `LVL_OP_LR && !s_ls3_hit) begin
+      m_own_ok  = 1'b0;
+      m_own_fwd = 1'b0;
     end
   end
 
