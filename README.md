@@ -78,50 +78,39 @@ Verilog-2005 and ships with its testbench, specification and protocol models.
 
 ## Release
 
-This tree is release 1.2 of the LSU. It adds SECDED on the L1D data and
-parity on its tags to release 1.1, and its RTL is that of commit
-f1e6451. The default build has 4 threads, 72 LQ entries, 48 SQ entries and
-16 MSHRs, the parameters of `lvl_top`. With no error in the arrays every
-target figure of release 1.1 is unchanged, but random traffic with probes
-runs on other cycles (with release 1.1's testbench, swp_t4_lq48_sq32_m6 ends
-on cycle 13,901 instead of 13,641), and the change that moves them is not
-yet traced. Every test of release 1.1 runs unchanged apart from cov_csr,
-which now checks the five error registers at offsets that were unused
-before. One of them, swp_t4_lq48_sq32_m6_pf, now fails and is a known
-issue: at six MSHRs its run sends no prefetch where release 1.1's sent
-five.
+This tree is release 1.2 of the LSU with its repairs. It adds SECDED on
+the L1D data and parity on its tags to release 1.1, and its RTL is that of
+this commit. The default build has 4 threads, 72 LQ entries, 48 SQ entries
+and 16 MSHRs, the parameters of `lvl_top`. With no error in the arrays
+every target figure of release 1.1 is unchanged. Every test of release 1.1
+runs unchanged apart from cov_csr, which checks the five error registers at
+offsets that were unused before. One of them, swp_t4_lq48_sq32_m6_pf, fails
+and is a known issue: at six MSHRs its run sends no prefetch where release
+1.1's sent five.
 
-The RTL of f1e6451 corrects the ordering of store groups between threads,
-the line state of a cancelled group, the stores that a failed GETM drops,
-the fault and tval of loads beside a failed GRANT, and the probes held
-behind an eviction, and the block constraints now budget the ports between
-units. Its `make pnr` call is under way. Until it ends, the layout figures
-of Physical design and the synthesis rows of the results table are those of
-the RTL of 2166320 under the former constraints, and `make synth` of
-f1e6451 gives an estimated worst slack of 13.8 ps. Release 1.2 as laid out
-at 2166320 stood as a release because all of the following held:
+The tree does not stand as a release yet, because its layout is not signed
+off:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
-  per 1,000 loads;
-- one call of `make pnr` on the RTL of 2166320 laid out all 16 blocks, the
-  error unit among them, with no DRC violation and no negative setup or
-  hold slack at WC and BC, proved every routed netlist equal to its RTL
-  (the store queue's only as "equivalent-x", see Physical design), and
-  passed both netlist checks;
-- `make formal` proves all of its properties unbounded, among them the
-  codec's for every data word. In the run on the release RTL, beside a
-  layout run and the test compiles, the MSHR cover task stopped at its
-  limit, and it reached every point in an earlier run of the same harness;
-- the mutation table has no survivor, and line and branch coverage meet
-  their targets. Ten of the 252 cover points, all of the error protection,
-  are not reached by any test yet and stand in the known issues;
-- the known issues list the prefetch sweep row above, which fails, and
+  per 1,000 loads (`make test` at cc26d39, whose RTL differs from this
+  tree's only in the LR rule of the load pipe);
+- `make synth` of this RTL meets 2.5 ns by its estimate, with 2.1 ps;
+- the one call of `make pnr` on the RTL of f1e6451 routed all 16 blocks with
+  no DRC violation, proved each equal to its RTL and passed both netlist
+  checks, but nine blocks miss on setup slack under that commit's port
+  budgets (see Physical design). The port budgets in the tree are solved
+  with feed-through constraints and have not been laid out. This is a miss
+  of the requirements' sign-off;
+- `make formal`, `make lint` and `make elab` pass, the mutation table has
+  no survivor, and line and branch coverage meet their targets (at
+  cc26d39). Nine of the 252 cover points are not reached by any test yet
+  and stand in the known issues;
+- the known issues list the prefetch sweep row, which fails, and
   dir_ecc_reset, which fails in the Verilator coverage build only, with no
   data corruption and no hang. They hold test weaknesses and limits as
-  comment lines, among them rule-removal probe P27, which the ports do not
-  reach, and the error model's cut for a stuck tag bit, which has no
-  verdict;
+  comment lines, among them the drain and probe cases that the specification
+  leaves open;
 - every feature listed above is built and tested, and the parameter sweeps
   of the test list cover THREADS 1, 2 and 4, 32 to 96 LQ entries, 16 to 64
   SQ entries and 4 to 16 MSHRs.
@@ -213,13 +202,13 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,118 of 5,155), 98.9% (1,810 of 1,830), 242 of 252 (the ten others listed in the known issues) | `make coverage` |
-| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 (the runner's rows M01 to M39 in one run, M40 to M47 in a second, M48 to M59 and the three proofs one at a time, all on the RTL of 2166320) | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 30.8 ps | `make synth` |
-| cells, flip-flops, area | | 642,252 cells, 79,579 flip-flops, 89,431 um2 | `make synth` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,151 of 5,187), 99.0% (1,837 of 1,856), 243 of 252 (the others listed in the known issues), at cc26d39 | `make coverage` |
+| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 (one run at cc26d39) | `make mutants` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.1 ps | `make synth` |
+| cells, flip-flops, area | | 638,486 cells, 79,672 flip-flops, 88,944 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 | area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call on the RTL of 2166320 | all 16 | 16 of 16 | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at f1e6451 | all 16 | 7 of 16 (missed, see Physical design) | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -230,14 +219,17 @@ sends 63. With a
 cycle, pipe 1's record is then dropped, and the eight loads in flight keep
 the stream ahead of most targets, so those streams gain little.
 
-The design meets 2.5 ns by the synthesis estimate of layout, with 30.8 ps
-to spare, and its worst path runs from the store pipe's first-stage valid
-into the DTLB's hit register. The figure moves by tens of ps between
-near-identical trees (+11.6, -12.2 and +23.1 ps were seen in release 1.1's
-work, and +31.9 ps on an earlier tree of this release). The synthesis
-figures come from the run inside `make pnr` on the RTL of 2166320. The
-error protection adds 26,186 cells, 2,499 flip-flops and 5,959 um2 to
-release 1.1, of which 2,751.9 um2 are the check-bit macros. The
+The design meets 2.5 ns by the synthesis estimate of layout, with 2.1 ps
+to spare, and its worst path runs from a drain group's state register into
+the load queue's miss-request line register. The figure moves by tens of ps
+between near-identical trees (+13.8 ps at f1e6451, and -6.2 ps for an
+equivalent coding of this tree's LR rule, whose final form is the one in the
+tree), and once the estimate misses by far the synthesis gives up on the
+clock (a coding of the LR rule inside the forwarding branch gave -934 ps).
+The synthesis figures come from `make synth` of this tree's RTL. The error
+protection adds 26,186 cells, 2,499 flip-flops and 5,959 um2 to release
+1.1, of which 2,751.9 um2 are the check-bit macros (figures of the RTL of
+2166320). The
 verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
 
@@ -288,8 +280,8 @@ delay of the two and, as an output, the -50 ps minimum. Port delays count
 from the clock at one register of the block, so that the block's clock tree
 delays its ports as much as its registers. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
-`make -C syn budgets` after `make synth`, in about 25 s, and holds 22,197
-port bits in 987 buses, with a list of bit times for each bus and a second
+`make -C syn budgets` after `make synth`, in about 25 s, and holds 22,211
+port bits in 995 buses, with a list of bit times for each bus and a second
 table of bus times for the two queues. `tools/` names the timer that runs
 the script.
 
@@ -298,20 +290,18 @@ of its own (_port0_ ..), so a path that enters a unit by such a port is
 taken to enter by every input of the unit that shares a sender with it, and
 a path that passes the top-level cell driving an input is taken to enter by
 that input. The part of a feed-through is the smaller of the differences of
-latest arrival and of required time at its two pins. Four feed-throughs of
-ld_pipe1 (s_dcr_gnt to bits of m_tlbq_base and m_tlbq_offset) close a loop
+latest arrival and of required time at its two pins. Six feed-throughs of
+ld_pipe0 (s_dcr_gnt to bits of m_tlbq_base and m_tlbq_offset) close a loop
 through the top level and are dropped.
 
-In this netlist s is 0.829, so some paths are longer than the period once
-the border margins are added. The worst runs through the miss unit from
-s_own_valid to m_mg_valid, with 1,264 ps before the unit, 739 ps in it and
-1,011 ps after it. The store queue's m_scq_line bus alone allows 0.841,
-because its latest arrival (bit 37) and longest rest (bit 19) add up to
-2,972 ps. Every
-port bit and feed-through meets its part scaled by s. Unscaled, 947 port
-bits in 45 buses (420 of them in the queues) and 31,918 of the 111,585
-feed-throughs have less than their part. The script's report gives the
-time, share and part of every port bit and feed-through.
+In the netlist of this RTL s is 0.838, so some paths are longer than the
+period once the border margins are added. The limiting one runs from the
+load pipe's s_dcr_gnt through its m_dcq_halves, the L1D's grant m_drg_gnt
+and the store queue's s_drg_gnt to a register. Every port bit and
+feed-through meets its part scaled by s. Unscaled, 618 port bits in 28
+buses (44 of them in the queues) and 30,802 of the 111,968 feed-throughs
+have less than their part. The script's report gives the time, share and
+part of every port bit and feed-through.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
@@ -343,55 +333,53 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=3` on the RTL of 2166320, as
+Figures from one call of `make pnr PNR_JOBS=3` at f1e6451, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
-and cells leave out fillers and taps. The column "laid out at" names the
-commit at each block's synthesis. The call ran at 191032e, whose RTL,
-config and layout scripts are those of the tree, so every block's RTL
-record matches the current tree. Its constraints gave every port of every
-block the top level's delays (250 ps in, 500 ps out), so the figures below
-are not yet those of the port budgets above. The error unit is a block of
-its own, and the L1D block holds the check-bit macros and the wider tag
-macros.
+and cells leave out fillers and taps. That commit's constraint file held
+port budgets set bit by bit, each output then lowered to its receivers'
+times and the queues' peers moved to the queues' bus times, with no
+constraint across a feed-through. Such budgets can leave a feed-through
+output due before its input arrives, and most of the misses below come from
+that: ld_pipe1's worst path runs from s_fwdr_mask[0], due at 1,002 ps, to
+m_pr_fwd, due at 943 ps, and fails at BC as well. The system of difference
+constraints above replaced that rule, and the budgets in the tree have not
+been laid out. The RTL of f1e6451 is that of this tree but for the LR rule
+of the load pipe's status logic, so every block's RTL record matches the
+tree except those of ld_pipe0 and ld_pipe1.
 
-| block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 1,988 | 216.1 | 1246.1 | 23.4 | 1507.8 | 29.1 | 0 | 0 | equivalent | 191032e |
-| share_ctrl | default | 1,811 | 243.1 | 1518.8 | 28.0 | 1876.1 | 32.9 | 0 | 0 | equivalent | 191032e |
-| csr | default | 5,592 | 699.8 | 263.6 | 24.7 | 1398.8 | 22.3 | 0 | 0 | equivalent | 191032e |
-| ld_pipe1 | default | 7,684 | 934.3 | 346.9 | 28.5 | 1076.5 | 17.2 | 0 | 0 | equivalent | 191032e |
-| ld_pipe0 | default | 8,072 | 974.6 | 359.6 | 27.7 | 1089.5 | 18.1 | 0 | 0 | equivalent | 191032e |
-| alloc | default | 5,628 | 650.5 | 531.1 | 33.6 | 1214.8 | 33.5 | 0 | 0 | equivalent | 191032e |
-| st_pipe | default | 7,594 | 997.0 | 581.8 | 29.8 | 1434.5 | 19.3 | 0 | 0 | equivalent | 191032e |
-| ras | default | 8,393 | 1017.0 | 654.7 | 25.0 | 1608.9 | 19.7 | 0 | 0 | equivalent | 191032e |
-| amo | default | 10,155 | 1336.1 | 343.6 | 27.0 | 1062.5 | 22.5 | 0 | 0 | equivalent | 191032e |
-| pf | default | 33,939 | 4909.6 | 501.8 | 38.4 | 1568.3 | 13.2 | 0 | 0 | equivalent | 191032e |
-| dcache | default | 57,856 | 24048.5 | 153.0 | 30.6 | 961.6 | 17.1 | 0 | 0 | equivalent | 191032e |
-| miss | default | 66,062 | 8044.6 | 174.3 | 39.4 | 990.6 | 19.4 | 0 | 0 | equivalent | 191032e |
-| mdp | default | 50,546 | 6716.6 | 744.0 | 74.8 | 1385.8 | 37.3 | 0 | 0 | equivalent | 191032e |
-| dtlb | default | 47,008 | 7056.3 | 801.4 | 67.3 | 1299.2 | 36.5 | 0 | 0 | equivalent | 191032e |
-| sq | t2 | 88,690 | 11422.7 | 253.2 | 43.1 | 1133.2 | 15.5 | 0 | 0 | equivalent-x | 191032e |
-| lq | t2 | 96,408 | 12151.9 | 453.4 | 67.3 | 1148.9 | 35.4 | 0 | 0 | equivalent | 191032e |
+| block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| core_if | default | 1,691 | 194.4 | 54.4 | 55.8 | 114.1 | 46.6 | 0 | 0 | equivalent | f1e6451 | pass |
+| share_ctrl | default | 1,793 | 243.2 | 310.8 | 61.3 | 387.4 | 5.2 | 0 | 0 | equivalent | f1e6451 | pass |
+| csr | default | 5,264 | 687.7 | 32.2 | 44.0 | 110.6 | 3.3 | 0 | 0 | equivalent | f1e6451 | pass |
+| ld_pipe1 | default | 7,460 | 924.3 | -159.7 | 38.9 | -109.1 | 3.9 | 0 | 0 | equivalent | f1e6451 | fail |
+| ld_pipe0 | default | 7,445 | 918.6 | -46.5 | 41.0 | 21.1 | 2.3 | 0 | 0 | equivalent | f1e6451 | fail |
+| alloc | default | 5,771 | 659.7 | 18.3 | 52.3 | 88.3 | 0.5 | 0 | 0 | equivalent | f1e6451 | pass |
+| st_pipe | default | 7,200 | 954.0 | 22.0 | 39.3 | 97.7 | 2.0 | 0 | 0 | equivalent | f1e6451 | pass |
+| ras | default | 7,875 | 986.6 | -26.4 | 50.7 | 83.0 | 8.4 | 0 | 0 | equivalent | f1e6451 | fail |
+| amo | default | 9,817 | 1327.3 | -3.6 | 37.4 | 78.9 | 13.0 | 0 | 0 | equivalent | f1e6451 | fail |
+| pf | default | 32,660 | 4807.4 | 64.7 | 32.8 | 208.5 | 18.2 | 0 | 0 | equivalent | f1e6451 | pass |
+| dcache | default | 51,033 | 23385.4 | -820.0 | 10.4 | -676.3 | 23.0 | 0 | 0 | equivalent | f1e6451 | fail |
+| miss | default | 66,845 | 8077.5 | -898.1 | 29.3 | -696.2 | 8.7 | 0 | 0 | equivalent | f1e6451 | fail |
+| mdp | default | 50,616 | 6673.8 | 49.2 | 34.0 | 101.1 | 14.4 | 0 | 0 | equivalent | f1e6451 | pass |
+| dtlb | default | 47,166 | 6957.0 | -256.8 | 49.2 | -198.8 | 26.8 | 0 | 0 | equivalent | f1e6451 | fail |
+| sq | t2 | 88,559 | 11358.3 | -43.3 | 36.5 | 68.4 | 11.6 | 0 | 0 | equivalent-x | f1e6451 | fail |
+| lq | t2 | 96,779 | 12166.8 | -112.7 | 58.0 | 70.8 | 3.9 | 0 | 0 | equivalent | f1e6451 | fail |
 
-Every block but the store queue proves plain "equivalent". The store
-queue's reference at the t2 build now holds an x again, so it proves
-"equivalent-x", in which an x of the reference may take any value. Its
-source in the new drain files was not traced, and it is listed as a known
-weakness. The L1D and the store queue proved only "equivalent-x" in release
-1.0 too, when their RTL gave x defaults to masked selections and one
-store-queue index could pass an array's end. The L1D block passes with
-thin margins: its clock tree has a skew of about 230 ps around the 96
-macros, and hold repair inserted about 12,500 buffers (seen in the layout
-run of an earlier tree of this release). The load and store queues have
+Seven of the 16 blocks pass. Nine miss on setup slack, five of them by more
+than 100 ps at WC (the L1D, the miss unit, the DTLB, ld_pipe1 and the load
+queue), and the L1D, the miss unit, the DTLB and ld_pipe1 miss at BC too.
+Every block routes with no DRC violation, holds at both corners and proves
+equal to its RTL, the store queue only as "equivalent-x" (an x of the
+reference may take any value), as in release 1.2's first layout, whose
+source in the drain files was not traced. The load and store queues have
 been laid out at the reduced build only. The predictor, the DTLB, the L1D
-and the miss unit, at 47,000 to 66,000 cells, are laid out whole at the
+and the miss unit, at 47,000 to 67,000 cells, are laid out whole at the
 default build, and so are the prefetcher and the error unit.
 
-Both netlist checks pass on the netlist of that synthesis (`make pnr` runs
-them after the blocks). rnd_basic ends on the same cycle (4,654) with the
-same counts of grants, stores, probes, PutMs and replays as the RTL run of
-the same seed, and the reset check finds every control output known in the
-32 cycles after reset.
+Both netlist checks passed on the netlist of the synthesis in that call:
+rnd_basic passes on the netlist, and the reset check finds every control
+output known in the 32 cycles after reset.
 
 ## Lint
 
