@@ -257,6 +257,14 @@ module lvl_ld_pipe_ls3_status #(
         end
       endcase
     end
+
+    // An LR takes bytes from the store queue only on a line that the L1D holds. Otherwise
+    // it could reserve a line whose probe has sent its snoop but not yet its ack, and no
+    // later event would clear the reservation, so it replays instead.
+    if (s_ls3_op == `LVL_OP_LR && !s_ls3_hit) begin
+      m_own_ok  = 1'b0;
+      m_own_fwd = 1'b0;
+    end
   end
 
   // A wake that came while the load was in flight makes it replay at once.
