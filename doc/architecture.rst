@@ -462,7 +462,10 @@ has translated. The started AMO or SC is the head of its thread until its
 result frees it, so the result reads that head entry. LR sets a per-thread
 reservation that keeps the LR's ROB ID. Probes, evictions, other threads' L1D
 writes, the thread's own SC and a flush that kills the LR clear it, and an SC
-uses only a reservation set by an older LR. A FENCE is an SQ marker that holds the younger loads
+uses only a reservation set by an older LR. An LR whose bytes would all come
+from the store queue replays while the L1D does not hold its line, because
+a probe of the line may have sent its snoop and not yet its ack, and no
+later event would clear a reservation set then. A FENCE is an SQ marker that holds the younger loads
 of its thread until every older store has drained.
 
 An MMIO load is one uncached read at its turn. An MMIO store drains in order
