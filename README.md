@@ -162,14 +162,13 @@ rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
 rnd_err_2, rnd_probe_2, rnd_flush_2, unit_ras_2, unit_dcache_2 and
 rnd_ecc_t4_2 to _4. The simulator
 still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
-on its own machine) took 3,716 s. For this tree no whole `.ci/run` was
-timed: its targets were run one by one in a clean clone with an empty
-HOME, on the shared eight-core machine beside a layout run and other
-simulations (load average up to 90), where `make test` took 3,282 s and
-ended with 267 passed and 1 failed (the prefetch sweep row, listed since
-as a known issue), and `make coverage` beside it took 4,327 s. The error protection adds 41 rows to `make test` and
-its tests to the three top-level coverage builds, so the CI run is longer
-than release 1.1's and misses its half-hour aim by more.
+on its own machine) took 3,716 s. A whole `.ci/run` at cc26d39, in a clean
+clone with an empty HOME on the shared eight-core machine beside a layout
+run (load average 50 to 73), took about 5,100 s: 181 s for the proofs beside
+lint and elaboration, 2,334 s for `make coverage` beside `make test`
+(1,468 s), and 2,564 s for `make mutants`. It failed on one test,
+rnd_shared_t4_pf_1, which the LR rule of this tree mends. So the CI run
+misses its half-hour aim.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
