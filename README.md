@@ -88,24 +88,21 @@ offsets that were unused before. One of them, swp_t4_lq48_sq32_m6_pf, fails
 and is a known issue: at six MSHRs its run sends no prefetch where release
 1.1's sent five.
 
-The tree does not stand as a release yet, because its layout is not signed
-off:
+The tree meets every requirement of a release but the layout's sign-off,
+which is a listed miss:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
-  per 1,000 loads (`make test` at cc26d39, whose RTL differs from this
-  tree's only in the LR rule of the load pipe);
+  per 1,000 loads;
 - `make synth` of this RTL meets 2.5 ns by its estimate, with 2.1 ps;
-- the one call of `make pnr` on the RTL of f1e6451 routed all 16 blocks with
-  no DRC violation, proved each equal to its RTL and passed both netlist
-  checks, but nine blocks miss on setup slack under that commit's port
-  budgets (see Physical design). The port budgets in the tree are solved
-  with feed-through constraints and have not been laid out. This is a miss
-  of the requirements' sign-off;
-- `make formal`, `make lint` and `make elab` pass, the mutation table has
-  no survivor, and line and branch coverage meet their targets (at
-  cc26d39). Nine of the 252 cover points are not reached by any test yet
-  and stand in the known issues;
+- one call of `make pnr` at 8c39929 routed all 16 blocks with no DRC
+  violation and no negative hold slack, proved each equal to its RTL and
+  passed both netlist checks, but six blocks miss on setup slack at WC by
+  9.0 to 178.2 ps on paths between units (see Physical design);
+- `.ci/run` passes: `make formal`, `make lint`, `make elab` and `make test`
+  pass, the mutation table has no survivor, and line and branch coverage
+  meet their targets. Nine of the 252 cover points are not reached by any
+  test yet and stand in the known issues;
 - the known issues list the prefetch sweep row, which fails, and
   dir_ecc_reset, which fails in the Verilator coverage build only, with no
   data corruption and no hang. They hold test weaknesses and limits as
@@ -162,13 +159,12 @@ rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
 rnd_err_2, rnd_probe_2, rnd_flush_2, unit_ras_2, unit_dcache_2 and
 rnd_ecc_t4_2 to _4. The simulator
 still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
-on its own machine) took 3,716 s. A whole `.ci/run` at cc26d39, in a clean
-clone with an empty HOME on the shared eight-core machine beside a layout
-run (load average 50 to 73), took about 5,100 s: 181 s for the proofs beside
-lint and elaboration, 2,334 s for `make coverage` beside `make test`
-(1,468 s), and 2,564 s for `make mutants`. It failed on one test,
-rnd_shared_t4_pf_1, which the LR rule of this tree mends. So the CI run
-misses its half-hour aim.
+on its own machine) took 3,716 s. A whole `.ci/run` at 8c39929, in a
+clean clone with an empty HOME on the shared eight-core machine beside a
+layout run (load average 50 to 73), passed in about 4,900 s: 135 s for the
+proofs beside lint and elaboration, 2,256 s for `make coverage` beside
+`make test` (1,363 s, 290 passed and the known prefetch row), and 2,503 s
+for `make mutants`. So the CI run misses its half-hour aim.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
@@ -201,13 +197,13 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,151 of 5,187), 99.0% (1,837 of 1,856), 243 of 252 (the others listed in the known issues), at cc26d39 | `make coverage` |
-| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 (one run at cc26d39) | `make mutants` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,154 of 5,190), 99.0% (1,839 of 1,858), 243 of 252 (the others listed in the known issues) | `make coverage` |
+| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.1 ps | `make synth` |
 | cells, flip-flops, area | | 638,486 cells, 79,672 flip-flops, 88,944 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 | area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at f1e6451 | all 16 | 7 of 16 (missed, see Physical design) | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 8c39929 | all 16 | 10 of 16 (missed, see Physical design) | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -332,49 +328,52 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=3` at f1e6451, as
+Figures from one call of `make pnr PNR_JOBS=3` at 8c39929, whose RTL,
+config, constraints and layout scripts are those of this tree, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
-and cells leave out fillers and taps. That commit's constraint file held
-port budgets set bit by bit, each output then lowered to its receivers'
-times and the queues' peers moved to the queues' bus times, with no
-constraint across a feed-through. Such budgets can leave a feed-through
-output due before its input arrives, and most of the misses below come from
-that: ld_pipe1's worst path runs from s_fwdr_mask[0], due at 1,002 ps, to
-m_pr_fwd, due at 943 ps, and fails at BC as well. The system of difference
-constraints above replaced that rule, and the budgets in the tree have not
-been laid out. The RTL of f1e6451 is that of this tree but for the LR rule
-of the load pipe's status logic, so every block's RTL record matches the
-tree except those of ld_pipe0 and ld_pipe1.
+and cells leave out fillers and taps.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 1,691 | 194.4 | 54.4 | 55.8 | 114.1 | 46.6 | 0 | 0 | equivalent | f1e6451 | pass |
-| share_ctrl | default | 1,793 | 243.2 | 310.8 | 61.3 | 387.4 | 5.2 | 0 | 0 | equivalent | f1e6451 | pass |
-| csr | default | 5,264 | 687.7 | 32.2 | 44.0 | 110.6 | 3.3 | 0 | 0 | equivalent | f1e6451 | pass |
-| ld_pipe1 | default | 7,460 | 924.3 | -159.7 | 38.9 | -109.1 | 3.9 | 0 | 0 | equivalent | f1e6451 | fail |
-| ld_pipe0 | default | 7,445 | 918.6 | -46.5 | 41.0 | 21.1 | 2.3 | 0 | 0 | equivalent | f1e6451 | fail |
-| alloc | default | 5,771 | 659.7 | 18.3 | 52.3 | 88.3 | 0.5 | 0 | 0 | equivalent | f1e6451 | pass |
-| st_pipe | default | 7,200 | 954.0 | 22.0 | 39.3 | 97.7 | 2.0 | 0 | 0 | equivalent | f1e6451 | pass |
-| ras | default | 7,875 | 986.6 | -26.4 | 50.7 | 83.0 | 8.4 | 0 | 0 | equivalent | f1e6451 | fail |
-| amo | default | 9,817 | 1327.3 | -3.6 | 37.4 | 78.9 | 13.0 | 0 | 0 | equivalent | f1e6451 | fail |
-| pf | default | 32,660 | 4807.4 | 64.7 | 32.8 | 208.5 | 18.2 | 0 | 0 | equivalent | f1e6451 | pass |
-| dcache | default | 51,033 | 23385.4 | -820.0 | 10.4 | -676.3 | 23.0 | 0 | 0 | equivalent | f1e6451 | fail |
-| miss | default | 66,845 | 8077.5 | -898.1 | 29.3 | -696.2 | 8.7 | 0 | 0 | equivalent | f1e6451 | fail |
-| mdp | default | 50,616 | 6673.8 | 49.2 | 34.0 | 101.1 | 14.4 | 0 | 0 | equivalent | f1e6451 | pass |
-| dtlb | default | 47,166 | 6957.0 | -256.8 | 49.2 | -198.8 | 26.8 | 0 | 0 | equivalent | f1e6451 | fail |
-| sq | t2 | 88,559 | 11358.3 | -43.3 | 36.5 | 68.4 | 11.6 | 0 | 0 | equivalent-x | f1e6451 | fail |
-| lq | t2 | 96,779 | 12166.8 | -112.7 | 58.0 | 70.8 | 3.9 | 0 | 0 | equivalent | f1e6451 | fail |
+| core_if | default | 1,698 | 194.6 | 43.0 | 79.2 | 167.4 | 45.5 | 0 | 0 | equivalent | 8c39929 | pass |
+| share_ctrl | default | 1,813 | 243.6 | 682.1 | 59.1 | 940.3 | 13.9 | 0 | 0 | equivalent | 8c39929 | pass |
+| csr | default | 5,443 | 690.0 | 253.8 | 50.7 | 571.1 | 4.6 | 0 | 0 | equivalent | 8c39929 | pass |
+| ld_pipe1 | default | 7,350 | 900.1 | -178.2 | 41.4 | 27.7 | 9.4 | 0 | 0 | equivalent | 8c39929 | fail |
+| ld_pipe0 | default | 7,692 | 932.4 | -9.0 | 40.2 | 55.5 | 11.6 | 0 | 0 | equivalent | 8c39929 | fail |
+| alloc | default | 5,827 | 671.4 | 90.0 | 52.1 | 238.9 | 22.0 | 0 | 0 | equivalent | 8c39929 | pass |
+| st_pipe | default | 7,198 | 964.0 | 133.1 | 40.2 | 238.3 | 9.5 | 0 | 0 | equivalent | 8c39929 | pass |
+| ras | default | 7,647 | 972.9 | 69.6 | 47.4 | 220.9 | 7.2 | 0 | 0 | equivalent | 8c39929 | pass |
+| amo | default | 9,779 | 1329.3 | -18.3 | 48.2 | 131.1 | 11.1 | 0 | 0 | equivalent | 8c39929 | fail |
+| pf | default | 32,213 | 4778.9 | 36.0 | 25.5 | 82.8 | 17.4 | 0 | 0 | equivalent | 8c39929 | pass |
+| dcache | default | 45,490 | 23078.1 | -12.4 | 20.8 | 126.2 | 22.6 | 0 | 0 | equivalent | 8c39929 | fail |
+| miss | default | 69,089 | 8178.9 | -115.6 | 31.1 | 66.6 | 18.5 | 0 | 0 | equivalent | 8c39929 | fail |
+| mdp | default | 51,282 | 6770.6 | 311.0 | 35.8 | 719.1 | 27.6 | 0 | 0 | equivalent | 8c39929 | pass |
+| dtlb | default | 46,611 | 6945.0 | 15.3 | 49.3 | 70.9 | 27.0 | 0 | 0 | equivalent | 8c39929 | pass |
+| sq | t2 | 89,293 | 11448.2 | -110.3 | 33.3 | 26.1 | 10.8 | 0 | 0 | equivalent-x | 8c39929 | fail |
+| lq | t2 | 98,791 | 12272.5 | 18.1 | 63.0 | 177.7 | 21.0 | 0 | 0 | equivalent | 8c39929 | pass |
 
-Seven of the 16 blocks pass. Nine miss on setup slack, five of them by more
-than 100 ps at WC (the L1D, the miss unit, the DTLB, ld_pipe1 and the load
-queue), and the L1D, the miss unit, the DTLB and ld_pipe1 miss at BC too.
-Every block routes with no DRC violation, holds at both corners and proves
-equal to its RTL, the store queue only as "equivalent-x" (an x of the
-reference may take any value), as in release 1.2's first layout, whose
-source in the drain files was not traced. The load and store queues have
-been laid out at the reduced build only. The predictor, the DTLB, the L1D
-and the miss unit, at 47,000 to 67,000 cells, are laid out whole at the
-default build, and so are the prefetcher and the error unit.
+Ten of the 16 blocks pass. Six miss on setup slack at WC and meet it at BC:
+ld_pipe1 (-178.2 ps, from s_fwdr_wait_pos to m_pr_wait, a feed-through
+whose 412 ps budget its layout needs about 580 ps for), the miss unit
+(-115.6 ps), the store queue (-110.3 ps), the atomics unit (-18.3 ps), the
+L1D (-12.4 ps) and ld_pipe0 (-9.0 ps). These are paths between units that
+are longer than the period in the netlist of `make synth` once the border
+margins are added (the scale s above is below 1), so the budgets leave them
+short, and they must be shortened in the RTL. This is a miss of the
+requirements' sign-off and stands in the known issues. Every block routes
+with no DRC violation, holds at both corners and proves equal to its RTL,
+the store queue only as "equivalent-x" (an x of the reference may take any
+value), whose source in the drain files was not traced.
+
+An earlier call at f1e6451, with budgets set bit by bit and no constraint
+across a feed-through, passed 7 of 16 blocks, with misses of up to
+-898.1 ps at WC and -696.2 ps at BC where a feed-through output was due
+before its input.
+
+The load and store queues have been laid out at the reduced build only. The
+predictor, the DTLB, the L1D and the miss unit, at 45,000 to 70,000 cells,
+are laid out whole at the default build, and so are the prefetcher and the
+error unit.
 
 Both netlist checks passed on the netlist of the synthesis in that call:
 rnd_basic passes on the netlist, and the reset check finds every control
