@@ -57,12 +57,6 @@ function automatic bit [63:0] coal_overlay(bit [63:0] word, bit [63:0] word_pa, 
   return word;
 endfunction
 
-function automatic bit [63:0] coal_model_word(bit [63:0] pa);
-  bit [63:0] value;
-  for (int b = 0; b < 8; b++) value[8*b+:8] = model.value_now(pa + b);
-  return value;
-endfunction
-
 // STORES BEHIND A FAILED GETM
 // Store A (8 bytes) and two later stores to line X are dispatched with their data held:
 // "over" (2 bytes inside A's word) and "other" (4 bytes of another word of X). Once their
@@ -153,8 +147,8 @@ task automatic dir_err_store_coalesce();
     proto_ext_write(x + 24, rnd64());
     if (u_l2.l1_may_hold(line) || u_l2.l1_miss_open(line))
       tb_error($sformatf("round %0d: line %h still held before A commits", round, x));
-    old_low = coal_model_word(low_pa);
-    old_high = coal_model_word(high_pa);
+    old_low = err_word(low_pa);
+    old_high = err_word(high_pa);
 
     // release the data and, COAL_HOLD cycles after the GetM, its failed Grant
     l2_grant_error[line] = 1;
@@ -260,9 +254,9 @@ task automatic dir_err_store_coalesce();
       expect_low = coal_overlay(expect_low, low_pa, other);
       expect_high = coal_overlay(expect_high, high_pa, other);
     end
-    if (coal_model_word(low_pa) != expect_low || coal_model_word(high_pa) != expect_high)
-      fault = {fault, $sformatf("; memory holds %h %h, expected %h %h", coal_model_word(low_pa),
-                                coal_model_word(high_pa), expect_low, expect_high)};
+    if (err_word(low_pa) != expect_low || err_word(high_pa) != expect_high)
+      fault = {fault, $sformatf("; memory holds %h %h, expected %h %h", err_word(low_pa),
+                                err_word(high_pa), expect_low, expect_high)};
     got_low = dir_value(tid, load_low, "load of A's word");
     got_high = dir_value(tid, load_high, "load of the other word");
     if (got_low != expect_low || got_high != expect_high)

@@ -18,13 +18,6 @@ localparam bit [63:0] FIX_MISS_BASE = 64'h110500;  // Bare addresses of the misa
 // writes, and an answer slot behind a GRANT_ACK and a second beat, and rounds it up to 24 cycles.
 localparam int PROBE_ANSWER_BOUND = 24;
 
-// Eight bytes of the reference model's memory as the core sees it now.
-function automatic bit [63:0] dir_model_word(bit [63:0] pa);
-  bit [63:0] word;
-  for (int b = 0; b < 8; b++) word[8*b+:8] = model.value_now(pa + b);
-  return word;
-endfunction
-
 task automatic fix_probe_retire_wait();
   int saved_latency = cfg_l2_latency;
   ecc_setup(1);
@@ -116,9 +109,9 @@ task automatic fix_probe_retire_wait();
       tb_error($sformatf("%s: the store to %h never became visible after its GETM in cycle %0d", what, target,
                          getm));
     ecc_expect_read_back(target, 8, value, 1, $sformatf("%s load of the store", what));
-    if (dir_model_word(target) != value)
+    if (err_word(target) != value)
       tb_error($sformatf("%s: the reference model holds %h at %h, the store wrote %h", what,
-                         dir_model_word(target), target, value));
+                         err_word(target), target, value));
   end
   cfg_l2_latency = saved_latency;
 endtask

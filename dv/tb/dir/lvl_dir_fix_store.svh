@@ -41,9 +41,7 @@ function automatic void fix_expect_vis(int tid, bit [63:0] words[$], string what
 endfunction
 
 function automatic bit [63:0] fix_word_now(bit [63:0] pa);
-  bit [63:0] value;
-  for (int b = 0; b < 8; b++) value[8*b+:8] = model.value_now((pa & ~64'h7) + b);
-  return value;
+  return err_word(pa & ~64'h7);
 endfunction
 
 // Plant a double flip in half of line through the fill of a load of another half, with the

@@ -69,9 +69,9 @@ task automatic recover_read_line(bit [63:0] line, string what);
   dir_quiet(0);
   for (int k = 0; k < 8; k++) begin
     ecc_expect_value(loads[k], what);
-    if (!loads[k].res_exc && dir_value(0, loads[k], what) != dir_model_word(line + 8 * k))
+    if (!loads[k].res_exc && dir_value(0, loads[k], what) != err_word(line + 8 * k))
       tb_error($sformatf("%s: word %h reads %h, the reference model holds %h", what, line + 8 * k,
-                         dir_value(0, loads[k], what), dir_model_word(line + 8 * k)));
+                         dir_value(0, loads[k], what), err_word(line + 8 * k)));
   end
 endtask
 
@@ -189,14 +189,14 @@ task automatic dir_recover_upgrade();
     if (!bad_load.res_exc && bad_value[31:0] != ecc_half_value(line + 4 * half))
       tb_error($sformatf("%s: bad half reads %h, the reference model holds %h", what, bad_value[31:0],
                          ecc_half_value(line + 4 * half)));
-    if (!check_load.res_exc && dir_value(0, check_load, "third word") != dir_model_word(line + 8 * check_word))
+    if (!check_load.res_exc && dir_value(0, check_load, "third word") != err_word(line + 8 * check_word))
       tb_error($sformatf("%s: word %0d reads %h, the reference model holds %h", what, check_word,
-                         dir_value(0, check_load, "third word"), dir_model_word(line + 8 * check_word)));
+                         dir_value(0, check_load, "third word"), err_word(line + 8 * check_word)));
     if (ecc_visible_at(0, line) <= getm)
       tb_error($sformatf("%s: the store to %h never became visible after its GETM", what, line + 8 * store_word));
-    if (dir_model_word(line + 8 * store_word) != value)
+    if (err_word(line + 8 * store_word) != value)
       tb_error($sformatf("%s: the reference model holds %h at %h, the store wrote %h", what,
-                         dir_model_word(line + 8 * store_word), line + 8 * store_word, value));
+                         err_word(line + 8 * store_word), line + 8 * store_word, value));
     if (fetches_after(line, start, 0) != 1)
       tb_error($sformatf("%s: %0d requests for %h after the store, expected its GETM only", what,
                          fetches_after(line, start, 0), line));
@@ -343,7 +343,7 @@ task automatic dir_recover_probe_wait();
     recover_read_line(b, $sformatf("%s read-back of B", what));
     if (behind_retire) recover_read_line(x, $sformatf("%s read-back of X", what));
     recover_read_line(u, $sformatf("%s read-back of U", what));
-    if (dir_model_word(behind_retire ? x + 8 : b + 8 * store_word) != store_value)
+    if (err_word(behind_retire ? x + 8 : b + 8 * store_word) != store_value)
       tb_error($sformatf("%s: the reference model lost the store of %h", what, store_value));
     ras_check_clear($sformatf("%s read-back", what));
   end
