@@ -121,6 +121,8 @@ module lvl_ld_pipe #(
     output wire                      m_lqu_exc,
     output wire                      m_lqu_fwd_only,
     output wire                      m_lqu_trained,
+    output wire                      m_lqu_watch_valid,
+    output wire [`LVL_WAKE_ID_W-1:0] m_lqu_watch_id,
 
     // RESULT, WAKEUP AND REPLAY
     output wire                  m_res_valid,
@@ -514,6 +516,8 @@ module lvl_ld_pipe #(
       .m_lqu_exc          (m_lqu_exc),
       .m_lqu_fwd_only     (m_lqu_fwd_only),
       .m_lqu_trained      (m_lqu_trained),
+      .m_lqu_watch_valid  (m_lqu_watch_valid),
+      .m_lqu_watch_id     (m_lqu_watch_id),
       .m_res_valid        (m_res_valid),
       .m_res_tid          (m_res_tid),
       .m_res_rob          (m_res_rob),

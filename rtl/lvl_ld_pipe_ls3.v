@@ -82,6 +82,8 @@ module lvl_ld_pipe_ls3 #(
     output wire                      m_lqu_exc,
     output wire                      m_lqu_fwd_only,
     output wire                      m_lqu_trained,
+    output wire                      m_lqu_watch_valid,
+    output wire [`LVL_WAKE_ID_W-1:0] m_lqu_watch_id,
 
     // RESULT AND REPLAY
     output wire                  m_res_valid,
@@ -608,6 +610,17 @@ module lvl_ld_pipe_ls3 #(
   assign m_lqu_fwd_pos = s_fwdr_pos;
   assign m_lqu_exc = out_exc;
   assign m_lqu_fwd_only = ls3_alive && ls3_part1_reg;
+
+  // MISS WATCH
+  // The LQ records one wait for a pair, so a miss of the other part would be
+  // forgotten and its failed fill never seen. Either part's miss is reported
+  // here apart from the outcome chain, part 1's first, and a watch that equals
+  // the recorded wait is harmless.
+  wire own_miss = own_wait == `LVL_WAIT_MISS;
+  wire pr_miss = s_pr_wait == `LVL_WAIT_MISS;
+
+  assign m_lqu_watch_valid = ls3_decides && ls3_merge && s_pr_valid && (own_miss || pr_miss);
+  assign m_lqu_watch_id = pr_miss ? (s_pr_wait_id | MISS_PART1) : own_wait_id;
 
   // RESULT
   assign m_res_valid = ls3_result;

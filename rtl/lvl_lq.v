@@ -74,6 +74,8 @@ module lvl_lq #(
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
     input [                 1:0] s_lqu_trained,
+    input [                 1:0] s_lqu_watch_valid,
+    input [2*`LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -335,6 +337,8 @@ module lvl_lq #(
           .s_lqu_fwd_only(s_lqu_fwd_only),
           .s_lqu_exc(s_lqu_exc),
           .s_lqu_trained(s_lqu_trained),
+          .s_lqu_watch_valid(s_lqu_watch_valid),
+          .s_lqu_watch_id(s_lqu_watch_id),
           .s_chk_valid(s_chk_valid),
           .s_chk_tid(s_chk_tid),
           .s_chk_sq_pos(s_chk_sq_pos),

@@ -42,6 +42,8 @@ module lvl_lq_entry #(
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
     input [                 1:0] s_lqu_trained,
+    input [                 1:0] s_lqu_watch_valid,
+    input [2*`LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -203,6 +205,8 @@ module lvl_lq_entry #(
   reg                   started_reg;
   reg     [STATE_W-1:0] wait_reg;
   reg     [  WID_W-1:0] wait_id_reg;
+  reg                   watch_valid_reg;
+  reg     [MSHR_ID_W:0] watch_id_reg;  // part, MSHR ID
   reg     [   XLEN-1:0] va_reg;
   reg     [        1:0] pa_valid_reg;
   reg     [ WORD_W-1:0] word0_reg;
@@ -384,6 +388,57 @@ module lvl_lq_entry #(
     end
   end
 
+  // MISS WATCH
+  // A pair records one wait, and the miss of its other part is watched here.
+  // The stored watch is compared even in the cycle that replaces it, because
+  // its failed fill must not be lost then. The compare of a watch being
+  // written uses no entry state.
+  wire watch_write0 = lqu_hit0 && s_lqu_watch_valid[0];
+  wire watch_write1 = !lqu_hit0 && lqu_hit1 && s_lqu_watch_valid[1];
+  wire watch_write = watch_write0 || watch_write1;
+  wire [MSHR_ID_W:0] watch_id_new = lqu_hit0 ? s_lqu_watch_id[0+:MSHR_ID_W+1] :
+      s_lqu_watch_id[WID_W+:MSHR_ID_W+1];
+
+  reg watch_fill;
+  reg watch_fill_err;
+  reg [1:0] new_fill;
+  reg [1:0] new_fill_err;
+  reg [WID_W-1:0] watch_wid;
+  integer p;
+
+  always @* begin
+    watch_fill = 1'b0;
+    watch_fill_err = 1'b0;
+    new_fill = 2'b00;
+    new_fill_err = 2'b00;
+    for (s = 0; s < 4; s = s + 1) begin
+      watch_wid = s_wk_id[s*WID_W+:WID_W];
+      if (s_wk_valid[s] && s_wk_kind[s*WAKE_W+:WAKE_W] == `LVL_WAKE_FILL) begin
+        if (watch_wid == {{(WID_W - MSHR_ID_W) {1'b0}}, watch_id_reg[MSHR_ID_W-1:0]}) begin
+          watch_fill = 1'b1;
+          watch_fill_err = watch_fill_err | s_wk_err[s];
+        end
+        for (p = 0; p < 2; p = p + 1) begin
+          if (watch_wid == {{(WID_W - MSHR_ID_W) {1'b0}}, s_lqu_watch_id[p*WID_W+:MSHR_ID_W]}) begin
+            new_fill[p] = 1'b1;
+            new_fill_err[p] = new_fill_err[p] | s_wk_err[s];
+          end
+        end
+      end
+    end
+  end
+
+  wire watch_end = watch_valid_reg && watch_fill;
+  wire new_end = watch_write0 ? new_fill[0] : new_fill[1];
+  wire new_err = watch_write0 ? new_fill_err[0] : new_fill_err[1];
+
+  // FAILED FILLS
+  wire [1:0] err_set = {fill_err && cur_part, fill_err && !cur_part} |
+      {watch_end && watch_fill_err && watch_id_reg[MSHR_ID_W],
+       watch_end && watch_fill_err && !watch_id_reg[MSHR_ID_W]} |
+      {watch_write && new_end && new_err && watch_id_new[MSHR_ID_W],
+       watch_write && new_end && new_err && !watch_id_new[MSHR_ID_W]};
+
   // END OF A MAINTENANCE GROUP OR TAG REPAIR
   wire end_wake = (cur_wait == WAIT_MAINT && s_ras_end[`LVL_END_MAINT]) ||
       (cur_wait == WAIT_REPAIR && s_ras_end[`LVL_END_REPAIR]);
@@ -467,6 +522,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
+      watch_valid_reg <= 1'b0;
       tid_reg <= {TID_W{1'b0}};
       thread_reg <= thread_bit({TID_W{1'b0}});
       rob_reg <= {ROB_W{1'b0}};
@@ -485,6 +541,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b1;
       wait_reg <= (alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC) ? WAIT_COMMIT : WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
+      watch_valid_reg <= 1'b0;
       tid_reg <= alloc_tid;
       thread_reg <= thread_bit(alloc_tid);
       rob_reg <= alloc_rob;
@@ -502,18 +559,21 @@ module lvl_lq_entry #(
     end else if (free) begin
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
+      watch_valid_reg <= 1'b0;
       started_reg <= 1'b0;
       trained_reg <= 1'b0;
     end else if (valid_reg) begin
       wait_reg <= wait_next;
       wait_id_reg <= wait_id_next;
+      if (watch_write) watch_valid_reg <= !new_end;
+      else if (watch_end) watch_valid_reg <= 1'b0;
       if (s_pred_write) begin
         pred_valid_reg <= s_pred_valid;
       end
       if (lqu_hit && lqu_wait == `LVL_WAIT_PAIR) split_reg <= 1'b1;
       if (lqu_hit) exc_reg <= lqu_exc;
       if (lqu_trained) trained_reg <= 1'b1;
-      if (fill_err) err_reg[cur_part] <= 1'b1;
+      err_reg <= err_reg | err_set;
       if (s_mm_start || started_now) started_reg <= 1'b1;
       if (result_now) result_reg <= 1'b1;
       if (lqw_hit0) pa_valid_reg[s_lqw_part[0]] <= |s_lqw_mask[0+:MASK_W];
@@ -535,6 +595,7 @@ module lvl_lq_entry #(
       pch_reg <= alloc_pch;
     end
     if (s_pred_write) pred_pos_reg <= s_pred_pos;
+    if (watch_write) watch_id_reg <= watch_id_new;
     if (lqw_hit0) begin
       if (s_lqw_part[0]) begin
         word1_reg <= s_lqw_word[0+:WORD_W];

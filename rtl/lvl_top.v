@@ -483,6 +483,8 @@ module lvl_top #(
   wire [3*`LVL_PGSZ_W-1:0] tlbr_pgsz;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] lqu_trained;
+  wire [1:0] lqu_watch_valid;
+  wire [2*`LVL_WAKE_ID_W-1:0] lqu_watch_id;
   wire [1:0] pf_useful;
   wire [3-1:0] tlbr_pf;
   wire [3*`LVL_WALK_ID_W-1:0] tlbr_walk_id;
@@ -973,6 +975,8 @@ module lvl_top #(
       .m_lqu_exc(lqu_exc[0]),
       .m_lqu_fwd_only(lqu_fwd_only[0]),
       .m_lqu_trained(lqu_trained[0]),
+      .m_lqu_watch_valid(lqu_watch_valid[0]),
+      .m_lqu_watch_id(lqu_watch_id[0*`LVL_WAKE_ID_W +: `LVL_WAKE_ID_W]),
       .m_res_valid(res_valid[0]),
       .m_res_tid(res_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[0*`LVL_ROB_W +: `LVL_ROB_W]),
@@ -1155,6 +1159,8 @@ module lvl_top #(
       .m_lqu_exc(lqu_exc[1]),
       .m_lqu_fwd_only(lqu_fwd_only[1]),
       .m_lqu_trained(lqu_trained[1]),
+      .m_lqu_watch_valid(lqu_watch_valid[1]),
+      .m_lqu_watch_id(lqu_watch_id[1*`LVL_WAKE_ID_W +: `LVL_WAKE_ID_W]),
       .m_res_valid(res_valid[1]),
       .m_res_tid(res_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[1*`LVL_ROB_W +: `LVL_ROB_W]),
@@ -1422,6 +1428,8 @@ module lvl_top #(
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
       .s_lqu_trained(lqu_trained),
+      .s_lqu_watch_valid(lqu_watch_valid),
+      .s_lqu_watch_id(lqu_watch_id),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
