@@ -16,7 +16,9 @@ module lvl_lq_alloc_formal (
     input logic       flush_tid,
     input logic       flush_none,
     input logic [2:0] flush_entry,
-    input logic [7:0] free_pick
+    input logic [7:0] free_pick,
+    input logic [1:0] lqu_watch_valid,
+    input logic [2*`LVL_WAKE_ID_W-1:0] lqu_watch_id
 );
 
   localparam T = 2;
@@ -165,6 +167,8 @@ module lvl_lq_alloc_formal (
       .s_lqu_fwd_pos    ('0),
       .s_lqu_fwd_only   ('0),
       .s_lqu_exc        ('0),
+      .s_lqu_watch_valid(lqu_watch_valid),
+      .s_lqu_watch_id   (lqu_watch_id),
       .s_chk_valid      (1'b0),
       .s_chk_tid        ('0),
       .s_chk_sq_pos     ('0),
