@@ -46,6 +46,8 @@ package lq_ref_pkg;
     bit lqu_fwd_only[2];
     bit lqu_exc[2];
     bit lqu_trained[2];
+    bit lqu_watch_valid[2];
+    int lqu_watch_id[2];
     bit chk_valid;
     int chk_tid;
     int chk_pos;
@@ -150,6 +152,8 @@ package lq_ref_pkg;
     phase_e phase;
     int reason;
     int reason_id;
+    bit watch_valid;  // miss of the other part of a pair
+    int watch_id;
     longint va;
     bit pa_valid[2];
     longint word[2];
@@ -202,6 +206,8 @@ package lq_ref_pkg;
     e.phase = PH_ISSUE;
     e.reason = 0;
     e.reason_id = 0;
+    e.watch_valid = 0;
+    e.watch_id = 0;
     e.va = 0;
     for (int p = 0; p < 2; p++) begin
       e.err[p] = 0;
@@ -411,6 +417,19 @@ package lq_ref_pkg;
       return hit;
     endfunction
 
+    // Fill event of the MSHR named by a miss wait ID
+    function bit fill_match(int id, const ref lq_in_t in, output bit err);
+      bit hit = 0;
+      err = 0;
+      for (int s = 0; s < 4; s++) begin
+        if (in.wk_valid[s] && in.wk_kind[s] == `LVL_WAKE_FILL && in.wk_id[s] == wait_mshr(id)) begin
+          hit = 1;
+          err |= in.wk_err[s];
+        end
+      end
+      return hit;
+    endfunction
+
     function bit drain_match(int tid, int reason, int id, const ref lq_in_t in);
       if (reason != `LVL_WAIT_ST_DATA && reason != `LVL_WAIT_ST_DRAIN && reason != `LVL_WAIT_ST_ADDR)
         return 0;
@@ -559,6 +578,7 @@ package lq_ref_pkg;
         if (free[i]) begin
           ent[i].valid   = 0;
           ent[i].started = 0;
+          ent[i].watch_valid = 0;
           continue;
         end
         if (!ent[i].valid) continue;
@@ -643,6 +663,17 @@ package lq_ref_pkg;
                 drain_match(old.tid, old.reason, old.reason_id, in) || snoop_hit(i, in);
             if (err) ent[i].err[wait_part(old.reason_id)] = 1;
             if (waking) ent[i].reason = `LVL_WAIT_NONE;
+          end
+
+          // The stored watch ends on its fill, also in a cycle that writes a new one
+          if (old.watch_valid && fill_match(old.watch_id, in, err)) begin
+            ent[i].watch_valid = 0;
+            if (err) ent[i].err[wait_part(old.watch_id)] = 1;
+          end
+          if (lqu_pipe >= 0 && in.lqu_watch_valid[lqu_pipe]) begin
+            ent[i].watch_id = in.lqu_watch_id[lqu_pipe];
+            ent[i].watch_valid = !fill_match(ent[i].watch_id, in, err);
+            if (err) ent[i].err[wait_part(ent[i].watch_id)] = 1;
           end
 
           if (moved[ent[i].tid]) ent[i].sq_tail = in.sq_tail[ent[i].tid];

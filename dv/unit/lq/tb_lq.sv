@@ -85,6 +85,8 @@ module tb_lq;
   reg  [               1:0] lqu_fwd_only;
   reg  [               1:0] lqu_exc;
   reg  [               1:0] lqu_trained;
+  reg  [               1:0] lqu_watch_valid;
+  reg  [       2*WID_W-1:0] lqu_watch_id;
   reg                       chk_valid;
   reg  [         TID_W-1:0] chk_tid;
   reg  [         POS_W-1:0] chk_sq_pos;
@@ -205,6 +207,8 @@ module tb_lq;
       .s_lqu_fwd_only(lqu_fwd_only),
       .s_lqu_exc(lqu_exc),
       .s_lqu_trained(lqu_trained),
+      .s_lqu_watch_valid(lqu_watch_valid),
+      .s_lqu_watch_id(lqu_watch_id),
       .s_chk_valid(chk_valid),
       .s_chk_tid(chk_tid),
       .s_chk_sq_pos(chk_sq_pos),
@@ -330,6 +334,7 @@ module tb_lq;
   int n_commit = 0;
   int n_flush = 0;
   int n_reset = 0;
+  int n_watch = 0;
 
   task automatic fail(string what);
     errors++;
@@ -387,6 +392,8 @@ module tb_lq;
       lqu_fwd_only[p] = in.lqu_fwd_only[p];
       lqu_exc[p] = in.lqu_exc[p];
       lqu_trained[p] = in.lqu_trained[p];
+      lqu_watch_valid[p] = in.lqu_watch_valid[p];
+      lqu_watch_id[p*WID_W+:WID_W] = in.lqu_watch_id[p][WID_W-1:0];
     end
     chk_valid = in.chk_valid;
     chk_tid = in.chk_tid[TID_W-1:0];
@@ -649,6 +656,12 @@ module tb_lq;
         in.lqu_fwd_pos[p] = fwd >= 0 ? fwd : 0;
         in.lqu_exc[p] = w == `LVL_WAIT_DONE && $urandom_range(0, 49) == 0;
         in.lqu_trained[p] = !in.lqu_exc[p] && $urandom_range(0, 3) == 0;
+        // Miss watch of a pair's other part
+        if (op.pair && $urandom_range(0, 2) == 0) begin
+          in.lqu_watch_valid[p] = 1;
+          in.lqu_watch_id[p] = $urandom_range(0, 15) | ($urandom_range(0, 1) << `LVL_MSHR_ID_W);
+          n_watch++;
+        end
       end
     end
     // Drop what is past
@@ -1545,6 +1558,147 @@ module tb_lq;
     pair_fill_round(`LVL_WAIT_MISS, part1 | 3, 3, 1, 1, 2'b10, "part 1 fails in the LS3 cycle");
   endtask
 
+  // MISS WATCH OF A PAIR
+  // A pair records one wait, and the miss of its other part is given as a
+  // watch with the same status write. A failed fill of the watched MSHR marks
+  // the watched part, and the replay that follows the recorded wait carries
+  // the flag.
+  task automatic pair_pass(int id, longint w0, string what);
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not picked"});
+    next_cycle();
+    if (!(rp_valid === 2'b11 && rp_pair === 2'b11 && rp_lq_id[0+:LQ_ID_W] == id &&
+          rp_lq_id[LQ_ID_W+:LQ_ID_W] == id))
+      fail({what, ": pair replay"});
+    settle();
+    next_cycle();
+    d_lqw(0, id, 0, w0, 8'hf0);
+    d_lqw(1, id, 1, w0 + 1, 8'h0f);
+    settle();
+    next_cycle();
+    settle();
+    next_cycle();
+  endtask
+
+  task automatic pair_ls3(int id, int w, int wid, int watch);
+    d_lqu(0, id, w, wid);
+    in.lqu_watch_valid[0] = 1;
+    in.lqu_watch_id[0] = watch;
+    in.lqu_fwd_only[1] = 1;
+    in.lqu_id[1] = id;
+  endtask
+
+  task automatic d_fill(int mshr, bit err);
+    in.wk_valid[0] = 1;
+    in.wk_kind[0]  = `LVL_WAKE_FILL;
+    in.wk_id[0]    = mshr;
+    in.wk_err[0]   = err;
+  endtask
+
+  task automatic pair_watch_start(int id, longint w0, string what);
+    int ops[4] = '{`LVL_OP_LOAD, 0, 0, 0};
+    int robs[4] = '{84, 0, 0, 0};
+    int ids[4] = '{id, 0, 0, 0};
+    int tails[4] = '{0, 0, 0, 0};
+    int tp = 1 % T;
+    do_reset(1);
+    tails[0] = sq_tail_pos[tp];
+    d_dispatch(tp, 1, ops, robs, ids, tails);
+    settle();
+    next_cycle();
+    d_issue_done(0, id, w0, 8'hf0, `LVL_WAIT_PAIR, 0);
+    pair_pass(id, w0, what);
+  endtask
+
+  // The recorded wait ends by one event of kind end_kind
+  task automatic pair_watch_round(int w, int wid, int watch, bit watch_err, bit at_ls3,
+                                  int end_kind, int end_id, bit end_err, bit [1:0] expect_err,
+                                  string what);
+    int id = 18;
+    longint w0 = make_word(5, 7);
+    pair_watch_start(id, w0, what);
+    pair_ls3(id, w, wid, watch);
+    if (at_ls3) d_fill(watch & 15, watch_err);
+    settle();
+    next_cycle();
+    if (!at_ls3) begin
+      d_idle(2);
+      d_fill(watch & 15, watch_err);
+      settle();
+      next_cycle();
+    end
+    settle();
+    if (rp_next !== 2'b00) fail({what, ": woken by the fill of the watched MSHR"});
+    next_cycle();
+    // The MSHR is used again once its fill is out, and its error is not this load's
+    d_fill(watch & 15, 1);
+    settle();
+    next_cycle();
+    in.wk_valid[0] = 1;
+    in.wk_kind[0]  = end_kind;
+    in.wk_id[0]    = end_id;
+    in.wk_err[0]   = end_err;
+    settle();
+    next_cycle();
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
+    next_cycle();
+    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
+    else if (rp_err !== expect_err)
+      fail($sformatf("%s: replay error flags %b, expected %b", what, rp_err, expect_err));
+    d_idle(2);
+  endtask
+
+  // A stored watch whose fill comes in the cycle of a status write with a new watch
+  task automatic pair_watch_replaced();
+    int id = 18;
+    int part1 = 1 << `LVL_MSHR_ID_W;
+    longint w0 = make_word(4, 6);
+    string what = "watch replaced in the cycle of its fill";
+    pair_watch_start(id, w0, what);
+    pair_ls3(id, `LVL_WAIT_MISS, 5, part1 | 9);
+    settle();
+    next_cycle();
+    d_idle(1);
+    d_fill(5, 0);
+    settle();
+    next_cycle();
+    pair_pass(id, w0, what);
+    pair_ls3(id, `LVL_WAIT_MISS, 12, 12);
+    d_fill(9, 1);
+    settle();
+    next_cycle();
+    d_idle(1);
+    d_fill(12, 0);
+    settle();
+    next_cycle();
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
+    next_cycle();
+    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
+    else if (rp_err !== 2'b10)
+      fail($sformatf("%s: replay error flags %b, expected 10", what, rp_err));
+    d_idle(2);
+  endtask
+
+  task automatic case_pair_watch();
+    int part1 = 1 << `LVL_MSHR_ID_W;
+    $display("case: miss watch of a pair");
+    pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 1, 0, `LVL_WAKE_FILL, 5, 0, 2'b10,
+                     "both parts miss, part 1 fails");
+    pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 1, 1, `LVL_WAKE_FILL, 5, 0, 2'b10,
+                     "both parts miss, part 1 fails in the LS3 cycle");
+    pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 1, 0, `LVL_WAKE_FILL, 5, 1, 2'b11,
+                     "both parts miss, both fail");
+    pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 0, 0, `LVL_WAKE_FILL, 5, 0, 2'b00,
+                     "both parts miss, part 1 fills");
+    pair_watch_round(`LVL_WAIT_TLB, 2, 9, 1, 0, `LVL_WAKE_WALK, 2, 0, 2'b01,
+                     "part 0 misses and fails, part 1 waits for a walk");
+    pair_watch_round(`LVL_WAIT_WB, 1, part1 | 9, 1, 0, `LVL_WAKE_PUT_ACK, 1, 0, 2'b10,
+                     "part 0 waits for a writeback, part 1 misses and fails");
+    pair_watch_replaced();
+  endtask
+
   // AMO RESULT CLOSES THE SNOOP WINDOW
   // An AMO orders the younger loads until its result is taken. A snoop in
   // the result cycle still squashes, one after it must not.
@@ -1640,6 +1794,7 @@ module tb_lq;
     case_error_waits();
     case_split();
     case_pair_fill_error();
+    case_pair_watch();
     case_amo_result();
 
     // Random traffic with a reset in the middle
@@ -1663,11 +1818,12 @@ module tb_lq;
     end
 
     $display(
-        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, trained replays %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d, end wakes %0d, repair holds %0d",
+        "cycles %0d, replays %0d, pairs %0d, squash cycles %0d, trainings %0d, trained replays %0d, mmio %0d, mshr grants %0d, atomic results %0d, commits %0d, flushes %0d, resets %0d, end wakes %0d, repair holds %0d, watches %0d",
         cycles, n_replay, n_pair, n_squash, n_train, n_trained_replay, n_mm, n_mw, n_ares,
-        n_commit, n_flush, n_reset, n_end_wake, n_rtr_hold);
+        n_commit, n_flush, n_reset, n_end_wake, n_rtr_hold, n_watch);
     if (n_replay == 0 || n_squash == 0 || n_train == 0 || n_trained_replay == 0 || n_mm == 0 ||
-        n_ares == 0 || n_commit == 0 || n_flush == 0 || n_end_wake == 0 || n_rtr_hold == 0)
+        n_ares == 0 || n_commit == 0 || n_flush == 0 || n_end_wake == 0 || n_rtr_hold == 0 ||
+        n_watch == 0)
       fail("random traffic left a feature unexercised");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS");
