@@ -125,7 +125,9 @@ short random delay. The L2 returns its initial credits by pulses after reset
 (16 request and 4 acknowledgement credits by default), returns each later
 credit 0 to 2 cycles after it takes the message, and holds a Grant or probe
 until an acknowledgement credit is reserved for the answer. It starts with
-the specification's two probe credits.
+the specification's two probe credits. A test can give single lines their
+own latency, and it can give an error to every Grant of a line or to its
+next Grant only.
 
 While a test turns it on, the BFM logs every GetS and GetM it takes, in
 order, with the cycle, the MSHR ID and the line. The prefetch-model tests

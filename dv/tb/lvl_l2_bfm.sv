@@ -510,7 +510,8 @@ module lvl_l2_bfm
     bit unique_grant = rsp.op == `LVL_L2REQ_GETM || chance(10 * cfg_exclusive_pct);
     bit [511:0] data = mem_line(rsp.line);
     rsp.err = chance(cfg_grant_err_per_mille) || l2_grant_error.exists(rsp.line) ||
-        l2_poison.exists(rsp.line);
+        l2_grant_error_next.exists(rsp.line) || l2_poison.exists(rsp.line);
+    l2_grant_error_next.delete(rsp.line);
     rsp.unique_grant = unique_grant;
     stat_grants++;
     model.miss_granted(rsp.line);

@@ -501,6 +501,7 @@ package lvl_tb_pkg;
   bit l2_req_credit_hold = 0;  // request-class credits are kept back
   bit l2_put_ack_hold = 0;  // PutAcks wait unsent
   bit l2_grant_error[bit [`LVL_LINE_W-1:0]];  // Grants of these lines carry an error
+  bit l2_grant_error_next[bit [`LVL_LINE_W-1:0]];  // the next Grant of each of these lines carries an error
   bit l2_uc_error_next = 0;  // the next uncached response carries an error
   bit l2_poison[bit [`LVL_LINE_W-1:0]];  // lines written back with a lost half
   bit [`LVL_LINE_W-1:0] l2_last_grant = 0;
