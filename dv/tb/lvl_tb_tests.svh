@@ -1732,6 +1732,11 @@ initial begin
       fix_miss_run(test_name);
       finish_test();
     end
+    "dir_pair_err": begin
+      wait_reset_done();
+      pair_err_run(test_name);
+      finish_test();
+    end
     "dir_recover_upgrade", "dir_recover_probe_wait", "dir_probe_wb_full": begin
       wait_reset_done();
       recover_probe_run(test_name);
