@@ -24,6 +24,7 @@ module lvl_lq_chk #(
 
     input [               1:0] s_lqu_valid,
     input [2*`LVL_LQ_ID_W-1:0] s_lqu_lq_id,
+    input [               1:0] s_lqu_watch_valid,
 
     input [               3:0] s_mdp_valid,
     input [4*`LVL_LQ_ID_W-1:0] s_mdp_lq_id,
@@ -114,8 +115,14 @@ module lvl_lq_chk #(
       a_lqu_entry_valid :
       assert property (@(posedge clk) disable iff (rst)
           s_lqu_valid[p] |-> ent_valid[s_lqu_lq_id[p*LQ_ID_W+:LQ_ID_W]]);
+      a_watch_with_status :
+      assert property (@(posedge clk) disable iff (rst) s_lqu_watch_valid[p] |-> s_lqu_valid[p]);
     end
   endgenerate
+
+  // Pipe 1 never decides a pair
+  a_watch_pipe0 :
+  assert property (@(posedge clk) disable iff (rst) !s_lqu_watch_valid[1]);
 
   a_rp_pair_both :
   assert property (@(posedge clk) disable iff (rst)
@@ -162,6 +169,7 @@ bind lvl_lq lvl_lq_chk #(
     .m_rp_lq_id(m_rp_lq_id),
     .s_lqu_valid(s_lqu_valid),
     .s_lqu_lq_id(s_lqu_lq_id),
+    .s_lqu_watch_valid(s_lqu_watch_valid),
     .s_mdp_valid(s_mdp_valid),
     .s_mdp_lq_id(s_mdp_lq_id),
     .load_d1_reg(load_d1_reg),
@@ -286,7 +294,7 @@ bind lvl_lq_requests lvl_lq_requests_chk #(
     .mm_kill(mm_kill)
 );
 
-// Bound assertions of one load queue entry's error waits.
+// Bound assertions of one load queue entry's error waits and miss watch.
 module lvl_lq_entry_chk #(
     parameter STATE_W = 5
 ) (
@@ -299,7 +307,18 @@ module lvl_lq_entry_chk #(
     input                   lqu_hit,
     input [`LVL_WAIT_W-1:0] lqu_wait,
     input [    STATE_W-1:0] wait_reg,
-    input [ `LVL_END_W-1:0] s_ras_end
+    input [ `LVL_END_W-1:0] s_ras_end,
+
+    input                     split_reg,
+    input [              1:0] err_reg,
+    input                     watch_valid_reg,
+    input [`LVL_MSHR_ID_W:0] watch_id_reg,
+    input                     watch_end,
+    input                     watch_fill_err,
+    input                     watch_write,
+    input [`LVL_MSHR_ID_W:0] watch_id_new,
+    input                     new_end,
+    input                     new_err
 );
 
   localparam [STATE_W-1:0] MAINT = {1'b0, `LVL_WAIT_MAINT};
@@ -334,6 +353,22 @@ module lvl_lq_entry_chk #(
       stays && !lqu_hit && wait_reg == REPAIR && !s_ras_end[`LVL_END_REPAIR] |=>
       wait_reg == REPAIR || wait_reg == NONE);
 
+  // MISS WATCH
+  a_watch_pair :
+  assert property (@(posedge clk) disable iff (rst) watch_valid_reg |-> valid_reg && split_reg);
+  a_watch_cleared :
+  assert property (@(posedge clk) disable iff (rst) alloc_hit || free |=> !watch_valid_reg);
+  a_watch_ends :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && watch_end && !watch_write |=> !watch_valid_reg);
+  a_watch_fail_marks :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && watch_end && watch_fill_err |=> err_reg[$past(watch_id_reg[`LVL_MSHR_ID_W])]);
+  a_watch_new_fail_marks :
+  assert property (@(posedge clk) disable iff (rst)
+      stays && watch_write && new_end && new_err |=>
+      err_reg[$past(watch_id_new[`LVL_MSHR_ID_W])] && !watch_valid_reg);
+
 endmodule
 
 bind lvl_lq_entry lvl_lq_entry_chk #(
@@ -347,5 +382,15 @@ bind lvl_lq_entry lvl_lq_entry_chk #(
     .lqu_hit  (lqu_hit),
     .lqu_wait (lqu_wait),
     .wait_reg (wait_reg),
-    .s_ras_end(s_ras_end)
+    .s_ras_end(s_ras_end),
+    .split_reg(split_reg),
+    .err_reg(err_reg),
+    .watch_valid_reg(watch_valid_reg),
+    .watch_id_reg(watch_id_reg),
+    .watch_end(watch_end),
+    .watch_fill_err(watch_fill_err),
+    .watch_write(watch_write),
+    .watch_id_new(watch_id_new),
+    .new_end(new_end),
+    .new_err(new_err)
 );

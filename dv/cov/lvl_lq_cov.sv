@@ -67,7 +67,10 @@ module lvl_lq_entry_cov (
     input logic [    `LVL_END_W-1:0] s_ras_end,
     input logic                      valid_reg,
     input logic                      waiting,
-    input logic                      end_wake
+    input logic                      end_wake,
+    input logic                      watch_end,
+    input logic                      watch_fill_err,
+    input logic                      fill_err
 );
 
   default clocking cb @(posedge clk);
@@ -92,6 +95,9 @@ module lvl_lq_entry_cov (
   // END EVENTS
   c_end_wake_maint: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_MAINT]);
   c_end_wake_repair: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_REPAIR]);
+
+  // FAILED FILL SEEN ONLY BY THE MISS WATCH OF A PAIR
+  c_watch_fill_error: cover property (valid_reg && watch_end && watch_fill_err && !fill_err);
 
 endmodule
 
