@@ -297,6 +297,35 @@ MSHR ID. A fill event with error sets the entry's failed-fill flag of that
 part, and in a paired replay each pipe takes the flag of its own part, so the
 access fault carries the VA of the part that failed.
 
+A pair records one wait, so the miss of its other part is kept in the entry
+as a watch. The watch comes with the LS3 status update of pipe 0:
+
+=================== =======================================================================
+signal              meaning
+=================== =======================================================================
+m_lqu_watch_valid   pipe 0 merged a pair and either part ended its pass waiting for a miss
+m_lqu_watch_id      MSHR ID and part, encoded like a miss wait ID
+=================== =======================================================================
+
+The watch names part 1's miss when part 1 missed and part 0's otherwise. It
+is formed beside the outcome chain rather than from it, to keep it off the
+status path, and a watch that repeats the recorded wait does no harm. Pipe 1
+never decides a pair and drives no watch.
+
+Each entry keeps one watch. A fill event of the watched MSHR ends it, and an
+error on that event sets the failed-fill flag of the watched part. The
+replay that follows the recorded wait then faults through the paired replay.
+When both flags are set, part 0 faults first, so the fault carries the lower
+address. The watch is cleared at allocation and at free and is replaced by a
+later update that carries one. A watch being written is compared with the
+fill events of its own cycle, like a wait being recorded, and the stored
+watch is still compared in the cycle that replaces it.
+
+A watch cannot outlive its MSHR, because every MSHR ends with a fill event.
+A clean GRANT frees the MSHR with its event, and a failed one keeps it until
+the error event is out. An MSHR that the miss pipe resolves queues its event,
+and no MSHR is reused while its event waits.
+
 The store-address check finds younger executed loads of the same thread that
 overlap the store and took their data from the cache or from an older store.
 The oldest is squashed and the predictor is trained. The snoop check compares

@@ -1506,6 +1506,9 @@ it was sent for. An AMO or SC whose request finds the MSHR in or after the
 cycle of the last GRANT beat can take the error or ask again. An MSHR that
 still has its prefetch mark reports no error (see Prefetch).
 
+A misaligned load takes the access fault when the GRANT of either part's
+miss fails, with part 0's VA as tval when both have failed.
+
 When a GRANT error drops part 0 of a misaligned store, part 1 is dropped as
 well, also when its line is held unique. When the error drops part 1, part
 0 is written as usual.
