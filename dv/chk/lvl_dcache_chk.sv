@@ -25,6 +25,7 @@ module lvl_dcache_chk (
     input logic                             s_psw_valid,
     input logic [           `LVL_SET_W-1:0] s_psw_set,
     input logic [           `LVL_WAY_W-1:0] s_psw_way,
+    input logic [          `LVL_MESI_W-1:0] s_psw_state,
     input logic                             s_dsw_valid,
     input logic [           `LVL_SET_W-1:0] s_dsw_set,
     input logic [           `LVL_WAY_W-1:0] s_dsw_way,
@@ -107,11 +108,12 @@ module lvl_dcache_chk (
                    !m_dcr_hit[1] || m_dcr_rpl[1]);
 
   // STATE WRITERS NEVER MEET ON ONE WAY
+  // A repair writes only the tag, so a probe or a drain may write the same
+  // way's state beside it. A way in the repair queue is never a victim.
   a_fill_victim :
   assert property (s_fil_valid && s_vic_valid |-> {s_fil_set, s_fil_way} != {s_vic_set, s_vic_way});
   a_fill_probe :
-  assert property (s_fil_valid && s_psw_valid |-> {s_fil_set, s_fil_way} != {s_psw_set, s_psw_way});
-  // A repair writes only the tag, so a drain may make the same way M beside it.
+  assert property (s_fil_valid && !s_fil_repair && s_psw_valid |-> {s_fil_set, s_fil_way} != {s_psw_set, s_psw_way});
   a_fill_drain :
   assert property (s_fil_valid && !s_fil_repair && s_dsw_valid |-> {s_fil_set, s_fil_way} != {s_dsw_set, s_dsw_way});
   a_victim_probe :
@@ -212,9 +214,12 @@ module lvl_dcache_chk (
   assert property (s_fil_valid && s_fil_repair |->
                    line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
 
+  // state of the repaired way after the write cycle
   logic [`LVL_MESI_W-1:0] repair_state;
   always_ff @(posedge clk) begin
-    if (s_dsw_valid && ({s_dsw_set, s_dsw_way} == {s_fil_set, s_fil_way})) begin
+    if (s_psw_valid && ({s_psw_set, s_psw_way} == {s_fil_set, s_fil_way})) begin
+      repair_state <= s_psw_state;
+    end else if (s_dsw_valid && ({s_dsw_set, s_dsw_way} == {s_fil_set, s_fil_way})) begin
       repair_state <= `LVL_MESI_M;
     end else begin
       repair_state <= line_state[s_fil_set][s_fil_way*`LVL_MESI_W+:`LVL_MESI_W];
@@ -261,6 +266,7 @@ bind lvl_dcache lvl_dcache_chk u_lvl_dcache_chk (
     .s_psw_valid    (s_psw_valid),
     .s_psw_set      (s_psw_set),
     .s_psw_way      (s_psw_way),
+    .s_psw_state    (s_psw_state),
     .s_dsw_valid    (s_dsw_valid),
     .s_dsw_set      (s_dsw_set),
     .s_dsw_way      (s_dsw_way),
