@@ -387,16 +387,20 @@ module lvl_miss_chk #(
   assert property (v1_bad |-> !v1_takes && !v1_done);
 
   // VICTIM CHOICE
-  function automatic logic way_kept(logic [`LVL_SET_W-1:0] set, logic [`LVL_WAY_W-1:0] way);
-    way_kept = way_disable[{set, way}];
+  // The keep list is matched in a combinational block, because a function in
+  // the assertion would read it after the clock edge.
+  logic victim_kept;
+  always_comb begin
+    victim_kept = way_disable[{victim_set, victim_way}];
     for (int i = 0; i <= `LVL_KEEP_SLOTS; i++) begin
-      if (keep_valid[i] && keep_set[i*`LVL_SET_W+:`LVL_SET_W] == set && keep_way[i*`LVL_WAY_W+:`LVL_WAY_W] == way)
-        way_kept = 1'b1;
+      if (keep_valid[i] && keep_set[i*`LVL_SET_W+:`LVL_SET_W] == victim_set &&
+          keep_way[i*`LVL_WAY_W+:`LVL_WAY_W] == victim_way)
+        victim_kept = 1'b1;
     end
-  endfunction
+  end
 
   a_victim_not_kept :
-  assert property (victim_valid |-> !way_kept(victim_set, victim_way));
+  assert property (victim_valid |-> !victim_kept);
 
 endmodule
 
