@@ -1737,6 +1737,11 @@ initial begin
       recover_probe_run(test_name);
       finish_test();
     end
+    "dir_repair_probe", "dir_repair_victim": begin
+      wait_reset_done();
+      repair_meet_run(test_name);
+      finish_test();
+    end
     "cov_csr": begin
       wait_reset_done();
       cov_run(test_name);

@@ -729,5 +729,6 @@ module tb
   `include "lvl_dir_fix_miss.svh"
   `include "lvl_dir_recover_probe.svh"
   `include "lvl_dir_stop_miss.svh"
+  `include "lvl_dir_repair_meet.svh"
 
 endmodule
