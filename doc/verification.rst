@@ -817,6 +817,8 @@ dir_err_store_coalesce    store A to an absent line commits and its GetM's Grant
 dir_recover_upgrade       a line in S with a double flip in one half, a store's upgrade GetM held at the L2, then a load of the bad half: one REFETCHED event and no WAY_RETIRED, the line invalidated before the Grant, every access right after it, one fetch only (also _t4)
 dir_recover_probe_wait    a clean recovery of line B whose eviction waits behind a retirement held by an upgrade or behind B's own held upgrade, then probes of B and of an unrelated line at eight timings: both answered with PROBE_ACK within 24 cycles, and every word of B right after the Grant (also _t4)
 dir_probe_wb_full         four PutMs held without PUT_ACK, a dirty line retired whose eviction needs a writeback entry, and a probe of an unrelated line: the probe is answered within 24 cycles before any PUT_ACK, and the retired line's PutM follows the first PUT_ACK (also _t4)
+dir_repair_probe          a dirty line with a flip in load copy 0 from RAS_INJECT, a load of it on pipe 0, and a probe of the line to I with another core's write or to S, sent 0 to 15 cycles after the load's release: the probe answered with the model's data, every load value right, TAG_REPAIRED with all three copies holding the tag after a probe to S, TAG_REPAIRED or no event after a probe to I, and at least one probe of each kind writing the way's state in the cycle of the repair's tag write (also _t4)
+dir_repair_victim         the same line made the PLRU victim of its full set, and a miss of another line of the set on pipe 1 released 0 to 15 cycles after the load: every load value right, TAG_REPAIRED with all three copies holding the tag unless the line left by PutM, and at least one victim of the set chosen in the cycle of the repair's tag write, which the L1D checker requires to be another way (also _t4)
 ========================= ====================================================================
 
 Prefetcher
