@@ -814,7 +814,7 @@ dir_sq_stop_beside_miss   a byte store stops in D3 on a double flip of an exclus
 dir_err_join_freed_t1     a load's Grant carries an error, and two older loads of an absent line issue on both pipes at swept delays, so that one allocates the freed MSHR and the other joins it in the cycle of the error event: only the younger load takes the access fault, and both older loads return their data (also _t4)
 dir_probe_retire_wait     set 11 full of shared lines, a way retired by its second load-copy flip while its eviction waits for a held upgrade, then a probe of an unrelated shared line: the probe is answered within 24 cycles, the listed waits rounded up, and also in a control round with no retirement (also _t4)
 dir_mis_tval_part1        a 2-byte load at offset 0x3F whose part 0 hits and whose part 1 misses with a Grant error: access fault with tval part 1's VA
-dir_pair_err              a misaligned load at the end of a line whose two lines are absent, at six sizes and offsets, with the first Grant of one line failed 40 cycles before or after the other line's clean Grant: access fault with the failed part's VA as tval, and the same load then returns the reference model's value. Also part 0 joining an older load's miss, and one part waiting for an older byte store's held data or, across a page under Sv39, for a 300-cycle walk while the other part's Grant fails. When both Grants fail the interface specification does not say which part's VA is tval, so either is taken and the test prints which. Control rounds with clean Grants must return the model's value (also _t4 and _t2)
+dir_pair_err              a misaligned load at the end of a line whose two lines are absent, at six sizes and offsets, with the first Grant of one line failed 40 cycles before or after the other line's clean Grant: access fault with the failed part's VA as tval, and the same load then returns the reference model's value. Also part 0 joining an older load's miss, and one part waiting for an older byte store's held data or, across a page under Sv39, for a 300-cycle walk while the other part's Grant fails. When both Grants fail, tval must be part 0's VA. Control rounds with clean Grants must return the model's value (also _t4 and _t2)
 dir_ecc_scrub_fill_way    a load's fill with a single flip queues a scrub of way 0 while a store's fill of the same set writes way 1, the two Grants 0 to 47 cycles apart: the scrub and the fill are both done, and the fill-write checker stays quiet (also _t4)
 dir_err_store_coalesce    store A to an absent line commits and its GetM's Grant carries an error, while two later stores of the line (one inside A's word) commit 0 to 29 cycles later: A is dropped with ST_ERROR and ``m_st_error``, each later store committed after the GetM is visible once, in order, and read back after a FENCE (also _t4, thread changing every two rounds)
 dir_recover_upgrade       a line in S with a double flip in one half, a store's upgrade GetM held at the L2, then a load of the bad half: one REFETCHED event and no WAY_RETIRED, the line invalidated before the Grant, every access right after it, one fetch only (also _t4)

@@ -59,8 +59,7 @@ task automatic pair_settle(string what);
   if (l2_gets_open != 0) tb_error($sformatf("%s: %0d misses not granted after 2000 cycles", what, l2_gets_open));
 endtask
 
-// Result of a pair whose Grants failed as given. With both failed the interface specification
-// does not say which part's VA is tval, so either is taken and the one seen is printed.
+// Result of a pair whose Grants failed as given. With both failed tval is part 0's VA.
 task automatic pair_check(lvl_uop u, bit [63:0] pa0, bit [63:0] pa1, bit fail0, bit fail1, string what);
   bit [63:0] va1 = pair_part1(u.va);
   int nbytes = u.bytes();
@@ -71,12 +70,6 @@ task automatic pair_check(lvl_uop u, bit [63:0] pa0, bit [63:0] pa1, bit fail0, 
     else if (u.res_data != pair_expected(pa0, pa1, nbytes))
       tb_error($sformatf("%s: load of %h returned %h, the reference model holds %h", what, u.va, u.res_data,
                          pair_expected(pa0, pa1, nbytes)));
-  end else if (fail0 && fail1) begin
-    if (!u.res_exc || u.res_cause != `LVL_EXC_LD_ACCESS || u.res_tval != u.va && u.res_tval != va1)
-      tb_error($sformatf("%s: load of %h exception %0d cause %0d tval %h data %h, expected cause %0d tval %h or %h",
-                         what, u.va, u.res_exc, u.res_cause, u.res_tval, u.res_data, `LVL_EXC_LD_ACCESS, u.va,
-                         va1));
-    else tb_info($sformatf("%s: both parts failed, tval %h is part %0d's VA", what, u.res_tval, u.res_tval == va1));
   end else begin
     bit [63:0] tval = fail0 ? u.va : va1;
     if (!u.res_exc || u.res_cause != `LVL_EXC_LD_ACCESS || u.res_tval != tval)
