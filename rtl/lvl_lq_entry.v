@@ -205,8 +205,8 @@ module lvl_lq_entry #(
   reg                   started_reg;
   reg     [STATE_W-1:0] wait_reg;
   reg     [  WID_W-1:0] wait_id_reg;
-  reg                   watch_valid_reg;
-  reg     [MSHR_ID_W:0] watch_id_reg;  // part, MSHR ID
+  reg     [        1:0] watch_valid_reg;  // part 1, part 0
+  reg     [2*MSHR_ID_W-1:0] watch_mshr_reg;
   reg     [   XLEN-1:0] va_reg;
   reg     [        1:0] pa_valid_reg;
   reg     [ WORD_W-1:0] word0_reg;
@@ -389,37 +389,40 @@ module lvl_lq_entry #(
   end
 
   // MISS WATCH
-  // A pair records one wait, and the miss of its other part is watched here.
-  // The stored watch is compared even in the cycle that replaces it, because
-  // its failed fill must not be lost then. The compare of a watch being
-  // written uses no entry state.
+  // A pair records one wait, and the miss of its other part is watched here,
+  // one watch per part, so that a later pass that names the other part cannot
+  // drop a pending one. A watch being written is compared with the events of
+  // its own cycle by logic that uses no entry state.
   wire watch_write0 = lqu_hit0 && s_lqu_watch_valid[0];
   wire watch_write1 = !lqu_hit0 && lqu_hit1 && s_lqu_watch_valid[1];
   wire watch_write = watch_write0 || watch_write1;
   wire [MSHR_ID_W:0] watch_id_new = lqu_hit0 ? s_lqu_watch_id[0+:MSHR_ID_W+1] :
       s_lqu_watch_id[WID_W+:MSHR_ID_W+1];
+  wire [1:0] watch_set = {2{watch_write}} &
+      {watch_id_new[MSHR_ID_W], !watch_id_new[MSHR_ID_W]};
 
-  reg watch_fill;
-  reg watch_fill_err;
+  reg [1:0] watch_fill;
+  reg [1:0] watch_fill_err;
   reg [1:0] new_fill;
   reg [1:0] new_fill_err;
   reg [WID_W-1:0] watch_wid;
   integer p;
 
   always @* begin
-    watch_fill = 1'b0;
-    watch_fill_err = 1'b0;
+    watch_fill = 2'b00;
+    watch_fill_err = 2'b00;
     new_fill = 2'b00;
     new_fill_err = 2'b00;
     for (s = 0; s < 4; s = s + 1) begin
       watch_wid = s_wk_id[s*WID_W+:WID_W];
-      if (s_wk_valid[s] && s_wk_kind[s*WAKE_W+:WAKE_W] == `LVL_WAKE_FILL) begin
-        if (watch_wid == {{(WID_W - MSHR_ID_W) {1'b0}}, watch_id_reg[MSHR_ID_W-1:0]}) begin
-          watch_fill = 1'b1;
-          watch_fill_err = watch_fill_err | s_wk_err[s];
-        end
+      if (s_wk_valid[s] && s_wk_kind[s*WAKE_W+:WAKE_W] == `LVL_WAKE_FILL &&
+          watch_wid[WID_W-1:MSHR_ID_W] == {(WID_W - MSHR_ID_W) {1'b0}}) begin
         for (p = 0; p < 2; p = p + 1) begin
-          if (watch_wid == {{(WID_W - MSHR_ID_W) {1'b0}}, s_lqu_watch_id[p*WID_W+:MSHR_ID_W]}) begin
+          if (watch_wid[MSHR_ID_W-1:0] == watch_mshr_reg[p*MSHR_ID_W+:MSHR_ID_W]) begin
+            watch_fill[p] = 1'b1;
+            watch_fill_err[p] = watch_fill_err[p] | s_wk_err[s];
+          end
+          if (watch_wid[MSHR_ID_W-1:0] == s_lqu_watch_id[p*WID_W+:MSHR_ID_W]) begin
             new_fill[p] = 1'b1;
             new_fill_err[p] = new_fill_err[p] | s_wk_err[s];
           end
@@ -428,16 +431,13 @@ module lvl_lq_entry #(
     end
   end
 
-  wire watch_end = watch_valid_reg && watch_fill;
+  wire [1:0] watch_end = watch_valid_reg & watch_fill;
   wire new_end = watch_write0 ? new_fill[0] : new_fill[1];
   wire new_err = watch_write0 ? new_fill_err[0] : new_fill_err[1];
 
   // FAILED FILLS
   wire [1:0] err_set = {fill_err && cur_part, fill_err && !cur_part} |
-      {watch_end && watch_fill_err && watch_id_reg[MSHR_ID_W],
-       watch_end && watch_fill_err && !watch_id_reg[MSHR_ID_W]} |
-      {watch_write && new_end && new_err && watch_id_new[MSHR_ID_W],
-       watch_write && new_end && new_err && !watch_id_new[MSHR_ID_W]};
+      (watch_end & watch_fill_err) | (watch_set & {2{new_end && new_err}});
 
   // END OF A MAINTENANCE GROUP OR TAG REPAIR
   wire end_wake = (cur_wait == WAIT_MAINT && s_ras_end[`LVL_END_MAINT]) ||
@@ -522,7 +522,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
-      watch_valid_reg <= 1'b0;
+      watch_valid_reg <= 2'b00;
       tid_reg <= {TID_W{1'b0}};
       thread_reg <= thread_bit({TID_W{1'b0}});
       rob_reg <= {ROB_W{1'b0}};
@@ -541,7 +541,7 @@ module lvl_lq_entry #(
       valid_reg <= 1'b1;
       wait_reg <= (alloc_op == `LVL_OP_AMO || alloc_op == `LVL_OP_SC) ? WAIT_COMMIT : WAIT_ISSUE;
       wait_id_reg <= {WID_W{1'b0}};
-      watch_valid_reg <= 1'b0;
+      watch_valid_reg <= 2'b00;
       tid_reg <= alloc_tid;
       thread_reg <= thread_bit(alloc_tid);
       rob_reg <= alloc_rob;
@@ -559,14 +559,14 @@ module lvl_lq_entry #(
     end else if (free) begin
       valid_reg <= 1'b0;
       wait_reg <= WAIT_ISSUE;
-      watch_valid_reg <= 1'b0;
+      watch_valid_reg <= 2'b00;
       started_reg <= 1'b0;
       trained_reg <= 1'b0;
     end else if (valid_reg) begin
       wait_reg <= wait_next;
       wait_id_reg <= wait_id_next;
-      if (watch_write) watch_valid_reg <= !new_end;
-      else if (watch_end) watch_valid_reg <= 1'b0;
+      watch_valid_reg <= (watch_valid_reg & ~watch_end & ~watch_set) |
+          (watch_set & {2{!new_end}});
       if (s_pred_write) begin
         pred_valid_reg <= s_pred_valid;
       end
@@ -595,7 +595,8 @@ module lvl_lq_entry #(
       pch_reg <= alloc_pch;
     end
     if (s_pred_write) pred_pos_reg <= s_pred_pos;
-    if (watch_write) watch_id_reg <= watch_id_new;
+    if (watch_set[0]) watch_mshr_reg[0+:MSHR_ID_W] <= watch_id_new[MSHR_ID_W-1:0];
+    if (watch_set[1]) watch_mshr_reg[MSHR_ID_W+:MSHR_ID_W] <= watch_id_new[MSHR_ID_W-1:0];
     if (lqw_hit0) begin
       if (s_lqw_part[0]) begin
         word1_reg <= s_lqw_word[0+:WORD_W];
