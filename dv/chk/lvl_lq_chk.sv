@@ -309,16 +309,14 @@ module lvl_lq_entry_chk #(
     input [    STATE_W-1:0] wait_reg,
     input [ `LVL_END_W-1:0] s_ras_end,
 
-    input                     split_reg,
-    input [              1:0] err_reg,
-    input                     watch_valid_reg,
-    input [`LVL_MSHR_ID_W:0] watch_id_reg,
-    input                     watch_end,
-    input                     watch_fill_err,
-    input                     watch_write,
-    input [`LVL_MSHR_ID_W:0] watch_id_new,
-    input                     new_end,
-    input                     new_err
+    input       split_reg,
+    input [1:0] err_reg,
+    input [1:0] watch_valid_reg,
+    input [1:0] watch_end,
+    input [1:0] watch_fill_err,
+    input [1:0] watch_set,
+    input       new_end,
+    input       new_err
 );
 
   localparam [STATE_W-1:0] MAINT = {1'b0, `LVL_WAIT_MAINT};
@@ -354,20 +352,23 @@ module lvl_lq_entry_chk #(
       wait_reg == REPAIR || wait_reg == NONE);
 
   // MISS WATCH
+  wire [1:0] watch_failed = watch_end & watch_fill_err;
+
   a_watch_pair :
-  assert property (@(posedge clk) disable iff (rst) watch_valid_reg |-> valid_reg && split_reg);
+  assert property (@(posedge clk) disable iff (rst) |watch_valid_reg |-> valid_reg && split_reg);
   a_watch_cleared :
-  assert property (@(posedge clk) disable iff (rst) alloc_hit || free |=> !watch_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) alloc_hit || free |=> watch_valid_reg == 2'b00);
   a_watch_ends :
   assert property (@(posedge clk) disable iff (rst)
-      stays && watch_end && !watch_write |=> !watch_valid_reg);
+      stays && |(watch_end & ~watch_set) |=>
+      (watch_valid_reg & $past(watch_end & ~watch_set)) == 2'b00);
   a_watch_fail_marks :
   assert property (@(posedge clk) disable iff (rst)
-      stays && watch_end && watch_fill_err |=> err_reg[$past(watch_id_reg[`LVL_MSHR_ID_W])]);
+      stays && |watch_failed |=> (err_reg & $past(watch_failed)) == $past(watch_failed));
   a_watch_new_fail_marks :
   assert property (@(posedge clk) disable iff (rst)
-      stays && watch_write && new_end && new_err |=>
-      err_reg[$past(watch_id_new[`LVL_MSHR_ID_W])] && !watch_valid_reg);
+      stays && |watch_set && new_end && new_err |=>
+      (err_reg & $past(watch_set)) == $past(watch_set) && (watch_valid_reg & $past(watch_set)) == 2'b00);
 
 endmodule
 
@@ -386,11 +387,9 @@ bind lvl_lq_entry lvl_lq_entry_chk #(
     .split_reg(split_reg),
     .err_reg(err_reg),
     .watch_valid_reg(watch_valid_reg),
-    .watch_id_reg(watch_id_reg),
     .watch_end(watch_end),
     .watch_fill_err(watch_fill_err),
-    .watch_write(watch_write),
-    .watch_id_new(watch_id_new),
+    .watch_set(watch_set),
     .new_end(new_end),
     .new_err(new_err)
 );

@@ -68,8 +68,8 @@ module lvl_lq_entry_cov (
     input logic                      valid_reg,
     input logic                      waiting,
     input logic                      end_wake,
-    input logic                      watch_end,
-    input logic                      watch_fill_err,
+    input logic [               1:0] watch_end,
+    input logic [               1:0] watch_fill_err,
     input logic                      fill_err
 );
 
@@ -97,7 +97,7 @@ module lvl_lq_entry_cov (
   c_end_wake_repair: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_REPAIR]);
 
   // FAILED FILL SEEN ONLY BY THE MISS WATCH OF A PAIR
-  c_watch_fill_error: cover property (valid_reg && watch_end && watch_fill_err && !fill_err);
+  c_watch_fill_error: cover property (valid_reg && |(watch_end & watch_fill_err) && !fill_err);
 
 endmodule
 

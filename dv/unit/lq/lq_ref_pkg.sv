@@ -152,8 +152,8 @@ package lq_ref_pkg;
     phase_e phase;
     int reason;
     int reason_id;
-    bit watch_valid;  // miss of the other part of a pair
-    int watch_id;
+    bit watch_valid[2];  // miss of a pair's part beside the recorded wait
+    int watch_mshr[2];
     longint va;
     bit pa_valid[2];
     longint word[2];
@@ -206,11 +206,11 @@ package lq_ref_pkg;
     e.phase = PH_ISSUE;
     e.reason = 0;
     e.reason_id = 0;
-    e.watch_valid = 0;
-    e.watch_id = 0;
     e.va = 0;
     for (int p = 0; p < 2; p++) begin
       e.err[p] = 0;
+      e.watch_valid[p] = 0;
+      e.watch_mshr[p] = 0;
       e.pa_valid[p] = 0;
       e.word[p] = 0;
       e.mask[p] = 0;
@@ -578,7 +578,7 @@ package lq_ref_pkg;
         if (free[i]) begin
           ent[i].valid   = 0;
           ent[i].started = 0;
-          ent[i].watch_valid = 0;
+          ent[i].watch_valid = '{0, 0};
           continue;
         end
         if (!ent[i].valid) continue;
@@ -665,15 +665,18 @@ package lq_ref_pkg;
             if (waking) ent[i].reason = `LVL_WAIT_NONE;
           end
 
-          // The stored watch ends on its fill, also in a cycle that writes a new one
-          if (old.watch_valid && fill_match(old.watch_id, in, err)) begin
-            ent[i].watch_valid = 0;
-            if (err) ent[i].err[wait_part(old.watch_id)] = 1;
+          // Each part's watch ends on its fill, also in a cycle that writes a new one
+          for (int q = 0; q < 2; q++) begin
+            if (old.watch_valid[q] && fill_match(old.watch_mshr[q], in, err)) begin
+              ent[i].watch_valid[q] = 0;
+              if (err) ent[i].err[q] = 1;
+            end
           end
           if (lqu_pipe >= 0 && in.lqu_watch_valid[lqu_pipe]) begin
-            ent[i].watch_id = in.lqu_watch_id[lqu_pipe];
-            ent[i].watch_valid = !fill_match(ent[i].watch_id, in, err);
-            if (err) ent[i].err[wait_part(ent[i].watch_id)] = 1;
+            int q = wait_part(in.lqu_watch_id[lqu_pipe]);
+            ent[i].watch_mshr[q] = wait_mshr(in.lqu_watch_id[lqu_pipe]);
+            ent[i].watch_valid[q] = !fill_match(ent[i].watch_mshr[q], in, err);
+            if (err) ent[i].err[q] = 1;
           end
 
           if (moved[ent[i].tid]) ent[i].sq_tail = in.sq_tail[ent[i].tid];

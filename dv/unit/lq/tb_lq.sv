@@ -1681,6 +1681,45 @@ module tb_lq;
     d_idle(2);
   endtask
 
+  // A later pass that gives a watch of part 0 keeps the pending watch of part 1
+  task automatic pair_watch_other_part();
+    int id = 18;
+    int part1 = 1 << `LVL_MSHR_ID_W;
+    longint w0 = make_word(3, 6);
+    string what = "watch of part 0 beside a pending watch of part 1";
+    pair_watch_start(id, w0, what);
+    pair_ls3(id, `LVL_WAIT_TLB, 2, part1 | 9);
+    settle();
+    next_cycle();
+    d_idle(1);
+    in.wk_valid[1] = 1;
+    in.wk_kind[1]  = `LVL_WAKE_WALK;
+    in.wk_id[1]    = 2;
+    settle();
+    next_cycle();
+    pair_pass(id, w0, what);
+    pair_ls3(id, `LVL_WAIT_MISS, 5, 5);
+    settle();
+    next_cycle();
+    d_idle(1);
+    d_fill(9, 1);
+    settle();
+    next_cycle();
+    settle();
+    if (rp_next !== 2'b00) fail({what, ": woken by the fill of the watched MSHR"});
+    next_cycle();
+    d_fill(5, 0);
+    settle();
+    next_cycle();
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
+    next_cycle();
+    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
+    else if (rp_err !== 2'b10)
+      fail($sformatf("%s: replay error flags %b, expected 10", what, rp_err));
+    d_idle(2);
+  endtask
+
   task automatic case_pair_watch();
     int part1 = 1 << `LVL_MSHR_ID_W;
     $display("case: miss watch of a pair");
@@ -1697,6 +1736,7 @@ module tb_lq;
     pair_watch_round(`LVL_WAIT_WB, 1, part1 | 9, 1, 0, `LVL_WAKE_PUT_ACK, 1, 0, 2'b10,
                      "part 0 waits for a writeback, part 1 misses and fails");
     pair_watch_replaced();
+    pair_watch_other_part();
   endtask
 
   // AMO RESULT CLOSES THE SNOOP WINDOW
