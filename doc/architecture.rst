@@ -312,14 +312,16 @@ is formed beside the outcome chain rather than from it, to keep it off the
 status path, and a watch that repeats the recorded wait does no harm. Pipe 1
 never decides a pair and drives no watch.
 
-Each entry keeps one watch. A fill event of the watched MSHR ends it, and an
-error on that event sets the failed-fill flag of the watched part. The
-replay that follows the recorded wait then faults through the paired replay.
-When both flags are set, part 0 faults first, so the fault carries the lower
-address. The watch is cleared at allocation and at free and is replaced by a
-later update that carries one. A watch being written is compared with the
-fill events of its own cycle, like a wait being recorded, and the stored
-watch is still compared in the cycle that replaces it.
+Each entry keeps one watch per part, because a later pass can name part 0
+while part 1's MSHR is still pending. A fill event of the watched MSHR ends
+the watch, and an error on that event sets the failed-fill flag of its part.
+The replay that follows the recorded wait then faults through the paired
+replay. When both flags are set, part 0 faults first, so the fault carries
+the lower address. The watches are cleared at allocation and at free, and a
+later update that carries a watch replaces the one of the same part. A
+watch being written is compared with the fill events of its own cycle, like
+a wait being recorded, and the stored one is still compared in the cycle
+that replaces it.
 
 A watch cannot outlive its MSHR, because every MSHR ends with a fill event.
 A clean GRANT frees the MSHR with its event, and a failed one keeps it until
