@@ -159,7 +159,7 @@ module lvl_l2_bfm
     if (is_mmio_reg_prev(msg.addr))
       tb_error($sformatf("L2: %s for %s, which is MMIO space under the registers", kind, line_name(line)));
     if (l2_get_logging) l2_get_log.push_back('{cycle: cycle, op: msg.op, id: msg.id, line: line, granted: -1});
-    model.miss_sent(line);
+    model.miss_sent(line, msg.op == `LVL_L2REQ_GETS);
     if (get_id_line.exists(msg.id))
       tb_error($sformatf(
                "L2: %s with MSHR ID %0d, already waiting for %s",

@@ -73,6 +73,7 @@ package lvl_tso_pkg;
 
   class lvl_miss_rec;
     bit [`LVL_LINE_W-1:0] line;
+    bit gets;
     longint sent;
     longint granted;  // -1 while outstanding
   endclass
@@ -747,9 +748,10 @@ package lvl_tso_pkg;
     endfunction
 
     // Misses of other lines in the set of a reserved line are the only sign of its eviction.
-    function void miss_sent(bit [`LVL_LINE_W-1:0] line);
+    function void miss_sent(bit [`LVL_LINE_W-1:0] line, bit gets = 0);
       lvl_miss_rec rec = new();
       rec.line = line;
+      rec.gets = gets;
       rec.sent = cycle;
       rec.granted = -1;
       misses[line[5:0]].push_back(rec);
