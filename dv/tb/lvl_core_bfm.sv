@@ -93,6 +93,8 @@ module lvl_core_bfm
   bit sfence_enter;  // the SFENCE.VMA at the head of pending enters the window
   bit sfence_waited;  // the SFENCE.VMA at the head found stores of the thread undrained
 
+  bit [1:0] ready_hist[3];  // m_ld_ready of this cycle and the two before
+
   // wakeups of the last cycles, by port, for the wakeup and replay check
   bit wake_hist_valid[2][2];
   bit [`LVL_ROB_W-1:0] wake_hist_rob[2][2];
@@ -333,6 +335,101 @@ module lvl_core_bfm
       if (index < 0 || window[index] != u.fwd_stores[i]) return 0;
     end
     return 1;
+  endfunction
+
+  // LOAD PASSES
+  // A word of the access shares PA bits [11:3], which the SQ compares first, with a load word.
+  function automatic bit aliases(lvl_uop u, bit [`LVL_PA_W-1:0] word0, bit [`LVL_PA_W-1:0] word1,
+                                 int nwords);
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    access_pa(u, pa0, pa1, pa);
+    for (int k = 0; k < (is_split(u.va, u.bytes()) ? 2 : 1); k++) begin
+      bit [`LVL_PA_W-1:0] word = k == 0 ? pa0 : pa1;
+      if (word[11:3] == word0[11:3] || nwords > 1 && word[11:3] == word1[11:3]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An older store of the thread that is not yet visible and may share a word with the load, an
+  // older store whose address was not issued four cycles before the pass, or an older fence,
+  // AMO or SC can hold the load back instead of its miss.
+  function automatic bit pass_held(int index, longint t);
+    lvl_uop u = window[index];
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    int nwords = is_split(u.va, u.bytes()) ? 2 : 1;
+    access_pa(u, pa0, pa1, pa);
+    for (int i = 0; i < index; i++) begin
+      lvl_uop w = window[i];
+      if (w.op == `LVL_OP_FENCE || w.op == `LVL_OP_SC || w.op == `LVL_OP_AMO || w.op == OP_SFENCE)
+        return 1;
+      if (w.op != `LVL_OP_STORE) continue;
+      if (!w.sta_issued || w.sta_cycle > t - SETTLE || aliases(w, pa0, pa1, nwords)) return 1;
+    end
+    if (model.fence_rec[TID] != null) return 1;
+    foreach (model.stores[TID][i]) begin
+      lvl_st_rec rec = model.stores[TID][i];
+      if (rec.done == rec.nparts && rec.drain_cycle < t - 2) continue;
+      for (int p = 0; p < rec.nparts; p++)
+      if (rec.addr[p][11:3] == pa0[11:3] || nwords > 1 && rec.addr[p][11:3] == pa1[11:3]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A wakeup in this cycle: the load entered pipe p two cycles ago.
+  function automatic void note_pass(int p, bit beside);
+    int index = find(wake_rob[p*ROB_W+:ROB_W]);
+    lvl_uop u;
+    lvl_pass pass;
+    if (index < 0) return;
+    u = window[index];
+    if (u.op != `LVL_OP_LOAD || cycle - 2 <= u.disp_cycle) return;
+    if (u.passes.size() > 0 && u.passes[$].cycle == cycle - 2) begin
+      u.passes[$].pipes[p] = 1;
+      if (beside) u.passes[$].beside = 1;
+      return;
+    end
+    pass = new();
+    pass.cycle = cycle - 2;
+    pass.pipes[p] = 1;
+    pass.pair = is_split(u.va, u.bytes()) && pass.cycle != u.issue_cycle && ready_hist[2] == 2'b00;
+    pass.beside = beside;
+    pass.held = pass_held(index, cycle - 2);
+    u.passes.push_back(pass);
+  endfunction
+
+  function automatic void note_outcome(int port, bit [`LVL_ROB_W-1:0] rob, bit result, bit replay);
+    int index = find(rob);
+    lvl_uop u;
+    if (index < 0) return;
+    u = window[index];
+    if (u.passes.size() == 0 || u.passes[$].cycle != cycle - 4) return;
+    if (result) u.passes[$].result = 1;
+    if (replay) u.passes[$].replayed[port] = 1;
+  endfunction
+
+  // A load that returns a value must not have waited on a GETS whose GRANT failed.
+  function automatic void check_failed_wait(lvl_uop u);
+    bit [`LVL_PA_W-1:0] pa0, pa1, pa[8];
+    bit split = is_split(u.va, u.bytes());
+    bit [`LVL_LINE_W-1:0] line[2];
+    bit [63:0] va[2];
+    string waited;
+    if (u.op != `LVL_OP_LOAD) return;
+    access_pa(u, pa0, pa1, pa);
+    if (is_mmio(pa0) || is_mmio(pa1)) return;
+    line[0] = pa0[`LVL_PA_W-1:6];
+    line[1] = split ? pa1[`LVL_PA_W-1:6] : line[0];
+    va[0] = u.va;
+    va[1] = split ? part1_va(u.va) : u.va;
+    waited = model.failed_wait(TID, u, split, line, va,
+                               ctx_priv[TID] != `LVL_PRIV_M && ctx_mode[TID] != `LVL_SATP_BARE);
+    if (waited == "") return;
+    stat_grant_fault_due++;
+    if (split) stat_grant_fault_due_pair++;
+    if (u.res_exc) return;
+    stat_grant_fault_missed++;
+    tb_error($sformatf("%s: returned %h instead of a load access fault; %s", who(u), u.res_data,
+                       waited));
   endfunction
 
   // COMMIT CHECKS
@@ -787,6 +884,7 @@ module lvl_core_bfm
              u.res_cause
              ));
     if (u.res_exc && !behind_sfence(index)) check_exception(u, u.res_cause, u.res_tval);
+    if (!behind_sfence(index)) check_failed_wait(u);
     if (ld_result_logging && u.uses_ld_port() && !u.res_exc) log_result(u);
     if (u.expect_hit || u.fwd_hit) begin
       stat_hit_latency_checked++;
@@ -889,6 +987,7 @@ module lvl_core_bfm
                  ));
       return;
     end
+    note_outcome(port, rob, result, replay);
     if (result && replay)
       tb_error($sformatf(
                "thread %0d: result and replay together for ROB %0d on port %0d", TID, rob, port));
@@ -1002,6 +1101,13 @@ module lvl_core_bfm
       if (ldres_valid[p] && ldres_tid[p*TID_W+:TID_W] == TID) take_result(p);
       if (stdone_valid && stdone_tid == TID) take_stdone();
       if (started_valid && started_tid == TID) take_started();
+      ready_hist[2] = ready_hist[1];
+      ready_hist[1] = ready_hist[0];
+      ready_hist[0] = ld_ready;
+      for (int p = 0; p < 2; p++)
+      if (wake_valid[p] && wake_tid[p*TID_W+:TID_W] == TID)
+        note_pass(p, wake_valid[1-p] && (wake_tid[(1-p)*TID_W+:TID_W] != TID ||
+                                         wake_rob[(1-p)*ROB_W+:ROB_W] != wake_rob[p*ROB_W+:ROB_W]));
       for (int p = 0; p < 2; p++) begin
         wake_hist_valid[p][1] = wake_hist_valid[p][0];
         wake_hist_rob[p][1]   = wake_hist_rob[p][0];

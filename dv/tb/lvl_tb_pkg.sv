@@ -48,6 +48,19 @@ package lvl_tb_pkg;
   localparam int FWD_WAIT = 3;  // the load waits until that store drains
   localparam int FWD_OPEN = 4;  // not settled at issue, or an access the model leaves alone
 
+  // LOAD PASS
+  // One entry of a load into the pipes in cycle t, taken from its wakeups at t+2 and its result
+  // or replays at t+4.
+  class lvl_pass;
+    longint cycle;
+    bit [1:0] pipes;  // ports that woke for the load
+    bit [1:0] replayed;  // ports that replayed it
+    bit result;
+    bit pair;  // a replay of a misaligned load, with both readies low in cycle t
+    bit beside;  // another load took the other pipe in the same cycle
+    bit held;  // an older store, fence or atomic of the thread could hold the load back
+  endclass
+
   // MICRO-OP
   class lvl_uop;
     int unsigned seq;  // program order within the thread
@@ -107,6 +120,7 @@ package lvl_tb_pkg;
     bit turn_given;
     int uc_reads;  // uncached reads of an MMIO load
     longint uc_cycle;
+    lvl_pass passes[$];
 
     function lvl_uop copy();
       lvl_uop u = new();
@@ -560,6 +574,24 @@ package lvl_tb_pkg;
     return 0;
   endfunction
   longint l2_fill_at[bit [`LVL_LINE_W-1:0]];  // cycle in which the last Grant's tag is written
+
+  // Walker responses in order, for the DTLB fills that a load may have waited for
+  typedef struct {
+    longint cycle;
+    int tid;
+    bit [`LVL_VPN_W-1:0] vpn;
+    bit [`LVL_PGSZ_W-1:0] size;
+  } walk_fill_t;
+  walk_fill_t walk_fills[$];
+
+  // Sets whose tags had a fault put in, and a RAS_INJECT tag flip armed since the start
+  bit tag_fault_sets[int];
+  bit tag_fault_armed = 0;
+
+  // Loads whose pass the ports show waiting on a GETS whose GRANT failed
+  longint stat_grant_fault_due = 0;
+  longint stat_grant_fault_due_pair = 0;  // misaligned loads among them
+  longint stat_grant_fault_missed = 0;  // loads among them that returned data
 
   // Error records that make an exception or a dropped store legal
   longint grant_err_at[bit [`LVL_LINE_W-1:0]];

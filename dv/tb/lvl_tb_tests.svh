@@ -413,6 +413,10 @@ task automatic report();
   if (stat_sfences > 0)
     tb_info($sformatf("core: %0d SFENCE.VMA given, %0d of them after waiting for stores",
                       stat_sfences, stat_sfence_waits));
+  if (grant_err_at.size() > 0)
+    tb_info($sformatf(
+            "model: %0d loads waited on a GETS whose Grant failed (%0d of them misaligned), %0d returned data",
+            stat_grant_fault_due, stat_grant_fault_due_pair, stat_grant_fault_missed));
 endtask
 
 string target_suffix = "";  // names the figures of a run with injected errors

@@ -75,7 +75,8 @@ package lvl_tso_pkg;
     bit [`LVL_LINE_W-1:0] line;
     bit gets;
     longint sent;
-    longint granted;  // -1 while outstanding
+    longint granted;  // first GRANT beat, -1 while outstanding
+    bit err;
   endclass
 
   class lvl_tso_model extends lvl_mem_view;
@@ -99,6 +100,7 @@ package lvl_tso_pkg;
     lvl_probe_rec probes[bit [`LVL_LINE_W-1:0]][$];
     longint probes_open[bit [`LVL_LINE_W-1:0]][$];  // sent, not yet acknowledged
     lvl_miss_rec misses[bit [5:0]][$];  // GETS and GETM by set
+    longint fill_starts[$];  // first beats of the GRANTs without error, in order
     longint putms[bit [`LVL_LINE_W-1:0]][$];
     longint drops[bit [`LVL_LINE_W-1:0]][$];  // lines the L1D dropped without a message
     longint sc_fail_checked = 0;
@@ -453,6 +455,13 @@ package lvl_tso_pkg;
     function void grant_error(bit [`LVL_LINE_W-1:0] line);
       grant_err_at[line] = cycle;
       grant_errs[line].push_back(cycle);
+      if (fill_starts.size() > 0 && fill_starts[$] == cycle) void'(fill_starts.pop_back());
+      if (misses.exists(line[5:0]))
+        for (int i = misses[line[5:0]].size() - 1; i >= 0; i--)
+        if (misses[line[5:0]][i].line == line && misses[line[5:0]][i].granted == cycle) begin
+          misses[line[5:0]][i].err = 1;
+          break;
+        end
     endfunction
 
     function void drop(lvl_st_rec rec);
@@ -754,16 +763,102 @@ package lvl_tso_pkg;
       rec.gets = gets;
       rec.sent = cycle;
       rec.granted = -1;
+      rec.err = 0;
       misses[line[5:0]].push_back(rec);
     endfunction
 
     function void miss_granted(bit [`LVL_LINE_W-1:0] line);
+      fill_starts.push_back(cycle);
       if (misses.exists(line[5:0]))
         for (int i = 0; i < misses[line[5:0]].size(); i++)
         if (misses[line[5:0]][i].line == line && misses[line[5:0]][i].granted < 0) begin
           misses[line[5:0]][i].granted = cycle;
           break;
         end
+    endfunction
+
+    // FAILED LOAD MISSES
+    // A GRANT with error gives every load that waits on the miss an access fault (interface
+    // specification, Errors). The ports show that wait for a pass that entered in cycle t only
+    // when every line the pass reads had a GETS out since t or earlier whose GRANT starts in
+    // t+6 or later. LS1 (t+1) then meets the MSHRs of absent lines well before the end of the
+    // GRANT, so the load joins them, and a pair waits on both. A load that meets the MSHR in or
+    // after the cycle of the last beat is left open, as is a pass that something else may have
+    // held back or replayed: an older store, fence or atomic of the thread, another load beside
+    // it on pipe 0, a fill's tag write, a probe of its lines, a tag fault in their sets, or a
+    // DTLB miss.
+    function lvl_miss_rec gets_over(bit [`LVL_LINE_W-1:0] line, longint t);
+      if (misses.exists(line[5:0]))
+        foreach (misses[line[5:0]][i]) begin
+          lvl_miss_rec rec = misses[line[5:0]][i];
+          if (rec.line == line && rec.gets && rec.sent <= t && (rec.granted < 0 || rec.granted >= t + 6))
+            return rec;
+        end
+      return null;
+    endfunction
+
+    // A fill writes its tag two cycles after its last beat, and a missing load issued then can
+    // replay on the tag hash. This tells whether such a write falls within a cycle of t.
+    function bit fill_near(longint t);
+      int low = 0;
+      int high = fill_starts.size();
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (fill_starts[middle] < t - 4) low = middle + 1;
+        else high = middle;
+      end
+      return low < fill_starts.size() && fill_starts[low] <= t - 2;
+    endfunction
+
+    function bit probe_near(bit [`LVL_LINE_W-1:0] line, longint t);
+      if (probes.exists(line))
+        foreach (probes[line][i]) if (probes[line][i].sent <= t + 5 && probes[line][i].acked >= t - 2) return 1;
+      if (probes_open.exists(line))
+        foreach (probes_open[line][i]) if (probes_open[line][i] <= t + 5) return 1;
+      return 0;
+    endfunction
+
+    // A walker response of the thread in [from, to] that covers the address.
+    function bit walk_filled(int tid, bit [63:0] va, longint from, longint to);
+      bit [`LVL_VPN_W-1:0] vpn = va[47:12];
+      for (int i = walk_fills.size() - 1; i >= 0 && walk_fills[i].cycle >= from; i--) begin
+        walk_fill_t fill = walk_fills[i];
+        int low = fill.size == `LVL_PGSZ_4K ? 0 : fill.size == `LVL_PGSZ_2M ? 9 : 18;
+        if (fill.tid == tid && fill.cycle <= to && (fill.vpn >> low) == (vpn >> low)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // The failed GETS that a load waited on, as text, or "" when the ports show none. The load's
+    // parts read the lines and addresses given, both the same for an aligned load.
+    function string failed_wait(int tid, lvl_uop u, bit split, bit [`LVL_LINE_W-1:0] line[2],
+                                bit [63:0] va[2], bit translated);
+      if (tag_fault_armed) return "";
+      for (int k = 0; k < 2; k++) if (tag_fault_sets.exists(int'(line[k][5:0]))) return "";
+      foreach (u.passes[i]) begin
+        lvl_pass pass = u.passes[i];
+        longint t = pass.cycle;
+        lvl_miss_rec met[2];
+        if (pass.held || pass.result || pass.replayed == 0) continue;
+        if (split ? !pass.pair : pass.pipes[1] && pass.beside) continue;
+        if (fill_near(t)) continue;
+        for (int k = 0; k < 2; k++) met[k] = gets_over(line[k], t);
+        if (met[0] == null || met[1] == null) continue;
+        for (int k = 0; k < 2; k++) begin
+          longint last_beat = met[k].granted + 1;
+          if (met[k].granted < 0 || !met[k].err) continue;
+          if (i + 1 < u.passes.size() && u.passes[i+1].cycle <= last_beat + 1) continue;
+          if (probe_near(line[0], t) || probe_near(line[1], t)) continue;
+          if (translated && (walk_filled(tid, va[0], t - 1, u.res_cycle) ||
+                             walk_filled(tid, va[1], t - 1, u.res_cycle)))
+            continue;
+          return $sformatf(
+              "part %0d's line %h had its GETS out from cycle %0d when the load entered %s in cycle %0d, and the GRANT that failed started in cycle %0d",
+              k, {line[k], 6'b0}, met[k].sent, pass.pair ? "both pipes" : pass.pipes[0] ? "pipe 0" : "pipe 1",
+              t, met[k].granted);
+        end
+      end
+      return "";
     endfunction
 
     function void putm_sent(bit [`LVL_LINE_W-1:0] line);
@@ -1096,6 +1191,7 @@ package lvl_tso_pkg;
       probes.delete();
       probes_open.delete();
       misses.delete();
+      fill_starts.delete();
       putms.delete();
       drops.delete();
       for (int t = 0; t < `LVL_MAX_THREADS; t++) begin

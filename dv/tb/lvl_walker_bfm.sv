@@ -27,6 +27,8 @@ module lvl_walker_bfm
 
   class lvl_walk;
     int id;
+    int tid;
+    bit [`LVL_VPN_W-1:0] vpn;
     bit [`LVL_PPN_W-1:0] ppn;
     bit [`LVL_PGSZ_W-1:0] size;
     bit [`LVL_PERM_W-1:0] perm;
@@ -62,6 +64,8 @@ module lvl_walker_bfm
     // memory as it stands at the request, stores visible in the L1D included
     pt_walk(m_walk_root, m_walk_mode, m_walk_vpn, fault, leaf, level);
     walk.id = m_walk_id;
+    walk.tid = tid;
+    walk.vpn = m_walk_vpn;
     walk.fault = fault;
     walk.error = chance(cfg_walk_err_per_mille);
     walk.perm = leaf[7:1];
@@ -114,6 +118,8 @@ module lvl_walker_bfm
         s_walkres_perm = walks[best].perm;
         s_walkres_fault = walks[best].fault;
         s_walkres_error = walks[best].error;
+        walk_fills.push_back('{cycle: cycle, tid: walks[best].tid, vpn: walks[best].vpn,
+                               size: walks[best].size});
         walks.delete(best);
       end
     end

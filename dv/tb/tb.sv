@@ -631,6 +631,7 @@ module tb
           8'h18: mmio_reg_mask[0] <= s_csr_wdata;
           8'h20: mmio_reg_base[1] <= s_csr_wdata;
           8'h28: mmio_reg_mask[1] <= s_csr_wdata;
+          REG_RAS_INJECT: if (s_csr_wdata[1:0] == 2'b11) tag_fault_armed = 1;
           default: ;
         endcase
     end

@@ -34,6 +34,7 @@ task automatic ram_tag_op(ram_op_e op, int copy, int way, int set, int index = 0
                           bit [44:0] word = 0);
   int served = ram_served + 1;
   if (!ras_ready("RAM tag fault") || way < 0) return;
+  if (op == RAM_FLIP || op == RAM_STUCK || op == RAM_POKE) tag_fault_sets[set] = 1;
   ram_tag_reqs[copy][way].push_back('{op: op, way: way, set: set, index: index, value: value,
                                       word: word});
   ram_wait(served);
