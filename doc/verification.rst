@@ -344,6 +344,43 @@ store after its dispatch. The model's own test (``tso_model``) feeds it
 hand-worked cases from the specification and checks that it accepts and
 refuses exactly as worked out.
 
+Loads after a failed miss
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A GRANT with error gives every load that waits on the miss an access fault
+(interface specification, Errors), so a load that returns a value must not
+have waited on a failed GETS. This rule works on cycles. The core BFM
+records every pass of a load from its wakeup two cycles after the pass
+entered its pipe, with the result or replay two cycles later. A later pass
+of a misaligned load counts as its pair only when both ``m_ld_ready`` bits
+were 0 in its cycle, whichever ports give its wakeup. The reference model
+keeps every GETS with the cycle of its first GRANT beat and its error.
+
+A load that returns a value is an error when a pass of it that entered in
+cycle ``t`` and replayed met, for every line that it reads, a GETS sent in
+``t`` or earlier whose GRANT starts in ``t+6`` or later, one of those GRANTs
+failed, and the load entered no pipe again up to the cycle after that
+GRANT's last beat. LS1 then meets the MSHRs of absent lines well before the
+GRANT ends, so the load has joined them. A pass is left out when something
+else may have replayed it or held it back:
+
+- an older store of the thread, not yet visible or visible since ``t-2``,
+  that shares PA bits [11:3] with a word of the load, an older store whose
+  address was issued after ``t-4``, or an older FENCE, AMO or SC,
+- another load on pipe 0 beside a load on pipe 1,
+- the tag write of a clean fill within a cycle of ``t``,
+- a probe of one of its lines around ``t``,
+- a walker response of the thread that covers a part, between ``t-1`` and
+  the result,
+- a tag fault put into the set of one of its lines, or an armed RAS_INJECT
+  tag flip.
+
+A load that meets the MSHR in or after the cycle of the last beat may take
+the fault or its value, since the specification leaves that case open. A
+fault is always accepted when the line of its part had a failed GRANT since
+the load's dispatch. The end of each test with Grant errors prints how many
+loads the rule judged and how many of them returned a value.
+
 End-of-test checks
 ------------------
 
@@ -700,6 +737,9 @@ rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread:
 rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
 rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
 rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
+rnd_err_split_1, _2          loads of 2, 4 and 8 bytes, most of them crossing from line A into line A+64, over 576 such pairs in sets 0 to 47 (24 lines a set), in bursts of one to three loads on a pair whose later loads issue 4 to 19 cycles after dispatch. On three pairs in four part 0's line answers in 60 to 99 cycles and part 1's in 20 to 35, the other way round on the rest, and one burst in three makes the next Grant of one of the pair's lines fail, so the request after it is clean. 8% stores to 16 lines of other sets and 1% fences. The run must see 20 misaligned loads that the rule of Loads after a failed miss judges
+rnd_err_split_t4_1, _2       rnd_err_split at THREADS=4, 1,000 micro-ops per thread
+rnd_err_split_t2_1, _2       rnd_err_split on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs) over 240 pairs, 1,500 micro-ops per thread
 ============================ ====================================================================
 
 Reservations, predictor, misaligned atomics and parking
@@ -2610,6 +2650,11 @@ Not yet verified
   test ends, so a load that reads memory under such a store in between would
   be refused. No test has met that case.
 - Rule-removal probe P27 is not reached at the ports (Rule-removal probes).
+- The rule of Loads after a failed miss judges only a pass that met a GETS
+  already sent for every line the load reads. The load whose own pass sent
+  the GETS, and a load that waited for an MSHR and was given one through the
+  miss pipe, are not judged. On the reduced build most misses wait for an
+  MSHR, so rnd_err_split_t2 takes 240 pairs to reach its 20 cases.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

@@ -37,6 +37,59 @@ function automatic void setup_ecc_drain();
   cfg_ext_read_pct = 60;
 endfunction
 
+// Loads that cross from line A into line A+64 of one of 576 pairs. The pairs fill sets 0 to 47
+// with 24 lines each, so the sets evict, and the few stores go to lines of sets 48 to 63.
+// Loads come in bursts of one to three on a pair, the later ones issued 4 to 19 cycles after
+// dispatch, so that they meet the misses of the first. On most pairs part 1's line is answered
+// fast and part 0's slowly, and one burst in three makes the next Grant of one of its lines fail,
+// so the request after it is clean. With four MSHRs most misses wait for one and send their GETS
+// after the load's last pass, so those rows take fewer pairs.
+localparam bit [63:0] SPLIT_ERR_BASE = 64'h9800_0000;  // 64 KiB used by no other test
+int split_err_pairs = 576;  // +split_pairs=N takes the first N
+
+function automatic bit [63:0] err_split_line(int pair, int part);
+  return SPLIT_ERR_BASE + 64'(pair % 24) * 128 + 64'(pair / 24) * 4096 + 64'(part) * 64;
+endfunction
+
+function automatic void setup_err_split();
+  void'($value$plusargs("split_pairs=%d", split_err_pairs));
+  regions.delete();
+  add_region(SPLIT_ERR_BASE + 48 * 64, 16, 4096, 1);
+  cfg_allow_st_error = 1;
+  cfg_ext_per_mille = 5;
+  for (int pair = 0; pair < split_err_pairs; pair++) begin
+    bit part0_slow = rnd(4) != 0;
+    for (int part = 0; part < 2; part++) begin
+      bit [63:0] pa = err_split_line(pair, part);
+      l2_line_latency[pa[`LVL_PA_W-1:6]] = (part == 0) == part0_slow ? 60 + rnd(40) : 20 + rnd(16);
+    end
+  end
+endfunction
+
+function automatic void gen_err_split(int tid);
+  int pick = rnd(100);
+  int pair = rnd(split_err_pairs);
+  if (pick < 8) begin
+    int nbytes = pick_size();
+    push(tid, make_uop(tid, `LVL_OP_STORE, nbytes, pick_va(nbytes, 1)));
+  end else if (pick < 9) begin
+    push(tid, make_uop(tid, `LVL_OP_FENCE, 8, 0));
+  end else begin
+    if (rnd(3) == 0) begin
+      bit [63:0] failed = err_split_line(pair, rnd(4) != 0);
+      l2_grant_error_next[failed[`LVL_PA_W-1:6]] = 1;
+    end
+    for (int k = 0; k < 1 + rnd(3); k++) begin
+      int nbytes = 2 << rnd(3);
+      bit [63:0] va = rnd(5) == 0 ? err_split_line(pair, rnd(2)) + 64'(rnd(64 / nbytes) * nbytes) :
+          err_split_line(pair, 1) - 64'(1 + rnd(nbytes - 1));
+      lvl_uop u = make_uop(tid, `LVL_OP_LOAD, nbytes, va);
+      if (k > 0) u.ld_delay = 4 + rnd(16);
+      push(tid, u);
+    end
+  end
+endfunction
+
 // Both MMIO regions, with cacheable lines right behind each of them.
 function automatic void setup_mmio2();
   mix_mmio = 12;

@@ -144,6 +144,10 @@ function automatic void gen_random(int tid);
   int pick = rnd(100);
   int nbytes = pick_size();
   bit [63:0] va;
+  if (test_name == "rnd_err_split") begin
+    gen_err_split(tid);
+    return;
+  end
   if (mix_mmio > 0 && rnd(100) < mix_mmio) begin
     gen_mmio(tid);
     return;
@@ -477,6 +481,12 @@ task automatic run_random(int count);
     feed_random(count);
     while (core_hold || rst) @(posedge clk);
     disable fork;
+  end else if (test_name == "rnd_err_split") begin
+    feed_random(count);
+    wait_idle(cfg_watchdog * 4, "end of traffic");
+    l2_grant_error_next.delete();
+    dir_require(stat_grant_fault_due_pair >= 20,
+                $sformatf("%0d misaligned loads waited on a failed GETS", stat_grant_fault_due_pair));
   end else if (test_name == "rnd_ecc" || test_name == "rnd_ecc_drain") begin
     if (!ras_ready(test_name)) finish_test();
     if (ecc_flip_period == 0) ecc_flip_period = 200;
@@ -561,6 +571,7 @@ task automatic setup_random();
     "rnd_park": cfg_ext_per_mille = 5;
     "rnd_shared": setup_shared();
     "rnd_ecc_drain": setup_ecc_drain();
+    "rnd_err_split": setup_err_split();
     "rnd_mix": setup_mix();
     "rnd_overlap": begin
       // stores and loads of every size and offset over four lines, so most loads overlap stores
