@@ -1731,6 +1731,8 @@ module tb_lq;
                      "both parts miss, both fail");
     pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 0, 0, `LVL_WAKE_FILL, 5, 0, 2'b00,
                      "both parts miss, part 1 fills");
+    pair_watch_round(`LVL_WAIT_MISS, 5, part1 | 9, 0, 1, `LVL_WAKE_FILL, 5, 0, 2'b00,
+                     "both parts miss, part 1 fills in the LS3 cycle");
     pair_watch_round(`LVL_WAIT_TLB, 2, 9, 1, 0, `LVL_WAKE_WALK, 2, 0, 2'b01,
                      "part 0 misses and fails, part 1 waits for a walk");
     pair_watch_round(`LVL_WAIT_WB, 1, part1 | 9, 1, 0, `LVL_WAKE_PUT_ACK, 1, 0, 2'b10,
