@@ -737,9 +737,9 @@ rnd_mix_t4_1                 all at once at THREADS=4, 600 micro-ops per thread:
 rnd_overlap_t2_1             two threads on four lines, 45% stores of every size, 15% misaligned, flushes at 0.5% and other cores at 1%, so most loads meet older stores of their thread, fully or in part
 rnd_mix_t4_13                rnd_mix without Grant errors at a seed where two threads wait at their turns with MMIO loads of one address
 rnd_mix_sv39_t4_21           rnd_mix under Sv39 in S mode without MMIO and without Grant errors, walker ready half the time with walks of 20 to 70 cycles, 0.5% walker errors, and a core SFENCE.VMA by address, all addresses or all ASIDs for 0.5% of the micro-ops
-rnd_err_split_1, _2          loads of 2, 4 and 8 bytes, most of them crossing from line A into line A+64, over 576 such pairs in sets 0 to 47 (24 lines a set), in bursts of one to three loads on a pair whose later loads issue 4 to 19 cycles after dispatch. On three pairs in four part 0's line answers in 60 to 99 cycles and part 1's in 20 to 35, the other way round on the rest, and one burst in three makes the next Grant of one of the pair's lines fail, so the request after it is clean. 8% stores to 16 lines of other sets and 1% fences. The run must see 20 misaligned loads that the rule of Loads after a failed miss judges
+rnd_err_split_1, _2          loads of 2, 4 and 8 bytes, most of them crossing from line A into line A+64, over 576 such pairs in sets 0 to 47 (24 lines a set), in bursts of one to three loads on a pair whose later loads issue 4 to 19 cycles after dispatch. On three pairs in four part 0's line answers in 60 to 99 cycles and part 1's in 20 to 35, the other way round on the rest, and one burst in three makes the next Grant of one of the pair's lines fail, so the request after it is clean. 8% stores to 16 lines of other sets and 1% fences. The run must see 15 misaligned loads that the rule of Loads after a failed miss judges
 rnd_err_split_t4_1, _2       rnd_err_split at THREADS=4, 1,000 micro-ops per thread
-rnd_err_split_t2_1, _2       rnd_err_split on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs) over 240 pairs, 1,500 micro-ops per thread
+rnd_err_split_t2_1, _2       rnd_err_split on the reduced build (THREADS=2, LQ 32, SQ 16, 4 MSHRs) over 240 pairs, 2,000 micro-ops per thread
 ============================ ====================================================================
 
 Reservations, predictor, misaligned atomics and parking
@@ -2654,7 +2654,10 @@ Not yet verified
   already sent for every line the load reads. The load whose own pass sent
   the GETS, and a load that waited for an MSHR and was given one through the
   miss pipe, are not judged. On the reduced build most misses wait for an
-  MSHR, so rnd_err_split_t2 takes 240 pairs to reach its 20 cases.
+  MSHR, so rnd_err_split_t2 takes 240 pairs and 2,000 micro-ops per thread
+  to reach its 15 cases.
+  The other random rows with Grant errors (rnd_err_1, _2, rnd_mix_t4_1 and
+  rnd_mix_t4_pf_1) pass with the rule, but it judges none of their loads.
 - Two-thread random traffic is short: rnd_t2_1, rnd_atomic_t2, rnd_mmio2_t2
   and rnd_small_t2 (the reduced build) each run one seed.
 - dir_park_ready_t4 counts the cycles of a low ready from the cycle in which

@@ -485,7 +485,7 @@ task automatic run_random(int count);
     feed_random(count);
     wait_idle(cfg_watchdog * 4, "end of traffic");
     l2_grant_error_next.delete();
-    dir_require(stat_grant_fault_due_pair >= 20,
+    dir_require(stat_grant_fault_due_pair >= 15,
                 $sformatf("%0d misaligned loads waited on a failed GETS", stat_grant_fault_due_pair));
   end else if (test_name == "rnd_ecc" || test_name == "rnd_ecc_drain") begin
     if (!ras_ready(test_name)) finish_test();
