@@ -94,7 +94,7 @@ which is a listed miss:
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
   per 1,000 loads;
-- `make synth` of this RTL meets 2.5 ns by its estimate, with 2.1 ps;
+- `make synth` of this RTL meets 2.5 ns by its estimate, with 113.4 ps;
 - one call of `make pnr` at 8c39929 routed all 16 blocks with no DRC
   violation and no negative hold slack, proved each equal to its RTL and
   passed both netlist checks, but six blocks miss on setup slack at WC by
@@ -199,8 +199,8 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,154 of 5,190), 99.0% (1,839 of 1,858), 243 of 252 (the others listed in the known issues) | `make coverage` |
 | mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 2.1 ps | `make synth` |
-| cells, flip-flops, area | | 638,486 cells, 79,672 flip-flops, 88,944 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 113.4 ps | `make synth` |
+| cells, flip-flops, area | | 653,513 cells, 80,392 flip-flops, 90,359 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 | area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
 | blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 8c39929 | all 16 | 10 of 16 (missed, see Physical design) | `make pnr` |
@@ -214,13 +214,14 @@ sends 63. With a
 cycle, pipe 1's record is then dropped, and the eight loads in flight keep
 the stream ahead of most targets, so those streams gain little.
 
-The design meets 2.5 ns by the synthesis estimate of layout, with 2.1 ps
+The design meets 2.5 ns by the synthesis estimate of layout, with 113.4 ps
 to spare, and its worst path runs from a drain group's state register into
-the load queue's miss-request line register. The figure moves by tens of ps
-between near-identical trees (+13.8 ps at f1e6451, and -6.2 ps for an
-equivalent coding of this tree's LR rule, whose final form is the one in the
-tree), and once the estimate misses by far the synthesis gives up on the
-clock (a coding of the LR rule inside the forwarding branch gave -934 ps).
+the drain pointer of the store queue. The figure moves by tens of ps
+between near-identical trees: this RTL with one miss watch per load queue
+entry instead of two gave +12.5 ps with another worst path, and the same
+with pipe 1's unused watch ID driven to zero gave -80.0 ps. Once the
+estimate misses by far the synthesis gives up on the clock (a coding of the
+LR rule inside the load pipe's forwarding branch gave -934 ps).
 The synthesis figures come from `make synth` of this tree's RTL. The error
 protection adds 26,186 cells, 2,499 flip-flops and 5,959 um2 to release
 1.1, of which 2,751.9 um2 are the check-bit macros (figures of the RTL of
@@ -275,8 +276,8 @@ delay of the two and, as an output, the -50 ps minimum. Port delays count
 from the clock at one register of the block, so that the block's clock tree
 delays its ports as much as its registers. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
-`make -C syn budgets` after `make synth`, in about 25 s, and holds 22,211
-port bits in 995 buses, with a list of bit times for each bus and a second
+`make -C syn budgets` after `make synth`, in about 45 s, and holds 22,274
+port bits in 1,012 buses, with a list of bit times for each bus and a second
 table of bus times for the two queues. `tools/` names the timer that runs
 the script.
 
@@ -285,17 +286,17 @@ of its own (_port0_ ..), so a path that enters a unit by such a port is
 taken to enter by every input of the unit that shares a sender with it, and
 a path that passes the top-level cell driving an input is taken to enter by
 that input. The part of a feed-through is the smaller of the differences of
-latest arrival and of required time at its two pins. Six feed-throughs of
-ld_pipe0 (s_dcr_gnt to bits of m_tlbq_base and m_tlbq_offset) close a loop
-through the top level and are dropped.
+latest arrival and of required time at its two pins. A feed-through that
+closes a loop through the top level is dropped, and the netlist of this RTL
+has none.
 
-In the netlist of this RTL s is 0.838, so some paths are longer than the
+In the netlist of this RTL s is 0.8989, so some paths are longer than the
 period once the border margins are added. The limiting one runs from the
-load pipe's s_dcr_gnt through its m_dcq_halves, the L1D's grant m_drg_gnt
-and the store queue's s_drg_gnt to a register. Every port bit and
-feed-through meets its part scaled by s. Unscaled, 618 port bits in 28
-buses (44 of them in the queues) and 30,802 of the 111,968 feed-throughs
-have less than their part. The script's report gives the time, share and
+store queue's SC record into the atomics unit (s_scq_tid), through its
+m_sc_ok, and back into the store queue's s_sc_ok to a register. Every port
+bit and feed-through meets its part scaled by s. Unscaled, 314 port bits in
+23 buses (20 of them in the queues) and 17,030 of the 116,495
+feed-throughs have less than their part. The script's report gives the time, share and
 part of every port bit and feed-through.
 
 The load queue and the store queue are laid out at the reduced build t2
