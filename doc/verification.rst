@@ -472,7 +472,14 @@ Directed cases run first:
 - a failed fill of one part of a pair, in six rounds (part 1 fails, part 0
   fails, part 1 fills cleanly, part 1 or part 0 handed an MSHR after an
   MSHR_FULL wait fails, part 1 fails in the LS3 cycle), each with an error
-  fill of another MSHR that must neither wake nor mark the load.
+  fill of another MSHR that must neither wake nor mark the load,
+- the miss watch of a pair, in nine rounds: both parts miss and part 1's
+  watched fill fails, fails in the LS3 cycle, fills cleanly, or fills
+  cleanly in the LS3 cycle, both fail, part 0's watched fill fails beside a
+  walk wait, part 1's beside a writeback wait, a stored watch replaced in
+  the cycle of its fill, and a watch of part 0 beside a pending watch of
+  part 1. After each clean watched fill the reused MSHR fails, which must
+  not mark the load.
 
 Random traffic follows, with a reset at a random cycle. The run fails if it
 saw no replay, squash, predictor training, MMIO offer, AMO result, commit or
@@ -2178,6 +2185,16 @@ asserts that the two copies' flags differ only in slots outside those three
 states, with every other register pair equal. The lookup and the read take
 the flags through ports, and their copies of them are left free as well. The
 proof took 229 s in its last run and about six minutes in an earlier one.
+
+The miss watch of a pair added three rows, M60 to M62, drawn with
+``draw_mutants.py --since`` and committed before their run. dir_pair_err
+kills M60, which lets every deciding load of pipe 0 give a watch, only
+through the load queue checker's a_watch_pipe0 and a_watch_pair, because a
+watch that repeats the recorded wait changes no result at the ports.
+unit_lq_1 kills M61 and M62 on the compare of a watch being written with
+the fill events of its own cycle. M62 drops that match. It survived until
+the unit round of a clean watched fill in the LS3 cycle was added, after
+which the stale watch marks the load on the reused MSHR's failed fill.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
 Makefile, which lists all thirteen units. The status column records the
