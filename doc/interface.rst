@@ -1121,8 +1121,9 @@ line. ``m_ld_ready`` stays 1. The repair writes only while
 its way is still valid. An entry whose way is in state I at the read or the
 write ends without a write and reports nothing, and so does an entry whose
 three copies all have good parity. A way that a probe invalidates in the
-cycle of the repair's tag write counts as I at the write: the tag lands in
-an invalid way, where nothing reads it, and the repair reports nothing. A lost tag drops the line to I. On a line
+cycle of the repair's tag write counts as I at the write, so the repair
+reports nothing, and the tag it writes lands in an invalid way, where
+nothing reads it. A lost tag drops the line to I. On a line
 in S or E this is a silent eviction, a snoop event that clears every LR
 reservation on the line. On a line in M it is fatal: the data cannot leave
 without its address and the L2 will serve its stale copy. The line is

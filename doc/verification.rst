@@ -482,8 +482,8 @@ Directed cases run first:
   not mark the load.
 
 Random traffic follows, with a reset at a random cycle. The run fails if it
-saw no replay, squash, predictor training, MMIO offer, AMO result, commit or
-flush.
+saw no replay, squash, predictor training, MMIO offer, AMO result, commit,
+flush or miss watch.
 
 Store queue
 ~~~~~~~~~~~
