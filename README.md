@@ -95,13 +95,14 @@ which is a listed miss:
   make target that measured it, also with a single-bit error injected once
   per 1,000 loads;
 - `make synth` of this RTL meets 2.5 ns by its estimate, with 113.4 ps;
-- one call of `make pnr` at 8c39929 routed all 16 blocks with no DRC
-  violation and no negative hold slack, proved each equal to its RTL and
-  passed both netlist checks, but six blocks miss on setup slack at WC by
-  9.0 to 178.2 ps on paths between units (see Physical design);
+- one call of `make pnr` at 4a737a2 routed every net of all 16 blocks with
+  no negative hold slack, proved each equal to its RTL and passed both
+  netlist checks, but four blocks miss on setup slack at WC by 26.9 to
+  206.3 ps on paths between units, and core_if has 160 router DRC
+  violations at its pins (see Physical design);
 - `.ci/run` passes: `make formal`, `make lint`, `make elab` and `make test`
   pass, the mutation table has no survivor, and line and branch coverage
-  meet their targets. Nine of the 252 cover points are not reached by any
+  meet their targets. Seven of the 253 cover points are not reached by any
   test yet and stand in the known issues;
 - the known issues list the prefetch sweep row, which fails, and
   dir_ecc_reset, which fails in the Verilator coverage build only, with no
@@ -197,13 +198,13 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,154 of 5,190), 99.0% (1,839 of 1,858), 243 of 252 (the others listed in the known issues) | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,183 of 5,217), 99.0% (1,856 of 1,874), 246 of 253 (the others listed in the known issues) | `make coverage` |
 | mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 113.4 ps | `make synth` |
 | cells, flip-flops, area | | 653,513 cells, 80,392 flip-flops, 90,359 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 | area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 8c39929 | all 16 | 10 of 16 (missed, see Physical design) | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 4a737a2 | all 16 | 11 of 16 (missed, see Physical design) | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -329,42 +330,51 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=3` at 8c39929, whose RTL,
+Figures from one call of `make pnr PNR_JOBS=3` at 4a737a2, whose RTL,
 config, constraints and layout scripts are those of this tree, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 1,698 | 194.6 | 43.0 | 79.2 | 167.4 | 45.5 | 0 | 0 | equivalent | 8c39929 | pass |
-| share_ctrl | default | 1,813 | 243.6 | 682.1 | 59.1 | 940.3 | 13.9 | 0 | 0 | equivalent | 8c39929 | pass |
-| csr | default | 5,443 | 690.0 | 253.8 | 50.7 | 571.1 | 4.6 | 0 | 0 | equivalent | 8c39929 | pass |
-| ld_pipe1 | default | 7,350 | 900.1 | -178.2 | 41.4 | 27.7 | 9.4 | 0 | 0 | equivalent | 8c39929 | fail |
-| ld_pipe0 | default | 7,692 | 932.4 | -9.0 | 40.2 | 55.5 | 11.6 | 0 | 0 | equivalent | 8c39929 | fail |
-| alloc | default | 5,827 | 671.4 | 90.0 | 52.1 | 238.9 | 22.0 | 0 | 0 | equivalent | 8c39929 | pass |
-| st_pipe | default | 7,198 | 964.0 | 133.1 | 40.2 | 238.3 | 9.5 | 0 | 0 | equivalent | 8c39929 | pass |
-| ras | default | 7,647 | 972.9 | 69.6 | 47.4 | 220.9 | 7.2 | 0 | 0 | equivalent | 8c39929 | pass |
-| amo | default | 9,779 | 1329.3 | -18.3 | 48.2 | 131.1 | 11.1 | 0 | 0 | equivalent | 8c39929 | fail |
-| pf | default | 32,213 | 4778.9 | 36.0 | 25.5 | 82.8 | 17.4 | 0 | 0 | equivalent | 8c39929 | pass |
-| dcache | default | 45,490 | 23078.1 | -12.4 | 20.8 | 126.2 | 22.6 | 0 | 0 | equivalent | 8c39929 | fail |
-| miss | default | 69,089 | 8178.9 | -115.6 | 31.1 | 66.6 | 18.5 | 0 | 0 | equivalent | 8c39929 | fail |
-| mdp | default | 51,282 | 6770.6 | 311.0 | 35.8 | 719.1 | 27.6 | 0 | 0 | equivalent | 8c39929 | pass |
-| dtlb | default | 46,611 | 6945.0 | 15.3 | 49.3 | 70.9 | 27.0 | 0 | 0 | equivalent | 8c39929 | pass |
-| sq | t2 | 89,293 | 11448.2 | -110.3 | 33.3 | 26.1 | 10.8 | 0 | 0 | equivalent-x | 8c39929 | fail |
-| lq | t2 | 98,791 | 12272.5 | 18.1 | 63.0 | 177.7 | 21.0 | 0 | 0 | equivalent | 8c39929 | pass |
+| core_if | default | 1,697 | 195.6 | 56.3 | 81.2 | 206.5 | 42.0 | 160 | 0 | equivalent | 4a737a2 | fail |
+| share_ctrl | default | 1,807 | 244.0 | 748.5 | 60.8 | 903.7 | 12.8 | 0 | 0 | equivalent | 4a737a2 | pass |
+| csr | default | 5,432 | 688.5 | 303.8 | 48.0 | 480.5 | 6.9 | 0 | 0 | equivalent | 4a737a2 | pass |
+| ld_pipe1 | default | 7,675 | 934.9 | -206.3 | 41.3 | 46.9 | 9.5 | 0 | 0 | equivalent | 4a737a2 | fail |
+| ld_pipe0 | default | 7,516 | 917.0 | 5.0 | 39.1 | 73.5 | 10.2 | 0 | 0 | equivalent | 4a737a2 | pass |
+| alloc | default | 5,837 | 671.6 | 151.5 | 52.4 | 242.9 | 8.3 | 0 | 0 | equivalent | 4a737a2 | pass |
+| st_pipe | default | 7,328 | 947.5 | 129.3 | 40.3 | 235.1 | 9.9 | 0 | 0 | equivalent | 4a737a2 | pass |
+| ras | default | 7,729 | 976.7 | 39.1 | 51.5 | 146.6 | 7.0 | 0 | 0 | equivalent | 4a737a2 | pass |
+| amo | default | 9,865 | 1343.8 | 26.4 | 46.9 | 190.2 | 12.2 | 0 | 0 | equivalent | 4a737a2 | pass |
+| pf | default | 32,383 | 4790.2 | 52.3 | 31.2 | 97.6 | 18.4 | 0 | 0 | equivalent | 4a737a2 | pass |
+| dcache | default | 48,042 | 23244.7 | -162.2 | 38.5 | 82.3 | 22.4 | 0 | 0 | equivalent | 4a737a2 | fail |
+| miss | default | 69,535 | 8203.5 | -91.1 | 42.2 | 87.1 | 15.4 | 0 | 0 | equivalent | 4a737a2 | fail |
+| mdp | default | 52,063 | 6810.9 | 270.3 | 29.2 | 692.0 | 28.8 | 0 | 0 | equivalent | 4a737a2 | pass |
+| dtlb | default | 46,171 | 6949.2 | 25.7 | 40.0 | 82.9 | 24.4 | 0 | 0 | equivalent | 4a737a2 | pass |
+| sq | t2 | 89,448 | 11504.8 | 41.7 | 30.8 | 101.6 | 13.9 | 0 | 0 | equivalent-x | 4a737a2 | pass |
+| lq | t2 | 102,809 | 12814.8 | -26.9 | 54.5 | 176.1 | 24.6 | 0 | 0 | equivalent | 4a737a2 | fail |
 
-Ten of the 16 blocks pass. Six miss on setup slack at WC and meet it at BC:
-ld_pipe1 (-178.2 ps, from s_fwdr_wait_pos to m_pr_wait, a feed-through
-whose 412 ps budget its layout needs about 580 ps for), the miss unit
-(-115.6 ps), the store queue (-110.3 ps), the atomics unit (-18.3 ps), the
-L1D (-12.4 ps) and ld_pipe0 (-9.0 ps). These are paths between units that
-are longer than the period in the netlist of `make synth` once the border
-margins are added (the scale s above is below 1), so the budgets leave them
-short, and they must be shortened in the RTL. This is a miss of the
-requirements' sign-off and stands in the known issues. Every block routes
-with no DRC violation, holds at both corners and proves equal to its RTL,
-the store queue only as "equivalent-x" (an x of the reference may take any
-value), whose source in the drain files was not traced.
+Eleven of the 16 blocks pass. Four miss on setup slack at WC and meet it
+at BC: ld_pipe1 (-206.3 ps, the feed-through from s_fwdr_wait_pos to
+m_pr_wait), the L1D (-162.2 ps, from the third tag copy's set register to
+m_t3r_bad), the miss unit (-91.1 ps, the feed-through from s_own_valid to
+m_mg_valid) and the load queue (-26.9 ps, from s_mg_valid to the
+miss-request line register). These are paths between units that are longer
+than the period in the netlist of `make synth` once the border margins are
+added (the scale s above is below 1), so the budgets leave them short, and
+they must be shortened in the RTL. The block core_if meets timing but its
+router leaves 160 cut-spacing violations on vias at the pins of its right
+edge, where the config puts a pin on every track. Both are misses of the
+requirements' sign-off and stand in the known issues. Every block routes
+every net, holds at both corners and proves equal to its RTL, the store
+queue only as "equivalent-x" (an x of the reference may take any value),
+whose source in the drain files was not traced.
+
+The call before this one, at 8c39929 with the RTL before the load queue's
+miss watch, passed 10 of 16 blocks with no DRC violation, and missed setup
+at WC in ld_pipe1 (-178.2 ps), the miss unit (-115.6 ps), the store queue
+(-110.3 ps), the atomics unit (-18.3 ps), the L1D (-12.4 ps) and ld_pipe0
+(-9.0 ps).
 
 An earlier call at f1e6451, with budgets set bit by bit and no constraint
 across a feed-through, passed 7 of 16 blocks, with misses of up to
