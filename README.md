@@ -157,8 +157,9 @@ The test runner compiles each build of the test list once per run, and
 `make coverage` leaves out the rows that repeat an earlier row with another
 seed alone: rnd_shared_t4_2, rnd_probe_t4_2 to _4, rnd_t4_2 to _4,
 rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
-rnd_err_2, rnd_probe_2, rnd_flush_2, unit_ras_2, unit_dcache_2 and
-rnd_ecc_t4_2 to _4. The simulator
+rnd_err_2, rnd_probe_2, rnd_flush_2, rnd_err_split_2, rnd_err_split_t4_2,
+unit_ras_2, unit_dcache_2, rnd_ecc_t4_2 to _4 and rnd_ecc_drain_t4_2 and
+_3. The simulator
 still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
 on its own machine) took 3,716 s. A whole `.ci/run` at 8c39929, in a
 clean clone with an empty HOME on the shared eight-core machine beside a
