@@ -160,13 +160,14 @@ rnd_park_t4_2 to _4, rnd_atomic_t4_2 to _4, rnd_basic_2 and _3, rnd_bp_2,
 rnd_err_2, rnd_probe_2, rnd_flush_2, rnd_err_split_2, rnd_err_split_t4_2,
 unit_ras_2, unit_dcache_2, rnd_ecc_t4_2 to _4 and rnd_ecc_drain_t4_2 and
 _3. The simulator
-still runs all of them. The last landed run of `.ci/run` (release 1.1, CI
-on its own machine) took 3,716 s. A whole `.ci/run` at 8c39929, in a
-clean clone with an empty HOME on the shared eight-core machine beside a
-layout run (load average 50 to 73), passed in about 4,900 s: 135 s for the
-proofs beside lint and elaboration, 2,256 s for `make coverage` beside
-`make test` (1,363 s, 290 passed and the known prefetch row), and 2,503 s
-for `make mutants`. So the CI run misses its half-hour aim.
+still runs all of them. The last landed run of `.ci/run` (CI on its own
+machine, at 21f1699) took 2,061 s. A whole `.ci/run` of this tree's RTL and
+tests (00dc116), in a clean clone with an empty HOME on the shared
+eight-core machine beside a layout run for its first hour (load average up
+to 78), passed in 5,280 s: 318 s for the proofs beside lint and
+elaboration, 4,426 s for `make coverage` beside `make test` (3,132 s of
+runs, 303 passed and the known prefetch row), and 536 s for
+`make mutants`. So the CI run misses its half-hour aim.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
@@ -200,7 +201,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,183 of 5,217), 99.0% (1,856 of 1,874), 246 of 253 (the others listed in the known issues) | `make coverage` |
-| mutation table of 52 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 47, 3, 2, 0 | `make mutants` |
+| mutation table of 55 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 50, 3, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 113.4 ps | `make synth` |
 | cells, flip-flops, area | | 653,513 cells, 80,392 flip-flops, 90,359 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
