@@ -116,10 +116,6 @@ module lvl_core_bfm
   endfunction
 
   // TRANSLATION OF AN ACCESS
-  function automatic bit [63:0] part1_va(bit [63:0] va);
-    return {va[63:3] + 61'd1, 3'b0};
-  endfunction
-
   function automatic void access_pa(lvl_uop u, output bit [`LVL_PA_W-1:0] pa0,
                                     output bit [`LVL_PA_W-1:0] pa1,
                                     output bit [`LVL_PA_W-1:0] pa[8]);

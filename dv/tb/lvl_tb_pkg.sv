@@ -870,6 +870,10 @@ package lvl_tb_pkg;
     return (va[2:0] + nbytes) > 8;
   endfunction
 
+  function automatic bit [63:0] part1_va(bit [63:0] va);
+    return {va[63:3] + 61'd1, 3'b0};
+  endfunction
+
   function automatic bit [63:0] sign_extend(bit [63:0] value, int nbytes, bit uns);
     bit [63:0] mask = nbytes == 8 ? '1 : ((64'd1 << (8 * nbytes)) - 1);
     bit sign = value[8*nbytes-1];

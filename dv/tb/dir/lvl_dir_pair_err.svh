@@ -6,10 +6,6 @@ localparam bit [63:0] PAIR_VA = 64'h2100_0000;  // Sv39 pages of the page-crossi
 localparam bit [63:0] PAIR_PA = 64'h0014_0000;  // their frames
 
 // HELPERS
-function automatic bit [63:0] pair_part1(bit [63:0] va);
-  return {va[63:3] + 61'd1, 3'b0};
-endfunction
-
 // The value the load must return, from the reference model's memory.
 function automatic bit [63:0] pair_expected(bit [63:0] pa0, bit [63:0] pa1, int nbytes);
   bit [63:0] value = 0;
@@ -61,7 +57,7 @@ endtask
 
 // Result of a pair whose Grants failed as given. With both failed tval is part 0's VA.
 task automatic pair_check(lvl_uop u, bit [63:0] pa0, bit [63:0] pa1, bit fail0, bit fail1, string what);
-  bit [63:0] va1 = pair_part1(u.va);
+  bit [63:0] va1 = part1_va(u.va);
   int nbytes = u.bytes();
   if (!fail0 && !fail1) begin
     if (u.res_exc)

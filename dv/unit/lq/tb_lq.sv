@@ -1496,12 +1496,7 @@ module tb_lq;
     d_lqu(0, id, w, wid);
     in.lqu_fwd_only[1] = 1;
     in.lqu_id[1] = id;
-    if (at_ls3) begin
-      in.wk_valid[0] = 1;
-      in.wk_kind[0]  = `LVL_WAKE_FILL;
-      in.wk_id[0]    = mshr;
-      in.wk_err[0]   = err;
-    end
+    if (at_ls3) d_fill(mshr, err);
     settle();
     next_cycle();
 
@@ -1522,29 +1517,17 @@ module tb_lq;
     if (!at_ls3) begin
       d_idle(2);
       // An error fill of another MSHR neither wakes nor marks the load
-      in.wk_valid[0] = 1;
-      in.wk_kind[0] = `LVL_WAKE_FILL;
-      in.wk_id[0] = mshr ^ 1;
-      in.wk_err[0] = 1;
+      d_fill(mshr ^ 1, 1);
       settle();
       next_cycle();
       settle();
       if (rp_next !== 2'b00) fail({what, ": woken by the fill of another MSHR"});
       next_cycle();
-      in.wk_valid[0] = 1;
-      in.wk_kind[0]  = `LVL_WAKE_FILL;
-      in.wk_id[0]    = mshr;
-      in.wk_err[0]   = err;
+      d_fill(mshr, err);
       settle();
       next_cycle();
     end
-    settle();
-    if (rp_next !== 2'b11) fail({what, ": pair not replayed after the fill"});
-    next_cycle();
-    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after the fill"});
-    else if (rp_err !== expect_err)
-      fail($sformatf("%s: replay error flags %b, expected %b", what, rp_err, expect_err));
-    d_idle(2);
+    pair_expect_replay(expect_err, "the fill", what);
   endtask
 
   task automatic case_pair_fill_error();
@@ -1588,11 +1571,26 @@ module tb_lq;
     in.lqu_id[1] = id;
   endtask
 
+  task automatic d_wake(int slot, int kind, int id, bit err);
+    in.wk_valid[slot] = 1;
+    in.wk_kind[slot]  = kind;
+    in.wk_id[slot]    = id;
+    in.wk_err[slot]   = err;
+  endtask
+
   task automatic d_fill(int mshr, bit err);
-    in.wk_valid[0] = 1;
-    in.wk_kind[0]  = `LVL_WAKE_FILL;
-    in.wk_id[0]    = mshr;
-    in.wk_err[0]   = err;
+    d_wake(0, `LVL_WAKE_FILL, mshr, err);
+  endtask
+
+  // The pair replays after its recorded wait ends, with the given error flags
+  task automatic pair_expect_replay(bit [1:0] expect_err, string after, string what);
+    settle();
+    if (rp_next !== 2'b11) fail({what, ": pair not replayed after ", after});
+    next_cycle();
+    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after ", after});
+    else if (rp_err !== expect_err)
+      fail($sformatf("%s: replay error flags %b, expected %b", what, rp_err, expect_err));
+    d_idle(2);
   endtask
 
   task automatic pair_watch_start(int id, longint w0, string what);
@@ -1634,19 +1632,10 @@ module tb_lq;
     d_fill(watch & 15, 1);
     settle();
     next_cycle();
-    in.wk_valid[0] = 1;
-    in.wk_kind[0]  = end_kind;
-    in.wk_id[0]    = end_id;
-    in.wk_err[0]   = end_err;
+    d_wake(0, end_kind, end_id, end_err);
     settle();
     next_cycle();
-    settle();
-    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
-    next_cycle();
-    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
-    else if (rp_err !== expect_err)
-      fail($sformatf("%s: replay error flags %b, expected %b", what, rp_err, expect_err));
-    d_idle(2);
+    pair_expect_replay(expect_err, "its wait", what);
   endtask
 
   // A stored watch whose fill comes in the cycle of a status write with a new watch
@@ -1672,13 +1661,7 @@ module tb_lq;
     d_fill(12, 0);
     settle();
     next_cycle();
-    settle();
-    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
-    next_cycle();
-    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
-    else if (rp_err !== 2'b10)
-      fail($sformatf("%s: replay error flags %b, expected 10", what, rp_err));
-    d_idle(2);
+    pair_expect_replay(2'b10, "its wait", what);
   endtask
 
   // A later pass that gives a watch of part 0 keeps the pending watch of part 1
@@ -1692,9 +1675,7 @@ module tb_lq;
     settle();
     next_cycle();
     d_idle(1);
-    in.wk_valid[1] = 1;
-    in.wk_kind[1]  = `LVL_WAKE_WALK;
-    in.wk_id[1]    = 2;
+    d_wake(1, `LVL_WAKE_WALK, 2, 0);
     settle();
     next_cycle();
     pair_pass(id, w0, what);
@@ -1711,13 +1692,7 @@ module tb_lq;
     d_fill(5, 0);
     settle();
     next_cycle();
-    settle();
-    if (rp_next !== 2'b11) fail({what, ": pair not replayed after its wait"});
-    next_cycle();
-    if (rp_valid !== 2'b11 || rp_pair !== 2'b11) fail({what, ": pair replay after its wait"});
-    else if (rp_err !== 2'b10)
-      fail($sformatf("%s: replay error flags %b, expected 10", what, rp_err));
-    d_idle(2);
+    pair_expect_replay(2'b10, "its wait", what);
   endtask
 
   task automatic case_pair_watch();
