@@ -310,7 +310,8 @@ m_lqu_watch_id      MSHR ID and part, encoded like a miss wait ID
 The watch names part 1's miss when part 1 missed and part 0's otherwise. It
 is formed beside the outcome chain rather than from it, to keep it off the
 status path, and a watch that repeats the recorded wait does no harm. Pipe 1
-never decides a pair and drives no watch.
+never decides a pair and drives no watch. Its watch outputs are tied to zero,
+and the load queue takes the watch of pipe 0 only.
 
 Each entry keeps one watch per part, because a later pass can name part 0
 while part 1's MSHR is still pending. A fill event of the watched MSHR ends
@@ -321,7 +322,8 @@ the lower address. The watches are cleared at allocation and at free, and a
 later update that carries a watch replaces the one of the same part. A
 watch being written is compared with the fill events of its own cycle, like
 a wait being recorded, and the stored one is still compared in the cycle
-that replaces it.
+that replaces it. The entry matches each wake event against its recorded
+wait, both stored watches and the watch being written in one pass.
 
 A watch cannot outlive its MSHR, because every MSHR ends with a fill event.
 A clean GRANT frees the MSHR with its event, and a failed one keeps it until

@@ -2188,9 +2188,10 @@ proof took 229 s in its last run and about six minutes in an earlier one.
 
 The miss watch of a pair added three rows, M60 to M62, drawn with
 ``draw_mutants.py --since`` and committed before their run. dir_pair_err
-kills M60, which lets every deciding load of pipe 0 give a watch, only
-through the load queue checker's a_watch_pipe0 and a_watch_pair, because a
-watch that repeats the recorded wait changes no result at the ports.
+kills M60, which lets every deciding load of pipe 0 give a watch. The load
+queue checkers' a_watch_with_status and a_watch_pair fire on such watches,
+and in the walk round a spurious watch marks part 0 as failed, so the load
+faults with part 0's address where part 1 failed.
 unit_lq_1 kills M61 and M62 on the compare of a watch being written with
 the fill events of its own cycle. M62 drops that match. It survived until
 the unit round of a clean watched fill in the LS3 cycle was added, after

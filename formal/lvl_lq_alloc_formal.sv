@@ -17,8 +17,8 @@ module lvl_lq_alloc_formal (
     input logic       flush_none,
     input logic [2:0] flush_entry,
     input logic [7:0] free_pick,
-    input logic [1:0] lqu_watch_valid,
-    input logic [2*`LVL_WAKE_ID_W-1:0] lqu_watch_id
+    input logic       lqu_watch_valid,
+    input logic [`LVL_WAKE_ID_W-1:0] lqu_watch_id
 );
 
   localparam T = 2;

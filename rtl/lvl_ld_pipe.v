@@ -121,7 +121,7 @@ module lvl_ld_pipe #(
     output wire                      m_lqu_exc,
     output wire                      m_lqu_fwd_only,
     output wire                      m_lqu_trained,
-    output wire                      m_lqu_watch_valid,
+    output wire                      m_lqu_watch_valid,  // zero on pipe 1
     output wire [`LVL_WAKE_ID_W-1:0] m_lqu_watch_id,
 
     // RESULT, WAKEUP AND REPLAY

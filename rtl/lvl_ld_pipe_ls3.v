@@ -615,12 +615,20 @@ module lvl_ld_pipe_ls3 #(
   // The LQ records one wait for a pair, so a miss of the other part would be
   // forgotten and its failed fill never seen. Either part's miss is reported
   // here apart from the outcome chain, part 1's first, and a watch that equals
-  // the recorded wait is harmless.
-  wire own_miss = own_wait == `LVL_WAIT_MISS;
-  wire pr_miss = s_pr_wait == `LVL_WAIT_MISS;
+  // the recorded wait is harmless. Only pipe 0 decides a pair, so pipe 1 ties
+  // its watch outputs to zero.
+  generate
+    if (IS_PIPE1) begin : g_no_watch
+      assign m_lqu_watch_valid = 1'b0;
+      assign m_lqu_watch_id = {WID_W{1'b0}};
+    end else begin : g_watch
+      wire own_miss = own_wait == `LVL_WAIT_MISS;
+      wire pr_miss = s_pr_wait == `LVL_WAIT_MISS;
 
-  assign m_lqu_watch_valid = ls3_decides && ls3_merge && s_pr_valid && (own_miss || pr_miss);
-  assign m_lqu_watch_id = pr_miss ? (s_pr_wait_id | MISS_PART1) : own_wait_id;
+      assign m_lqu_watch_valid = ls3_decides && ls3_merge && s_pr_valid && (own_miss || pr_miss);
+      assign m_lqu_watch_id = pr_miss ? pr_wait_id : own_wait_id;
+    end
+  endgenerate
 
   // RESULT
   assign m_res_valid = ls3_result;

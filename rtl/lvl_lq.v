@@ -74,8 +74,8 @@ module lvl_lq #(
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
     input [                 1:0] s_lqu_trained,
-    input [                 1:0] s_lqu_watch_valid,
-    input [2*`LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
+    input                        s_lqu_watch_valid,  // pipe 0 only
+    input [  `LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,

@@ -42,8 +42,8 @@ module lvl_lq_entry #(
     input [                 1:0] s_lqu_fwd_only,
     input [                 1:0] s_lqu_exc,
     input [                 1:0] s_lqu_trained,
-    input [                 1:0] s_lqu_watch_valid,
-    input [2*`LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
+    input                        s_lqu_watch_valid,  // pipe 0 only
+    input [  `LVL_WAKE_ID_W-1:0] s_lqu_watch_id,
 
     // STORE-ADDRESS CHECK
     input                     s_chk_valid,
@@ -185,51 +185,52 @@ module lvl_lq_entry #(
   endfunction
 
   // ENTRY STATE
-  reg                   valid_reg;
-  reg     [  TID_W-1:0] tid_reg;
-  reg     [THREADS-1:0] thread_reg;  // tid_reg, one-hot
-  reg     [  ROB_W-1:0] rob_reg;
-  reg     [   OP_W-1:0] op_reg;
-  reg     [ SIZE_W-1:0] size_reg;
-  reg                   unsigned_reg;
-  reg     [  POS_W-1:0] sq_tail_reg;
-  reg                   pred_valid_reg;
-  reg     [  POS_W-1:0] pred_pos_reg;
-  reg     [  PCH_W-1:0] pch_reg;
-  reg                   amo_reg;  // AMO or SC, never issued to a load pipe
-  reg                   result_reg;  // AMO, SC or MMIO result taken for the core
-  reg                   split_reg;
-  reg     [        1:0] err_reg;
-  reg                   trained_reg;  // trained its thread's prefetcher
-  reg                   exc_reg;
-  reg                   started_reg;
-  reg     [STATE_W-1:0] wait_reg;
-  reg     [  WID_W-1:0] wait_id_reg;
-  reg     [        1:0] watch_valid_reg;  // part 1, part 0
-  reg     [2*MSHR_ID_W-1:0] watch_mshr_reg;
-  reg     [   XLEN-1:0] va_reg;
-  reg     [        1:0] pa_valid_reg;
-  reg     [ WORD_W-1:0] word0_reg;
-  reg     [ WORD_W-1:0] word1_reg;
-  reg     [ MASK_W-1:0] mask0_reg;
-  reg     [ MASK_W-1:0] mask1_reg;
-  reg     [        1:0] fwd_valid_reg;
-  reg     [  POS_W-1:0] fwd_pos0_reg;
-  reg     [  POS_W-1:0] fwd_pos1_reg;
+  reg                     valid_reg;
+  reg     [    TID_W-1:0] tid_reg;
+  reg     [  THREADS-1:0] thread_reg;  // tid_reg, one-hot
+  reg     [    ROB_W-1:0] rob_reg;
+  reg     [     OP_W-1:0] op_reg;
+  reg     [   SIZE_W-1:0] size_reg;
+  reg                     unsigned_reg;
+  reg     [    POS_W-1:0] sq_tail_reg;
+  reg                     pred_valid_reg;
+  reg     [    POS_W-1:0] pred_pos_reg;
+  reg     [    PCH_W-1:0] pch_reg;
+  reg                     amo_reg;  // AMO or SC, never issued to a load pipe
+  reg                     result_reg;  // AMO, SC or MMIO result taken for the core
+  reg                     split_reg;
+  reg     [          1:0] err_reg;
+  reg                     trained_reg;  // trained its thread's prefetcher
+  reg                     exc_reg;
+  reg                     started_reg;
+  reg     [  STATE_W-1:0] wait_reg;
+  reg     [    WID_W-1:0] wait_id_reg;
+  reg     [          1:0] watch_valid_reg;  // part 1, part 0
+  reg     [MSHR_ID_W-1:0] watch_mshr0_reg;
+  reg     [MSHR_ID_W-1:0] watch_mshr1_reg;
+  reg     [     XLEN-1:0] va_reg;
+  reg     [          1:0] pa_valid_reg;
+  reg     [   WORD_W-1:0] word0_reg;
+  reg     [   WORD_W-1:0] word1_reg;
+  reg     [   MASK_W-1:0] mask0_reg;
+  reg     [   MASK_W-1:0] mask1_reg;
+  reg     [          1:0] fwd_valid_reg;
+  reg     [    POS_W-1:0] fwd_pos0_reg;
+  reg     [    POS_W-1:0] fwd_pos1_reg;
 
-  integer               s;
-  integer               t;
+  integer                 s;
+  integer                 t;
 
   // DISPATCH SLOT DECODE
-  reg                   alloc_hit;
-  reg     [  TID_W-1:0] alloc_tid;
-  reg     [  ROB_W-1:0] alloc_rob;
-  reg     [   OP_W-1:0] alloc_op;
-  reg     [ SIZE_W-1:0] alloc_size;
-  reg                   alloc_unsigned;
-  reg     [  POS_W-1:0] alloc_sq_tail;
-  reg     [  PCH_W-1:0] alloc_pch;
-  reg     [   OP_W-1:0] slot_op;
+  reg                     alloc_hit;
+  reg     [    TID_W-1:0] alloc_tid;
+  reg     [    ROB_W-1:0] alloc_rob;
+  reg     [     OP_W-1:0] alloc_op;
+  reg     [   SIZE_W-1:0] alloc_size;
+  reg                     alloc_unsigned;
+  reg     [    POS_W-1:0] alloc_sq_tail;
+  reg     [    PCH_W-1:0] alloc_pch;
+  reg     [     OP_W-1:0] slot_op;
 
   // FIELD SELECTS
   localparam SLOT_W = PCH_W + POS_W + 1 + SIZE_W + OP_W + ROB_W;
@@ -357,17 +358,30 @@ module lvl_lq_entry #(
   wire cur_part = cur_id[MSHR_ID_W];
   wire full_part = wait_id_reg[0];
 
+  // The fill events are matched here against the miss watches as well, both
+  // stored parts and the watch being written.
   reg event_wake;
   reg fill_err;
+  reg [1:0] watch_fill;
+  reg [1:0] watch_fill_err;
+  reg new_end;
+  reg new_err;
   reg [WAKE_W-1:0] kind;
   reg [WID_W-1:0] wid;
+  reg mshr_fill;
 
   always @* begin
     event_wake = 1'b0;
     fill_err   = 1'b0;
+    watch_fill = 2'b00;
+    watch_fill_err = 2'b00;
+    new_end = 1'b0;
+    new_err = 1'b0;
     for (s = 0; s < 4; s = s + 1) begin
       kind = s_wk_kind[s*WAKE_W+:WAKE_W];
       wid  = s_wk_id[s*WID_W+:WID_W];
+      mshr_fill = s_wk_valid[s] && kind == `LVL_WAKE_FILL &&
+          wid[WID_W-1:MSHR_ID_W] == {(WID_W - MSHR_ID_W) {1'b0}};
       if (s_wk_valid[s]) begin
         case (cur_wait)
           WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
@@ -385,55 +399,31 @@ module lvl_lq_entry #(
           default: ;
         endcase
       end
+      if (mshr_fill && wid[MSHR_ID_W-1:0] == watch_mshr0_reg) begin
+        watch_fill[0] = 1'b1;
+        watch_fill_err[0] = watch_fill_err[0] | s_wk_err[s];
+      end
+      if (mshr_fill && wid[MSHR_ID_W-1:0] == watch_mshr1_reg) begin
+        watch_fill[1] = 1'b1;
+        watch_fill_err[1] = watch_fill_err[1] | s_wk_err[s];
+      end
+      if (mshr_fill && wid[MSHR_ID_W-1:0] == s_lqu_watch_id[MSHR_ID_W-1:0]) begin
+        new_end = 1'b1;
+        new_err = new_err | s_wk_err[s];
+      end
     end
   end
 
   // MISS WATCH
   // A pair records one wait, and the miss of its other part is watched here,
   // one watch per part, so that a later pass that names the other part cannot
-  // drop a pending one. A watch being written is compared with the events of
-  // its own cycle by logic that uses no entry state.
-  wire watch_write0 = lqu_hit0 && s_lqu_watch_valid[0];
-  wire watch_write1 = !lqu_hit0 && lqu_hit1 && s_lqu_watch_valid[1];
-  wire watch_write = watch_write0 || watch_write1;
-  wire [MSHR_ID_W:0] watch_id_new = lqu_hit0 ? s_lqu_watch_id[0+:MSHR_ID_W+1] :
-      s_lqu_watch_id[WID_W+:MSHR_ID_W+1];
-  wire [1:0] watch_set = {2{watch_write}} &
-      {watch_id_new[MSHR_ID_W], !watch_id_new[MSHR_ID_W]};
-
-  reg [1:0] watch_fill;
-  reg [1:0] watch_fill_err;
-  reg [1:0] new_fill;
-  reg [1:0] new_fill_err;
-  reg [WID_W-1:0] watch_wid;
-  integer p;
-
-  always @* begin
-    watch_fill = 2'b00;
-    watch_fill_err = 2'b00;
-    new_fill = 2'b00;
-    new_fill_err = 2'b00;
-    for (s = 0; s < 4; s = s + 1) begin
-      watch_wid = s_wk_id[s*WID_W+:WID_W];
-      if (s_wk_valid[s] && s_wk_kind[s*WAKE_W+:WAKE_W] == `LVL_WAKE_FILL &&
-          watch_wid[WID_W-1:MSHR_ID_W] == {(WID_W - MSHR_ID_W) {1'b0}}) begin
-        for (p = 0; p < 2; p = p + 1) begin
-          if (watch_wid[MSHR_ID_W-1:0] == watch_mshr_reg[p*MSHR_ID_W+:MSHR_ID_W]) begin
-            watch_fill[p] = 1'b1;
-            watch_fill_err[p] = watch_fill_err[p] | s_wk_err[s];
-          end
-          if (watch_wid[MSHR_ID_W-1:0] == s_lqu_watch_id[p*WID_W+:MSHR_ID_W]) begin
-            new_fill[p] = 1'b1;
-            new_fill_err[p] = new_fill_err[p] | s_wk_err[s];
-          end
-        end
-      end
-    end
-  end
-
+  // drop a pending one. Only pipe 0 decides a pair and writes a watch. A watch
+  // being written is compared with the events of its own cycle by logic that
+  // uses no entry state.
+  wire watch_write = lqu_hit0 && s_lqu_watch_valid;
+  wire watch_part = s_lqu_watch_id[MSHR_ID_W];
+  wire [1:0] watch_set = {watch_write && watch_part, watch_write && !watch_part};
   wire [1:0] watch_end = watch_valid_reg & watch_fill;
-  wire new_end = watch_write0 ? new_fill[0] : new_fill[1];
-  wire new_err = watch_write0 ? new_fill_err[0] : new_fill_err[1];
 
   // FAILED FILLS
   wire [1:0] err_set = {fill_err && cur_part, fill_err && !cur_part} |
@@ -595,8 +585,8 @@ module lvl_lq_entry #(
       pch_reg <= alloc_pch;
     end
     if (s_pred_write) pred_pos_reg <= s_pred_pos;
-    if (watch_set[0]) watch_mshr_reg[0+:MSHR_ID_W] <= watch_id_new[MSHR_ID_W-1:0];
-    if (watch_set[1]) watch_mshr_reg[MSHR_ID_W+:MSHR_ID_W] <= watch_id_new[MSHR_ID_W-1:0];
+    if (watch_set[0]) watch_mshr0_reg <= s_lqu_watch_id[MSHR_ID_W-1:0];
+    if (watch_set[1]) watch_mshr1_reg <= s_lqu_watch_id[MSHR_ID_W-1:0];
     if (lqw_hit0) begin
       if (s_lqw_part[0]) begin
         word1_reg <= s_lqw_word[0+:WORD_W];

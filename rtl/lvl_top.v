@@ -483,8 +483,13 @@ module lvl_top #(
   wire [3*`LVL_PGSZ_W-1:0] tlbr_pgsz;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] lqu_trained;
-  wire [1:0] lqu_watch_valid;
-  wire [2*`LVL_WAKE_ID_W-1:0] lqu_watch_id;
+  wire lqu_watch_valid;
+  wire [`LVL_WAKE_ID_W-1:0] lqu_watch_id;
+  // Pipe 1 ties its watch outputs to zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pipe1_watch_valid;
+  wire [`LVL_WAKE_ID_W-1:0] pipe1_watch_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] pf_useful;
   wire [3-1:0] tlbr_pf;
   wire [3*`LVL_WALK_ID_W-1:0] tlbr_walk_id;
@@ -975,8 +980,8 @@ module lvl_top #(
       .m_lqu_exc(lqu_exc[0]),
       .m_lqu_fwd_only(lqu_fwd_only[0]),
       .m_lqu_trained(lqu_trained[0]),
-      .m_lqu_watch_valid(lqu_watch_valid[0]),
-      .m_lqu_watch_id(lqu_watch_id[0*`LVL_WAKE_ID_W +: `LVL_WAKE_ID_W]),
+      .m_lqu_watch_valid(lqu_watch_valid),
+      .m_lqu_watch_id(lqu_watch_id),
       .m_res_valid(res_valid[0]),
       .m_res_tid(res_tid[0*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[0*`LVL_ROB_W +: `LVL_ROB_W]),
@@ -1159,8 +1164,8 @@ module lvl_top #(
       .m_lqu_exc(lqu_exc[1]),
       .m_lqu_fwd_only(lqu_fwd_only[1]),
       .m_lqu_trained(lqu_trained[1]),
-      .m_lqu_watch_valid(lqu_watch_valid[1]),
-      .m_lqu_watch_id(lqu_watch_id[1*`LVL_WAKE_ID_W +: `LVL_WAKE_ID_W]),
+      .m_lqu_watch_valid(pipe1_watch_valid),
+      .m_lqu_watch_id(pipe1_watch_id),
       .m_res_valid(res_valid[1]),
       .m_res_tid(res_tid[1*`LVL_TID_W +: `LVL_TID_W]),
       .m_res_rob(res_rob[1*`LVL_ROB_W +: `LVL_ROB_W]),

@@ -24,7 +24,8 @@ module lvl_lq_chk #(
 
     input [               1:0] s_lqu_valid,
     input [2*`LVL_LQ_ID_W-1:0] s_lqu_lq_id,
-    input [               1:0] s_lqu_watch_valid,
+    input [               1:0] s_lqu_fwd_only,
+    input                      s_lqu_watch_valid,
 
     input [               3:0] s_mdp_valid,
     input [4*`LVL_LQ_ID_W-1:0] s_mdp_lq_id,
@@ -115,14 +116,14 @@ module lvl_lq_chk #(
       a_lqu_entry_valid :
       assert property (@(posedge clk) disable iff (rst)
           s_lqu_valid[p] |-> ent_valid[s_lqu_lq_id[p*LQ_ID_W+:LQ_ID_W]]);
-      a_watch_with_status :
-      assert property (@(posedge clk) disable iff (rst) s_lqu_watch_valid[p] |-> s_lqu_valid[p]);
     end
   endgenerate
 
-  // Pipe 1 never decides a pair
-  a_watch_pipe0 :
-  assert property (@(posedge clk) disable iff (rst) !s_lqu_watch_valid[1]);
+  // A watch comes with pipe 0's status of a pair, whose part 1 reports from pipe 1
+  a_watch_with_status :
+  assert property (@(posedge clk) disable iff (rst)
+      s_lqu_watch_valid |-> s_lqu_valid[0] && s_lqu_fwd_only[1] &&
+      s_lqu_lq_id[LQ_ID_W+:LQ_ID_W] == s_lqu_lq_id[0+:LQ_ID_W]);
 
   a_rp_pair_both :
   assert property (@(posedge clk) disable iff (rst)
@@ -169,6 +170,7 @@ bind lvl_lq lvl_lq_chk #(
     .m_rp_lq_id(m_rp_lq_id),
     .s_lqu_valid(s_lqu_valid),
     .s_lqu_lq_id(s_lqu_lq_id),
+    .s_lqu_fwd_only(s_lqu_fwd_only),
     .s_lqu_watch_valid(s_lqu_watch_valid),
     .s_mdp_valid(s_mdp_valid),
     .s_mdp_lq_id(s_mdp_lq_id),

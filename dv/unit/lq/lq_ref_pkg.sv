@@ -46,8 +46,8 @@ package lq_ref_pkg;
     bit lqu_fwd_only[2];
     bit lqu_exc[2];
     bit lqu_trained[2];
-    bit lqu_watch_valid[2];
-    int lqu_watch_id[2];
+    bit lqu_watch_valid;  // pipe 0 only
+    int lqu_watch_id;
     bit chk_valid;
     int chk_tid;
     int chk_pos;
@@ -672,9 +672,9 @@ package lq_ref_pkg;
               if (err) ent[i].err[q] = 1;
             end
           end
-          if (lqu_pipe >= 0 && in.lqu_watch_valid[lqu_pipe]) begin
-            int q = wait_part(in.lqu_watch_id[lqu_pipe]);
-            ent[i].watch_mshr[q] = wait_mshr(in.lqu_watch_id[lqu_pipe]);
+          if (lqu_pipe == 0 && in.lqu_watch_valid) begin
+            int q = wait_part(in.lqu_watch_id);
+            ent[i].watch_mshr[q] = wait_mshr(in.lqu_watch_id);
             ent[i].watch_valid[q] = !fill_match(ent[i].watch_mshr[q], in, err);
             if (err) ent[i].err[q] = 1;
           end

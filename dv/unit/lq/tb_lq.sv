@@ -85,8 +85,8 @@ module tb_lq;
   reg  [               1:0] lqu_fwd_only;
   reg  [               1:0] lqu_exc;
   reg  [               1:0] lqu_trained;
-  reg  [               1:0] lqu_watch_valid;
-  reg  [       2*WID_W-1:0] lqu_watch_id;
+  reg                       lqu_watch_valid;
+  reg  [         WID_W-1:0] lqu_watch_id;
   reg                       chk_valid;
   reg  [         TID_W-1:0] chk_tid;
   reg  [         POS_W-1:0] chk_sq_pos;
@@ -392,9 +392,9 @@ module tb_lq;
       lqu_fwd_only[p] = in.lqu_fwd_only[p];
       lqu_exc[p] = in.lqu_exc[p];
       lqu_trained[p] = in.lqu_trained[p];
-      lqu_watch_valid[p] = in.lqu_watch_valid[p];
-      lqu_watch_id[p*WID_W+:WID_W] = in.lqu_watch_id[p][WID_W-1:0];
     end
+    lqu_watch_valid = in.lqu_watch_valid;
+    lqu_watch_id = in.lqu_watch_id[WID_W-1:0];
     chk_valid = in.chk_valid;
     chk_tid = in.chk_tid[TID_W-1:0];
     chk_sq_pos = in.chk_pos[POS_W-1:0];
@@ -658,8 +658,8 @@ module tb_lq;
         in.lqu_trained[p] = !in.lqu_exc[p] && $urandom_range(0, 3) == 0;
         // Miss watch of a pair's other part
         if (op.pair && $urandom_range(0, 2) == 0) begin
-          in.lqu_watch_valid[p] = 1;
-          in.lqu_watch_id[p] = $urandom_range(0, 15) | ($urandom_range(0, 1) << `LVL_MSHR_ID_W);
+          in.lqu_watch_valid = 1;
+          in.lqu_watch_id = $urandom_range(0, 15) | ($urandom_range(0, 1) << `LVL_MSHR_ID_W);
           n_watch++;
         end
       end
@@ -1565,8 +1565,8 @@ module tb_lq;
 
   task automatic pair_ls3(int id, int w, int wid, int watch);
     d_lqu(0, id, w, wid);
-    in.lqu_watch_valid[0] = 1;
-    in.lqu_watch_id[0] = watch;
+    in.lqu_watch_valid = 1;
+    in.lqu_watch_id = watch;
     in.lqu_fwd_only[1] = 1;
     in.lqu_id[1] = id;
   endtask
