@@ -119,34 +119,38 @@ module lvl_ld_pipe_ls3_status #(
   endfunction
 
   // WAKE MATCH
-  function automatic wake_seen;
-    input [WAIT_W-1:0] wait_kind;
-    input [WID_W-1:0] wait_id;
-    input [4*(HISTORY+1)-1:0] ev_valid;
-    input [4*(HISTORY+1)*KIND_W-1:0] ev_kind;
-    input [4*(HISTORY+1)*WID_W-1:0] ev_id;
-    integer e;
-    reg [KIND_W-1:0] kind;
-    reg same_id;
-    begin
-      wake_seen = 1'b0;
-      for (e = 0; e < 4 * (HISTORY + 1); e = e + 1) begin
-        kind = ev_kind[e*KIND_W+:KIND_W];
-        same_id = (ev_id[e*WID_W+:WID_W] == wait_id);
-        if (ev_valid[e]) begin
-          case (wait_kind)
-            `LVL_WAIT_TLB: if (kind == `LVL_WAKE_WALK && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) wake_seen = 1'b1;
-            `LVL_WAIT_MISS: if (kind == `LVL_WAKE_FILL && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && same_id) wake_seen = 1'b1;
-            `LVL_WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && same_id) wake_seen = 1'b1;
-            default: ;
-          endcase
-        end
+  // Each source of a wait ID meets the events on its own and the wait kind
+  // picks the result, so the late SQ position passes only a comparator.
+  wire [WID_W-1:0] unit_wait_id = s_ls3_tlb_hit ?
+      {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_ls3_mr_id} :
+      {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, s_ls3_walk_id};
+  reg walk_seen, any_walk_seen, fill_seen, put_ack_seen, st_data_seen, st_addr_seen;
+  reg [KIND_W-1:0] slot_kind;
+  reg unit_same;
+  reg pos_same;
+  integer slot;
+
+  always @(*) begin
+    walk_seen = 1'b0;
+    any_walk_seen = 1'b0;
+    fill_seen = 1'b0;
+    put_ack_seen = 1'b0;
+    st_data_seen = 1'b0;
+    st_addr_seen = 1'b0;
+    for (slot = 0; slot < 4 * (HISTORY + 1); slot = slot + 1) begin
+      slot_kind = s_wk_kind[slot*KIND_W+:KIND_W];
+      unit_same = s_wk_id[slot*WID_W+:WID_W] == unit_wait_id;
+      pos_same = s_wk_id[slot*WID_W+:WID_W] == s_fwdr_wait_pos;
+      if (s_wk_valid[slot]) begin
+        if (slot_kind == `LVL_WAKE_WALK) any_walk_seen = 1'b1;
+        if (slot_kind == `LVL_WAKE_WALK && unit_same) walk_seen = 1'b1;
+        if (slot_kind == `LVL_WAKE_FILL && unit_same) fill_seen = 1'b1;
+        if (slot_kind == `LVL_WAKE_PUT_ACK && unit_same) put_ack_seen = 1'b1;
+        if (slot_kind == `LVL_WAKE_ST_DATA && pos_same) st_data_seen = 1'b1;
+        if (slot_kind == `LVL_WAKE_ST_ADDR && pos_same) st_addr_seen = 1'b1;
       end
     end
-  endfunction
+  end
 
   // TAG AND DATA ERRORS
   // A half counts as taken when a byte of the part comes from it and not
@@ -270,11 +274,21 @@ module lvl_ld_pipe_ls3_status #(
   // A wake that came while the load was in flight makes it replay at once.
   // An MSHR_FULL wait is kept, because the miss pipe hands a stored waiter
   // the next free MSHR and a replay would only compete with it.
-  wire own_woken = wake_seen(
-      raw_wait, m_own_wait_id, s_wk_valid, s_wk_kind, s_wk_id
-  ) || end_seen(
-      raw_wait, end_all
-  );
+  reg wake_hit;
+
+  always @(*) begin
+    case (raw_wait)
+      `LVL_WAIT_TLB: wake_hit = walk_seen;
+      `LVL_WAIT_TLB_ANY: wake_hit = any_walk_seen;
+      `LVL_WAIT_MISS: wake_hit = fill_seen;
+      `LVL_WAIT_ST_DATA: wake_hit = st_data_seen;
+      `LVL_WAIT_ST_ADDR: wake_hit = st_addr_seen;
+      `LVL_WAIT_WB: wake_hit = put_ack_seen;
+      default: wake_hit = 1'b0;
+    endcase
+  end
+
+  wire own_woken = wake_hit || end_seen(raw_wait, end_all);
   assign m_own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
 
   // ERROR REPORTS
