@@ -557,6 +557,13 @@ module lvl_ld_pipe_ls3 #(
   reg [XLEN-1:0] out_tval;
   reg [WAIT_W-1:0] out_wait;
   reg [WID_W-1:0] out_wait_id;
+  reg out_fill_wait;
+  reg out_wait_done;
+
+  // Kinds of the two waits that the outcome can take, decoded before the
+  // choice so that the pair's late wait passes only the select.
+  wire own_fill_wait = (own_wait == `LVL_WAIT_MISS) || (own_wait == `LVL_WAIT_MSHR_FULL);
+  wire pr_fill_wait = (s_pr_wait == `LVL_WAIT_MISS) || (s_pr_wait == `LVL_WAIT_MSHR_FULL);
 
   always @(*) begin
     out_done = 1'b0;
@@ -565,34 +572,46 @@ module lvl_ld_pipe_ls3 #(
     out_tval = ls3_va_reg;
     out_wait = own_wait;
     out_wait_id = own_wait_id;
+    out_fill_wait = own_fill_wait;
+    out_wait_done = own_wait == `LVL_WAIT_DONE;
     if (own_exc) begin
       out_done = 1'b1;
       out_exc  = 1'b1;
     end else if (ls3_merge && !s_pr_valid) begin
-      out_wait    = `LVL_WAIT_NONE;
-      out_wait_id = {WID_W{1'b0}};
+      out_wait      = `LVL_WAIT_NONE;
+      out_wait_id   = {WID_W{1'b0}};
+      out_fill_wait = 1'b0;
+      out_wait_done = 1'b0;
     end else if (ls3_merge && !own_tlb && s_pr_exc) begin
       out_done  = 1'b1;
       out_exc   = 1'b1;
       out_cause = s_pr_cause;
       out_tval  = s_pr_tval;
     end else if (ls3_merge && !own_tlb && s_pr_tlb) begin
-      out_wait    = s_pr_wait;
-      out_wait_id = pr_wait_id;
+      out_wait      = s_pr_wait;
+      out_wait_id   = pr_wait_id;
+      out_fill_wait = pr_fill_wait;
+      out_wait_done = s_pr_wait == `LVL_WAIT_DONE;
     end else if (!own_ok) begin
       out_done = 1'b0;
     end else if (ls3_merge && !s_pr_ok) begin
-      out_wait    = s_pr_wait;
-      out_wait_id = pr_wait_id;
+      out_wait      = s_pr_wait;
+      out_wait_id   = pr_wait_id;
+      out_fill_wait = pr_fill_wait;
+      out_wait_done = s_pr_wait == `LVL_WAIT_DONE;
     end else if (ls3_merge && pair_two_stores) begin
-      out_wait    = `LVL_WAIT_ST_DRAIN;
-      out_wait_id = pair_drain_pos;
+      out_wait      = `LVL_WAIT_ST_DRAIN;
+      out_wait_id   = pair_drain_pos;
+      out_fill_wait = 1'b0;
+      out_wait_done = 1'b0;
     end else begin
       out_done = 1'b1;
     end
     if (out_done) begin
-      out_wait    = `LVL_WAIT_DONE;
-      out_wait_id = {WID_W{1'b0}};
+      out_wait      = `LVL_WAIT_DONE;
+      out_wait_id   = {WID_W{1'b0}};
+      out_fill_wait = 1'b0;
+      out_wait_done = 1'b1;
     end
   end
 
@@ -647,8 +666,8 @@ module lvl_ld_pipe_ls3 #(
   // PREFETCH TRAINING
   // A load trains on its first pass that performs or is left waiting for a
   // fill. Pipe 0 decides for a pair, with part 0's address and translation.
-  wire fill_wait = (out_wait == `LVL_WAIT_MISS) || (out_wait == `LVL_WAIT_MSHR_FULL);
-  wire performed = (out_wait == `LVL_WAIT_DONE) && !out_exc;
+  wire fill_wait = out_fill_wait;
+  wire performed = out_wait_done && !out_exc;
   wire trains = ls3_decides && !ls3_trained_reg && (ls3_op_reg == `LVL_OP_LOAD) && !ls3_mmio_reg &&
       (performed || fill_wait);
 

@@ -120,14 +120,13 @@ module lvl_ld_pipe_ls3_status #(
 
   // WAKE MATCH
   // Each source of a wait ID meets the events on its own and the wait kind
-  // picks the result, so the late SQ position passes only a comparator.
+  // picks the result. Store waits are matched further below.
   wire [WID_W-1:0] unit_wait_id = s_ls3_tlb_hit ?
       {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_ls3_mr_id} :
       {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, s_ls3_walk_id};
-  reg walk_seen, any_walk_seen, fill_seen, put_ack_seen, st_data_seen, st_addr_seen;
+  reg walk_seen, any_walk_seen, fill_seen, put_ack_seen;
   reg [KIND_W-1:0] slot_kind;
   reg unit_same;
-  reg pos_same;
   integer slot;
 
   always @(*) begin
@@ -135,19 +134,14 @@ module lvl_ld_pipe_ls3_status #(
     any_walk_seen = 1'b0;
     fill_seen = 1'b0;
     put_ack_seen = 1'b0;
-    st_data_seen = 1'b0;
-    st_addr_seen = 1'b0;
     for (slot = 0; slot < 4 * (HISTORY + 1); slot = slot + 1) begin
       slot_kind = s_wk_kind[slot*KIND_W+:KIND_W];
       unit_same = s_wk_id[slot*WID_W+:WID_W] == unit_wait_id;
-      pos_same = s_wk_id[slot*WID_W+:WID_W] == s_fwdr_wait_pos;
       if (s_wk_valid[slot]) begin
         if (slot_kind == `LVL_WAKE_WALK) any_walk_seen = 1'b1;
         if (slot_kind == `LVL_WAKE_WALK && unit_same) walk_seen = 1'b1;
         if (slot_kind == `LVL_WAKE_FILL && unit_same) fill_seen = 1'b1;
         if (slot_kind == `LVL_WAKE_PUT_ACK && unit_same) put_ack_seen = 1'b1;
-        if (slot_kind == `LVL_WAKE_ST_DATA && pos_same) st_data_seen = 1'b1;
-        if (slot_kind == `LVL_WAKE_ST_ADDR && pos_same) st_addr_seen = 1'b1;
       end
     end
   end
@@ -281,15 +275,34 @@ module lvl_ld_pipe_ls3_status #(
       `LVL_WAIT_TLB: wake_hit = walk_seen;
       `LVL_WAIT_TLB_ANY: wake_hit = any_walk_seen;
       `LVL_WAIT_MISS: wake_hit = fill_seen;
-      `LVL_WAIT_ST_DATA: wake_hit = st_data_seen;
-      `LVL_WAIT_ST_ADDR: wake_hit = st_addr_seen;
       `LVL_WAIT_WB: wake_hit = put_ack_seen;
       default: wake_hit = 1'b0;
     endcase
   end
 
-  wire own_woken = wake_hit || end_seen(raw_wait, end_all);
-  assign m_own_wait = own_woken ? `LVL_WAIT_NONE : raw_wait;
+  wire [WAIT_W-1:0] kept_wait = (wake_hit || end_seen(raw_wait, end_all)) ? `LVL_WAIT_NONE : raw_wait;
+
+  // STORE WAKE
+  // The SQ position comes last, so every slot is qualified by the wait kind
+  // first and the position meets only its comparator and the OR of slots.
+  wire st_data_wait = raw_wait == `LVL_WAIT_ST_DATA;
+  wire st_addr_wait = raw_wait == `LVL_WAIT_ST_ADDR;
+  reg [KIND_W-1:0] st_kind;
+  reg st_woken;
+  integer st_slot;
+
+  always @(*) begin
+    st_woken = 1'b0;
+    for (st_slot = 0; st_slot < 4 * (HISTORY + 1); st_slot = st_slot + 1) begin
+      st_kind = s_wk_kind[st_slot*KIND_W+:KIND_W];
+      if (s_wk_valid[st_slot] && s_wk_id[st_slot*WID_W+:WID_W] == s_fwdr_wait_pos &&
+          ((st_kind == `LVL_WAKE_ST_DATA && st_data_wait) ||
+           (st_kind == `LVL_WAKE_ST_ADDR && st_addr_wait)))
+        st_woken = 1'b1;
+    end
+  end
+
+  assign m_own_wait = st_woken ? `LVL_WAIT_NONE : kept_wait;
 
   // ERROR REPORTS
   // A pass reports the halves it read from a hit way whose set had good
