@@ -119,8 +119,8 @@ module lvl_ld_pipe_ls3_status #(
   endfunction
 
   // WAKE MATCH
-  // Each source of a wait ID meets the events on its own and the wait kind
-  // picks the result. Store waits are matched further below.
+  // A walk ID is waited on only without a TLB hit and an MSHR ID only with
+  // one, so the two share a comparator. Store waits are matched below.
   wire [WID_W-1:0] unit_wait_id = s_ls3_tlb_hit ?
       {{(WID_W - `LVL_MSHR_ID_W) {1'b0}}, s_ls3_mr_id} :
       {{(WID_W - `LVL_WALK_ID_W) {1'b0}}, s_ls3_walk_id};
