@@ -347,10 +347,10 @@ module lvl_dcache (
     end
   end
 
+  wire [`LVL_SET_W-1:0] t3_set_next = t3_read ? t3_set : t3r_set_reg;
+
   always @(posedge clk) begin
-    if (t3_read) begin
-      t3r_set_reg <= t3_set;
-    end
+    t3r_set_reg <= t3_set_next;
     if (rtr_read) begin
       rtr_way_reg <= s_rtr_way;
     end
@@ -381,33 +381,33 @@ module lvl_dcache (
   wire [`LVL_WAY_W-1:0] ld_way[0:1];
 
   lvl_dcache_state u_state (
-      .clk       (clk),
-      .rst       (rst),
-      .rd_set    ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
-      .rd_state  (rd_state),
-      .rd_plru   (rd_plru),
-      .fil_valid (fill_state_we),
-      .fil_set   (s_fil_set),
-      .fil_way   (s_fil_way),
-      .fil_state (s_fil_state),
-      .fil_pf    (s_fil_pf),
-      .vic_valid (s_vic_valid),
-      .vic_set   (s_vic_set),
-      .vic_way   (s_vic_way),
-      .psw_valid (s_psw_valid),
-      .psw_set   (s_psw_set),
-      .psw_way   (s_psw_way),
-      .psw_state (s_psw_state),
-      .dsw_valid (s_dsw_valid),
-      .dsw_set   (s_dsw_set),
-      .dsw_way   (s_dsw_way),
-      .hit_valid (ld_hit & ls1_valid_reg),
-      .hit_set   ({ls1_set_reg[1], ls1_set_reg[0]}),
-      .hit_way   ({ld_way[1], ld_way[0]}),
-      .pf_useful (m_pf_useful),
-      .skip_set  (s_dcq_set),
-      .skip_way  (s_fil_way),
-      .skip_valid(skip_valid)
+      .clk        (clk),
+      .rst        (rst),
+      .rd_set_next({t3_set_next, s_dcq_set}),
+      .rd_state   (rd_state),
+      .rd_plru    (rd_plru),
+      .fil_valid  (fill_state_we),
+      .fil_set    (s_fil_set),
+      .fil_way    (s_fil_way),
+      .fil_state  (s_fil_state),
+      .fil_pf     (s_fil_pf),
+      .vic_valid  (s_vic_valid),
+      .vic_set    (s_vic_set),
+      .vic_way    (s_vic_way),
+      .psw_valid  (s_psw_valid),
+      .psw_set    (s_psw_set),
+      .psw_way    (s_psw_way),
+      .psw_state  (s_psw_state),
+      .dsw_valid  (s_dsw_valid),
+      .dsw_set    (s_dsw_set),
+      .dsw_way    (s_dsw_way),
+      .hit_valid  (ld_hit & ls1_valid_reg),
+      .hit_set    ({ls1_set_reg[1], ls1_set_reg[0]}),
+      .hit_way    ({ld_way[1], ld_way[0]}),
+      .pf_useful  (m_pf_useful),
+      .skip_set   (s_dcq_set),
+      .skip_way   (s_fil_way),
+      .skip_valid (skip_valid)
   );
 
   assign m_t3r_tags  = t3_tags;

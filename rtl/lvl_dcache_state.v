@@ -6,9 +6,11 @@ module lvl_dcache_state (
     input rst,
 
     // READ PORTS: load pipe 0, load pipe 1, third tag copy
-    input  [           3*`LVL_SET_W-1:0] rd_set,
-    output [3*`LVL_WAYS*`LVL_MESI_W-1:0] rd_state,
-    output [          3*`LVL_PLRU_W-1:0] rd_plru,
+    // Each port takes the set of the next cycle's read and returns it a cycle
+    // later from flops.
+    input      [           3*`LVL_SET_W-1:0] rd_set_next,
+    output     [3*`LVL_WAYS*`LVL_MESI_W-1:0] rd_state,
+    output     [          3*`LVL_PLRU_W-1:0] rd_plru,
 
     // FILL INSTALL
     input                   fil_valid,
@@ -68,15 +70,7 @@ module lvl_dcache_state (
     end
   endfunction
 
-  // READS
   genvar port;
-  generate
-    for (port = 0; port < 3; port = port + 1) begin : g_read
-      wire [`LVL_SET_W-1:0] set = rd_set[port*`LVL_SET_W+:`LVL_SET_W];
-      assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_reg[set];
-      assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_reg[set];
-    end
-  endgenerate
 
   // SKIPPED WAY STATE
   // The fill is left out, because a way counts as skipped only in a set
@@ -127,6 +121,59 @@ module lvl_dcache_state (
       end
     end
   end
+
+  // READS
+  // The set is read a cycle ahead and this cycle's writes to it are applied
+  // in the order of the update below, so the registered word equals a read
+  // of the updated arrays in the next cycle.
+  generate
+    for (port = 0; port < 3; port = port + 1) begin : g_read
+      wire [`LVL_SET_W-1:0] set = rd_set_next[port*`LVL_SET_W+:`LVL_SET_W];
+      reg [SET_STATE_W-1:0] state_next;
+      reg [`LVL_PLRU_W-1:0] plru_next;
+      reg [SET_STATE_W-1:0] state_word_reg;
+      reg [`LVL_PLRU_W-1:0] plru_word_reg;
+      integer way, index;
+
+      always @* begin
+        state_next = state_reg[set];
+        for (way = 0; way < `LVL_WAYS; way = way + 1) begin
+          if (dsw_valid && (dsw_set == set) && (dsw_way == way[`LVL_WAY_W-1:0])) begin
+            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_M;
+          end
+          if (vic_valid && (vic_set == set) && (vic_way == way[`LVL_WAY_W-1:0])) begin
+            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_I;
+          end
+          if (psw_valid && (psw_set == set) && (psw_way == way[`LVL_WAY_W-1:0])) begin
+            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = psw_state;
+          end
+          if (fil_valid && (fil_set == set) && (fil_way == way[`LVL_WAY_W-1:0])) begin
+            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = fil_state;
+          end
+        end
+
+        plru_next = plru_reg[set];
+        for (index = 0; index < TOUCHES; index = index + 1) begin
+          if (touch_valid[index] && (touch_set[index] == set)) begin
+            plru_next = plru_touch(plru_next, touch_way[index]);
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          state_word_reg <= {SET_STATE_W{1'b0}};
+          plru_word_reg  <= {`LVL_PLRU_W{1'b0}};
+        end else begin
+          state_word_reg <= state_next;
+          plru_word_reg  <= plru_next;
+        end
+      end
+
+      assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_word_reg;
+      assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_word_reg;
+    end
+  endgenerate
 
   // PREFETCHED BIT CLEAR BY LOADS
   // A load hit is registered and clears the bit a cycle later, which keeps
