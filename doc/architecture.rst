@@ -73,7 +73,7 @@ Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
 Each of the three state read ports (load pipes and third copy) reads its set
 a cycle early, with that cycle's state and PLRU writes applied, into a
 register, so the state that goes with a tag read leaves from flops rather than
-from a 64-way decode of the set register.
+from a 64-set decode of the set register.
 
 Each line also has a prefetched bit in flops beside its state. The install of
 a prefetch sets it, and every write of state I (victim, probe or fill) clears

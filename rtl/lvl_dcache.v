@@ -437,47 +437,40 @@ module lvl_dcache (
       wire skipped = wr_last_reg && (wr_set_reg != ls1_set_reg[pipe]);
       wire skipped_same = wr_last_reg && (wr_set_reg == ls1_set_reg[pipe]);
       wire repaired_same = skipped_same && wr_repair_reg;
+      wire unknown = skipped ? (skip_valid_reg[pipe] && !ptag_differs) : repaired_same;
       reg [SET_TAGS_W-1:0] read_tags;
-      reg unknown;
+      reg [`LVL_WAYS-1:0] eligible;
+      reg [`LVL_WAYS-1:0] equal;
 
+      // The tag arrives late, so the compare is kept flat and every other
+      // term of a way comes from flops.
       always @* begin
         way = {`LVL_WAY_W{1'b0}};
         read_tags = ld_tags[pipe];
-        unknown = 1'b0;
         for (w = 0; w < `LVL_WAYS; w = w + 1) begin
           if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             read_tags[w*`LVL_TAG_W+:`LVL_TAG_W] = wr_tag_reg;
           end
-          if (install && (s_fil_way == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b1;
+          eligible[w] = (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) &&
+                        !((skipped || repaired_same) && (wr_way_reg == w[`LVL_WAY_W-1:0]));
+          equal[w] = (read_tags[w*`LVL_TAG_W+:`LVL_TAG_W] == tag);
+          match[w] = (install && (s_fil_way == w[`LVL_WAY_W-1:0])) || (eligible[w] && equal[w]);
+          if (match[w]) begin
             way = w[`LVL_WAY_W-1:0];
-          end else if (skipped && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b0;
-            unknown  = skip_valid_reg[pipe] && !ptag_differs;
-          end else if (repaired_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b0;
-            unknown  = 1'b1;
-          end else if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = (wr_tag_reg == tag) && (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
-            if (match[w]) begin
-              way = w[`LVL_WAY_W-1:0];
-            end
-          end else begin
-            match[w] = (ld_tags[pipe][w*`LVL_TAG_W+:`LVL_TAG_W] == tag) &&
-                       (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
-            if (match[w]) begin
-              way = w[`LVL_WAY_W-1:0];
-            end
           end
         end
       end
 
-      assign ld_hit[pipe] = |match;
-      assign ld_unknown[pipe] = unknown && !(|match);
+      // An install in the skipped way is a match, so the skip needs no
+      // install term.
+      wire any_match = install || (|(eligible & equal));
+
+      assign ld_hit[pipe] = any_match;
+      assign ld_unknown[pipe] = unknown && !any_match;
       assign ld_way[pipe] = way;
       assign m_dcr_way[pipe*`LVL_WAY_W+:`LVL_WAY_W] = way;
       assign m_dcr_dirty[pipe] = state[way*`LVL_MESI_W+:`LVL_MESI_W] == `LVL_MESI_M;
-      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && ((|match) || unknown);
+      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && (any_match || unknown);
       assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = read_tags;
       assign m_ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] = skipped ? ({{(`LVL_WAYS-1){1'b0}}, 1'b1} << wr_way_reg) :
                                                                {`LVL_WAYS{1'b0}};
