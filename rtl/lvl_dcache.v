@@ -347,10 +347,10 @@ module lvl_dcache (
     end
   end
 
+  wire [`LVL_SET_W-1:0] t3_set_next = t3_read ? t3_set : t3r_set_reg;
+
   always @(posedge clk) begin
-    if (t3_read) begin
-      t3r_set_reg <= t3_set;
-    end
+    t3r_set_reg <= t3_set_next;
     if (rtr_read) begin
       rtr_way_reg <= s_rtr_way;
     end
@@ -381,33 +381,33 @@ module lvl_dcache (
   wire [`LVL_WAY_W-1:0] ld_way[0:1];
 
   lvl_dcache_state u_state (
-      .clk       (clk),
-      .rst       (rst),
-      .rd_set    ({t3r_set_reg, ls1_set_reg[1], ls1_set_reg[0]}),
-      .rd_state  (rd_state),
-      .rd_plru   (rd_plru),
-      .fil_valid (fill_state_we),
-      .fil_set   (s_fil_set),
-      .fil_way   (s_fil_way),
-      .fil_state (s_fil_state),
-      .fil_pf    (s_fil_pf),
-      .vic_valid (s_vic_valid),
-      .vic_set   (s_vic_set),
-      .vic_way   (s_vic_way),
-      .psw_valid (s_psw_valid),
-      .psw_set   (s_psw_set),
-      .psw_way   (s_psw_way),
-      .psw_state (s_psw_state),
-      .dsw_valid (s_dsw_valid),
-      .dsw_set   (s_dsw_set),
-      .dsw_way   (s_dsw_way),
-      .hit_valid (ld_hit & ls1_valid_reg),
-      .hit_set   ({ls1_set_reg[1], ls1_set_reg[0]}),
-      .hit_way   ({ld_way[1], ld_way[0]}),
-      .pf_useful (m_pf_useful),
-      .skip_set  (s_dcq_set),
-      .skip_way  (s_fil_way),
-      .skip_valid(skip_valid)
+      .clk        (clk),
+      .rst        (rst),
+      .rd_set_next({t3_set_next, s_dcq_set}),
+      .rd_state   (rd_state),
+      .rd_plru    (rd_plru),
+      .fil_valid  (fill_state_we),
+      .fil_set    (s_fil_set),
+      .fil_way    (s_fil_way),
+      .fil_state  (s_fil_state),
+      .fil_pf     (s_fil_pf),
+      .vic_valid  (s_vic_valid),
+      .vic_set    (s_vic_set),
+      .vic_way    (s_vic_way),
+      .psw_valid  (s_psw_valid),
+      .psw_set    (s_psw_set),
+      .psw_way    (s_psw_way),
+      .psw_state  (s_psw_state),
+      .dsw_valid  (s_dsw_valid),
+      .dsw_set    (s_dsw_set),
+      .dsw_way    (s_dsw_way),
+      .hit_valid  (ld_hit & ls1_valid_reg),
+      .hit_set    ({ls1_set_reg[1], ls1_set_reg[0]}),
+      .hit_way    ({ld_way[1], ld_way[0]}),
+      .pf_useful  (m_pf_useful),
+      .skip_set   (s_dcq_set),
+      .skip_way   (s_fil_way),
+      .skip_valid (skip_valid)
   );
 
   assign m_t3r_tags  = t3_tags;
@@ -437,47 +437,40 @@ module lvl_dcache (
       wire skipped = wr_last_reg && (wr_set_reg != ls1_set_reg[pipe]);
       wire skipped_same = wr_last_reg && (wr_set_reg == ls1_set_reg[pipe]);
       wire repaired_same = skipped_same && wr_repair_reg;
+      wire unknown = skipped ? (skip_valid_reg[pipe] && !ptag_differs) : repaired_same;
       reg [SET_TAGS_W-1:0] read_tags;
-      reg unknown;
+      reg [`LVL_WAYS-1:0] eligible;
+      reg [`LVL_WAYS-1:0] equal;
 
+      // The tag arrives late, so the compare is kept flat and every other
+      // term of a way comes from flops.
       always @* begin
         way = {`LVL_WAY_W{1'b0}};
         read_tags = ld_tags[pipe];
-        unknown = 1'b0;
         for (w = 0; w < `LVL_WAYS; w = w + 1) begin
           if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
             read_tags[w*`LVL_TAG_W+:`LVL_TAG_W] = wr_tag_reg;
           end
-          if (install && (s_fil_way == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b1;
+          eligible[w] = (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I) &&
+                        !((skipped || repaired_same) && (wr_way_reg == w[`LVL_WAY_W-1:0]));
+          equal[w] = (read_tags[w*`LVL_TAG_W+:`LVL_TAG_W] == tag);
+          match[w] = (install && (s_fil_way == w[`LVL_WAY_W-1:0])) || (eligible[w] && equal[w]);
+          if (match[w]) begin
             way = w[`LVL_WAY_W-1:0];
-          end else if (skipped && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b0;
-            unknown  = skip_valid_reg[pipe] && !ptag_differs;
-          end else if (repaired_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = 1'b0;
-            unknown  = 1'b1;
-          end else if (skipped_same && (wr_way_reg == w[`LVL_WAY_W-1:0])) begin
-            match[w] = (wr_tag_reg == tag) && (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
-            if (match[w]) begin
-              way = w[`LVL_WAY_W-1:0];
-            end
-          end else begin
-            match[w] = (ld_tags[pipe][w*`LVL_TAG_W+:`LVL_TAG_W] == tag) &&
-                       (state[w*`LVL_MESI_W+:`LVL_MESI_W] != `LVL_MESI_I);
-            if (match[w]) begin
-              way = w[`LVL_WAY_W-1:0];
-            end
           end
         end
       end
 
-      assign ld_hit[pipe] = |match;
-      assign ld_unknown[pipe] = unknown && !(|match);
+      // An install in the skipped way is a match, so the skip needs no
+      // install term.
+      wire any_match = install || (|(eligible & equal));
+
+      assign ld_hit[pipe] = any_match;
+      assign ld_unknown[pipe] = unknown && !any_match;
       assign ld_way[pipe] = way;
       assign m_dcr_way[pipe*`LVL_WAY_W+:`LVL_WAY_W] = way;
       assign m_dcr_dirty[pipe] = state[way*`LVL_MESI_W+:`LVL_MESI_W] == `LVL_MESI_M;
-      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && ((|match) || unknown);
+      assign m_dcr_hit[pipe] = ls1_valid_reg[pipe] && (any_match || unknown);
       assign m_ldt_tags[pipe*SET_TAGS_W+:SET_TAGS_W] = read_tags;
       assign m_ldt_skip[pipe*`LVL_WAYS+:`LVL_WAYS] = skipped ? ({{(`LVL_WAYS-1){1'b0}}, 1'b1} << wr_way_reg) :
                                                                {`LVL_WAYS{1'b0}};
