@@ -464,6 +464,8 @@ module lvl_lq #(
       .s_cand(ent_cand),
       .s_chk_cand(ent_chk_cand),
       .s_full_wait(ent_full_wait),
+      .s_mg_valid(s_mg_valid),
+      .s_mg_lq_id(s_mg_lq_id),
       .s_full_line(ent_full_line),
       .s_turn_ready(ent_turn_ready),
       .s_tid(ent_tid),

@@ -650,7 +650,9 @@ module lvl_lq_entry #(
   assign m_unperf = valid_reg && (wait_reg == WAIT_COMMIT ? !result_reg : !done);
   assign m_cand = (chk_hit || snoop_squash) && !free && older_than_pending;
   assign m_chk_cand = chk_hit;
-  assign m_full_wait = valid_reg && wait_reg == WAIT_MSHR_FULL && !mg_hit && !free;
+  // The grant of this cycle is not applied here. The requests take the
+  // entry out of the MSHR wait pick themselves, because the grant arrives late.
+  assign m_full_wait = valid_reg && wait_reg == WAIT_MSHR_FULL && !free;
   assign m_full_line = full_part ? line1 : line0;
   assign m_turn_ready = valid_reg && wait_reg == WAIT_TURN && !flush_kill && turn_valid &&
       turn_rob == rob_reg && head == sq_tail_reg;

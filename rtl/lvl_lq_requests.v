@@ -24,6 +24,10 @@ module lvl_lq_requests #(
     input [LQ_ENTRIES*`LVL_SIZE_W-1:0] s_size,
     input [            LQ_ENTRIES-1:0] s_unsigned,
 
+    // MSHR GRANT
+    input                    s_mg_valid,
+    input [`LVL_LQ_ID_W-1:0] s_mg_lq_id,
+
     // STORE-ADDRESS CHECK AND FLUSH
     input [`LVL_TID_W-1:0] s_chk_tid,
     input [`LVL_PCH_W-1:0] s_chk_pch,
@@ -149,13 +153,11 @@ module lvl_lq_requests #(
   // selection is the longest path of the unit.
   reg [N-1:0] squash_sel;
   reg [N-1:0] train_sel;
-  reg [N-1:0] full_sel;
 
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       squash_sel[i] = s_cand[i] && !(|(s_older_same[i*N+:N] & s_cand));
       train_sel[i]  = s_chk_cand[i] && !(|(s_older[i*N+:N] & s_chk_cand));
-      full_sel[i]   = s_full_wait[i] && !(|(s_older[i*N+:N] & s_full_wait));
     end
   end
 
@@ -211,14 +213,36 @@ module lvl_lq_requests #(
   end
 
   // MSHR WAIT
+  // The oldest waiting entry is picked twice, with and without the entry
+  // that the miss unit grants in this cycle. The grant's valid bit arrives
+  // late, so it only chooses between the two picks at the register.
+  reg [N-1:0] granted;
+  reg [N-1:0] kept_wait;
+  reg [N-1:0] full_sel;
+  reg [N-1:0] kept_sel;
+
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      granted[i] = s_mg_lq_id == i[LQ_ID_W-1:0];
+    end
+    kept_wait = s_full_wait & ~granted;
+    for (i = 0; i < N; i = i + 1) begin
+      full_sel[i] = s_full_wait[i] && !(|(s_older[i*N+:N] & s_full_wait));
+      kept_sel[i] = kept_wait[i] && !(|(s_older[i*N+:N] & kept_wait));
+    end
+  end
+
   reg               mw_valid_reg;
   reg [LQ_ID_W-1:0] mw_lq_id_reg;
   reg [ LINE_W-1:0] mw_line_reg;
   reg [LQ_ID_W-1:0] full_id;
   reg [ LINE_W-1:0] full_line;
+  reg [LQ_ID_W-1:0] kept_id;
+  reg [ LINE_W-1:0] kept_line;
 
   always @* begin
     {full_line, full_id} = g_full_select.select_onehot(full_sel, full_fields);
+    {kept_line, kept_id} = g_full_select.select_onehot(kept_sel, full_fields);
   end
 
   always @(posedge clk) begin
@@ -226,6 +250,10 @@ module lvl_lq_requests #(
       mw_valid_reg <= 1'b0;
       mw_lq_id_reg <= {LQ_ID_W{1'b0}};
       mw_line_reg  <= {LINE_W{1'b0}};
+    end else if (s_mg_valid) begin
+      mw_valid_reg <= |kept_sel;
+      mw_lq_id_reg <= kept_id;
+      mw_line_reg  <= kept_line;
     end else begin
       mw_valid_reg <= |full_sel;
       mw_lq_id_reg <= full_id;
