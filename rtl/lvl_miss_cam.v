@@ -8,9 +8,11 @@ module lvl_miss_cam #(
     input [              1:0] mq_valid,
     input [2*`LVL_LINE_W-1:0] mq_line,
     input [              1:0] mq_bad,
-    input                     side_valid,
-    input [  `LVL_LINE_W-1:0] side_line,
-    input                     side_load,
+    input                     own_valid,
+    input [  `LVL_LINE_W-1:0] own_line,
+    input                     rest_valid,
+    input [  `LVL_LINE_W-1:0] rest_line,
+    input                     rest_load,
 
     // MSHRS, FILLS AND WRITEBACKS
     input [               MSHR_ENTRIES-1:0] mshr_valid,
@@ -51,7 +53,8 @@ module lvl_miss_cam #(
     output                      allocs,
     output [`LVL_MSHR_ID_W-1:0] slots,
     output [`LVL_MSHR_ID_W-1:0] ids,
-    output [  `LVL_MSHR_ID_W:0] mshr_hits
+    output [  `LVL_MSHR_ID_W:0] mshr_hits,
+    output                      rest_answer
 );
 
   localparam ID_W = `LVL_MSHR_ID_W;
@@ -117,18 +120,14 @@ module lvl_miss_cam #(
 
   assign mshr_hit0 = cam_mshr(line0, mshr_valid, mshr_line);
   assign mshr_hit1 = cam_mshr(line1, mshr_valid, mshr_line);
-  assign mshr_hits = cam_mshr(side_line, mshr_valid, mshr_line);
   // A load attaches to the fill in F1, whose event it meets in its own LS1.
   // Every other requester waits for the install instead, because the MSHR of
   // a fill can already serve another line.
   wire [1:0] fcam_attach = {1'b0, fcam_valid[0]};
   wire [ID_W:0] fill_hit0 = cam_fill(line0, fcam_attach, fcam_line, fcam_id);
   wire [ID_W:0] fill_hit1 = cam_fill(line1, fcam_attach, fcam_line, fcam_id);
-  wire [ID_W:0] fill_busys = cam_fill(side_line, fcam_valid, fcam_line, fcam_id);
-  wire fill_busy = fill_busys[ID_W];
   wire [`LVL_WB_ID_W:0] wb_hit0 = cam_wb(line0, wb_busy, wb_line);
   wire [`LVL_WB_ID_W:0] wb_hit1 = cam_wb(line1, wb_busy, wb_line);
-  wire [`LVL_WB_ID_W:0] wb_hits = cam_wb(side_line, wb_busy, wb_line);
 
   // PIPE 0
   wire attach0 = mshr_hit0[ID_W] || fill_hit0[ID_W];
@@ -183,19 +182,57 @@ module lvl_miss_cam #(
   end
 
   // SIDE
-  wire same_s0 = alloc0 && (side_line == line0);
-  wire same_s1 = alloc1 && (side_line == line1);
-  assign attachs = mshr_hits[ID_W] || same_s0 || same_s1;
-  wire [ID_W-1:0] attach_ids = mshr_hits[ID_W] ? mshr_hits[ID_W-1:0] : same_s0 ? free_lo : slot1;
-  assign wbs = !attachs && wb_hits[`LVL_WB_ID_W];
-  wire news = side_valid && !attachs && !wbs && !fill_busy;
-  wire [1:0] loads_alloc = {1'b0, alloc0} + {1'b0, alloc1};
+  // The ownership request and the other side requesters are looked up
+  // apart, and the ownership request's valid only picks the answer at the
+  // end, because it arrives late from the store queue.
+  localparam WB_W = `LVL_WB_ID_W;
+
+  wire [2*LINE_W-1:0] side_lines = {rest_line, own_line};
+  wire [         1:0] side_loads = {rest_load, 1'b0};
+  wire [         1:0] loads_alloc = {1'b0, alloc0} + {1'b0, alloc1};
   // With one load allocating, the side takes another free entry.
-  wire [ID_W-1:0] side_other = (side_hi != free_lo) ? side_hi : side_lo;
-  assign allocs = news && (!side_load || !block_loads) &&
-                (((loads_alloc == 2'd0) && side_any) || ((loads_alloc == 2'd1) && (side_other != free_lo) && side_any));
+  wire [    ID_W-1:0] side_other = (side_hi != free_lo) ? side_hi : side_lo;
+  wire side_room = side_any && ((loads_alloc == 2'd0) || ((loads_alloc == 2'd1) && (side_other != free_lo)));
   assign slots = (loads_alloc == 2'd0) ? side_lo : side_other;
-  assign ids = attachs ? attach_ids : slots;
-  assign wbs_id = wb_hits[`LVL_WB_ID_W-1:0];
+
+  wire [       1:0] side_attach;
+  wire [       1:0] side_wb;
+  wire [       1:0] side_alloc;
+  wire [2*ID_W-1:0] side_id;
+  wire [2*WB_W-1:0] side_wb_id;
+  wire [2*ID_W+1:0] side_hit;
+
+  genvar side;
+  generate
+    for (side = 0; side < 2; side = side + 1) begin : g_side
+      wire [LINE_W-1:0] line = side_lines[side*LINE_W+:LINE_W];
+      wire [ID_W:0] mshr_hit = cam_mshr(line, mshr_valid, mshr_line);
+      wire [ID_W:0] fill_hit = cam_fill(line, fcam_valid, fcam_line, fcam_id);
+      wire [WB_W:0] wb_hit = cam_wb(line, wb_busy, wb_line);
+      wire same0 = alloc0 && (line == line0);
+      wire same1 = alloc1 && (line == line1);
+      wire attach = mshr_hit[ID_W] || same0 || same1;
+      wire [ID_W-1:0] attach_id = mshr_hit[ID_W] ? mshr_hit[ID_W-1:0] : same0 ? free_lo : slot1;
+
+      assign side_attach[side] = attach;
+      assign side_wb[side] = !attach && wb_hit[WB_W];
+      assign side_alloc[side] = !attach && !wb_hit[WB_W] && !fill_hit[ID_W] && (!side_loads[side] || !block_loads) &&
+                                side_room;
+      assign side_id[side*ID_W+:ID_W] = attach ? attach_id : slots;
+      assign side_wb_id[side*WB_W+:WB_W] = wb_hit[WB_W-1:0];
+      assign side_hit[side*(ID_W+1)+:ID_W+1] = mshr_hit;
+    end
+  endgenerate
+
+  assign attachs = own_valid ? side_attach[0] : side_attach[1];
+  assign wbs = own_valid ? side_wb[0] : side_wb[1];
+  assign wbs_id = own_valid ? side_wb_id[0+:WB_W] : side_wb_id[WB_W+:WB_W];
+  assign allocs = own_valid ? side_alloc[0] : (rest_valid && side_alloc[1]);
+  assign ids = own_valid ? side_id[0+:ID_W] : side_id[ID_W+:ID_W];
+  assign mshr_hits = own_valid ? side_hit[0+:ID_W+1] : side_hit[ID_W+1+:ID_W+1];
+
+  // An answer for the rest whatever its valid, for a grant that checks its
+  // own requester.
+  assign rest_answer = side_attach[1] || side_alloc[1];
 
 endmodule

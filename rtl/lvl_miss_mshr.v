@@ -252,6 +252,8 @@ module lvl_miss_mshr #(
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   // A prefetch request comes last and is dropped whenever it cannot have
   // the side at once.
+  // The rest are ranked as if no ownership request came, which then only
+  // masks them, because own_valid arrives late.
   wire side_own = own_valid;
   wire v1_load;
   wire v1_pf;
@@ -260,15 +262,18 @@ module lvl_miss_mshr #(
   wire pfq_fit;
   wire pf_owned;
   wire [LINE_W-1:0] v1_lookup_line;
-  wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
-  wire side_mw = !side_own && !side_pend && v1_load;
-  wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned && !v1_bad;
-  wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_want;
-  wire side_valid = side_own || side_pend || side_mw || side_pf || side_pfq;
-  wire side_load = side_mw;
-  wire [LINE_W-1:0] side_line = side_own ? own_line :
-                                side_pend ? own_pend_line_reg :
-                                (side_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
+  wire rest_pend = own_pend_reg && (block_loads || !v1_load);
+  wire rest_mw = !rest_pend && v1_load;
+  wire rest_pf = !rest_pend && !rest_mw && v1_pf && !pf_owned && !v1_bad;
+  wire rest_pfq = !rest_pend && !rest_mw && !rest_pf && pfq_want;
+  wire rest_valid = rest_pend || rest_mw || rest_pf || rest_pfq;
+  wire [LINE_W-1:0] rest_line = rest_pend ? own_pend_line_reg : (rest_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
+
+  wire side_pend = !side_own && rest_pend;
+  wire side_mw = !side_own && rest_mw;
+  wire side_pf = !side_own && rest_pf;
+  wire side_pfq = !side_own && rest_pfq;
+  wire [LINE_W-1:0] side_line = side_own ? own_line : rest_line;
 
   // TAG PARITY OF THE LOAD MISSES
   // A load whose copy has bad parity in a valid way of its set allocates
@@ -303,6 +308,7 @@ module lvl_miss_mshr #(
   wire [ID_W-1:0] slots;
   wire [ID_W-1:0] ids;
   wire [ID_W:0] mshr_hits;
+  wire rest_answer;
 
   lvl_miss_cam #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
@@ -310,9 +316,11 @@ module lvl_miss_mshr #(
       .mq_valid   (mq_valid),
       .mq_line    (mq_line),
       .mq_bad     (mq_bad),
-      .side_valid (side_valid),
-      .side_line  (side_line),
-      .side_load  (side_load),
+      .own_valid  (own_valid),
+      .own_line   (own_line),
+      .rest_valid (rest_valid),
+      .rest_line  (rest_line),
+      .rest_load  (rest_mw),
       .mshr_valid (valid_reg),
       .mshr_line  (line_reg),
       .fcam_valid (fcam_valid),
@@ -345,7 +353,8 @@ module lvl_miss_mshr #(
       .allocs     (allocs),
       .slots      (slots),
       .ids        (ids),
-      .mshr_hits  (mshr_hits)
+      .mshr_hits  (mshr_hits),
+      .rest_answer(rest_answer)
   );
 
   wire side_getm = !side_mw && !side_pfq;
@@ -635,7 +644,7 @@ module lvl_miss_mshr #(
   // more load grants the loads are held off until it has one.
   wire own_full = side_own && !attachs && !wbs && !allocs;
   wire pend_done = side_pend && (attachs || wbs || allocs);
-  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} + {2'b00, side_mw_go && (attachs || allocs)};
+  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} + {2'b00, mg_valid};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -736,7 +745,7 @@ module lvl_miss_mshr #(
 
   // The MSHR goes to the waiting load in the same cycle, so the load queue
   // can offer its next waiting load one cycle later.
-  assign mg_valid = side_mw_go && (attachs || allocs);
+  assign mg_valid = side_mw_go && rest_answer;
   assign mg_lq_id = v1_lq_id;
   assign mg_mshr_id = ids;
 
