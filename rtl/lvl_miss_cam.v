@@ -197,6 +197,7 @@ module lvl_miss_cam #(
 
   wire [       1:0] side_attach;
   wire [       1:0] side_wb;
+  wire [       1:0] side_free;
   wire [       1:0] side_alloc;
   wire [2*ID_W-1:0] side_id;
   wire [2*WB_W-1:0] side_wb_id;
@@ -216,8 +217,8 @@ module lvl_miss_cam #(
 
       assign side_attach[side] = attach;
       assign side_wb[side] = !attach && wb_hit[WB_W];
-      assign side_alloc[side] = !attach && !wb_hit[WB_W] && !fill_hit[ID_W] && (!side_loads[side] || !block_loads) &&
-                                side_room;
+      assign side_free[side] = !wb_hit[WB_W] && !fill_hit[ID_W] && (!side_loads[side] || !block_loads);
+      assign side_alloc[side] = !attach && side_free[side] && side_room;
       assign side_id[side*ID_W+:ID_W] = attach ? attach_id : slots;
       assign side_wb_id[side*WB_W+:WB_W] = wb_hit[WB_W-1:0];
       assign side_hit[side*(ID_W+1)+:ID_W+1] = mshr_hit;
@@ -232,7 +233,18 @@ module lvl_miss_cam #(
   assign mshr_hits = own_valid ? side_hit[0+:ID_W+1] : side_hit[ID_W+1+:ID_W+1];
 
   // An answer for the rest whatever its valid, for a grant that checks its
-  // own requester.
-  assign rest_answer = side_attach[1] || side_alloc[1];
+  // own requester. It is formed for each pair of load allocations, which
+  // then only pick one, because they wait for the load misses' line CAM.
+  wire rest_hit = side_hit[2*ID_W+1];
+  wire rest_same0 = rest_line == line0;
+  wire rest_same1 = rest_line == line1;
+  wire rest_free = side_free[1];
+  wire rest_one = side_any && (side_other != free_lo);
+  wire answer_none = rest_hit || (rest_free && side_any);
+  wire answer_first = rest_hit || rest_same0 || (rest_free && rest_one);
+  wire answer_second = rest_hit || rest_same1 || (rest_free && rest_one);
+  wire answer_both = rest_hit || rest_same0 || rest_same1;
+
+  assign rest_answer = alloc0 ? (alloc1 ? answer_both : answer_first) : (alloc1 ? answer_second : answer_none);
 
 endmodule
