@@ -447,8 +447,9 @@ module lvl_miss_mshr #(
   wire v1_done;
   wire v1_upgrade;
   wire v1_takes;
+  wire v1_takes_fit;
   wire [WAY_W-1:0] v1_hit_way;
-  wire v1_victim_ok;
+  wire v1_victim_fit;
   wire [SET_W-1:0] v1_set;
   wire [WAY_W-1:0] v1_way;
   wire [`LVL_MESI_W-1:0] v1_way_state;
@@ -532,8 +533,9 @@ module lvl_miss_mshr #(
       .v1_done       (v1_done),
       .v1_upgrade    (v1_upgrade),
       .v1_takes      (v1_takes),
+      .v1_takes_fit  (v1_takes_fit),
       .v1_hit_way    (v1_hit_way),
-      .v1_victim_ok  (v1_victim_ok),
+      .v1_victim_fit (v1_victim_fit),
       .v1_set        (v1_set),
       .v1_way        (v1_way),
       .v1_way_state  (v1_way_state),
@@ -545,22 +547,25 @@ module lvl_miss_mshr #(
 
   // The oldest waiting load or the prefetch takes its victim here when it
   // gets an MSHR.
-  wire side_takes = (side_mw || side_pf || side_pfq) && side_alloc && v1_victim_ok;
+  wire side_fit = (side_mw || side_pf || side_pfq) && side_alloc && v1_victim_fit;
+  wire side_takes = side_fit && !load_takes;
 
   // EVICTION
-  wire victim_valid = load_takes || v1_takes || side_takes;
+  // A victim of the load pipes comes first, and load_takes, which waits for
+  // the load misses' line CAM, picks it at the end.
+  wire v1_evicts = v1_takes_fit || side_fit;
   wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
   wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
   wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
   wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tag : v1_way_tag;
   wire victim_dirty = (victim_state == `LVL_MESI_M);
 
-  assign vic_valid = victim_valid && (victim_state != `LVL_MESI_I);
+  assign vic_valid = load_takes ? (load_way_state != `LVL_MESI_I) : (v1_evicts && (v1_way_state != `LVL_MESI_I));
   assign vic_set = victim_set;
   assign vic_way = victim_way;
   assign evict_valid = vic_valid;
   assign evict_line = {victim_tag, victim_set};
-  assign wba_valid = victim_valid && victim_dirty;
+  assign wba_valid = load_takes ? (load_way_state == `LVL_MESI_M) : (v1_evicts && (v1_way_state == `LVL_MESI_M));
   assign wba_line = {victim_tag, victim_set};
   assign wba_way = victim_way;
 
@@ -738,7 +743,7 @@ module lvl_miss_mshr #(
 
   // A waiting load's request with a clean victim is offered to the channel
   // in its allocation cycle.
-  assign new_valid = side_takes && !victim_dirty;
+  assign new_valid = side_fit && (v1_way_state != `LVL_MESI_M) && !load_takes;
   assign new_id = slots;
   assign new_line = side_line;
   assign new_getm = side_getm;

@@ -99,10 +99,11 @@ module lvl_miss_pipe #(
     output                      v1_done,
     output                      v1_upgrade,
     output                      v1_takes,
+    output                      v1_takes_fit,
     output [    `LVL_WAY_W-1:0] v1_hit_way,
 
     // V1 VICTIM
-    output                   v1_victim_ok,
+    output                   v1_victim_fit,
     output [ `LVL_SET_W-1:0] v1_set,
     output [ `LVL_WAY_W-1:0] v1_way,
     output [`LVL_MESI_W-1:0] v1_way_state,
@@ -333,8 +334,11 @@ module lvl_miss_pipe #(
   assign mtr_ways = t3r_bad;
   assign v1_done = v1_entry && !v1_bad && ((v1_hit && (!v1_getm || (hit_state != `LVL_MESI_S))) || v1_in_wb);
   assign v1_upgrade = v1_entry && !v1_bad && !v1_done && v1_hit && !load_takes;
-  assign v1_victim_ok = !v1_bad && !v1_hit && !load_takes && v1_found && snq_room && (!v1_dirty || wb_free_valid);
-  assign v1_takes = v1_entry && !v1_done && v1_victim_ok;
+  // A load pipe's victim comes first. The fit leaves it out, so that the
+  // eviction can take load_takes last.
+  assign v1_victim_fit = !v1_bad && !v1_hit && v1_found && snq_room && (!v1_dirty || wb_free_valid);
+  assign v1_takes_fit = v1_entry && !v1_done && v1_victim_fit;
+  assign v1_takes = v1_takes_fit && !load_takes;
 
   assign v1_load = v1_valid_reg && v1_mw_reg && !v1_pf_reg && !v1_pfq_reg;
   assign v1_pf = v1_valid_reg && v1_mw_reg && v1_pf_reg && pf_pend;

@@ -198,7 +198,7 @@ bind lvl_miss lvl_miss_cov #(
                     u_mshr.u_pipe.pfq_dirty,
                     u_mshr.u_pipe.pfq_no_victim,
                     u_mshr.side_pfq && u_mshr.wbs,
-                    u_mshr.side_pfq && u_mshr.u_cam.fill_busy,
+                    u_mshr.side_pfq && u_mshr.u_cam.g_side[1].fill_hit[`LVL_MSHR_ID_W],
                     u_mshr.side_pfq && u_mshr.attachs,
                     u_mshr.u_pipe.pfq_present}),
     .pf_alloc     (u_mshr.pfq_alloc),
