@@ -166,16 +166,36 @@ module lvl_miss_victim #(
   wire [`LVL_WAYS-1:0] mask = (|free_ways) ? free_ways : allowed;
 
   // TREE WALK
-  wire                 upper = (|mask[7:4]) && (plru[0] || !(|mask[3:0]));
-  wire [          3:0] quad = upper ? mask[7:4] : mask[3:0];
-  wire                 node_bit = upper ? plru[2] : plru[1];
-  wire                 upper_pair = (|quad[3:2]) && (node_bit || !(|quad[1:0]));
-  wire [          1:0] pair = upper_pair ? quad[3:2] : quad[1:0];
-  wire                 leaf_bit = plru[3+{upper, upper_pair}];
-  wire                 upper_way = pair[1] && (leaf_bit || !pair[0]);
+  // Every node's choice is formed from the mask at once, and the chosen
+  // way's state is picked through the same nodes, so that it does not wait
+  // for the way number.
+  localparam MESI_W = `LVL_MESI_W;
+
+  reg [          3:0] pair_up;
+  reg [          3:0] pair_any;
+  reg [ 4*MESI_W-1:0] pair_state;
+  reg [          1:0] quad_up;
+  reg [ 2*MESI_W-1:0] quad_state;
+  integer p;
+
+  always @* begin
+    for (p = 0; p < 4; p = p + 1) begin
+      pair_any[p] = |mask[2*p+:2];
+      pair_up[p] = mask[2*p+1] && (plru[3+p] || !mask[2*p]);
+      pair_state[p*MESI_W+:MESI_W] = pair_up[p] ? state[(2*p+1)*MESI_W+:MESI_W] : state[2*p*MESI_W+:MESI_W];
+    end
+    for (p = 0; p < 2; p = p + 1) begin
+      quad_up[p] = pair_any[2*p+1] && (plru[1+p] || !pair_any[2*p]);
+      quad_state[p*MESI_W+:MESI_W] = quad_up[p] ? pair_state[(2*p+1)*MESI_W+:MESI_W] : pair_state[2*p*MESI_W+:MESI_W];
+    end
+  end
+
+  wire upper = (|mask[7:4]) && (plru[0] || !(|mask[3:0]));
+  wire upper_pair = upper ? quad_up[1] : quad_up[0];
+  wire upper_way = pair_up[{upper, upper_pair}];
 
   assign found = |mask;
   assign way = {upper, upper_pair, upper_way};
-  assign way_state = state[way*`LVL_MESI_W+:`LVL_MESI_W];
+  assign way_state = upper ? quad_state[MESI_W+:MESI_W] : quad_state[0+:MESI_W];
 
 endmodule
