@@ -468,7 +468,7 @@ bind lvl_miss lvl_miss_chk #(
     .evict_wba      (evict_wba_valid),
     .load_alloc     ({u_mshr.alloc1, u_mshr.alloc0}),
     .load_bad       (u_mshr.mq_bad),
-    .victim_valid   (u_mshr.victim_valid),
+    .victim_valid   (u_mshr.load_takes || u_mshr.v1_evicts),
     .victim_set     (u_mshr.victim_set),
     .victim_way     (u_mshr.victim_way),
     .keep_valid     (keep_valid),
