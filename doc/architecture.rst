@@ -449,7 +449,11 @@ A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
 victim, with no pass through a load pipe. An ownership request of the drain
 or an AMO that waits takes the next freed MSHR after at most two load
-grants, so committed stores cannot starve behind load misses.
+grants, so committed stores cannot starve behind load misses. The side's
+line CAM is built twice, for the ownership request and for the other side
+requesters, and the late ownership valid only picks the answer. The grant to
+the waiting load is formed for each outcome of the load pipes' allocations,
+which then pick one.
 
 Prefetch requests come last in the miss pipe. One is taken only in a cycle
 in which no pending entry, waiting load or ownership prefetch reads the third
