@@ -252,8 +252,8 @@ module lvl_miss_mshr #(
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   // A prefetch request comes last and is dropped whenever it cannot have
   // the side at once.
-  // The rest are ranked as if no ownership request came, which then only
-  // masks them, because own_valid arrives late.
+  // The other requesters are ranked without the ownership request, whose
+  // valid arrives late and then only masks them.
   wire side_own = own_valid;
   wire v1_load;
   wire v1_pf;
