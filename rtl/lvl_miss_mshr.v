@@ -252,6 +252,8 @@ module lvl_miss_mshr #(
   // SIDE REQUESTER: OWN, PENDING OWN, OLDEST WAITING LOAD, PREFETCH
   // A prefetch request comes last and is dropped whenever it cannot have
   // the side at once.
+  // The other requesters are ranked without the ownership request, whose
+  // valid arrives late and then only masks them.
   wire side_own = own_valid;
   wire v1_load;
   wire v1_pf;
@@ -260,15 +262,18 @@ module lvl_miss_mshr #(
   wire pfq_fit;
   wire pf_owned;
   wire [LINE_W-1:0] v1_lookup_line;
-  wire side_pend = !side_own && own_pend_reg && (block_loads || !v1_load);
-  wire side_mw = !side_own && !side_pend && v1_load;
-  wire side_pf = !side_own && !side_pend && !side_mw && v1_pf && !pf_owned && !v1_bad;
-  wire side_pfq = !side_own && !side_pend && !side_mw && !side_pf && pfq_want;
-  wire side_valid = side_own || side_pend || side_mw || side_pf || side_pfq;
-  wire side_load = side_mw;
-  wire [LINE_W-1:0] side_line = side_own ? own_line :
-                                side_pend ? own_pend_line_reg :
-                                (side_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
+  wire rest_pend = own_pend_reg && (block_loads || !v1_load);
+  wire rest_mw = !rest_pend && v1_load;
+  wire rest_pf = !rest_pend && !rest_mw && v1_pf && !pf_owned && !v1_bad;
+  wire rest_pfq = !rest_pend && !rest_mw && !rest_pf && pfq_want;
+  wire rest_valid = rest_pend || rest_mw || rest_pf || rest_pfq;
+  wire [LINE_W-1:0] rest_line = rest_pend ? own_pend_line_reg : (rest_mw || v1_pfq) ? v1_lookup_line : pf_line_reg;
+
+  wire side_pend = !side_own && rest_pend;
+  wire side_mw = !side_own && rest_mw;
+  wire side_pf = !side_own && rest_pf;
+  wire side_pfq = !side_own && rest_pfq;
+  wire [LINE_W-1:0] side_line = side_own ? own_line : rest_line;
 
   // TAG PARITY OF THE LOAD MISSES
   // A load whose copy has bad parity in a valid way of its set allocates
@@ -303,6 +308,7 @@ module lvl_miss_mshr #(
   wire [ID_W-1:0] slots;
   wire [ID_W-1:0] ids;
   wire [ID_W:0] mshr_hits;
+  wire rest_answer;
 
   lvl_miss_cam #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
@@ -310,9 +316,11 @@ module lvl_miss_mshr #(
       .mq_valid   (mq_valid),
       .mq_line    (mq_line),
       .mq_bad     (mq_bad),
-      .side_valid (side_valid),
-      .side_line  (side_line),
-      .side_load  (side_load),
+      .own_valid  (own_valid),
+      .own_line   (own_line),
+      .rest_valid (rest_valid),
+      .rest_line  (rest_line),
+      .rest_load  (rest_mw),
       .mshr_valid (valid_reg),
       .mshr_line  (line_reg),
       .fcam_valid (fcam_valid),
@@ -345,7 +353,8 @@ module lvl_miss_mshr #(
       .allocs     (allocs),
       .slots      (slots),
       .ids        (ids),
-      .mshr_hits  (mshr_hits)
+      .mshr_hits  (mshr_hits),
+      .rest_answer(rest_answer)
   );
 
   wire side_getm = !side_mw && !side_pfq;
@@ -438,8 +447,9 @@ module lvl_miss_mshr #(
   wire v1_done;
   wire v1_upgrade;
   wire v1_takes;
+  wire v1_takes_fit;
   wire [WAY_W-1:0] v1_hit_way;
-  wire v1_victim_ok;
+  wire v1_victim_fit;
   wire [SET_W-1:0] v1_set;
   wire [WAY_W-1:0] v1_way;
   wire [`LVL_MESI_W-1:0] v1_way_state;
@@ -523,8 +533,9 @@ module lvl_miss_mshr #(
       .v1_done       (v1_done),
       .v1_upgrade    (v1_upgrade),
       .v1_takes      (v1_takes),
+      .v1_takes_fit  (v1_takes_fit),
       .v1_hit_way    (v1_hit_way),
-      .v1_victim_ok  (v1_victim_ok),
+      .v1_victim_fit (v1_victim_fit),
       .v1_set        (v1_set),
       .v1_way        (v1_way),
       .v1_way_state  (v1_way_state),
@@ -536,22 +547,25 @@ module lvl_miss_mshr #(
 
   // The oldest waiting load or the prefetch takes its victim here when it
   // gets an MSHR.
-  wire side_takes = (side_mw || side_pf || side_pfq) && side_alloc && v1_victim_ok;
+  wire side_fit = (side_mw || side_pf || side_pfq) && side_alloc && v1_victim_fit;
+  wire side_takes = side_fit && !load_takes;
 
   // EVICTION
-  wire victim_valid = load_takes || v1_takes || side_takes;
+  // A victim of the load pipes comes first, and load_takes, which waits for
+  // the load misses' line CAM, picks it at the end.
+  wire v1_evicts = v1_takes_fit || side_fit;
   wire [SET_W-1:0] victim_set = load_takes ? load_set : v1_set;
   wire [WAY_W-1:0] victim_way = load_takes ? load_way : v1_way;
   wire [`LVL_MESI_W-1:0] victim_state = load_takes ? load_way_state : v1_way_state;
   wire [`LVL_TAG_W-1:0] victim_tag = load_takes ? load_tag : v1_way_tag;
   wire victim_dirty = (victim_state == `LVL_MESI_M);
 
-  assign vic_valid = victim_valid && (victim_state != `LVL_MESI_I);
+  assign vic_valid = load_takes ? (load_way_state != `LVL_MESI_I) : (v1_evicts && (v1_way_state != `LVL_MESI_I));
   assign vic_set = victim_set;
   assign vic_way = victim_way;
   assign evict_valid = vic_valid;
   assign evict_line = {victim_tag, victim_set};
-  assign wba_valid = victim_valid && victim_dirty;
+  assign wba_valid = load_takes ? (load_way_state == `LVL_MESI_M) : (v1_evicts && (v1_way_state == `LVL_MESI_M));
   assign wba_line = {victim_tag, victim_set};
   assign wba_way = victim_way;
 
@@ -635,7 +649,7 @@ module lvl_miss_mshr #(
   // more load grants the loads are held off until it has one.
   wire own_full = side_own && !attachs && !wbs && !allocs;
   wire pend_done = side_pend && (attachs || wbs || allocs);
-  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} + {2'b00, side_mw_go && (attachs || allocs)};
+  wire [2:0] load_grants = {2'b00, alloc0} + {2'b00, alloc1} + {2'b00, mg_valid};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -729,14 +743,14 @@ module lvl_miss_mshr #(
 
   // A waiting load's request with a clean victim is offered to the channel
   // in its allocation cycle.
-  assign new_valid = side_takes && !victim_dirty;
+  assign new_valid = side_fit && (v1_way_state != `LVL_MESI_M) && !load_takes;
   assign new_id = slots;
   assign new_line = side_line;
   assign new_getm = side_getm;
 
   // The MSHR goes to the waiting load in the same cycle, so the load queue
   // can offer its next waiting load one cycle later.
-  assign mg_valid = side_mw_go && (attachs || allocs);
+  assign mg_valid = side_mw_go && rest_answer;
   assign mg_lq_id = v1_lq_id;
   assign mg_mshr_id = ids;
 
