@@ -86,5 +86,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 UTILIZATION_core_if := 10
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),50)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/port_buffers.tcl
 export PLACE_DENSITY_LB_ADDON = 0.1
 export NUM_CORES ?= 4
