@@ -2400,11 +2400,20 @@ proc port_budget {name} {
 
 set in_ports [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
-# Port delays count from the clock at a register of the block, so that the
-# clock tree delays the ports as much as the registers. The budgets assume
-# that the registers of every unit see the same clock.
+# Port delays count from the clock at a flip-flop of the block, so that the
+# clock tree delays the ports as much as the flip-flops. The budgets assume
+# that the registers of every unit see the same clock. A RAM macro is passed
+# by, because the tree gives the macros an earlier clock than the flip-flops
+# (about 260 against 470 ps in the L1D), which would fall on every port path
+# of the flip-flops.
 set clock {-clock clk}
-set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_memory]} {
+    set reference $pin
+    break
+  }
+}
 if {$reference ne ""} {
   lappend clock -reference_pin $reference
 }
