@@ -20,9 +20,11 @@ read_rtl -top lvl_top -include rtl -ignore_assertions \
   -parameter THREADS=4 -parameter LQ_ENTRIES=72 -parameter SQ_ENTRIES=48 -parameter MSHR_ENTRIES=16 \
   {*}[lsearch -all -inline -not $file_list +incdir*]
 
-# Units keep their modules, so that cells and paths can be told apart by
-# unit.
-set_keep_hierarchy {lvl_core_if lvl_alloc lvl_share_ctrl lvl_ld_pipe lvl_st_pipe lvl_dtlb lvl_lq
+# Units keep their modules with the ports of their text, and no logic
+# passes a border, so that cells and paths can be told apart by unit and the
+# port budgets are those of the blocks that are laid out. Each unit is still
+# built in place with the times of the whole design.
+set_keep_hierarchy -in_place {lvl_core_if lvl_alloc lvl_share_ctrl lvl_ld_pipe lvl_st_pipe lvl_dtlb lvl_lq
   lvl_sq lvl_mdp lvl_dcache lvl_miss lvl_amo lvl_pf lvl_csr lvl_ras}
 read_sdc syn/lvl_top.sdc
 
