@@ -7,7 +7,7 @@ module lvl_dcache_state (
 
     // READ PORTS: load pipe 0, load pipe 1, third tag copy
     // Each port takes the set of the next cycle's read and returns it a cycle
-    // later from flops.
+    // later.
     input      [           3*`LVL_SET_W-1:0] rd_set_next,
     output     [3*`LVL_WAYS*`LVL_MESI_W-1:0] rd_state,
     output     [          3*`LVL_PLRU_W-1:0] rd_plru,
@@ -123,55 +123,111 @@ module lvl_dcache_state (
   end
 
   // READS
-  // The set is read a cycle ahead and this cycle's writes to it are applied
-  // in the order of the update below, so the registered word equals a read
-  // of the updated arrays in the next cycle.
+  // Each port reads its set a cycle ahead into flops. The writes of that
+  // cycle are registered too and applied to the word in the read cycle, in
+  // the order of the update below, so the late write and set inputs reach
+  // only flops and the outputs leave from flops through a short override.
+  reg                   dsw_valid_reg;
+  reg [ `LVL_SET_W-1:0] dsw_set_reg;
+  reg [ `LVL_WAY_W-1:0] dsw_way_reg;
+  reg                   vic_valid_reg;
+  reg [ `LVL_SET_W-1:0] vic_set_reg;
+  reg [ `LVL_WAY_W-1:0] vic_way_reg;
+  reg                   psw_valid_reg;
+  reg [ `LVL_SET_W-1:0] psw_set_reg;
+  reg [ `LVL_WAY_W-1:0] psw_way_reg;
+  reg [`LVL_MESI_W-1:0] psw_state_reg;
+  reg                   fil_valid_reg;
+  reg [ `LVL_SET_W-1:0] fil_set_reg;
+  reg [ `LVL_WAY_W-1:0] fil_way_reg;
+  reg [`LVL_MESI_W-1:0] fil_state_reg;
+  reg [    TOUCHES-1:0] touch_valid_reg;
+  reg [ `LVL_SET_W-1:0] touch_set_reg   [0:TOUCHES-1];
+  reg [ `LVL_WAY_W-1:0] touch_way_reg   [0:TOUCHES-1];
+  integer last;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dsw_valid_reg   <= 1'b0;
+      vic_valid_reg   <= 1'b0;
+      psw_valid_reg   <= 1'b0;
+      fil_valid_reg   <= 1'b0;
+      touch_valid_reg <= {TOUCHES{1'b0}};
+    end else begin
+      dsw_valid_reg   <= dsw_valid;
+      vic_valid_reg   <= vic_valid;
+      psw_valid_reg   <= psw_valid;
+      fil_valid_reg   <= fil_valid;
+      touch_valid_reg <= touch_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dsw_set_reg   <= dsw_set;
+    dsw_way_reg   <= dsw_way;
+    vic_set_reg   <= vic_set;
+    vic_way_reg   <= vic_way;
+    psw_set_reg   <= psw_set;
+    psw_way_reg   <= psw_way;
+    psw_state_reg <= psw_state;
+    fil_set_reg   <= fil_set;
+    fil_way_reg   <= fil_way;
+    fil_state_reg <= fil_state;
+    for (last = 0; last < TOUCHES; last = last + 1) begin
+      touch_set_reg[last] <= touch_set[last];
+      touch_way_reg[last] <= touch_way[last];
+    end
+  end
+
   generate
     for (port = 0; port < 3; port = port + 1) begin : g_read
-      wire [`LVL_SET_W-1:0] set = rd_set_next[port*`LVL_SET_W+:`LVL_SET_W];
-      reg [SET_STATE_W-1:0] state_next;
-      reg [`LVL_PLRU_W-1:0] plru_next;
+      wire [`LVL_SET_W-1:0] set_next = rd_set_next[port*`LVL_SET_W+:`LVL_SET_W];
+      reg [ `LVL_SET_W-1:0] set_reg;
       reg [SET_STATE_W-1:0] state_word_reg;
       reg [`LVL_PLRU_W-1:0] plru_word_reg;
+      reg [SET_STATE_W-1:0] state_word;
+      reg [`LVL_PLRU_W-1:0] plru_word;
       integer way, index;
-
-      always @* begin
-        state_next = state_reg[set];
-        for (way = 0; way < `LVL_WAYS; way = way + 1) begin
-          if (dsw_valid && (dsw_set == set) && (dsw_way == way[`LVL_WAY_W-1:0])) begin
-            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_M;
-          end
-          if (vic_valid && (vic_set == set) && (vic_way == way[`LVL_WAY_W-1:0])) begin
-            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_I;
-          end
-          if (psw_valid && (psw_set == set) && (psw_way == way[`LVL_WAY_W-1:0])) begin
-            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = psw_state;
-          end
-          if (fil_valid && (fil_set == set) && (fil_way == way[`LVL_WAY_W-1:0])) begin
-            state_next[way*`LVL_MESI_W+:`LVL_MESI_W] = fil_state;
-          end
-        end
-
-        plru_next = plru_reg[set];
-        for (index = 0; index < TOUCHES; index = index + 1) begin
-          if (touch_valid[index] && (touch_set[index] == set)) begin
-            plru_next = plru_touch(plru_next, touch_way[index]);
-          end
-        end
-      end
 
       always @(posedge clk) begin
         if (rst) begin
+          set_reg        <= {`LVL_SET_W{1'b0}};
           state_word_reg <= {SET_STATE_W{1'b0}};
           plru_word_reg  <= {`LVL_PLRU_W{1'b0}};
         end else begin
-          state_word_reg <= state_next;
-          plru_word_reg  <= plru_next;
+          set_reg        <= set_next;
+          state_word_reg <= state_reg[set_next];
+          plru_word_reg  <= plru_reg[set_next];
         end
       end
 
-      assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_word_reg;
-      assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_word_reg;
+      always @* begin
+        state_word = state_word_reg;
+        for (way = 0; way < `LVL_WAYS; way = way + 1) begin
+          if (dsw_valid_reg && (dsw_set_reg == set_reg) && (dsw_way_reg == way[`LVL_WAY_W-1:0])) begin
+            state_word[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_M;
+          end
+          if (vic_valid_reg && (vic_set_reg == set_reg) && (vic_way_reg == way[`LVL_WAY_W-1:0])) begin
+            state_word[way*`LVL_MESI_W+:`LVL_MESI_W] = `LVL_MESI_I;
+          end
+          if (psw_valid_reg && (psw_set_reg == set_reg) && (psw_way_reg == way[`LVL_WAY_W-1:0])) begin
+            state_word[way*`LVL_MESI_W+:`LVL_MESI_W] = psw_state_reg;
+          end
+          if (fil_valid_reg && (fil_set_reg == set_reg) && (fil_way_reg == way[`LVL_WAY_W-1:0])) begin
+            state_word[way*`LVL_MESI_W+:`LVL_MESI_W] = fil_state_reg;
+          end
+        end
+
+        plru_word = plru_word_reg;
+        for (index = 0; index < TOUCHES; index = index + 1) begin
+          if (touch_valid_reg[index] && (touch_set_reg[index] == set_reg)) begin
+            plru_word = plru_touch(plru_word, touch_way_reg[index]);
+          end
+        end
+      end
+
+      assign rd_state[port*SET_STATE_W+:SET_STATE_W] = state_word;
+      assign rd_plru[port*`LVL_PLRU_W+:`LVL_PLRU_W]  = plru_word;
     end
   endgenerate
 
