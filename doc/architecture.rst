@@ -326,8 +326,10 @@ the lower address. The watches are cleared at allocation and at free, and a
 later update that carries a watch replaces the one of the same part. A
 watch being written is compared with the fill events of its own cycle, like
 a wait being recorded, and the stored one is still compared in the cycle
-that replaces it. The entry matches each wake event against its recorded
-wait, both stored watches and the watch being written in one pass.
+that replaces it. The entry matches each wake event against its stored
+wait, the wait that each pipe is writing, both stored watches and the watch
+being written in one pass. The pipe's hit only picks among the wait results
+at the end, because the pipe's wait arrives late in the cycle.
 
 A watch cannot outlive its MSHR, because every MSHR ends with a fill event.
 A clean GRANT frees the MSHR with its event, and a failed one keeps it until

@@ -348,20 +348,110 @@ module lvl_lq_entry #(
 
   // WAKE MATCH
   // The wait being recorded by a pipe this cycle is compared as well, so an
-  // event that coincides with LS3 is not lost.
-  wire [STATE_W-1:0] cur_wait = lqu_hit ? {1'b0, lqu_wait} : wait_reg;
-  wire [WID_W-1:0] cur_id = lqu_hit ? lqu_wait_id : wait_id_reg;
-
+  // event that coincides with LS3 is not lost. The stored wait and the wait
+  // of each pipe are matched apart, and the pipe's hit picks the result last,
+  // because the pipe's wait arrives late.
   // A miss wait's ID holds the MSHR ID and, in bit MSHR_ID_W, the part.
   // An MSHR_FULL wait's ID names the part in bit 0.
-  wire [WID_W-1:0] cur_mshr = {{(WID_W - MSHR_ID_W) {1'b0}}, cur_id[MSHR_ID_W-1:0]};
-  wire cur_part = cur_id[MSHR_ID_W];
   wire full_part = wait_id_reg[0];
+
+  // Ends of one wait this cycle: {wake, failed fill}
+  function automatic [1:0] wait_end;
+    input [STATE_W-1:0] code;
+    input [WID_W-1:0] id;
+    input from_pipe;  // an MSHR_FULL wait from a pipe ends by a grant
+    input [3:0] valid;
+    input [4*WAKE_W-1:0] kinds;
+    input [4*WID_W-1:0] ids;
+    input [3:0] errs;
+    input [`LVL_END_W-1:0] ras_end;
+    input [POS_W-1:0] sq_head;
+    input [POS_W-1:0] sq_tail;
+    reg [WAKE_W-1:0] event_kind;
+    reg [WID_W-1:0] event_id;
+    reg walk_any, walk_hit, fill_hit, fill_bad, free_any, data_hit, addr_hit, ack_hit;
+    reg event_wake, end_wake, drain_wake;
+    integer k;
+    begin
+      walk_any = 1'b0;
+      walk_hit = 1'b0;
+      fill_hit = 1'b0;
+      fill_bad = 1'b0;
+      free_any = 1'b0;
+      data_hit = 1'b0;
+      addr_hit = 1'b0;
+      ack_hit  = 1'b0;
+      for (k = 0; k < 4; k = k + 1) begin
+        event_kind = kinds[k*WAKE_W+:WAKE_W];
+        event_id = ids[k*WID_W+:WID_W];
+        if (valid[k]) begin
+          if (event_kind == `LVL_WAKE_WALK) walk_any = 1'b1;
+          if (event_kind == `LVL_WAKE_WALK && event_id == id) walk_hit = 1'b1;
+          if (event_kind == `LVL_WAKE_FILL &&
+              event_id == {{(WID_W - MSHR_ID_W) {1'b0}}, id[MSHR_ID_W-1:0]}) begin
+            fill_hit = 1'b1;
+            fill_bad = fill_bad | errs[k];
+          end
+          if (event_kind == `LVL_WAKE_MSHR_FREE) free_any = 1'b1;
+          if (event_kind == `LVL_WAKE_ST_DATA && event_id == id) data_hit = 1'b1;
+          if (event_kind == `LVL_WAKE_ST_ADDR && event_id == id) addr_hit = 1'b1;
+          if (event_kind == `LVL_WAKE_PUT_ACK && event_id == id) ack_hit = 1'b1;
+        end
+      end
+
+      // kind select
+      event_wake = 1'b0;
+      case (code)
+        WAIT_TLB: event_wake = walk_hit;
+        WAIT_TLB_ANY: event_wake = walk_any;
+        WAIT_MISS: event_wake = fill_hit;
+        WAIT_MSHR_FULL: event_wake = free_any && from_pipe;
+        WAIT_ST_DATA: event_wake = data_hit;
+        WAIT_ST_ADDR: event_wake = addr_hit;
+        WAIT_WB: event_wake = ack_hit;
+        default: ;
+      endcase
+
+      // end of a maintenance group or tag repair
+      end_wake = (code == WAIT_MAINT && ras_end[`LVL_END_MAINT]) ||
+          (code == WAIT_REPAIR && ras_end[`LVL_END_REPAIR]);
+
+      // A store-position wait also ends once the head has passed that
+      // position, or the partition is empty, which covers a repartition of
+      // the thread.
+      drain_wake = (code == WAIT_ST_DATA || code == WAIT_ST_DRAIN || code == WAIT_ST_ADDR) &&
+          (pos_older(id[POS_W-1:0], sq_head) || sq_head == sq_tail);
+
+      wait_end = {event_wake || end_wake || drain_wake, code == WAIT_MISS && fill_bad};
+    end
+  endfunction
+
+  wire [1:0] stored_end = wait_end(
+      wait_reg, wait_id_reg, 1'b0, s_wk_valid, s_wk_kind, s_wk_id, s_wk_err, s_ras_end, head, tail
+  );
+  wire [1:0] pipe0_end = wait_end(
+      {1'b0, s_lqu_wait[0+:WAIT_W]}, s_lqu_wait_id[0+:WID_W], 1'b1,
+      s_wk_valid, s_wk_kind, s_wk_id, s_wk_err, s_ras_end, head, tail
+  );
+  wire [1:0] pipe1_end = wait_end(
+      {1'b0, s_lqu_wait[WAIT_W+:WAIT_W]}, s_lqu_wait_id[WID_W+:WID_W], 1'b1,
+      s_wk_valid, s_wk_kind, s_wk_id, s_wk_err, s_ras_end, head, tail
+  );
+
+  // failed fill by part
+  wire [1:0] stored_fill_err = {2{stored_end[0]}} &
+      {wait_id_reg[MSHR_ID_W], !wait_id_reg[MSHR_ID_W]};
+  wire [1:0] pipe0_fill_err = {2{pipe0_end[0]}} &
+      {s_lqu_wait_id[MSHR_ID_W], !s_lqu_wait_id[MSHR_ID_W]};
+  wire [1:0] pipe1_fill_err = {2{pipe1_end[0]}} &
+      {s_lqu_wait_id[WID_W+MSHR_ID_W], !s_lqu_wait_id[WID_W+MSHR_ID_W]};
+
+  wire pipe1_only = lqu_hit1 && !lqu_hit0;
+  wire [1:0] fill_err_set = (lqu_hit0 ? pipe0_fill_err : 2'b00) |
+      (pipe1_only ? pipe1_fill_err : 2'b00) | (lqu_hit ? 2'b00 : stored_fill_err);
 
   // The fill events are matched here against the miss watches as well, both
   // stored parts and the watch being written.
-  reg event_wake;
-  reg fill_err;
   reg [1:0] watch_fill;
   reg [1:0] watch_fill_err;
   reg new_end;
@@ -371,8 +461,6 @@ module lvl_lq_entry #(
   reg mshr_fill;
 
   always @* begin
-    event_wake = 1'b0;
-    fill_err   = 1'b0;
     watch_fill = 2'b00;
     watch_fill_err = 2'b00;
     new_end = 1'b0;
@@ -382,23 +470,6 @@ module lvl_lq_entry #(
       wid  = s_wk_id[s*WID_W+:WID_W];
       mshr_fill = s_wk_valid[s] && kind == `LVL_WAKE_FILL &&
           wid[WID_W-1:MSHR_ID_W] == {(WID_W - MSHR_ID_W) {1'b0}};
-      if (s_wk_valid[s]) begin
-        case (cur_wait)
-          WAIT_TLB: if (kind == `LVL_WAKE_WALK && wid == cur_id) event_wake = 1'b1;
-          WAIT_TLB_ANY: if (kind == `LVL_WAKE_WALK) event_wake = 1'b1;
-          WAIT_MISS:
-          if (kind == `LVL_WAKE_FILL && wid == cur_mshr) begin
-            event_wake = 1'b1;
-            fill_err   = fill_err | s_wk_err[s];
-          end
-          // A stored MSHR_FULL wait ends by a grant from the miss pipe
-          WAIT_MSHR_FULL: if (kind == `LVL_WAKE_MSHR_FREE && lqu_hit) event_wake = 1'b1;
-          WAIT_ST_DATA: if (kind == `LVL_WAKE_ST_DATA && wid == cur_id) event_wake = 1'b1;
-          WAIT_ST_ADDR: if (kind == `LVL_WAKE_ST_ADDR && wid == cur_id) event_wake = 1'b1;
-          WAIT_WB: if (kind == `LVL_WAKE_PUT_ACK && wid == cur_id) event_wake = 1'b1;
-          default: ;
-        endcase
-      end
       if (mshr_fill && wid[MSHR_ID_W-1:0] == watch_mshr0_reg) begin
         watch_fill[0] = 1'b1;
         watch_fill_err[0] = watch_fill_err[0] | s_wk_err[s];
@@ -426,17 +497,8 @@ module lvl_lq_entry #(
   wire [1:0] watch_end = watch_valid_reg & watch_fill;
 
   // FAILED FILLS
-  wire [1:0] err_set = {fill_err && cur_part, fill_err && !cur_part} |
+  wire [1:0] err_set = fill_err_set |
       (watch_end & watch_fill_err) | (watch_set & {2{new_end && new_err}});
-
-  // END OF A MAINTENANCE GROUP OR TAG REPAIR
-  wire end_wake = (cur_wait == WAIT_MAINT && s_ras_end[`LVL_END_MAINT]) ||
-      (cur_wait == WAIT_REPAIR && s_ras_end[`LVL_END_REPAIR]);
-
-  // A store-position wait also ends once the head has passed that position,
-  // or the partition is empty, which covers a repartition of the thread.
-  wire sq_wait = cur_wait == WAIT_ST_DATA || cur_wait == WAIT_ST_DRAIN || cur_wait == WAIT_ST_ADDR;
-  wire drain_wake = sq_wait && (pos_older(cur_id[POS_W-1:0], head) || head == tail);
 
   // ADDRESS COMPARES
   wire [LINE_W-1:0] line0 = word0_reg[WORD_W-1:3];
@@ -482,8 +544,8 @@ module lvl_lq_entry #(
   wire waiting = (wait_reg >= WAIT_TLB && wait_reg <= WAIT_WB) ||
       wait_reg == WAIT_MAINT || wait_reg == WAIT_REPAIR;
   wire snoop_reexec = waiting && wait_reg != WAIT_TURN && snoop_hit;
-  wire wake = (event_wake || drain_wake || end_wake) &&
-      (lqu_hit || (waiting && wait_reg != WAIT_TURN));
+  wire wake = (lqu_hit0 && pipe0_end[1]) || (pipe1_only && pipe1_end[1]) ||
+      (!lqu_hit && stored_end[1] && waiting && wait_reg != WAIT_TURN);
   wire mg_hit = s_mg_valid && s_mg_lq_id == MY_ID && wait_reg == WAIT_MSHR_FULL;
 
   reg [STATE_W-1:0] wait_next;
