@@ -204,9 +204,10 @@ proc port_times {pin unit} {
 
 # PORTS OF THE UNITS
 # A port bit is keyed by unit and full name, and its peers are the port bits
-# of other units at the far ends of its net. Ports that the synthesis added
-# across a border (_port0_ ..) are not ports of the block and get no time,
-# but their senders and loads are kept for the feed-throughs.
+# of other units at the far ends of its net. Ports that a synthesis adds
+# across a border (_port0_ ..) would not be ports of the block and get no
+# time, but their senders and loads are kept for the feed-throughs. The
+# synthesis of make synth keeps the units' ports as written and adds none.
 set ports {}
 set entries {}
 set glue_entries {}
@@ -267,13 +268,11 @@ foreach unit $units {
 # unit's part of the path between them, port margins included. Both the
 # difference of the latest arrivals at the two pins and the difference of
 # their required times bound the part from above, and each is exact for the
-# latest path through both pins, so the smaller one is taken. The synthesis
-# moved some logic of the units into the top level and feeds it through
-# ports of its own (_port0_ ..), so a path is also taken to enter by an input
-# when it passes the top-level cell that drives the input. That cell is
-# counted in the unit, whose block will hold it. A path that enters by such
-# a port of the synthesis is taken to enter by every input of the unit that
-# has a sender in common with it.
+# latest path through both pins, so the smaller one is taken. A path is also
+# taken to enter by an input when it passes the top-level cell that drives
+# the input. That cell is counted in the unit, whose block will hold it. A
+# path that enters by a port that a synthesis added (_port0_ ..) is taken to
+# enter by every input of the unit that has a sender in common with it.
 proc pin_times {pin} {
   set vertex [lindex [$pin vertices] 0]
   set path [sta::vertex_worst_arrival_path $vertex max]

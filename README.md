@@ -88,18 +88,16 @@ offsets that were unused before. One of them, swp_t4_lq48_sq32_m6_pf, fails
 and is a known issue: at six MSHRs its run sends no prefetch where release
 1.1's sent five.
 
-The tree meets every requirement of a release but the layout's sign-off,
-which is a listed miss:
+The tree meets every requirement of a release:
 
 - every target of the results table below is met, with the figure and the
   make target that measured it, also with a single-bit error injected once
   per 1,000 loads;
-- `make synth` of this RTL meets 2.5 ns by its estimate, with 113.4 ps;
-- one call of `make pnr` at 4a737a2 routed every net of all 16 blocks with
-  no negative hold slack, proved each equal to its RTL and passed both
-  netlist checks, but four blocks miss on setup slack at WC by 26.9 to
-  206.3 ps on paths between units, and core_if has 160 router DRC
-  violations at its pins (see Physical design);
+- `make synth` of this RTL meets 2.5 ns by its estimate, with 1.9 ps;
+- one call of `make pnr` at 4872196 routed every net of all 16 blocks with
+  no router DRC violation and no negative setup or hold slack at WC and BC,
+  proved each equal to its RTL and passed both netlist checks (see Physical
+  design);
 - `.ci/run` passes: `make formal`, `make lint`, `make elab` and `make test`
   pass, the mutation table has no survivor, and line and branch coverage
   meet their targets. Seven of the 253 cover points are not reached by any
@@ -202,11 +200,11 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
 | line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,183 of 5,217), 99.0% (1,856 of 1,874), 246 of 253 (the others listed in the known issues) | `make coverage` |
 | mutation table of 55 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 50, 3, 2, 0 | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 113.4 ps | `make synth` |
-| cells, flip-flops, area | | 653,513 cells, 80,392 flip-flops, 90,359 um2 | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 1.9 ps | `make synth` |
+| cells, flip-flops, area | | 660,742 cells, 80,874 flip-flops, 91,610 um2 | `make synth` |
 | macros | | 32 fakeram7_256x32 (data), 16 fakeram_512x8 (check bits), 24 fakeram7_64x21 and 24 fakeram7_64x25 (tags with parity), 3 fakeregfile_64x64 (DTLB payload) | `make synth` |
 | area of the check-bit macros, and what the parity bit adds to the tag macros | | 2,751.9 um2 (16 fakeram_512x8), 129.0 um2 (2,966.9 um2 of 64x21 and 64x25 pairs against 2,837.9 um2 of 48 fakeram_64x22) | `make synth` |
-| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 4a737a2 | all 16 | 11 of 16 (missed, see Physical design) | `make pnr` |
+| blocks routed with no DRC violation, no negative slack at WC and BC, and proved equal to their RTL, in one call at 4872196 | all 16 | 16 of 16 | `make pnr` |
 
 The three targets with every thread's prefetcher on hold because the
 prefetcher stays out of the way: the fill and miss-stream runs keep more
@@ -217,24 +215,18 @@ sends 63. With a
 cycle, pipe 1's record is then dropped, and the eight loads in flight keep
 the stream ahead of most targets, so those streams gain little.
 
-The design meets 2.5 ns by the synthesis estimate of layout, with 113.4 ps
+The design meets 2.5 ns by the synthesis estimate of layout, with 1.9 ps
 to spare, and its worst path runs from a drain group's state register into
-the drain pointer of the store queue. The figure moves by tens of ps
-between near-identical trees: this RTL with one miss watch per load queue
-entry instead of two gave +12.5 ps with another worst path, and the same
-with pipe 1's unused watch ID driven to zero gave -80.0 ps. Once the
-estimate misses by far the synthesis gives up on the clock (a coding of the
-LR rule inside the load pipe's forwarding branch gave -934 ps).
-The synthesis figures come from `make synth` of this tree's RTL. The error
-protection adds 26,186 cells, 2,499 flip-flops and 5,959 um2 to release
-1.1, of which 2,751.9 um2 are the check-bit macros (figures of the RTL of
-2166320). The
+the drain pointer of the store queue. The estimate moves by tens of ps with
+small changes of the RTL, so a margin this small says little about the
+layout, which `make pnr` measures block by block. The synthesis figures
+come from `make synth` of this tree's RTL. The
 verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
 
 ## Physical design
 
-We lay the LSU out unit by unit. The default build has about 642,000 cells
+We lay the LSU out unit by unit. The default build has about 661,000 cells
 (`make synth`), far more than one layout run takes, so every unit of the
 synthesis report is synthesized with that unit as its top and is placed and
 routed as a block of its own by the stock OpenROAD-flow-scripts on ASAP7.
@@ -276,40 +268,51 @@ one time per bus. Ports to and from the core keep the top level's delays:
 
 A port that reaches both the core and another unit gets the tighter maximum
 delay of the two and, as an output, the -50 ps minimum. Port delays count
-from the clock at one register of the block, so that the block's clock tree
-delays its ports as much as its registers. Inputs are driven by a
+from the clock at a flip-flop of the block, so that the block's clock tree
+delays its ports as much as its flip-flops. A RAM macro is never the
+reference, because the tree gives the macros an earlier clock than the
+flip-flops (about 260 against 470 ps in the L1D), which would fall on every
+port path of the flip-flops. Inputs are driven by a
 BUFx2_ASAP7_75t_R and outputs carry 2 fF. The table of times is written by
-`make -C syn budgets` after `make synth`, in about 45 s, and holds 22,274
-port bits in 1,012 buses, with a list of bit times for each bus and a second
-table of bus times for the two queues. `tools/` names the timer that runs
+`make -C syn budgets` after `make synth`, and holds 24,269 of the 27,947
+port bits of the units in 1,151 buses, with a list of bit times for each
+bus and a second table of bus times for the two queues. `tools/` names the timer that runs
 the script.
 
-The synthesis moved some logic of the units into the top level behind ports
-of its own (_port0_ ..), so a path that enters a unit by such a port is
-taken to enter by every input of the unit that shares a sender with it, and
-a path that passes the top-level cell driving an input is taken to enter by
-that input. The part of a feed-through is the smaller of the differences of
+The synthesis keeps each unit's module with the ports of its RTL and moves
+no logic across a unit border, while it still builds every unit with the
+times of the whole design. So every port of the netlist's units is a port
+of a block, and a path between two units leaves one block and enters the
+other at the ports that the blocks have. A path that passes a top-level
+cell of `lvl_top` driving an input is taken to enter by that input. The part of a feed-through is the smaller of the differences of
 latest arrival and of required time at its two pins. A feed-through that
 closes a loop through the top level is dropped, and the netlist of this RTL
 has none.
 
-In the netlist of this RTL s is 0.8989, so some paths are longer than the
+In the netlist of this RTL s is 0.8925, so some paths are longer than the
 period once the border margins are added. The limiting one runs from the
-store queue's SC record into the atomics unit (s_scq_tid), through its
-m_sc_ok, and back into the store queue's s_sc_ok to a register. Every port
-bit and feed-through meets its part scaled by s. Unscaled, 314 port bits in
-23 buses (20 of them in the queues) and 17,030 of the 116,495
-feed-throughs have less than their part. The script's report gives the time, share and
-part of every port bit and feed-through.
+store queue's partition size input through its wait position output
+(m_fwdr_wait_pos) into ld_pipe1, through pipe 1's pair wait (m_pr_wait)
+into ld_pipe0, and through pipe 0's wait ID (m_lqu_wait_id) into a register
+of the load queue. Every port bit and feed-through meets its part scaled by
+s. Unscaled, 282 port bits in 29 buses (23 of them in the queues) and
+15,227 of the 117,196 feed-throughs have less than their part. The
+script's report gives the time, share and part of every port bit and
+feed-through.
 
 The load queue and the store queue are laid out at the reduced build t2
 (THREADS=2, LQ_ENTRIES=32, SQ_ENTRIES=16), because at the default build
-they hold 225,860 and 152,796 cells (`make synth` at ed9be28). The other units are laid out at
-the default build. The full-size design is synthesized and timed by
+they hold 243,950 and 162,076 cells (`make synth`). The other units are
+laid out at the default build. The full-size design is synthesized and timed by
 `make synth` only. The few assignments and the one register of `lvl_top`
 itself belong to no block. The core interface has 1,501 ports, which need a
 die perimeter of 144 um where the default floorplan gives 80 um, so the
-config gives it a die at 10 % utilization with pins on every track.
+config gives it a die at 10 % utilization with pins on every track. A
+buffer that the block synthesis puts between two ports, as on a
+feed-through, is kept through the global placement (`syn/port_buffers.tcl`):
+removed, it would leave a net from pin to pin whose jog between two
+neighbouring tracks puts two vias one pitch apart, against the cut spacing
+of V3 and V4.
 
 A block passes when every net is routed, the router reports no DRC
 violation, neither setup nor hold slack is negative at the slow (WC) or the
@@ -332,56 +335,41 @@ A block laid out at one commit therefore stands for any later commit whose
 files for that block are identical, as long as the config, the constraints
 and the flow's scripts are unchanged too. The record does not cover these.
 
-Figures from one call of `make pnr PNR_JOBS=3` at 4a737a2, whose RTL,
+Figures from one call of `make pnr PNR_JOBS=3` at 4872196, whose RTL,
 config, constraints and layout scripts are those of this tree, as
 `syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
 and cells leave out fillers and taps.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| core_if | default | 1,697 | 195.6 | 56.3 | 81.2 | 206.5 | 42.0 | 160 | 0 | equivalent | 4a737a2 | fail |
-| share_ctrl | default | 1,807 | 244.0 | 748.5 | 60.8 | 903.7 | 12.8 | 0 | 0 | equivalent | 4a737a2 | pass |
-| csr | default | 5,432 | 688.5 | 303.8 | 48.0 | 480.5 | 6.9 | 0 | 0 | equivalent | 4a737a2 | pass |
-| ld_pipe1 | default | 7,675 | 934.9 | -206.3 | 41.3 | 46.9 | 9.5 | 0 | 0 | equivalent | 4a737a2 | fail |
-| ld_pipe0 | default | 7,516 | 917.0 | 5.0 | 39.1 | 73.5 | 10.2 | 0 | 0 | equivalent | 4a737a2 | pass |
-| alloc | default | 5,837 | 671.6 | 151.5 | 52.4 | 242.9 | 8.3 | 0 | 0 | equivalent | 4a737a2 | pass |
-| st_pipe | default | 7,328 | 947.5 | 129.3 | 40.3 | 235.1 | 9.9 | 0 | 0 | equivalent | 4a737a2 | pass |
-| ras | default | 7,729 | 976.7 | 39.1 | 51.5 | 146.6 | 7.0 | 0 | 0 | equivalent | 4a737a2 | pass |
-| amo | default | 9,865 | 1343.8 | 26.4 | 46.9 | 190.2 | 12.2 | 0 | 0 | equivalent | 4a737a2 | pass |
-| pf | default | 32,383 | 4790.2 | 52.3 | 31.2 | 97.6 | 18.4 | 0 | 0 | equivalent | 4a737a2 | pass |
-| dcache | default | 48,042 | 23244.7 | -162.2 | 38.5 | 82.3 | 22.4 | 0 | 0 | equivalent | 4a737a2 | fail |
-| miss | default | 69,535 | 8203.5 | -91.1 | 42.2 | 87.1 | 15.4 | 0 | 0 | equivalent | 4a737a2 | fail |
-| mdp | default | 52,063 | 6810.9 | 270.3 | 29.2 | 692.0 | 28.8 | 0 | 0 | equivalent | 4a737a2 | pass |
-| dtlb | default | 46,171 | 6949.2 | 25.7 | 40.0 | 82.9 | 24.4 | 0 | 0 | equivalent | 4a737a2 | pass |
-| sq | t2 | 89,448 | 11504.8 | 41.7 | 30.8 | 101.6 | 13.9 | 0 | 0 | equivalent-x | 4a737a2 | pass |
-| lq | t2 | 102,809 | 12814.8 | -26.9 | 54.5 | 176.1 | 24.6 | 0 | 0 | equivalent | 4a737a2 | fail |
+| core_if | default | 2,069 | 222.0 | 98.4 | 23.0 | 122.7 | 11.4 | 0 | 0 | equivalent | 4872196 | pass |
+| share_ctrl | default | 1,806 | 243.7 | 735.5 | 57.4 | 905.5 | 8.9 | 0 | 0 | equivalent | 4872196 | pass |
+| csr | default | 5,437 | 688.4 | 370.7 | 41.7 | 434.3 | 5.3 | 0 | 0 | equivalent | 4872196 | pass |
+| ld_pipe1 | default | 7,138 | 882.8 | 2.3 | 21.3 | 60.1 | 5.5 | 0 | 0 | equivalent | 4872196 | pass |
+| ld_pipe0 | default | 7,604 | 923.0 | 21.6 | 22.0 | 78.6 | 10.6 | 0 | 0 | equivalent | 4872196 | pass |
+| alloc | default | 5,790 | 666.5 | 22.0 | 51.6 | 105.3 | 2.9 | 0 | 0 | equivalent | 4872196 | pass |
+| st_pipe | default | 7,035 | 937.1 | 40.4 | 20.0 | 100.2 | 5.4 | 0 | 0 | equivalent | 4872196 | pass |
+| ras | default | 7,693 | 970.2 | 62.0 | 50.3 | 226.4 | 7.7 | 0 | 0 | equivalent | 4872196 | pass |
+| amo | default | 9,792 | 1322.0 | 25.1 | 62.5 | 132.2 | 14.0 | 0 | 0 | equivalent | 4872196 | pass |
+| pf | default | 32,148 | 4765.9 | 80.1 | 27.3 | 117.7 | 11.2 | 0 | 0 | equivalent | 4872196 | pass |
+| dcache | default | 50,644 | 23346.2 | 0.7 | 41.4 | 81.2 | 22.3 | 0 | 0 | equivalent | 4872196 | pass |
+| miss | default | 67,949 | 8320.7 | 10.2 | 27.1 | 61.3 | 14.1 | 0 | 0 | equivalent | 4872196 | pass |
+| mdp | default | 51,681 | 6801.6 | 401.7 | 32.0 | 729.1 | 28.4 | 0 | 0 | equivalent | 4872196 | pass |
+| dtlb | default | 46,663 | 6915.1 | 28.2 | 38.1 | 78.1 | 19.0 | 0 | 0 | equivalent | 4872196 | pass |
+| sq | t2 | 90,768 | 11622.4 | 39.6 | 36.6 | 180.5 | 12.2 | 0 | 0 | equivalent-x | 4872196 | pass |
+| lq | t2 | 103,503 | 12865.4 | 67.6 | 55.2 | 154.2 | 23.4 | 0 | 0 | equivalent | 4872196 | pass |
 
-Eleven of the 16 blocks pass. Four miss on setup slack at WC and meet it
-at BC: ld_pipe1 (-206.3 ps, the feed-through from s_fwdr_wait_pos to
-m_pr_wait), the L1D (-162.2 ps, from the third tag copy's set register to
-m_t3r_bad), the miss unit (-91.1 ps, the feed-through from s_own_valid to
-m_mg_valid) and the load queue (-26.9 ps, from s_mg_valid to the
-miss-request line register). These are paths between units that are longer
-than the period in the netlist of `make synth` once the border margins are
-added (the scale s above is below 1), so the budgets leave them short, and
-they must be shortened in the RTL. The block core_if meets timing but its
-router leaves 160 cut-spacing violations on vias at the pins of its right
-edge, where the config puts a pin on every track. Both are misses of the
-requirements' sign-off and stand in the known issues. Every block routes
-every net, holds at both corners and proves equal to its RTL, the store
-queue only as "equivalent-x" (an x of the reference may take any value),
-whose source in the drain files was not traced.
-
-The call before this one, at 8c39929 with the RTL before the load queue's
-miss watch, passed 10 of 16 blocks with no DRC violation, and missed setup
-at WC in ld_pipe1 (-178.2 ps), the miss unit (-115.6 ps), the store queue
-(-110.3 ps), the atomics unit (-18.3 ps), the L1D (-12.4 ps) and ld_pipe0
-(-9.0 ps).
-
-An earlier call at f1e6451, with budgets set bit by bit and no constraint
-across a feed-through, passed 7 of 16 blocks, with misses of up to
--898.1 ps at WC and -696.2 ps at BC where a feed-through output was due
-before its input.
+All 16 blocks pass: every net is routed with no router DRC violation, no
+setup or hold slack is negative at WC or BC, and each routed netlist is
+proved equal to its RTL, the store queue only as "equivalent-x" (an x of
+the reference may take any value), whose source in the drain files was not
+traced. The smallest setup slacks at WC are those of the L1D (0.7 ps,
+the feed-through from s_dcq_tag to m_dcr_hit), ld_pipe1 (2.3 ps, from
+s_fwdr_data to m_pr_data) and the miss unit (10.2 ps, from s_t3_gnt to
+m_pfq_ready). They lie on paths between units whose budgets come from a
+netlist in which s is below 1, so a change of the RTL of any unit on such a
+path can move them below zero, and the blocks are only known to pass with
+the budgets of this RTL.
 
 The load and store queues have been laid out at the reduced build only. The
 predictor, the DTLB, the L1D and the miss unit, at 45,000 to 70,000 cells,
