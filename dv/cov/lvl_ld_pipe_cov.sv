@@ -27,7 +27,7 @@ module lvl_ld_pipe_cov #(
     input logic [`LVL_BANK_HALVES-1:0] half_taken,
     input logic [`LVL_BANK_HALVES-1:0] ls3_poisoned_reg,
     input logic [     `LVL_WAIT_W-1:0] raw_wait,
-    input logic                        own_woken
+    input logic [     `LVL_WAIT_W-1:0] own_wait
 );
 
   default clocking cb @(posedge clk);
@@ -54,7 +54,8 @@ module lvl_ld_pipe_cov #(
   // TAG PARITY AND END EVENTS
   c_tag_bad: cover property (m_ltr_valid);
   c_repair_wait: cover property (m_lqu_valid && m_lqu_wait == `LVL_WAIT_REPAIR);
-  c_end_in_flight: cover property (ls3_decides && own_woken &&
+  // The pass's own maintenance or repair wait ended while it was in flight.
+  c_end_in_flight: cover property (ls3_decides && own_wait == `LVL_WAIT_NONE &&
                                    (raw_wait == `LVL_WAIT_MAINT || raw_wait == `LVL_WAIT_REPAIR));
 
 endmodule
@@ -85,5 +86,5 @@ bind lvl_ld_pipe lvl_ld_pipe_cov #(
     .half_taken(u_ls3.u_status.half_taken),
     .ls3_poisoned_reg(u_ls3.ls3_poisoned_reg),
     .raw_wait(u_ls3.u_status.raw_wait),
-    .own_woken(u_ls3.u_status.own_woken)
+    .own_wait(u_ls3.u_status.m_own_wait)
 );

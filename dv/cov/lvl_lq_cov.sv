@@ -67,10 +67,12 @@ module lvl_lq_entry_cov (
     input logic [    `LVL_END_W-1:0] s_ras_end,
     input logic                      valid_reg,
     input logic                      waiting,
-    input logic                      end_wake,
+    input logic [   `LVL_WAIT_W:0] wait_reg,
+    input logic                      lqu_hit,
+    input logic [  `LVL_WAIT_W-1:0] lqu_wait,
     input logic [               1:0] watch_end,
     input logic [               1:0] watch_fill_err,
-    input logic                      fill_err
+    input logic [               1:0] fill_err_set
 );
 
   default clocking cb @(posedge clk);
@@ -93,11 +95,15 @@ module lvl_lq_entry_cov (
   c_squash_sibling_write: cover property (m_cand && snoop_squash && |port_hit[2:1]);
 
   // END EVENTS
-  c_end_wake_maint: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_MAINT]);
-  c_end_wake_repair: cover property (valid_reg && waiting && end_wake && s_ras_end[`LVL_END_REPAIR]);
+  // The wait of this cycle is the one a pipe writes, else the stored one.
+  wire [`LVL_WAIT_W:0] cur_wait = lqu_hit ? {1'b0, lqu_wait} : wait_reg;
+  c_end_wake_maint: cover property (valid_reg && waiting &&
+                                    cur_wait == {1'b0, `LVL_WAIT_MAINT} && s_ras_end[`LVL_END_MAINT]);
+  c_end_wake_repair: cover property (valid_reg && waiting &&
+                                     cur_wait == {1'b0, `LVL_WAIT_REPAIR} && s_ras_end[`LVL_END_REPAIR]);
 
   // FAILED FILL SEEN ONLY BY THE MISS WATCH OF A PAIR
-  c_watch_fill_error: cover property (valid_reg && |(watch_end & watch_fill_err) && !fill_err);
+  c_watch_fill_error: cover property (valid_reg && |(watch_end & watch_fill_err) && !(|fill_err_set));
 
 endmodule
 
