@@ -2081,7 +2081,7 @@ What the harnesses leave out
 Mutation table
 --------------
 
-``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. Each is applied to a
+``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults. Each is applied to a
 copy of the RTL in the build folder and run against the test named in its
 row. The columns are the row ID, unit, file, line, kind (control or data),
 operator, old text, new text, the test that must catch the fault, and status.
@@ -2196,6 +2196,10 @@ unit_lq_1 kills M61 and M62 on the compare of a watch being written with
 the fill events of its own cycle. M62 drops that match. It survived until
 the unit round of a clean watched fill in the LS3 cycle was added, after
 which the stale watch marks the load on the reused MSHR's failed fill.
+When the load queue came to take pipe 0's watch alone, its per-pipe compare
+was replaced by one compare in the entry's loop over the fill events. M61
+and M62 were moved to that compare and its match flag, and unit_lq_1 kills
+them there as well.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` in the
 Makefile, which lists all thirteen units. The status column records the
@@ -2204,7 +2208,7 @@ last run:
 =================== ======
 result              rows
 =================== ======
-killed              47
+killed              50
 proved equivalent   3 (M04, M37, M52)
 waived              2 (M06, M13)
 survived            0
@@ -2269,14 +2273,16 @@ mutant fails that check in seven rounds between 124 and 143, and at seeds 2
 and 3, run by hand, in six and fourteen rounds. The predictor checker's
 a_clear_empties fires on it at every clear.
 
-The pipes and predictor rows (M03 to M06 and M19) add 3 minutes 51 seconds
-of wall time and 3 minutes 50 seconds of processor time to ``make mutants``
-with ``JOBS=2`` (``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
+When the table held its first 30 rows, the pipes and predictor rows (M03 to
+M06 and M19) added 3 minutes 51 seconds of wall time and 3 minutes 50
+seconds of processor time to ``make mutants`` with ``JOBS=2``
+(``MUTANT_UNITS=pipes,mdp``). An earlier run of these rows on a
 busier machine took 10 minutes 18 seconds. Most of it is the runs of rnd_basic_1,
 dir_pair_sta and dir_mdp_clear on the unmutated copy and on the mutants. A
 whole ``make mutants`` with ``JOBS=2`` took 17 minutes 26 seconds of wall
-time and 12 minutes 17 seconds of processor time. The last whole run, with
-``JOBS=3`` on a loaded machine, took 16 minutes of wall time.
+time and 12 minutes 17 seconds of processor time, and one with ``JOBS=3`` on
+a loaded machine took 16 minutes of wall time. Both whole runs were of those
+30 rows.
 
 Rows M17 and M21 left the table because their lines are gone, and M31 and
 M32 were drawn in their place. M09 left it when the DTLB match vector became
@@ -2313,8 +2319,11 @@ with an error while any row survives. The tests were then strengthened and
 the survivors run again, alone or in small tables, as described below. The
 table gives the latest result of each row: 21 killed and 6 survived, of
 which 5 keep their rule by a second mechanism and 1 is unreached. The whole
-table has not been run again on the final RTL, whose clean-up moved the
-lines of several rows.
+table has not been run again after its first run, and later changes to the
+RTL moved the lines of several rows. P02's line was rewritten when the miss
+CAM's side lookup was split per requester. Its fill guard now stands in the
+free term of each side, and the row, run alone with the runner on that RTL,
+is killed by lvl_dir_fill_in_cam.
 
 ===== ==== ============================================ ================================ ====================
 probe rule removed                                      test                             result
@@ -2378,10 +2387,11 @@ reservation. Every other survivor passed these runs.
 
 P02 and P27 were run again alone, with the same command and a table of just
 those two rows, after lvl_dir_fill_in_cam gained its AMO rounds and the
-credit sweep its later credits. P02 is killed in the round whose AMO starts
-one cycle after the last beat of the Grant of GetS A. The AMO's GetM then
-leaves in the next cycle, before the tag write, and the MSHR checker flags
-the second request for a line whose GrantAck is still to come. Two other
+credit sweep its later credits. On its earlier line, P02 is killed in the
+round whose AMO starts one cycle after the last beat of the Grant of GetS A.
+The AMO's GetM then leaves in the next cycle, before the tag write, and the
+MSHR checker flags the second request for a line whose GrantAck is still to
+come. Two other
 setups on the full build did not kill it and are not in the list. In both,
 every MSHR was held busy and a load of A, or a committed store to A, waited
 for a free one when the Grant of A arrived. No second request for A
