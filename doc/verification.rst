@@ -2081,7 +2081,7 @@ What the harnesses leave out
 Mutation table
 --------------
 
-``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. Each is applied to a
+``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults. Each is applied to a
 copy of the RTL in the build folder and run against the test named in its
 row. The columns are the row ID, unit, file, line, kind (control or data),
 operator, old text, new text, the test that must catch the fault, and status.
@@ -2204,7 +2204,7 @@ last run:
 =================== ======
 result              rows
 =================== ======
-killed              47
+killed              50
 proved equivalent   3 (M04, M37, M52)
 waived              2 (M06, M13)
 survived            0
