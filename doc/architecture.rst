@@ -301,6 +301,14 @@ MSHR ID. A fill event with error sets the entry's failed-fill flag of that
 part, and in a paired replay each pipe takes the flag of its own part, so the
 access fault carries the VA of the part that failed.
 
+Each entry matches the wake events against its stored wait and, apart,
+against the wait that each pipe is writing in the cycle. The pipes' hits on
+the entry pick among the three results last, because a pipe's wait arrives
+late in the cycle. A wait being written ends at once on a matching event of
+its own cycle, so that event is not lost. An MSHR_FULL wait being written
+also ends on any MSHR free event of its cycle, while a stored one ends only
+with its grant.
+
 A pair records one wait, so the miss of its other part is kept in the entry
 as a watch. The watch comes with the LS3 status update of pipe 0:
 
@@ -326,10 +334,7 @@ the lower address. The watches are cleared at allocation and at free, and a
 later update that carries a watch replaces the one of the same part. A
 watch being written is compared with the fill events of its own cycle, like
 a wait being recorded, and the stored one is still compared in the cycle
-that replaces it. The entry matches each wake event against its stored
-wait, the wait that each pipe is writing, both stored watches and the watch
-being written in one pass. The pipe's hit only picks among the wait results
-at the end, because the pipe's wait arrives late in the cycle.
+that replaces it.
 
 A watch cannot outlive its MSHR, because every MSHR ends with a fill event.
 A clean GRANT frees the MSHR with its event, and a failed one keeps it until
@@ -455,7 +460,10 @@ leftover writeback address and lose a new store.
 
 A freed MSHR goes to the oldest load that waits for one, through a miss pipe
 that takes the PA from the LQ entry and reads the third tag copy for the
-victim, with no pass through a load pipe. An ownership request of the drain
+victim, with no pass through a load pipe. The LQ registers its oldest
+MSHR_FULL entry as the request. It makes this pick twice, with and without
+the entry that the miss unit grants in the same cycle, and the late grant
+valid only chooses between the two picks. An ownership request of the drain
 or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses. The side's
 line CAM is built twice, for the ownership request and for the other side
