@@ -159,7 +159,7 @@ rnd_err_2, rnd_probe_2, rnd_flush_2, rnd_err_split_2, rnd_err_split_t4_2,
 unit_ras_2, unit_dcache_2, rnd_ecc_t4_2 to _4 and rnd_ecc_drain_t4_2 and
 _3. The simulator
 still runs all of them. The last landed run of `.ci/run` (CI on its own
-machine, at 21f1699) took 2,061 s. A whole `.ci/run` of this tree's RTL and
+machine, at 4f15fa6) took 4,355 s. A whole `.ci/run` of this tree's RTL and
 tests (00dc116), in a clean clone with an empty HOME on the shared
 eight-core machine beside a layout run for its first hour (load average up
 to 78), passed in 5,280 s: 318 s for the proofs beside lint and
@@ -217,10 +217,9 @@ the stream ahead of most targets, so those streams gain little.
 
 The design meets 2.5 ns by the synthesis estimate of layout, with 1.9 ps
 to spare, and its worst path runs from a drain group's state register into
-the drain pointer of the store queue. The estimate moves by tens of ps with
-small changes of the RTL, so a margin this small says little about the
-layout, which `make pnr` measures block by block. The synthesis figures
-come from `make synth` of this tree's RTL. The
+the drain pointer of the store queue. The estimate is of the whole design
+without wires, and the layout is measured block by block by `make pnr`.
+The synthesis figures come from `make synth` of this tree's RTL. The
 verification note lists what is run and what is not, and known failures are
 in `dv/tests/known_issues.txt`.
 
@@ -241,12 +240,13 @@ slow corner, with 50 ps on each side of every border for the port buffer and
 the wire to the pin. The border times are then solved as one system of
 difference constraints:
 
-- an output bit settles after its latest arrival and an input bit leaves its
-  longest path to an end point before the end of the period,
+- a port bit's time is no earlier than its latest arrival at the sender's
+  output, and leaves the receiver's longest path from the input to an end
+  point before the end of the period,
 - a receiver is never due before its sender,
 - an output that a unit drives from one of its inputs is due after that
   input by the unit's part of the path (a feed-through),
-- a port that also reaches the core keeps the top level's delay.
+- a port that also reaches the core stays within the top level's delay.
 
 The netlist is timed before buffering and sizing and without wires, so its
 delays are scaled by a common factor s, and the script takes the largest s
@@ -295,8 +295,8 @@ store queue's partition size input through its wait position output
 (m_fwdr_wait_pos) into ld_pipe1, through pipe 1's pair wait (m_pr_wait)
 into ld_pipe0, and through pipe 0's wait ID (m_lqu_wait_id) into a register
 of the load queue. Every port bit and feed-through meets its part scaled by
-s. Unscaled, 282 port bits in 29 buses (23 of them in the queues) and
-15,227 of the 117,196 feed-throughs have less than their part. The
+s. Unscaled, 282 port bits in 29 buses (23 of these bits in the queues)
+and 15,227 of the 117,196 feed-throughs have less than their part. The
 script's report gives the time, share and part of every port bit and
 feed-through.
 
@@ -318,8 +318,8 @@ A block passes when every net is routed, the router reports no DRC
 violation, neither setup nor hold slack is negative at the slow (WC) or the
 fast (BC) corner with extracted wires, the routed netlist is proved equal
 to the unit's RTL, and that RTL is still the RTL of the tree. `make pnr`
-lays the blocks out one at a time, or two at a time with
-`make pnr PNR_JOBS=2`, each on four threads with its logs in its own
+lays the blocks out one at a time, or N at a time with
+`make pnr PNR_JOBS=N`, each on four threads with its logs in its own
 folder. It then runs the netlist checks below and ends with one line per
 block from `syn/block_summary.py`, which fails on a missed figure or a
 missing or unreadable report. A set of blocks runs with its figures, and
@@ -337,8 +337,10 @@ and the flow's scripts are unchanged too. The record does not cover these.
 
 Figures from one call of `make pnr PNR_JOBS=3` at 4872196, whose RTL,
 config, constraints and layout scripts are those of this tree, as
-`syn/block_summary.py` prints them. Slacks are in ps with extracted wires,
-and cells leave out fillers and taps.
+`syn/block_summary.py` prints them, less its rtl column, which reads "same"
+for every block. Slacks are in ps with extracted wires, and cells leave out
+fillers and taps. The worst paths named below are those of the final
+timing report of each block's flow.
 
 | block | build | cells | area um2 | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence | laid out at | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -371,11 +373,6 @@ netlist in which s is below 1, so a change of the RTL of any unit on such a
 path can move them below zero, and the blocks are only known to pass with
 the budgets of this RTL.
 
-The load and store queues have been laid out at the reduced build only. The
-predictor, the DTLB, the L1D and the miss unit, at 45,000 to 70,000 cells,
-are laid out whole at the default build, and so are the prefetcher and the
-error unit.
-
 Both netlist checks passed on the netlist of the synthesis in that call:
 rnd_basic passes on the netlist, and the reset check finds every control
 output known in the 32 cycles after reset.
@@ -384,7 +381,7 @@ output known in the 32 cycles after reset.
 
 `make lint` runs Verilator with `-Wall` and slang with its default warnings
 and, as errors, its incomplete-return and misleading-indentation warnings,
-which find none. slang with every warning on reports 203 warnings on the
+which find none. slang with every warning on reports 205 warnings on the
 default build, each read and none of them a wrong truncation or sign
 extension: 141 arithmetic operands of different widths (index products in
 part-selects, computed at 32 bits), 16 codec outputs left open where an
@@ -392,7 +389,7 @@ instance only encodes or only decodes, 12 sign conversions and 12 sign
 compares (loop integers against non-negative values), 7 function locals
 that shadow module names, 2 unused ports, 2 logical shifts of non-negative
 integers, 1 bitwise operation of a 32-bit value with a signed constant, and
-two unused and eight set-but-unused lint sinks.
+two unused and ten set-but-unused lint sinks.
 
 ## Verification
 
