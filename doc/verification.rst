@@ -2523,28 +2523,22 @@ Figures
 ================================ ============ =====================================
 figure                           target       measured (``make coverage``)
 ================================ ============ =====================================
-lines of ``rtl/``                90%          99.5% (4,117 of 4,138)
-branches of ``rtl/``             90%          99.2% (1,400 of 1,412)
-cover points hit                 every one    120 of 120
+lines of ``rtl/``                90%          99.4% (5,291 of 5,325)
+branches of ``rtl/``             90%          99.1% (1,884 of 1,902)
+cover points hit                 every one    246 of 253
 ================================ ============ =====================================
 
-These figures come from one run of ``make coverage`` inside ``.ci/run`` on
-the tree of release 1.1 before its last RTL change (one flag of the miss
-unit, an if and else-if rewritten as one expression of the same value) and
-before the split of dir_pf_upgrade: 188 tests on 6 builds in
-2,780 s on eight cores, beside ``make test`` and a layout run, with a cold
-compiler cache, 4,262 processor seconds compiling and merging and 2,096
-running. The builds were ready after 2,539 s. The prefetcher's cover point
-of a load that waits for an MSHR and then joins a prefetch MSHR was removed
-from the plan, because a prefetch never allocates while a load waits and a
-load that finds a prefetch MSHR in LS1 joins it there. rv_fwd_drain_window
-times the older store's drain by construction and reaches 61 partial-cover
-loads in this build, against 64 in the simulator and 10 asked.
-The uncovered lines of this run were not read one by one.
-In the previous run the lines and branches left were corner cases:
-in LS3 a split load whose paired part faulted and a load that loses its LS3
-grant, the drain's second uncached write and the default arms of its state
-decode, and the LQ entry's second-part write.
+These figures come from one run of ``make coverage`` inside ``.ci/run`` at
+e7e1c37, whose RTL and tests are those of this tree: 224 tests on 10 builds
+in 2,323 s on eight cores, beside ``make test``, with 3,286 processor
+seconds compiling and merging and 2,613 running. The builds were ready
+after 1,969 s. The seven cover points not hit are listed in the known
+issues, and dir_ecc_reset, which fails in this build only, is listed there
+too. The prefetcher's cover point of a load that waits for an MSHR and then
+joins a prefetch MSHR was removed from the plan, because a prefetch never
+allocates while a load waits and a load that finds a prefetch MSHR in LS1
+joins it there. The 34 lines and 18 branches left by this run were not read
+one by one.
 
 Error protection
 ~~~~~~~~~~~~~~~~

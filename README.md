@@ -159,13 +159,12 @@ rnd_err_2, rnd_probe_2, rnd_flush_2, rnd_err_split_2, rnd_err_split_t4_2,
 unit_ras_2, unit_dcache_2, rnd_ecc_t4_2 to _4 and rnd_ecc_drain_t4_2 and
 _3. The simulator
 still runs all of them. The last landed run of `.ci/run` (CI on its own
-machine, at 4f15fa6) took 4,355 s. A whole `.ci/run` of this tree's RTL and
-tests (00dc116), in a clean clone with an empty HOME on the shared
-eight-core machine beside a layout run for its first hour (load average up
-to 78), passed in 5,280 s: 318 s for the proofs beside lint and
-elaboration, 4,426 s for `make coverage` beside `make test` (3,132 s of
-runs, 303 passed and the known prefetch row), and 536 s for
-`make mutants`. So the CI run misses its half-hour aim.
+machine, at 4f15fa6) took 4,355 s. A whole `.ci/run` at e7e1c37, whose RTL and tests are this
+tree's, in a clean clone with an empty HOME on the shared eight-core
+machine beside other jobs (load average near 60), passed in 2,745 s: 146 s
+for the proofs beside lint and elaboration, 2,323 s for `make coverage`
+beside `make test` (1,685 s of test runs, 303 passed and the known prefetch
+row), and 276 s for `make mutants`. So the CI run misses its half-hour aim.
 The tools that run each step are named in `tools/README.rst`.
 
 ## Results
@@ -198,7 +197,7 @@ Figures from `make test` (seed 1, THREADS=1 unless the row says otherwise),
 | line fills per cycle, a single-bit error once per 1,000 loads | 0.35 | 0.362 | `make test` (tgt_fill_bw_ecc) |
 | hit threads' share beside a pointer chase, longest LQ wait, a single-bit error once per 1,000 loads (THREADS=4) | 0.85, 2,048 cycles | 0.965, 0.956, 0.961, 207 cycles | `make test` (tgt_fair_ecc) |
 | formal proofs decided within 480 s each | all 6 | 6 proved (own-thread forwarding, store order with drain frees and unique writes and with maintenance groups free, LQ frees and counts, LQ allocation bound, MSHR uniqueness with the prefetch requests free, SECDED correction, detection and poison for every data word) | `make formal` |
-| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.3% (5,183 of 5,217), 99.0% (1,856 of 1,874), 246 of 253 (the others listed in the known issues) | `make coverage` |
+| line and branch coverage of `rtl/`, cover points hit | 90%, 90%, every one | 99.4% (5,291 of 5,325), 99.1% (1,884 of 1,902), 246 of 253 (the others listed in the known issues) | `make coverage` |
 | mutation table of 55 rows: killed, proved equivalent, waived, survived | no survivor, at most 2 waived | 50, 3, 2, 0 | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, synthesis estimate of layout | 0 ps | 1.9 ps | `make synth` |
 | cells, flip-flops, area | | 660,742 cells, 80,874 flip-flops, 91,610 um2 | `make synth` |
