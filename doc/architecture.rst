@@ -70,10 +70,14 @@ Without this, the tag writes of 0.35 fills per cycle closed both load pipes
 in a third of all cycles, and dir_dr10 of make test measured 0.31 fills per
 cycle with hits mixed in.
 Line state (MESI), PLRU bits, tag hashes, fill reservations and locks are flops.
-Each of the three state read ports (load pipes and third copy) reads its set
-a cycle early, with that cycle's state and PLRU writes applied, into a
-register, so the state that goes with a tag read leaves from flops rather than
-from a 64-set decode of the set register.
+The state and PLRU bits have three read ports, one for each load pipe and
+one for the third copy. Each port registers the word of the set that it will
+read in the next cycle, and the state writes and PLRU touches of that cycle
+are registered beside it. In the read cycle these writes are applied to the
+word in the order of the update, so the port returns what a read of the
+updated flops would return. The state that goes with a tag read thus leaves
+from flops through a short override rather than from a 64-set decode of the
+set register.
 
 Each line also has a prefetched bit in flops beside its state. The install of
 a prefetch sets it, and every write of state I (victim, probe or fill) clears
@@ -439,9 +443,14 @@ Each MSHR tracks one line. A miss on a line with an MSHR attaches to it,
 whatever the thread. The victim is chosen by PLRU at allocation from the
 allocating load's tag read, skipping locked and reserved ways. Both load
 pipes search for a victim in every cycle and the first allocating pipe takes
-its own, so the search does not wait for the line CAM. A dirty victim
-is read into the four-entry writeback buffer before the request leaves, and
-the victim way stays reserved and invalid until the fill. Fill beats write
+its own, so the search does not wait for the line CAM. That victim takes
+precedence over the miss pipe's, and the miss pipe forms its eviction without
+it, so the load pipes' allocation only selects between the two at the end.
+The PLRU walk forms the choice of every node from the way mask at once and
+picks the chosen way's state through the same nodes, so the state does not
+wait for the way number. A dirty victim is read into the four-entry
+writeback buffer before the request leaves, and the victim way stays
+reserved and invalid until the fill. Fill beats write
 banks 0 to 3 and then 4 to 7, and the tag and state are written with the last
 beat. The fill pipeline answers the line CAM until its tag write is readable,
 so no second MSHR is taken for the line. A freed MSHR is taken again only once
@@ -459,9 +468,9 @@ victim, with no pass through a load pipe. An ownership request of the drain
 or an AMO that waits takes the next freed MSHR after at most two load
 grants, so committed stores cannot starve behind load misses. The side's
 line CAM is built twice, for the ownership request and for the other side
-requesters, and the late ownership valid only picks the answer. The grant to
-the waiting load is formed for each outcome of the load pipes' allocations,
-which then pick one.
+requesters, and the late ownership valid only picks the answer. The MSHR
+grant to the oldest waiting load is formed for each of the four outcomes of
+the load pipes' allocations, and the allocations only pick one of them.
 
 Prefetch requests come last in the miss pipe. One is taken only in a cycle
 in which no pending entry, waiting load or ownership prefetch reads the third
